@@ -1,0 +1,69 @@
+// Job pushes, abort, slot load and epoch between the register file and the slot sequencer.
+interface hps_host_if;
+  import hps_pkg::*;
+
+  // Pushes wait (ready low) during strobe and abort processing
+  logic gen_push_valid;
+  logic gen_push_ready;
+  gen_desc_t gen_push_desc;
+  logic srch_push_valid;
+  logic srch_push_ready;
+  srch_desc_t srch_push_desc;
+  logic [QueueIdxW:0] gen_count;
+  logic [QueueIdxW:0] srch_count;
+
+  logic abort_valid;
+  logic abort_ready;
+  logic [SlotW-1:0] abort_slot;
+
+  // Slot load, applied at the next strobe
+  logic slot_load_armed;
+  logic [SlotW-1:0] slot_load_value;
+  logic slot_load_taken;
+
+  // Epoch in force, updated by a commit at slot start
+  logic [EpochW-1:0] epoch;
+
+  // Counter events
+  logic late_event;
+  logic overrun_event;
+
+  modport regs(
+      output gen_push_valid,
+      output gen_push_desc,
+      input gen_push_ready,
+      output srch_push_valid,
+      output srch_push_desc,
+      input srch_push_ready,
+      input gen_count,
+      input srch_count,
+      output abort_valid,
+      output abort_slot,
+      input abort_ready,
+      output slot_load_armed,
+      output slot_load_value,
+      input slot_load_taken,
+      output epoch,
+      input late_event,
+      input overrun_event
+  );
+  modport slot(
+      input gen_push_valid,
+      input gen_push_desc,
+      output gen_push_ready,
+      input srch_push_valid,
+      input srch_push_desc,
+      output srch_push_ready,
+      output gen_count,
+      output srch_count,
+      input abort_valid,
+      input abort_slot,
+      output abort_ready,
+      input slot_load_armed,
+      input slot_load_value,
+      output slot_load_taken,
+      input epoch,
+      output late_event,
+      output overrun_event
+  );
+endinterface

@@ -1,0 +1,313 @@
+// Sizes, register map, descriptors and transaction types shared by every unit.
+package hps_pkg;
+
+  // CODE SIZES
+  localparam int unsigned NMax = 512;
+  localparam int unsigned NMin = 32;
+  localparam int unsigned NLog2Max = 9;
+  localparam int unsigned NLog2Min = 5;
+  localparam int unsigned NLog2W = 4;
+  localparam int unsigned NAddrW = 9;  // codeword position 0..511
+  localparam int unsigned ListSize = 8;
+  localparam int unsigned PathW = 3;
+  localparam int unsigned CandNum = 2 * ListSize;  // candidates offered per split
+  localparam int unsigned CandW = 4;
+  localparam int unsigned PePerPath = 32;
+  localparam int unsigned ChLlrW = 6;  // channel LLR, -31..+31
+  localparam int unsigned LlrW = 8;  // internal LLR, -127..+127
+  localparam int unsigned PmW = 10;  // path metric above the common base
+  localparam int unsigned PmBaseW = 16;  // common base and full metric
+  localparam int unsigned CrcW = 24;
+  localparam int unsigned CrcUnmasked = 8;  // p_0..p_7 carry no RNTI
+  localparam int unsigned AMin = 12;
+  localparam int unsigned AMax = 140;
+  localparam int unsigned AW = 8;
+  localparam int unsigned KMin = AMin + CrcW;
+  localparam int unsigned KMax = AMax + CrcW;
+  localparam int unsigned KW = 8;
+
+  // PDCCH RESOURCES
+  localparam int unsigned AlNum = 5;  // AL 1, 2, 4, 8, 16
+  localparam int unsigned AlCodeW = 3;
+  localparam int unsigned CceNum = 75;
+  localparam int unsigned CceW = 7;
+  localparam int unsigned LlrPerCce = 108;
+  localparam int unsigned EMax = 16 * LlrPerCce;
+  localparam int unsigned EW = 11;
+  localparam int unsigned CandPerAl = 8;  // CCE starts per AL in a search job
+  localparam int unsigned CandCountW = 4;
+
+  // LLR BUFFER
+  localparam int unsigned BankNum = 2;
+  localparam int unsigned BankLlrs = 8192;
+  localparam int unsigned LlrsPerWord = 4;
+  localparam int unsigned BankWords = BankLlrs / LlrsPerWord;
+  localparam int unsigned WordAddrW = 11;
+  localparam int unsigned WordW = LlrsPerWord * ChLlrW;
+  localparam int unsigned LlrReadPorts = 4;
+  localparam int unsigned LlrReadLatency = 2;  // address to data, cycles
+
+  // CONFIGURATION AND JOBS
+  localparam int unsigned UeNum = 8;
+  localparam int unsigned UeW = 3;
+  localparam int unsigned RntiNum = 4;
+  localparam int unsigned RntiW = 16;
+  localparam int unsigned SizeNum = 2;
+  localparam int unsigned NidW = 10;
+  localparam int unsigned CinitW = 31;
+  localparam int unsigned SlotW = 16;
+  localparam int unsigned EpochW = 16;
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned SnrW = 16;  // signed, 0.01 dB
+  localparam int unsigned GainW = 16;
+  localparam int unsigned QueueDepth = 64;
+  localparam int unsigned QueueIdxW = 6;
+  localparam int unsigned DecEntries = 128;
+  localparam int unsigned DecIdxW = 7;
+  localparam int unsigned HitRecords = 256;
+  localparam int unsigned HitIdxW = 8;
+  localparam int unsigned HitCountW = 9;
+  localparam int unsigned CycleW = 16;
+  localparam int unsigned CoreNum = 2;
+  localparam int unsigned StrobeHoldCycles = 4;  // APB and pushes wait this long after a strobe
+
+  // SYMBOLS AND STREAMS
+  localparam int unsigned SymW = 16;
+  localparam int signed QpskAmplitude = 8192;
+  localparam int unsigned SymTdataW = 32;
+  localparam int unsigned SymTuserW = SeqW + 1;
+  localparam int unsigned LlrTdataW = 32;
+  localparam int unsigned LlrTuserW = SlotW + 1;
+  localparam int unsigned RptW = 64;
+  localparam logic [GainW-1:0] GainReset = 16'h00F8;
+
+  // APB
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+
+  // REGISTER MAP
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegSlot = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegSlotLoad = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegEpoch = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegCommit = 12'h01C;
+  localparam logic [ApbAddrW-1:0] RegAbort = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegGain = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegLlrDropCount = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegOverrunCount = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegLateCount = 12'h030;
+  localparam logic [ApbAddrW-1:0] RegSequence = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegGenDesc = 12'h100;  // 8 words
+  localparam logic [ApbAddrW-1:0] RegGenPush = 12'h120;
+  localparam logic [ApbAddrW-1:0] RegSrchDesc = 12'h140;  // 12 words
+  localparam logic [ApbAddrW-1:0] RegSrchPush = 12'h170;
+  localparam logic [ApbAddrW-1:0] RegShadowUe = 12'h400;  // 0x20 per UE
+  localparam logic [ApbAddrW-1:0] RegActiveUe = 12'h600;  // 0x20 per UE
+  localparam int unsigned GenDescWords = 8;
+  localparam int unsigned SrchDescWords = 12;
+  localparam int unsigned UeStride = 32;
+  localparam int unsigned UeWords = 5;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4850_5301;
+
+  // UE record word offsets
+  localparam logic [ApbAddrW-1:0] UeCtrl = 12'h000;
+  localparam logic [ApbAddrW-1:0] UeNrnti = 12'h004;
+  localparam logic [ApbAddrW-1:0] UeRnti01 = 12'h008;
+  localparam logic [ApbAddrW-1:0] UeRnti23 = 12'h00C;
+  localparam logic [ApbAddrW-1:0] UeSizes = 12'h010;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IrqPushFull = 0;
+  localparam int unsigned IrqLlrDrop = 1;
+  localparam int unsigned IrqLateCommit = 2;
+  localparam int unsigned IrqOverrun = 3;
+  localparam int unsigned IrqAddrError = 4;
+  localparam int unsigned IrqW = 5;
+
+  // STATUS CODES
+  typedef enum logic [2:0] {
+    StOk       = 3'd0,
+    StAborted  = 3'd1,
+    StOverrun  = 3'd2,
+    StLate     = 3'd3,
+    StInvalid  = 3'd4
+  } status_e;
+
+  typedef enum logic [1:0] {
+    RmRepeat   = 2'd0,
+    RmPuncture = 2'd1,
+    RmShorten  = 2'd2
+  } rm_mode_e;
+
+  // Aggregation level as a code: AL = 1 << code, codes 5..7 are invalid
+  typedef logic [AlCodeW-1:0] al_code_t;
+
+  // REPORT FLAGS
+  typedef struct packed {
+    logic truncated;  // symbol packet cut by abort or overrun
+    logic hits_dropped;  // hit RAM full
+    logic table_full;  // decode table full, later candidates skipped
+    logic skipped;  // candidate past CCE 74, zero size or K > E
+  } rpt_flags_t;
+
+  // UE RECORD
+  typedef struct packed {
+    logic valid;
+    logic [NidW-1:0] n_id;
+    logic [RntiW-1:0] n_rnti;
+    logic [RntiNum-1:0] rnti_valid;
+    logic [RntiNum-1:0][RntiW-1:0] rnti;
+    logic [SizeNum-1:0][AW-1:0] size;
+  } ue_cfg_t;
+
+  // DESCRIPTORS
+  typedef struct packed {
+    logic [AMax-1:0] payload;  // a_0 is bit A-1
+    logic [SlotW-1:0] slot;
+    logic [AW-1:0] a;
+    logic [RntiW-1:0] rnti;
+    logic [UeW-1:0] ue;
+    al_code_t al;
+    logic [CceW-1:0] cce;
+    logic signed [SnrW-1:0] snr;
+    logic noise_off;
+    logic loopback;
+    logic sym_out;
+  } gen_desc_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [UeW-1:0] ue;
+    logic [AlNum-1:0][CandCountW-1:0] count;
+    logic [AlNum-1:0][CandPerAl-1:0][CceW-1:0] cce;
+  } srch_desc_t;
+
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [EpochW-1:0] epoch;
+    status_e status;
+    ue_cfg_t cfg;  // snapshot read at dispatch
+  } job_meta_t;
+
+  typedef struct packed {
+    job_meta_t meta;
+    gen_desc_t desc;
+  } gen_job_t;
+
+  typedef struct packed {
+    job_meta_t meta;
+    srch_desc_t desc;
+  } srch_job_t;
+
+  // CODE CONSTRUCTION
+  typedef struct packed {
+    logic [KW-1:0] k;
+    logic [EW-1:0] e;
+  } cons_req_t;
+
+  typedef struct packed {
+    logic [NLog2W-1:0] n_log2;
+    rm_mode_e mode;
+    logic [NMax-1:0] info;  // information set over u positions
+  } cons_rsp_t;
+
+  // DECODE COMMAND AND RESULT
+  typedef struct packed {
+    logic [DecIdxW-1:0] entry;
+    logic generation;
+    logic [SlotW-1:0] slot;  // search window slot, for flush by tag
+    logic bank;
+    al_code_t al;
+    logic [CceW-1:0] cce;
+    logic [AW-1:0] a;
+    logic [CinitW-1:0] c_init;
+    cons_rsp_t cons;
+  } dec_cmd_t;
+
+  typedef struct packed {
+    logic [DecIdxW-1:0] entry;
+    logic generation;
+    logic [ListSize-1:0] failed;
+    logic [ListSize-1:0][PmBaseW-1:0] metric;  // base plus path metric
+    logic [ListSize-1:0][CrcW-1:0] syndrome;
+    logic [ListSize-1:0][KMax-1:0] bits;  // CRC order, a_0 at bit 0
+    logic [CycleW-1:0] cycles;
+  } core_result_t;
+
+  // GENERATE STREAM BEAT
+  typedef struct packed {
+    logic has_symbol;  // clear on a token-only or closing beat
+    logic last;
+    logic [1:0] bits;  // f_2i at bit 1, f_2i+1 at bit 0
+    gen_job_t job;
+  } sym_beat_t;
+
+  // ABORT AND OVERRUN BROADCAST
+  typedef struct packed {
+    logic valid;
+    status_e status;  // StAborted or StOverrun
+    logic gen_en;
+    logic [SlotW-1:0] gen_slot;
+    logic srch_en;
+    logic [SlotW-1:0] srch_slot;
+  } kill_t;
+
+  // REPORT HEADER, beat 0 of every report
+  typedef struct packed {
+    logic [2:0] reserved;
+    logic [HitCountW-1:0] hit_count;
+    rpt_flags_t flags;
+    logic [EpochW-1:0] epoch;
+    logic reserved_ue;
+    logic [UeW-1:0] ue;
+    logic [SlotW-1:0] slot;
+    logic [SeqW-1:0] seq;
+    logic is_search;
+    status_e status;
+  } rpt_header_t;
+
+  // GENERATE REPORT, beat 1
+  typedef struct packed {
+    logic [13:0] reserved;
+    logic [CceW-1:0] cce;
+    al_code_t al;
+    logic [AW-1:0] a;
+    logic [RntiW-1:0] rnti;
+    logic [15:0] symbols;
+  } rpt_gen_t;
+
+  // SEARCH HIT, first of four beats
+  typedef struct packed {
+    logic [12:0] reserved;
+    logic [PmBaseW-1:0] metric;
+    logic size_index;
+    logic [AW-1:0] a;
+    logic [CceW-1:0] cce;
+    al_code_t al;
+    logic [RntiW-1:0] rnti;
+  } rpt_hit_t;
+
+  // HELPERS
+  function automatic logic [EW-1:0] e_of_al(input al_code_t al);
+    return EW'(LlrPerCce) << al;
+  endfunction
+
+  function automatic logic [4:0] al_of_code(input al_code_t al);
+    return 5'd1 << al;
+  endfunction
+
+  function automatic logic [CinitW-1:0] c_init_of(input logic [RntiW-1:0] n_rnti,
+                                                    input logic [NidW-1:0] n_id);
+    return {n_rnti[14:0], 6'd0, n_id};
+  endfunction
+
+  // Signed distance of slot a after slot b, modulo 2^16
+  function automatic logic signed [SlotW-1:0] slot_diff(input logic [SlotW-1:0] a,
+                                                         input logic [SlotW-1:0] b);
+    return $signed(a - b);
+  endfunction
+
+endpackage
