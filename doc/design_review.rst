@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed twice by engineers who had no part in it, working from
+the requirements and the plan alone. Each row is a failing case they could
+show, its severity, what we changed, and the test or run that covers it. Rows
+R1 to R13 come from the first review and rows S1 to S6 from the second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - Noise-only candidate at A = 57, AL 4: the unmasked CRC bits fall late
+       in decode order and the list refills between checks, so the mean
+       decode time stays near 0.7 to 1.0 of a full decode against 0.45.
+     - high
+     - CRC rule at unmasked CRC bits, plus a metric stop at checkpoints with a
+       threshold table set from the floating-point model.
+     - ``make study`` (early-termination figure); the metric stop is not yet
+       built in the RTL
+   * - R2
+     - ``sizes=39,100`` with ``al1=0,1``: (AL 1, A 100) gives K = 124 > E = 108
+       and construction stalls both pipelines.
+     - high
+     - hps_srch skips and flags every (AL, size) pair with A + 24 > 108 AL;
+       INVALID for K > E applies to generate jobs only; hps_cons asserts
+       K <= E.
+     - not yet covered
+   * - R3
+     - Both cores finish two cycles apart; while core 0's consumers are
+       walked, core 1 starts its next decode and its path registers no longer
+       hold the result.
+     - medium
+     - Each core latches its result in a result register that hps_srch
+       releases.
+     - not yet covered
+   * - R4
+     - Two UEs on a common search space push jobs ten cycles apart; the first
+       job's entry is already dispatched and the second decodes it again.
+     - medium
+     - A lookup matches any entry whose result walk has not begun.
+     - not yet covered
+   * - R5
+     - Abort while one generate job sends symbols and another is queued: the
+       queued job's ABORTED report overtakes the first job's report.
+     - medium
+     - Every job goes down its pipeline as a token and reports from its end.
+     - not yet covered
+   * - R6
+     - Abort during enumeration: the enumerator keeps allocating, the job
+       reports twice or a stale entry feeds a reused index; a job in the
+       dispatch register escapes; a whole-unit flush of hps_cons kills a job
+       of another slot.
+     - high
+     - Abort and overrun act by slot tag at every stage including the dispatch
+       register, enumerator, walk and report assembly; hps_cons flushes per
+       client; results carry a generation bit; a job index is reused only when
+       its last entry is freed.
+     - not yet covered
+   * - R7
+     - Commit every slot: a search job still queued two strobes later needs
+       an epoch no longer held; a job aborted before its slot has no epoch;
+       LATE and OVERRUN overlap.
+     - high
+     - Epoch and status in the tag flops of every entry; LATE means pushed
+       after the window closed, OVERRUN means the window closed while queued
+       or in flight.
+     - not yet covered
+   * - R8
+     - Overrun while the symbol stream is stalled: dropping ``tvalid`` breaks
+       AXI4-Stream, and the next job's symbols join the open packet.
+     - medium
+     - The held beat is delivered, then one beat with ``tlast`` and the
+       truncated bit; ``tuser`` carries the sequence number; the report gives
+       the symbol count.
+     - not yet covered
+   * - R9
+     - A loopback job at AL 16 is aborted after 400 symbols and a search of
+       that slot decodes the partial codeword.
+     - medium
+     - An aborted or overrun loopback job clears the valid bits of its CCE
+       range in one cycle.
+     - not yet covered
+   * - R10
+     - Reset in mid-packet with the source not reset: every later LLR lands
+       shifted.
+     - medium
+     - The slot number on every beat and a first-beat bit; after reset beats
+       are dropped until a first beat.
+     - not yet covered
+   * - R11
+     - The 200-slot reconfiguration run and the FER runs cannot fit a
+       ten-minute CI test.
+     - high
+     - Long runs are their own make targets; CI runs short versions;
+       simulator speed is measured at the first top-level test.
+     - not yet covered
+   * - R12
+     - At FER 1e-2 over 2,000 frames a 30-error limit fails by chance 1.3% of
+       the time for an exact match.
+     - medium
+     - SNR point from 10^5 floating-point frames; the bit-exact model at
+       1.1e-2 or less over 10^5 frames; RTL frames match the model bit for
+       bit.
+     - ``make study``; the RTL FER run is not yet covered
+   * - R13
+     - A 16x16 multiply followed by an add does not fit 1.667 ns at the slow
+       corner.
+     - medium
+     - Every multiply in hps_chan has its own stage.
+     - not yet covered (no synthesis run)
+   * - S1
+     - At an unmasked CRC bit the hard-decision rule drops the correct path
+       whenever that LLR has the wrong sign, and a floating-point reference
+       with the same rule hides the loss.
+     - high
+     - Each path offers only the candidate that agrees with its CRC value,
+       with the usual penalty; the reference SNR comes from a plain
+       floating-point CRC-aided list decoder.
+     - ``make study``
+   * - S2
+     - Metric-stop thresholds indexed by N and K serve AL 4, 8 and 16 with one
+       value although repetition combining scales the metrics.
+     - high
+     - The table is indexed by aggregation level and K bin; thresholds are
+       derived for every level.
+     - ``make study``; the metric stop is not yet built in the RTL
+   * - S3
+     - A push that completes in the strobe cycle is stamped with the old
+       epoch, or escapes the late check.
+     - high
+     - No APB access completes during strobe processing, so the push is
+       judged against the new slot and epoch; pushes and dispatch wait for
+       the tag compares.
+     - not yet covered
+   * - S4
+     - After a reset the slot counter restarts at 0 and LLR packets tagged
+       with system slot numbers wait for about 150 ms.
+     - high
+     - ``SLOT_LOAD`` loads the counter at a strobe; until then strobes are
+       ignored and LLR beats are accepted and dropped.
+     - not yet covered
+   * - S5
+     - A search report stalled across the strobe that closes its window, or
+       across an abort, has no defined outcome: its status is already sent
+       and its hit records may be reused.
+     - medium
+     - The status is fixed when the header is offered; hit records are freed
+       after ``tlast``.
+     - not yet covered
+   * - S6
+     - AL 16 frames near the accuracy point reach path metrics above 1,023,
+       every candidate saturates and the list chooses by index.
+     - medium
+     - Metrics are 10-bit differences above a 16-bit common base that takes
+       the smallest live metric after every selection.
+     - ``make study`` (saturation count)

@@ -1,0 +1,614 @@
+Interface
+=========
+
+The block has one clock, one synchronous active-low reset, a slot strobe, an
+APB4 slave for control and job pushes, one AXI4-Stream input for receive LLRs
+and two AXI4-Stream outputs, one for generated symbols and one for reports.
+Every port is sampled and driven on the rising edge of ``clk``. Widths and
+register offsets are named in ``hps_pkg``, and the C header ``sw/hps_regs.h``
+carries the same offsets and fields for host software.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``clk``
+     - in
+     - 1
+     - 600 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``slot_strobe``
+     - in
+     - 1
+     - one-cycle pulse at each slot boundary, at least 64 cycles apart
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - write and read data
+   * - ``pstrb``
+     - in
+     - 4
+     - byte enables for read-write registers
+   * - ``pprot``
+     - in
+     - 3
+     - ignored
+   * - ``pready``
+     - out
+     - 1
+     - low inserts wait states
+   * - ``pslverr``
+     - out
+     - 1
+     - error, valid with ``pready``
+   * - ``s_axis_llr_tvalid``, ``s_axis_llr_tready``, ``s_axis_llr_tlast``
+     - in, out, in
+     - 1
+     - receive LLR stream handshake and packet end
+   * - ``s_axis_llr_tdata``
+     - in
+     - 32
+     - four 6-bit LLRs, LLR j in bits 8j+5..8j
+   * - ``s_axis_llr_tuser``
+     - in
+     - 17
+     - bits 15:0 slot number of the packet, bit 16 first beat
+   * - ``m_axis_sym_tvalid``, ``m_axis_sym_tready``, ``m_axis_sym_tlast``
+     - out, in, out
+     - 1
+     - symbol stream handshake and packet end
+   * - ``m_axis_sym_tdata``
+     - out
+     - 32
+     - bits 15:0 I, bits 31:16 Q, signed
+   * - ``m_axis_sym_tuser``
+     - out
+     - 9
+     - bits 7:0 job sequence number, bit 8 truncated
+   * - ``m_axis_rpt_tvalid``, ``m_axis_rpt_tready``, ``m_axis_rpt_tlast``
+     - out, in, out
+     - 1
+     - report stream handshake and packet end
+   * - ``m_axis_rpt_tdata``
+     - out
+     - 64
+     - report beat
+   * - ``irq``
+     - out
+     - 1
+     - level, OR of the enabled sticky bits of ``IRQ_STATUS``
+
+All three streams follow AXI4-Stream: a beat transfers in a cycle where
+``tvalid`` and ``tready`` are both high, and once ``tvalid`` is high it stays
+high with ``tdata``, ``tuser`` and ``tlast`` unchanged until the beat
+transfers. ``tkeep`` and ``tstrb`` are not used; every beat is full.
+
+Reset
+-----
+
+``rst_n`` low for at least one cycle resets every piece of control state: the
+queues, the slot counter and its loaded flag, the epoch counter, both
+configuration banks and the shadow bank, staging registers, counters, sticky
+status, the decode table, the hit memory pointers, both cores, the LLR valid
+bits and the stream framing state. RAM contents are not reset, and the valid
+bits and queue pointers make that invisible.
+
+While ``rst_n`` is low, ``pready``, ``s_axis_llr_tready``,
+``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid`` are low, so no port accepts or
+offers a transfer. In the first cycle with ``rst_n`` high every port may
+transfer: an APB access completes with reset values, an LLR beat is accepted
+(and dropped, see below), and a push is queued. A reset in the middle of a
+packet ends that packet without ``tlast``; the sink must discard it. Jobs in
+the queues and in flight at a reset produce no report. The reset is the only
+way a job ends without one.
+
+Slot timeline
+-------------
+
+A slot is 75,000 cycles at 600 MHz. Slots are numbered modulo 2^16, and
+"before" and "after" compare slot numbers by their signed 16-bit difference.
+
+After reset no slot runs and strobes are ignored until the host has written
+``SLOT_LOAD`` with its ARM bit. The next strobe then loads the slot counter with
+``SLOT_LOAD.VALUE`` and starts that slot. Every later strobe starts the next
+slot, unless ``SLOT_LOAD`` is armed again, in which case that strobe loads the
+new value instead of counting. Loading lets the block follow a source that kept
+running across a reset.
+
+The strobe that begins slot s does, in this order, in the cycles of strobe
+processing:
+
+1. The slot counter becomes s. An armed commit whose target is s or earlier
+   applies: the shadow bank is copied into the active bank of parity epoch + 1
+   and the epoch counter increments. The epoch now in force is the epoch of
+   slot s.
+2. Generate jobs of slot s - 1 and search jobs of slot s - 2 that are still
+   queued or in flight end with status OVERRUN.
+3. Queued jobs tagged s take the epoch of slot s.
+4. Bank s mod 2 has its valid bits cleared. It becomes the fill bank of slot s.
+   Bank (s - 1) mod 2 is sealed and becomes the search bank of slot s - 1.
+5. The generate window of slot s and the search window of slot s - 1 open.
+
+Strobe processing takes ``StrobeHoldCycles`` (4) cycles starting with the
+strobe cycle. No APB access completes in these cycles (``pready`` is low), and
+no job is dispatched or pushed. An access that arrives in the strobe cycle is
+therefore completed after the strobe and is judged against the new slot and
+epoch.
+
+.. list-table:: Windows
+   :header-rows: 1
+
+   * - job or data tagged s
+     - runs during
+     - reads or writes
+   * - generate job
+     - slot s
+     - symbols out, loopback LLRs into bank s mod 2
+   * - LLR packet
+     - slot s
+     - bank s mod 2
+   * - search job
+     - slot s + 1
+     - bank s mod 2, configuration of epoch(s)
+
+A job whose window has not opened blocks its queue. Host software pushes jobs
+of one queue in slot order.
+
+Epochs
+------
+
+Each slot carries the epoch in force after its starting strobe. A job carries
+the epoch of its own slot: a generate or search job tagged s reports epoch(s)
+and runs with the active bank of that epoch's parity. A job pushed for a slot
+that has already started (the current slot, or for a search job the previous
+slot) takes that slot's epoch at the push. Any other job takes the current
+epoch at the push and is restamped by the strobe that begins its slot.
+
+At dispatch the job's whole UE record is read from the active bank of its
+epoch's parity in one cycle and travels with the job. Nothing after dispatch
+reads the register file, so a job never mixes fields of two epochs. The bank
+overwritten by a commit last served an epoch whose search window has closed at
+or before that strobe.
+
+Register map
+------------
+
+All registers are 32 bits wide. Read-write registers honour ``pstrb``.
+Write-only registers read as zero. An access to an address not listed
+completes with ``pslverr`` and sets ``IRQ_STATUS.ADDR_ERROR``. Writes to
+read-only registers are ignored without error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x48505301
+     - block identifier
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - 0
+     - 6:0 GEN_COUNT (queued generate jobs), 14:8 SRCH_COUNT, 16 COMMIT_ARMED,
+       17 SLOT_LOADED, 18 SLOT_LOAD_ARMED
+   * - 0x008
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT, 3 OVERRUN, 4 ADDR_ERROR
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x010
+     - ``SLOT``
+     - RO
+     - 0
+     - 15:0 current slot (0 until loaded)
+   * - 0x014
+     - ``SLOT_LOAD``
+     - RW
+     - 0
+     - 15:0 VALUE, 31 ARM (cleared by hardware when the value is loaded)
+   * - 0x018
+     - ``EPOCH``
+     - RO
+     - 0
+     - 15:0 epoch in force
+   * - 0x01C
+     - ``COMMIT``
+     - RW
+     - 0
+     - 15:0 TARGET slot; a write arms a commit, 31 ARMED (read only, cleared
+       when the commit applies)
+   * - 0x020
+     - ``ABORT``
+     - WO
+     - 0
+     - 15:0 slot to abort; each write aborts once
+   * - 0x024
+     - ``GAIN``
+     - RW
+     - 0x00F8
+     - 15:0 LLR quantizer gain
+   * - 0x028
+     - ``LLR_DROP_COUNT``
+     - RW
+     - 0
+     - 31:0 dropped LLR beats, saturating; a write loads the value
+   * - 0x02C
+     - ``OVERRUN_COUNT``
+     - RW
+     - 0
+     - 31:0 jobs ended with OVERRUN, saturating; a write loads the value
+   * - 0x030
+     - ``LATE_COUNT``
+     - RW
+     - 0
+     - 31:0 jobs marked LATE at the push, saturating; a write loads the value
+   * - 0x034
+     - ``SEQUENCE``
+     - RO
+     - 0
+     - 7:0 sequence number of the next generate push, 15:8 of the next search
+       push
+   * - 0x100 to 0x11C
+     - ``GEN_DESC0`` to ``GEN_DESC7``
+     - RW
+     - 0
+     - generate descriptor staging, see below
+   * - 0x120
+     - ``GEN_PUSH``
+     - WO
+     - 
+     - a write pushes the staged generate descriptor
+   * - 0x140 to 0x16C
+     - ``SRCH_DESC0`` to ``SRCH_DESC11``
+     - RW
+     - 0
+     - search descriptor staging, see below
+   * - 0x170
+     - ``SRCH_PUSH``
+     - WO
+     - 
+     - a write pushes the staged search descriptor
+   * - 0x400 + 0x20 u
+     - shadow UE u record, five words
+     - RW
+     - 0
+     - u = 0..7, see below
+   * - 0x600 + 0x20 u
+     - active UE u record, five words
+     - RO
+     - 0
+     - the active bank of the epoch in force
+   * - 0x800 to 0xBFF
+     - metric-stop threshold table
+     - 
+     - 
+     - reserved for the decoder's threshold table; not built, accesses
+       complete with ``pslverr``
+
+UE record, at offsets 0x00 to 0x10 of a record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - fields
+   * - 0x00
+     - ``UE_CTRL``
+     - 0 VALID, 7:4 RNTI_VALID (one bit per RNTI), 25:16 N_ID
+   * - 0x04
+     - ``UE_NRNTI``
+     - 15:0 n_RNTI for scrambling (zero for a common search space)
+   * - 0x08
+     - ``UE_RNTI01``
+     - 15:0 RNTI 0, 31:16 RNTI 1
+   * - 0x0C
+     - ``UE_RNTI23``
+     - 15:0 RNTI 2, 31:16 RNTI 3
+   * - 0x10
+     - ``UE_SIZES``
+     - 7:0 SIZE0, 15:8 SIZE1 (payload bits A; zero means unused)
+
+Generate descriptor
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0 to 4
+     - payload, a 160-bit little-endian number whose low A bits are the DCI
+       (payload bit a_0, the first into the CRC, is bit A - 1); bits above A
+       are ignored
+   * - 5
+     - 15:0 SLOT, 23:16 A
+   * - 6
+     - 15:0 RNTI (CRC mask), 18:16 UE, 21:19 AL code (AL = 2^code, 0 to 4),
+       28:22 CCE (first CCE)
+   * - 7
+     - 15:0 SNR in 0.01 dB (signed), 16 NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT
+
+A generate job is INVALID when its UE is not valid in the job's epoch, A is
+outside 12 to 140, the AL code is above 4, K = A + 24 exceeds E = 108 AL, or
+CCE + AL exceeds 75.
+
+Search descriptor
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0
+     - 15:0 SLOT, 18:16 UE
+   * - 1
+     - 3:0 count of AL 1 starts, 7:4 AL 2, 11:8 AL 4, 15:12 AL 8, 19:16 AL 16
+       (0 to 8 each; larger counts are taken as 8)
+   * - 2 + 2 c + w
+     - CCE starts of AL code c: start i is in bits 8(i mod 4)+6..8(i mod 4) of
+       word 2 + 2c + i div 4
+       
+A search job is INVALID when its UE is not valid in the job's epoch.
+
+Its candidates are enumerated in the order AL code 0 to 4, start index 0 to
+count - 1, size index 0 and 1. A candidate is skipped and the report's
+SKIPPED flag set when its CCE + AL exceeds 75, its size is zero or outside 12
+to 140, or A + 24 exceeds 108 AL. SIZE1 equal to SIZE0 is ignored without a
+flag. A candidate names the same decode as every other candidate of the
+window with the same AL, CCE, A and c_init, and that decode runs once.
+
+Commands
+--------
+
+Host software and the testbench write commands as text, one per line. Numbers
+are decimal or 0x-prefixed hexadecimal. Fields not given take the defaults
+listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - command
+     - register writes
+   * - ``cfg ue=U rnti=R0[,R1..R3] nid=N sizes=S0[,S1] [nrnti=X] [valid=0]``
+     - shadow record of UE U: ``UE_CTRL`` (VALID 1 unless valid=0,
+       RNTI_VALID one bit per RNTI given, N_ID), ``UE_NRNTI`` (default 0),
+       ``UE_RNTI01``, ``UE_RNTI23``, ``UE_SIZES`` (S1 default 0)
+   * - ``commit slot=T``
+     - ``COMMIT`` with TARGET T
+   * - ``gen slot=S ue=U rnti=R a=A al=L cce=C dci=0xH [snr_db=X] [loop=0|1] [sym=0|1]``
+     - ``GEN_DESC0`` to ``GEN_DESC7`` then ``GEN_PUSH``; AL L in {1, 2, 4, 8,
+       16}; without snr_db NOISE_OFF is set; loop and sym default to 1
+   * - ``search slot=S ue=U [al1=c,..] [al2=..] [al4=..] [al8=..] [al16=..]``
+     - ``SRCH_DESC0`` to ``SRCH_DESC11`` then ``SRCH_PUSH``
+   * - ``abort slot=S``
+     - ``ABORT`` with slot S
+
+A report is printed in the same form: ``report slot= ue= status= seq= epoch=``
+then, for a generate job, ``rnti= al= cce= size= symbols=``, and for each hit
+of a search job, ``hit rnti= al= cce= size= payload= metric= cycles=``.
+
+Receive LLR stream
+------------------
+
+One packet carries the LLRs of one slot in CCE order from LLR 0. Beat b
+carries bank LLRs 4b to 4b + 3 and is written to bank word b. ``tuser[15:0]``
+holds the packet's slot on every beat, and ``tuser[16]`` marks the first beat.
+A bank holds 2,048 words. A candidate at (AL, cce) occupies bank LLRs 108 cce
+to 108 cce + 108 AL - 1.
+
+.. list-table:: Beat handling
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - no first beat seen since reset, or the slot counter not yet loaded
+     - accepted, dropped, counted
+   * - packet slot equals the current slot
+     - written to the fill bank
+   * - packet slot after the current slot
+     - waits, ``tready`` low, until that slot starts
+   * - packet slot before the current slot, including the rest of a packet
+       whose slot ended while it was open
+     - accepted, dropped, counted
+   * - beat past word 2,047
+     - accepted, dropped, counted
+   * - first beat in the middle of a packet
+     - starts a new packet at word 0
+   * - loopback write in the same cycle
+     - the loopback write goes first, the beat waits one cycle
+
+Every dropped beat increments ``LLR_DROP_COUNT`` and sets
+``IRQ_STATUS.LLR_DROP``. A word of the fill bank that no beat and no loopback
+write has reached since the slot started reads as four zero LLRs. When a
+stream beat and a loopback write reach the same word in different cycles, the
+later write holds.
+
+Symbol stream
+-------------
+
+A generate job with SYM_OUT set sends one packet of E / 2 symbols, symbol i
+carrying the QPSK pair (f_2i, f_2i+1) with I = 8192 (1 - 2 f_2i) and
+Q = 8192 (1 - 2 f_2i+1) plus noise unless NOISE_OFF, saturated to 16 bits.
+``tuser[7:0]`` is the job's sequence number on every beat and ``tlast`` marks
+the last symbol. A job that is aborted or overrun after its packet has started
+delivers the beat it holds, then one extra beat with ``tlast`` and
+``tuser[8]`` set and ``tdata`` zero, and no further symbols. A job that did not
+start its packet sends none. Backpressure on the stream stalls the generate
+chain.
+
+Report stream
+-------------
+
+Every job yields one report packet. Reports of one queue leave in queue order;
+generate and search reports interleave at packet boundaries in either order.
+Beat 0 is the header.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 2:0
+     - status: 0 OK, 1 ABORTED, 2 OVERRUN, 3 LATE, 4 INVALID
+   * - 3
+     - 0 generate report, 1 search report
+   * - 11:4
+     - job sequence number
+   * - 27:12
+     - slot
+   * - 30:28
+     - UE
+   * - 47:32
+     - epoch of the job
+   * - 48
+     - SKIPPED: a candidate was skipped
+   * - 49
+     - TABLE_FULL: the decode table was full, later candidates skipped
+   * - 50
+     - HITS_DROPPED: the hit memory was full
+   * - 51
+     - TRUNCATED: the symbol packet was cut
+   * - 60:52
+     - number of hits that follow
+   * - 63:61, 31
+     - zero
+
+A generate report has one more beat: bits 15:0 the number of symbols produced,
+31:16 RNTI, 39:32 A, 42:40 AL code, 49:43 CCE. Its ``tlast`` is on that beat.
+
+A search report has four beats per hit after the header. With no hits the
+header carries ``tlast``.
+
+.. list-table:: Hit beats
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 1
+     - 15:0, 18:16, 25:19, 33:26, 34, 50:35
+     - RNTI, AL code, CCE, A, size index, path metric (base plus metric)
+   * - 2
+     - 15:0, 63:16
+     - decode cycles, payload bits 47:0
+   * - 3
+     - 63:0
+     - payload bits 111:48
+   * - 4
+     - 27:0
+     - payload bits 139:112
+
+The payload is the decoded DCI in the descriptor's form (a_0 is bit A - 1).
+Hits are ordered by candidate enumeration order, then by RNTI index. For each
+candidate and each valid RNTI of the UE, the hit is the path with the smallest
+full metric (ties to the lower path index) that has not failed and whose
+syndrome s has s[23:16] = 0 and s[15:0] = RNTI. A candidate gives at most one
+hit per RNTI.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - meaning
+   * - OK
+     - ran to the end; a search report carries zero or more hits
+   * - ABORTED
+     - an ``ABORT`` write named the job's slot while the job was queued or in
+       flight
+   * - OVERRUN
+     - the job's window closed while it was queued or in flight
+   * - LATE
+     - the job was pushed after its window had closed and did not run
+   * - INVALID
+     - the descriptor was rejected at dispatch and the job did not run
+
+A job keeps the first status other than OK that it receives. A job that will
+not run still passes through its pipeline and reports behind every earlier job
+of its queue. A search report whose header beat has been offered on the
+report stream keeps its status, and its hits stay in the hit memory until its
+last beat has transferred.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests in one cycle
+     - outcome
+   * - ``COMMIT`` write and strobe
+     - the write completes after strobe processing, so the commit is armed for
+       a later strobe; a target equal to the slot just started applies at the
+       next strobe as a late commit
+   * - shadow write and the commit copy
+     - the write completes after the copy and belongs to the next epoch
+   * - second ``COMMIT`` before the first applies
+     - the second target replaces the first
+   * - push and strobe
+     - the push completes after strobe processing and is judged against the new
+       slot and epoch
+   * - push to a full queue
+     - ``pslverr``, nothing queued, ``IRQ_STATUS.PUSH_FULL`` set; a dispatch in
+       the same cycle does not make room for it
+   * - ``ABORT`` write and strobe
+     - the abort completes after strobe processing
+   * - ``ABORT`` and dispatch of a job of that slot
+     - the job is aborted in the dispatch register and reports ABORTED
+   * - ``ABORT`` and the last step of a job (its report already offered or its
+       decode result latched)
+     - a report already offered keeps its status; a job whose report has not
+       been offered reports ABORTED
+   * - ``ABORT`` of a slot and a push for that slot after the abort completed
+     - the pushed job runs normally
+   * - LLR packet end and strobe
+     - beats accepted before the new slot starts, at the end of strobe
+       processing, belong to the old slot; the rest of that packet is dropped
+   * - loopback and stream writes to one bank
+     - loopback first, the stream beat waits a cycle; on one word the later
+       write holds
+   * - both cores finishing together
+     - both results are held in their result registers; the search controller
+       walks core 0 first
+   * - reset in mid-packet (LLR stream)
+     - the partial packet is lost; beats are dropped until a first beat
+   * - reset in mid-packet (symbol or report stream)
+     - the packet ends without ``tlast``
+   * - reset during an APB access
+     - the access is lost; the first access after reset completes normally
