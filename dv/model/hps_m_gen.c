@@ -1,0 +1,284 @@
+#include "hps_m_gen.h"
+
+#include <string.h>
+
+#include "hps_rom.h"
+
+#define CRC24C_POLY 0xB2B117u /* x^24 term implied */
+#define CRC24C_MASK 0xFFFFFFu
+#define GOLD_MASK 0x7FFFFFFFu
+
+/* PAYLOAD AND CRC */
+
+void hps_m_payload_from_words(const uint32_t *words, int A, uint8_t *bits) {
+  for (int i = 0; i < A; i++) {
+    int position = A - 1 - i;
+    bits[i] = (uint8_t)((words[position >> 5] >> (position & 31)) & 1u);
+  }
+}
+
+void hps_m_payload_to_words(const uint8_t *bits, int A, uint32_t *words) {
+  memset(words, 0, sizeof(uint32_t) * (size_t)((A + 31) / 32));
+  for (int i = 0; i < A; i++) {
+    int position = A - 1 - i;
+    if (bits[i] & 1) words[position >> 5] |= 1u << (position & 31);
+  }
+}
+
+static uint32_t crc24c_step(uint32_t reg, unsigned bit) {
+  unsigned feedback = ((reg >> 23) ^ bit) & 1u;
+  reg = (reg << 1) & CRC24C_MASK;
+  return feedback ? reg ^ CRC24C_POLY : reg;
+}
+
+/* The 24 leading ones are fed bit by bit. Preloading the register with ones is
+   not the same thing for this register form. */
+static uint32_t dci_crc(const uint8_t *payload, int A) {
+  uint32_t reg = 0;
+  for (int i = 0; i < HPS_M_CRC_LEN; i++) reg = crc24c_step(reg, 1u);
+  for (int i = 0; i < A; i++) reg = crc24c_step(reg, payload[i] & 1u);
+  return reg;
+}
+
+void hps_m_crc_attach(const uint8_t *payload, int A, uint16_t rnti, uint8_t *c) {
+  uint32_t parity = dci_crc(payload, A) ^ rnti;
+  for (int i = 0; i < A; i++) c[i] = payload[i] & 1u;
+  for (int i = 0; i < HPS_M_CRC_LEN; i++) c[A + i] = (uint8_t)((parity >> (23 - i)) & 1u);
+}
+
+int hps_m_crc_il_pattern(int K, uint8_t *pattern) {
+  if (K < 1 || K > HPS_ROM_CRC_IL_PATTERN_LEN) return -1;
+  int offset = HPS_ROM_CRC_IL_PATTERN_LEN - K;
+  int k = 0;
+  for (int m = 0; m < HPS_ROM_CRC_IL_PATTERN_LEN; m++) {
+    if (hps_rom_crc_il_pattern[m] >= offset)
+      pattern[k++] = (uint8_t)(hps_rom_crc_il_pattern[m] - offset);
+  }
+  return k;
+}
+
+void hps_m_crc_interleave(const uint8_t *c, int K, uint8_t *c_il) {
+  uint8_t pattern[HPS_M_K_MAX];
+  hps_m_crc_il_pattern(K, pattern);
+  for (int k = 0; k < K; k++) c_il[k] = c[pattern[k]];
+}
+
+void hps_m_crc_deinterleave(const uint8_t *c_il, int K, uint8_t *c) {
+  uint8_t pattern[HPS_M_K_MAX];
+  hps_m_crc_il_pattern(K, pattern);
+  for (int k = 0; k < K; k++) c[pattern[k]] = c_il[k];
+}
+
+uint32_t hps_m_syndrome(const uint8_t *c, int A) {
+  uint32_t received = 0;
+  for (int i = 0; i < HPS_M_CRC_LEN; i++) received |= (uint32_t)(c[A + i] & 1u) << (23 - i);
+  return dci_crc(c, A) ^ received;
+}
+
+/* CODE CONSTRUCTION */
+
+static int ceil_log2(int x) {
+  int m = 0;
+  while ((1 << m) < x) m++;
+  return m;
+}
+
+int hps_m_subblock_index(int n, int N) {
+  int block = N / 32;
+  return hps_rom_subblock_pattern[(32 * n) / N] * block + n % block;
+}
+
+int hps_m_cons(int K, int E, hps_m_cons_t *cons) {
+  memset(cons, 0, sizeof(*cons));
+  if (K < 1 || K > HPS_M_K_MAX || E < K || E > HPS_M_E_MAX) return -1;
+
+  int m = ceil_log2(E);
+  int n1 = m;
+  if (8 * E <= 9 * (1 << (m - 1)) && 16 * K < 9 * E) n1 = m - 1;
+  int n2 = ceil_log2(8 * K);
+  int n = n1 < n2 ? n1 : n2;
+  if (n > HPS_M_N_MAX_LOG) n = HPS_M_N_MAX_LOG;
+  if (n < HPS_M_N_MIN_LOG) n = HPS_M_N_MIN_LOG;
+  int N = 1 << n;
+
+  cons->K = K;
+  cons->E = E;
+  cons->n = n;
+  cons->N = N;
+
+  /* rate-matching frozen set */
+  if (E >= N) {
+    cons->mode = HPS_M_MODE_REP;
+  } else if (16 * K <= 7 * E) {
+    cons->mode = HPS_M_MODE_PUNCT;
+    for (int i = 0; i < N - E; i++) cons->rm_frozen[hps_m_subblock_index(i, N)] = 1;
+    int T = (4 * E >= 3 * N) ? (3 * N - 2 * E + 3) / 4 : (9 * N - 4 * E + 15) / 16;
+    for (int i = 0; i < T; i++) cons->rm_frozen[i] = 1;
+  } else {
+    cons->mode = HPS_M_MODE_SHORT;
+    for (int i = E; i < N; i++) cons->rm_frozen[hps_m_subblock_index(i, N)] = 1;
+  }
+
+  /* K most reliable of the rest */
+  int taken = 0;
+  for (int r = HPS_ROM_REL_SEQ_LEN - 1; r >= 0 && taken < K; r--) {
+    int position = hps_rom_rel_seq[r];
+    if (position >= N || cons->rm_frozen[position]) continue;
+    cons->info[position] = 1;
+    taken++;
+  }
+  if (taken < K) return -1;
+
+  int j = 0;
+  for (int i = 0; i < N; i++)
+    if (cons->info[i]) cons->info_pos[j++] = (uint16_t)i;
+  return 0;
+}
+
+/* POLAR ENCODER */
+
+void hps_m_polar_encode(const uint8_t *c_il, const hps_m_cons_t *cons, uint8_t *d) {
+  int N = cons->N;
+  memset(d, 0, (size_t)N);
+  for (int j = 0; j < cons->K; j++) d[cons->info_pos[j]] = c_il[j] & 1u;
+
+  for (int half = 1; half < N; half <<= 1)
+    for (int base = 0; base < N; base += 2 * half)
+      for (int i = base; i < base + half; i++) d[i] ^= d[i + half];
+}
+
+/* GOLD SEQUENCE */
+
+uint32_t hps_m_c_init(uint16_t n_rnti, uint16_t n_id) {
+  return (((uint32_t)n_rnti << 16) + n_id) & GOLD_MASK;
+}
+
+void hps_m_gold(uint32_t c_init, int length, uint8_t *c) {
+  uint32_t x1 = 1;
+  uint32_t x2 = c_init & GOLD_MASK;
+  for (int step = 0; step < HPS_M_GOLD_ADVANCE + length; step++) {
+    if (step >= HPS_M_GOLD_ADVANCE) c[step - HPS_M_GOLD_ADVANCE] = (uint8_t)((x1 ^ x2) & 1u);
+    uint32_t new1 = (x1 ^ (x1 >> 3)) & 1u;
+    uint32_t new2 = (x2 ^ (x2 >> 1) ^ (x2 >> 2) ^ (x2 >> 3)) & 1u;
+    x1 = (x1 >> 1) | (new1 << 30);
+    x2 = (x2 >> 1) | (new2 << 30);
+  }
+}
+
+/* RATE MATCHING AND MAPPING */
+
+int hps_m_rate_match(const uint8_t *d, const hps_m_cons_t *cons, int E, uint8_t *e) {
+  if (E != cons->E) return -1;
+  int N = cons->N;
+  uint8_t y[HPS_M_N_MAX];
+  for (int n = 0; n < N; n++) y[n] = d[hps_m_subblock_index(n, N)];
+
+  for (int k = 0; k < E; k++) {
+    if (cons->mode == HPS_M_MODE_REP)
+      e[k] = y[k % N];
+    else if (cons->mode == HPS_M_MODE_PUNCT)
+      e[k] = y[k + N - E];
+    else
+      e[k] = y[k];
+  }
+  return 0;
+}
+
+void hps_m_scramble(const uint8_t *e, int E, uint32_t c_init, uint8_t *f) {
+  uint8_t c[HPS_M_E_MAX];
+  hps_m_gold(c_init, E, c);
+  for (int k = 0; k < E; k++) f[k] = (e[k] ^ c[k]) & 1u;
+}
+
+void hps_m_qpsk(const uint8_t *f, int E, int16_t *iq) {
+  for (int k = 0; k < E; k++)
+    iq[k] = (int16_t)(f[k] ? -HPS_M_SYMBOL_AMPLITUDE : HPS_M_SYMBOL_AMPLITUDE);
+}
+
+int hps_m_encode_dci(const uint8_t *payload, int A, uint16_t rnti, uint16_t n_rnti,
+                     uint16_t n_id, int al, hps_m_dci_t *out) {
+  memset(out, 0, sizeof(*out));
+  if (A < HPS_M_A_MIN || A > HPS_M_A_MAX) return -1;
+  if (al != 1 && al != 2 && al != 4 && al != 8 && al != 16) return -1;
+
+  int K = A + HPS_M_CRC_LEN;
+  int E = HPS_M_LLRS_PER_CCE * al;
+  if (hps_m_cons(K, E, &out->cons) != 0) return -1;
+
+  out->A = A;
+  out->K = K;
+  out->E = E;
+  out->al = al;
+  out->rnti = rnti;
+  out->n_rnti = n_rnti;
+  out->n_id = n_id;
+  out->c_init = hps_m_c_init(n_rnti, n_id);
+
+  hps_m_crc_attach(payload, A, rnti, out->c);
+  hps_m_crc_interleave(out->c, K, out->c_il);
+  hps_m_polar_encode(out->c_il, &out->cons, out->d);
+  hps_m_rate_match(out->d, &out->cons, E, out->e);
+  hps_m_scramble(out->e, E, out->c_init, out->f);
+  hps_m_qpsk(out->f, E, out->iq);
+  return 0;
+}
+
+/* QUANTIZER AND BANK WORDS */
+
+int8_t hps_m_quantize(int16_t x, uint16_t gain) {
+  int64_t scaled = (int64_t)x * gain + (1 << 15);
+  int64_t llr = scaled >= 0 ? scaled >> 16 : -((-scaled + 0xFFFF) >> 16);
+  if (llr > HPS_M_CHAN_LLR_MAX) llr = HPS_M_CHAN_LLR_MAX;
+  if (llr < -HPS_M_CHAN_LLR_MAX) llr = -HPS_M_CHAN_LLR_MAX;
+  return (int8_t)llr;
+}
+
+void hps_m_demap(const int16_t *iq, int E, uint16_t gain, int8_t *llr) {
+  for (int k = 0; k < E; k++) llr[k] = hps_m_quantize(iq[k], gain);
+}
+
+uint32_t hps_m_bank_word(const int8_t *llr) {
+  uint32_t word = 0;
+  for (int j = 0; j < 4; j++) word |= ((uint32_t)llr[j] & 0x3Fu) << (6 * j);
+  return word;
+}
+
+void hps_m_bank_unword(uint32_t word, int8_t *llr) {
+  for (int j = 0; j < 4; j++) {
+    int value = (int)((word >> (6 * j)) & 0x3Fu);
+    llr[j] = (int8_t)(value >= 32 ? value - 64 : value);
+  }
+}
+
+/* RATE RECOVERY */
+
+int hps_m_rate_recover(const int8_t *bank, int cce, int al, int K, int A, uint32_t c_init,
+                       const hps_m_cons_t *cons, int8_t *llr) {
+  int E = HPS_M_LLRS_PER_CCE * al;
+  if (al != 1 && al != 2 && al != 4 && al != 8 && al != 16) return -1;
+  if (E != cons->E || K != cons->K || A + HPS_M_CRC_LEN != K) return -1;
+  if (cce < 0 || cce + al > HPS_M_CCE_COUNT) return -1;
+
+  uint8_t c[HPS_M_E_MAX];
+  int lambda[HPS_M_E_MAX];
+  hps_m_gold(c_init, E, c);
+  const int8_t *window = bank + HPS_M_LLRS_PER_CCE * cce;
+  for (int k = 0; k < E; k++) lambda[k] = c[k] ? -window[k] : window[k];
+
+  int N = cons->N;
+  for (int n = 0; n < N; n++) {
+    int y;
+    if (cons->mode == HPS_M_MODE_REP) {
+      y = 0;
+      for (int k = n; k < E; k += N) y += lambda[k];
+      if (y > HPS_M_LLR_MAX) y = HPS_M_LLR_MAX;
+      if (y < -HPS_M_LLR_MAX) y = -HPS_M_LLR_MAX;
+    } else if (cons->mode == HPS_M_MODE_PUNCT) {
+      y = n < N - E ? 0 : lambda[n - (N - E)];
+    } else {
+      y = n < E ? lambda[n] : HPS_M_LLR_MAX;
+    }
+    llr[hps_m_subblock_index(n, N)] = (int8_t)y;
+  }
+  return 0;
+}

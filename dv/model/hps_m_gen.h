@@ -1,0 +1,102 @@
+#ifndef HPS_M_GEN_H
+#define HPS_M_GEN_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SIZES */
+#define HPS_M_A_MIN 12
+#define HPS_M_A_MAX 140
+#define HPS_M_CRC_LEN 24
+#define HPS_M_CRC_UNMASKED 8
+#define HPS_M_K_MAX (HPS_M_A_MAX + HPS_M_CRC_LEN)
+#define HPS_M_N_MIN_LOG 5
+#define HPS_M_N_MAX_LOG 9
+#define HPS_M_N_MAX (1 << HPS_M_N_MAX_LOG)
+#define HPS_M_LLRS_PER_CCE 108
+#define HPS_M_AL_MAX 16
+#define HPS_M_E_MAX (HPS_M_LLRS_PER_CCE * HPS_M_AL_MAX)
+#define HPS_M_CCE_COUNT 75 /* CCEs in a slot */
+#define HPS_M_BANK_LLRS 8192
+#define HPS_M_SYMBOL_AMPLITUDE 8192
+#define HPS_M_GAIN_RESET 0x00F8
+#define HPS_M_CHAN_LLR_MAX 31
+#define HPS_M_LLR_MAX 127
+#define HPS_M_GOLD_ADVANCE 1600
+
+/* CODE CONSTRUCTION */
+typedef enum {
+  HPS_M_MODE_REP = 0,
+  HPS_M_MODE_PUNCT = 1,
+  HPS_M_MODE_SHORT = 2
+} hps_m_mode_t;
+
+typedef struct {
+  int32_t K;
+  int32_t E;
+  int32_t n;
+  int32_t N;
+  int32_t mode;                      /* hps_m_mode_t */
+  uint8_t info[HPS_M_N_MAX];         /* 1 at information positions of u, N entries used */
+  uint8_t rm_frozen[HPS_M_N_MAX];    /* 1 where rate matching freezes u */
+  uint16_t info_pos[HPS_M_K_MAX];    /* ascending, K entries used */
+} hps_m_cons_t;
+
+/* ENCODED DCI */
+typedef struct {
+  int32_t A;
+  int32_t K;
+  int32_t E;
+  int32_t al;
+  uint16_t rnti;
+  uint16_t n_rnti;
+  uint16_t n_id;
+  uint32_t c_init;
+  hps_m_cons_t cons;
+  uint8_t c[HPS_M_K_MAX];            /* payload then CRC, RNTI applied */
+  uint8_t c_il[HPS_M_K_MAX];         /* after CRC interleaving */
+  uint8_t d[HPS_M_N_MAX];            /* codeword */
+  uint8_t e[HPS_M_E_MAX];            /* rate matched */
+  uint8_t f[HPS_M_E_MAX];            /* scrambled */
+  int16_t iq[HPS_M_E_MAX];           /* I of symbol i at 2i, Q at 2i + 1 */
+} hps_m_dci_t;
+
+/* PAYLOAD AND CRC */
+void hps_m_payload_from_words(const uint32_t *words, int A, uint8_t *bits);
+void hps_m_payload_to_words(const uint8_t *bits, int A, uint32_t *words);
+void hps_m_crc_attach(const uint8_t *payload, int A, uint16_t rnti, uint8_t *c);
+int hps_m_crc_il_pattern(int K, uint8_t *pattern);
+void hps_m_crc_interleave(const uint8_t *c, int K, uint8_t *c_il);
+void hps_m_crc_deinterleave(const uint8_t *c_il, int K, uint8_t *c);
+uint32_t hps_m_syndrome(const uint8_t *c, int A);
+
+/* CONSTRUCTION AND ENCODING */
+int hps_m_subblock_index(int n, int N);
+int hps_m_cons(int K, int E, hps_m_cons_t *cons);
+void hps_m_polar_encode(const uint8_t *c_il, const hps_m_cons_t *cons, uint8_t *d);
+
+/* RATE MATCHING, SCRAMBLING, MAPPING */
+uint32_t hps_m_c_init(uint16_t n_rnti, uint16_t n_id);
+void hps_m_gold(uint32_t c_init, int length, uint8_t *c);
+int hps_m_rate_match(const uint8_t *d, const hps_m_cons_t *cons, int E, uint8_t *e);
+void hps_m_scramble(const uint8_t *e, int E, uint32_t c_init, uint8_t *f);
+void hps_m_qpsk(const uint8_t *f, int E, int16_t *iq);
+int hps_m_encode_dci(const uint8_t *payload, int A, uint16_t rnti, uint16_t n_rnti,
+                     uint16_t n_id, int al, hps_m_dci_t *out);
+
+/* RECEIVE SIDE */
+int8_t hps_m_quantize(int16_t x, uint16_t gain);
+void hps_m_demap(const int16_t *iq, int E, uint16_t gain, int8_t *llr);
+uint32_t hps_m_bank_word(const int8_t *llr);
+void hps_m_bank_unword(uint32_t word, int8_t *llr);
+int hps_m_rate_recover(const int8_t *bank, int cce, int al, int K, int A, uint32_t c_init,
+                       const hps_m_cons_t *cons, int8_t *llr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

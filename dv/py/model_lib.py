@@ -1,0 +1,518 @@
+import ctypes
+import os
+import pathlib
+import subprocess
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+MODEL_DIR = ROOT / "dv" / "model"
+BUILD_DIR = ROOT / "build" / "model_gen"
+LIBRARY = BUILD_DIR / "libhpsm.so"
+SOURCE_LIST = BUILD_DIR / "libhpsm.sources"
+
+A_MIN = 12
+A_MAX = 140
+CRC_LEN = 24
+K_MAX = A_MAX + CRC_LEN
+N_MAX = 512
+LLRS_PER_CCE = 108
+E_MAX = LLRS_PER_CCE * 16
+CCE_COUNT = 75
+BANK_LLRS = 8192
+GAIN_RESET = 0x00F8
+MODES = {0: "REP", 1: "PUNCT", 2: "SHORT"}
+
+_library = None
+
+
+# BUILD
+
+def _sources():
+    return sorted(MODEL_DIR.glob("*.c"))
+
+
+def _stale(sources):
+    if not LIBRARY.exists() or not SOURCE_LIST.exists():
+        return True
+    if SOURCE_LIST.read_text() != "\n".join(str(path) for path in sources):
+        return True
+    built = LIBRARY.stat().st_mtime
+    inputs = sources + sorted(MODEL_DIR.glob("*.h"))
+    return any(path.stat().st_mtime > built for path in inputs)
+
+
+def build():
+    sources = _sources()
+    if not _stale(sources):
+        return LIBRARY
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+
+    # Build under a private name and rename, so that a test running in
+    # parallel never loads a half-written library.
+    partial = BUILD_DIR / f"libhpsm.{os.getpid()}.so"
+    command = ["cc", "-O2", "-shared", "-fPIC", "-o", str(partial)] + [str(path) for path in sources] + ["-lm"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError("model build failed:\n" + " ".join(command) + "\n" + result.stderr)
+    os.replace(partial, LIBRARY)
+    SOURCE_LIST.write_text("\n".join(str(path) for path in sources))
+    return LIBRARY
+
+
+# STRUCTURES
+
+class Cons(ctypes.Structure):
+    _fields_ = [
+        ("K", ctypes.c_int32),
+        ("E", ctypes.c_int32),
+        ("n", ctypes.c_int32),
+        ("N", ctypes.c_int32),
+        ("mode", ctypes.c_int32),
+        ("info", ctypes.c_uint8 * N_MAX),
+        ("rm_frozen", ctypes.c_uint8 * N_MAX),
+        ("info_pos", ctypes.c_uint16 * K_MAX),
+    ]
+
+    def info_set(self):
+        return np.array(self.info_pos[: self.K], dtype=int)
+
+    def info_map(self):
+        return np.array(self.info[: self.N], dtype=int)
+
+    def rm_frozen_set(self):
+        return np.flatnonzero(np.array(self.rm_frozen[: self.N]))
+
+    def mode_name(self):
+        return MODES[self.mode]
+
+
+class Dci(ctypes.Structure):
+    _fields_ = [
+        ("A", ctypes.c_int32),
+        ("K", ctypes.c_int32),
+        ("E", ctypes.c_int32),
+        ("al", ctypes.c_int32),
+        ("rnti", ctypes.c_uint16),
+        ("n_rnti", ctypes.c_uint16),
+        ("n_id", ctypes.c_uint16),
+        ("c_init", ctypes.c_uint32),
+        ("cons", Cons),
+        ("c", ctypes.c_uint8 * K_MAX),
+        ("c_il", ctypes.c_uint8 * K_MAX),
+        ("d", ctypes.c_uint8 * N_MAX),
+        ("e", ctypes.c_uint8 * E_MAX),
+        ("f", ctypes.c_uint8 * E_MAX),
+        ("iq", ctypes.c_int16 * E_MAX),
+    ]
+
+    def bits(self, name, length):
+        return np.array(getattr(self, name)[:length], dtype=int)
+
+
+# LOADER
+
+_U8P = ctypes.POINTER(ctypes.c_uint8)
+_I8P = ctypes.POINTER(ctypes.c_int8)
+_I16P = ctypes.POINTER(ctypes.c_int16)
+_U32P = ctypes.POINTER(ctypes.c_uint32)
+
+_PROTOTYPES = {
+    "hps_m_payload_from_words": (None, [_U32P, ctypes.c_int, _U8P]),
+    "hps_m_payload_to_words": (None, [_U8P, ctypes.c_int, _U32P]),
+    "hps_m_crc_attach": (None, [_U8P, ctypes.c_int, ctypes.c_uint16, _U8P]),
+    "hps_m_crc_il_pattern": (ctypes.c_int, [ctypes.c_int, _U8P]),
+    "hps_m_crc_interleave": (None, [_U8P, ctypes.c_int, _U8P]),
+    "hps_m_crc_deinterleave": (None, [_U8P, ctypes.c_int, _U8P]),
+    "hps_m_syndrome": (ctypes.c_uint32, [_U8P, ctypes.c_int]),
+    "hps_m_subblock_index": (ctypes.c_int, [ctypes.c_int, ctypes.c_int]),
+    "hps_m_cons": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, ctypes.POINTER(Cons)]),
+    "hps_m_polar_encode": (None, [_U8P, ctypes.POINTER(Cons), _U8P]),
+    "hps_m_c_init": (ctypes.c_uint32, [ctypes.c_uint16, ctypes.c_uint16]),
+    "hps_m_gold": (None, [ctypes.c_uint32, ctypes.c_int, _U8P]),
+    "hps_m_rate_match": (ctypes.c_int, [_U8P, ctypes.POINTER(Cons), ctypes.c_int, _U8P]),
+    "hps_m_scramble": (None, [_U8P, ctypes.c_int, ctypes.c_uint32, _U8P]),
+    "hps_m_qpsk": (None, [_U8P, ctypes.c_int, _I16P]),
+    "hps_m_encode_dci": (
+        ctypes.c_int,
+        [_U8P, ctypes.c_int, ctypes.c_uint16, ctypes.c_uint16, ctypes.c_uint16, ctypes.c_int,
+         ctypes.POINTER(Dci)],
+    ),
+    "hps_m_quantize": (ctypes.c_int8, [ctypes.c_int16, ctypes.c_uint16]),
+    "hps_m_demap": (None, [_I16P, ctypes.c_int, ctypes.c_uint16, _I8P]),
+    "hps_m_bank_word": (ctypes.c_uint32, [_I8P]),
+    "hps_m_bank_unword": (None, [ctypes.c_uint32, _I8P]),
+    "hps_m_rate_recover": (
+        ctypes.c_int,
+        [_I8P, ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_uint32,
+         ctypes.POINTER(Cons), _I8P],
+    ),
+}
+
+
+def load():
+    global _library
+    if _library is None:
+        library = ctypes.CDLL(str(build()))
+        for name, (result, arguments) in _PROTOTYPES.items():
+            function = getattr(library, name)
+            function.restype = result
+            function.argtypes = arguments
+        _library = library
+    return _library
+
+
+# ARRAY HELPERS
+
+def _u8(values, length=None):
+    array = np.ascontiguousarray(values, dtype=np.uint8)
+    if length is not None and array.size < length:
+        array = np.concatenate([array, np.zeros(length - array.size, np.uint8)])
+    return array
+
+
+def _ptr(array, kind):
+    return array.ctypes.data_as(ctypes.POINTER(kind))
+
+
+# WRAPPERS
+
+def payload_from_words(words, A):
+    library = load()
+    words = np.ascontiguousarray(words, dtype=np.uint32)
+    bits = np.zeros(A, np.uint8)
+    library.hps_m_payload_from_words(_ptr(words, ctypes.c_uint32), A, _ptr(bits, ctypes.c_uint8))
+    return bits.astype(int)
+
+
+def payload_to_words(bits):
+    library = load()
+    bits = _u8(bits)
+    words = np.zeros((bits.size + 31) // 32, np.uint32)
+    library.hps_m_payload_to_words(_ptr(bits, ctypes.c_uint8), bits.size, _ptr(words, ctypes.c_uint32))
+    return words
+
+
+def crc_attach(payload, rnti):
+    library = load()
+    payload = _u8(payload)
+    c = np.zeros(payload.size + CRC_LEN, np.uint8)
+    library.hps_m_crc_attach(_ptr(payload, ctypes.c_uint8), payload.size, rnti, _ptr(c, ctypes.c_uint8))
+    return c.astype(int)
+
+
+def crc_il_pattern(K):
+    library = load()
+    pattern = np.zeros(K_MAX, np.uint8)
+    count = library.hps_m_crc_il_pattern(K, _ptr(pattern, ctypes.c_uint8))
+    return pattern[: max(count, 0)].astype(int)
+
+
+def crc_interleave(c):
+    library = load()
+    c = _u8(c)
+    c_il = np.zeros(c.size, np.uint8)
+    library.hps_m_crc_interleave(_ptr(c, ctypes.c_uint8), c.size, _ptr(c_il, ctypes.c_uint8))
+    return c_il.astype(int)
+
+
+def crc_deinterleave(c_il):
+    library = load()
+    c_il = _u8(c_il)
+    c = np.zeros(c_il.size, np.uint8)
+    library.hps_m_crc_deinterleave(_ptr(c_il, ctypes.c_uint8), c_il.size, _ptr(c, ctypes.c_uint8))
+    return c.astype(int)
+
+
+def syndrome(c, A):
+    library = load()
+    c = _u8(c)
+    return int(library.hps_m_syndrome(_ptr(c, ctypes.c_uint8), A))
+
+
+def cons(K, E):
+    library = load()
+    result = Cons()
+    status = library.hps_m_cons(K, E, ctypes.byref(result))
+    return result if status == 0 else None
+
+
+def polar_encode(c_il, construction):
+    library = load()
+    c_il = _u8(c_il)
+    d = np.zeros(N_MAX, np.uint8)
+    library.hps_m_polar_encode(_ptr(c_il, ctypes.c_uint8), ctypes.byref(construction), _ptr(d, ctypes.c_uint8))
+    return d[: construction.N].astype(int)
+
+
+def c_init(n_rnti, n_id):
+    return int(load().hps_m_c_init(n_rnti, n_id))
+
+
+def gold(seed, length):
+    library = load()
+    c = np.zeros(length, np.uint8)
+    library.hps_m_gold(seed, length, _ptr(c, ctypes.c_uint8))
+    return c.astype(int)
+
+
+def rate_match(d, construction):
+    library = load()
+    d = _u8(d, N_MAX)
+    e = np.zeros(E_MAX, np.uint8)
+    status = library.hps_m_rate_match(
+        _ptr(d, ctypes.c_uint8), ctypes.byref(construction), construction.E, _ptr(e, ctypes.c_uint8)
+    )
+    if status != 0:
+        raise ValueError("hps_m_rate_match refused its arguments")
+    return e[: construction.E].astype(int)
+
+
+def scramble(e, seed):
+    library = load()
+    e = _u8(e)
+    f = np.zeros(e.size, np.uint8)
+    library.hps_m_scramble(_ptr(e, ctypes.c_uint8), e.size, seed, _ptr(f, ctypes.c_uint8))
+    return f.astype(int)
+
+
+def qpsk(f):
+    library = load()
+    f = _u8(f)
+    iq = np.zeros(f.size, np.int16)
+    library.hps_m_qpsk(_ptr(f, ctypes.c_uint8), f.size, _ptr(iq, ctypes.c_int16))
+    return iq.astype(int)
+
+
+def encode_dci(payload, rnti, n_rnti, n_id, al):
+    library = load()
+    payload = _u8(payload)
+    result = Dci()
+    status = library.hps_m_encode_dci(
+        _ptr(payload, ctypes.c_uint8), payload.size, rnti, n_rnti, n_id, al, ctypes.byref(result)
+    )
+    return result if status == 0 else None
+
+
+def quantize(x, gain):
+    return int(load().hps_m_quantize(x, gain))
+
+
+def demap(iq, gain):
+    library = load()
+    iq = np.ascontiguousarray(iq, dtype=np.int16)
+    llr = np.zeros(iq.size, np.int8)
+    library.hps_m_demap(_ptr(iq, ctypes.c_int16), iq.size, gain, _ptr(llr, ctypes.c_int8))
+    return llr.astype(int)
+
+
+def bank_word(llrs):
+    llrs = np.ascontiguousarray(llrs, dtype=np.int8)
+    return int(load().hps_m_bank_word(_ptr(llrs, ctypes.c_int8)))
+
+
+def bank_unword(word):
+    llrs = np.zeros(4, np.int8)
+    load().hps_m_bank_unword(word, _ptr(llrs, ctypes.c_int8))
+    return llrs.astype(int)
+
+
+def rate_recover(bank, cce, al, A, seed, construction):
+    library = load()
+    bank = np.ascontiguousarray(bank, dtype=np.int8)
+    if bank.size != BANK_LLRS:
+        raise ValueError("a bank holds 8192 LLRs")
+    llr = np.zeros(N_MAX, np.int8)
+    status = library.hps_m_rate_recover(
+        _ptr(bank, ctypes.c_int8), cce, al, construction.K, A, seed, ctypes.byref(construction),
+        _ptr(llr, ctypes.c_int8)
+    )
+    if status != 0:
+        raise ValueError("hps_m_rate_recover refused its arguments")
+    return llr[: construction.N].astype(int)
+
+
+def has_symbol(name):
+    return hasattr(load(), name)
+
+
+# NOISE SOURCE
+
+class Chan(ctypes.Structure):
+    _fields_ = [
+        ("a", ctypes.c_uint32 * 4),
+        ("b", ctypes.c_uint32 * 4),
+        ("draws", ctypes.c_uint64),
+    ]
+
+
+class Sigma(ctypes.Structure):
+    _fields_ = [("mant", ctypes.c_uint32), ("shift", ctypes.c_int32)]
+
+
+class ChanTables(ctypes.Structure):
+    _fields_ = [
+        ("ln_base", ctypes.c_uint32 * 256),
+        ("ln_slope", ctypes.c_uint32 * 256),
+        ("ln_exp", ctypes.c_uint32 * 33),
+        ("sqrt_base", ctypes.c_uint32 * 192),
+        ("sqrt_slope", ctypes.c_uint32 * 192),
+        ("sin_base", ctypes.c_uint32 * 256),
+        ("sin_slope", ctypes.c_uint32 * 256),
+        ("sigma_mant", ctypes.c_uint32 * 101),
+        ("sigma_shift", ctypes.c_int32 * 101),
+        ("sigma_fine", ctypes.c_uint32 * 100),
+    ]
+
+
+_I32P = ctypes.POINTER(ctypes.c_int32)
+_CHANP = ctypes.POINTER(Chan)
+
+_PROTOTYPES.update({
+    "hps_m_chan_tables": (ctypes.POINTER(ChanTables), []),
+    "hps_m_chan_reset": (None, [_CHANP]),
+    "hps_m_chan_xoshiro": (ctypes.c_uint32, [_U32P]),
+    "hps_m_chan_radius": (ctypes.c_uint32, [ctypes.c_uint32]),
+    "hps_m_chan_sinq": (ctypes.c_uint32, [ctypes.c_uint32]),
+    "hps_m_chan_normal": (None, [ctypes.c_uint32, ctypes.c_uint32, _I32P, _I32P]),
+    "hps_m_chan_sigma": (None, [ctypes.c_int, ctypes.POINTER(Sigma)]),
+    "hps_m_chan_scale": (ctypes.c_int32, [ctypes.c_int32, ctypes.POINTER(Sigma)]),
+    "hps_m_chan_draw": (None, [_CHANP, _I32P, _I32P]),
+    "hps_m_chan_job": (None, [_CHANP, _I16P, ctypes.c_int, ctypes.c_int, ctypes.c_int, _I16P]),
+    "hps_m_chan_loopback": (ctypes.c_int, [_I16P, ctypes.c_int, ctypes.c_uint16, ctypes.c_int, _I8P]),
+    "hps_m_chan_normals": (None, [_CHANP, ctypes.c_int, _I32P]),
+})
+
+
+def chan_new():
+    chan = Chan()
+    load().hps_m_chan_reset(ctypes.byref(chan))
+    return chan
+
+
+def chan_tables():
+    tables = load().hps_m_chan_tables().contents
+    return {name: list(getattr(tables, name)) for name, _ in ChanTables._fields_}
+
+
+def chan_xoshiro(state):
+    words = (ctypes.c_uint32 * 4)(*state)
+    out = load().hps_m_chan_xoshiro(words)
+    return int(out), list(words)
+
+
+def chan_radius(a):
+    return int(load().hps_m_chan_radius(a))
+
+
+def chan_sinq(p):
+    return int(load().hps_m_chan_sinq(p))
+
+
+def chan_normal(a, b):
+    g_i = ctypes.c_int32()
+    g_q = ctypes.c_int32()
+    load().hps_m_chan_normal(a, b, ctypes.byref(g_i), ctypes.byref(g_q))
+    return g_i.value, g_q.value
+
+
+def chan_sigma(snr):
+    sigma = Sigma()
+    load().hps_m_chan_sigma(snr, ctypes.byref(sigma))
+    return sigma.mant, sigma.shift
+
+
+def chan_scale(g, mant, shift):
+    return int(load().hps_m_chan_scale(g, ctypes.byref(Sigma(mant, shift))))
+
+
+def chan_normals(chan, count):
+    g = np.zeros(2 * count, np.int32)
+    load().hps_m_chan_normals(ctypes.byref(chan), count, _ptr(g, ctypes.c_int32))
+    return g.astype(int)
+
+
+def chan_job(chan, iq, snr, noise_off=False):
+    iq = np.ascontiguousarray(iq, dtype=np.int16)
+    y = np.zeros(iq.size, np.int16)
+    load().hps_m_chan_job(ctypes.byref(chan), _ptr(iq, ctypes.c_int16), iq.size, snr, int(noise_off),
+                          _ptr(y, ctypes.c_int16))
+    return y.astype(int)
+
+
+def chan_loopback(y, gain, cce, bank):
+    y = np.ascontiguousarray(y, dtype=np.int16)
+    if bank.dtype != np.int8 or bank.size != BANK_LLRS or not bank.flags["C_CONTIGUOUS"]:
+        raise ValueError("the bank must be a contiguous int8 array of 8192 LLRs")
+    status = load().hps_m_chan_loopback(_ptr(y, ctypes.c_int16), y.size, gain, cce, _ptr(bank, ctypes.c_int8))
+    if status != 0:
+        raise ValueError("hps_m_chan_loopback refused its arguments")
+
+
+# LIST DECODER
+
+SCL_LIST = 8
+
+
+class SclPath(ctypes.Structure):
+    _fields_ = [
+        ("failed", ctypes.c_uint8),
+        ("metric", ctypes.c_uint16),
+        ("syndrome", ctypes.c_uint32),
+        ("bits", ctypes.c_uint8 * K_MAX),
+    ]
+
+
+class SclResult(ctypes.Structure):
+    _fields_ = [
+        ("path", SclPath * SCL_LIST),
+        ("leaves", ctypes.c_int),
+        ("terminated", ctypes.c_int),
+        ("saturations", ctypes.c_int),
+    ]
+
+
+_LAYOUT_PROBE = """#include <stddef.h>
+#include <stdio.h>
+#include "hps_m_scl.h"
+int main(void) {
+  printf("%zu %zu %zu %zu %zu %zu %zu %zu %zu\\n", sizeof(hps_m_scl_result_t), sizeof(hps_m_scl_path_t),
+         offsetof(hps_m_scl_path_t, failed), offsetof(hps_m_scl_path_t, metric),
+         offsetof(hps_m_scl_path_t, syndrome), offsetof(hps_m_scl_path_t, bits),
+         offsetof(hps_m_scl_result_t, leaves), offsetof(hps_m_scl_result_t, terminated),
+         offsetof(hps_m_scl_result_t, saturations));
+  return 0;
+}
+"""
+
+
+def scl_layout_matches():
+    # The result structures are mirrored here by hand, so their layout is
+    # compared against the header before the decoder is called.
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    source = BUILD_DIR / f"scl_layout.{os.getpid()}.c"
+    binary = BUILD_DIR / f"scl_layout.{os.getpid()}"
+    source.write_text(_LAYOUT_PROBE)
+    result = subprocess.run(["cc", "-O2", "-I", str(MODEL_DIR), "-o", str(binary), str(source)],
+                            capture_output=True, text=True)
+    source.unlink()
+    if result.returncode != 0:
+        return False, result.stderr
+    output = subprocess.run([str(binary)], capture_output=True, text=True).stdout.split()
+    binary.unlink()
+    expected = [ctypes.sizeof(SclResult), ctypes.sizeof(SclPath), SclPath.failed.offset, SclPath.metric.offset,
+                SclPath.syndrome.offset, SclPath.bits.offset, SclResult.leaves.offset,
+                SclResult.terminated.offset, SclResult.saturations.offset]
+    actual = [int(value) for value in output]
+    return actual == expected, f"header layout {actual}, binding {expected}"
+
+
+def scl_decode(llr, construction, A):
+    library = load()
+    function = library.hps_m_scl_decode
+    function.restype = ctypes.c_int
+    function.argtypes = [_I8P, ctypes.POINTER(Cons), ctypes.c_int, ctypes.POINTER(SclResult)]
+    llr = np.ascontiguousarray(np.concatenate([llr, np.zeros(N_MAX - len(llr))]), dtype=np.int8)
+    result = SclResult()
+    status = function(_ptr(llr, ctypes.c_int8), ctypes.byref(construction), A, ctypes.byref(result))
+    return status, result
