@@ -1,0 +1,369 @@
+// Polar code construction shared by the generate and search clients.
+module hps_cons
+  import hps_pkg::*;
+  import hps_rom_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          hps_cons_if.server gen_port,
+          hps_cons_if.server srch_port
+);
+
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned RelRows = (NMax + NMax / 2 + NMax / 4 + NMax / 8 + NMax / 16) / Lanes;
+  localparam int unsigned RelRowW = $clog2(RelRows);
+  localparam int unsigned RowCountW = NAddrW - LaneW + 1;
+  localparam int unsigned Blocks = 32;
+  localparam int unsigned BlockW = $clog2(Blocks);
+  localparam int unsigned ShiftW = 3;  // n - 5, 0..4
+  localparam int unsigned LogW = 4;  // ceil(log2 E) up to 11
+  localparam int unsigned BoundW = NAddrW + 1;  // position bounds up to 512
+  localparam int unsigned ProdW = 16;  // 9 E, 16 K and their kin
+
+  typedef logic [Lanes-1:0][NAddrW-1:0] rel_row_t;
+  typedef logic [RelRows-1:0][Lanes-1:0][NAddrW-1:0] rel_table_t;
+  typedef logic [Blocks-1:0][BlockW-1:0] block_table_t;
+
+  typedef enum logic [2:0] {
+    Idle,
+    SizeLog,
+    SizeN,
+    SizeMode,
+    Walk,
+    Drain,
+    Respond
+  } state_e;
+
+  typedef enum logic {
+    OwnerGen,
+    OwnerSrch
+  } owner_e;
+
+  // ROM TABLES
+
+  // First row of the reliability order of mother code 2^n inside the row table
+  function automatic int unsigned row_base(int unsigned n_log2);
+    int unsigned base = 0;
+    for (int unsigned m = NLog2Min; m < n_log2; m++) begin
+      base += (1 << m) / Lanes;
+    end
+    return base;
+  endfunction
+
+  // The reliability sequence restricted to positions below N for each N, most
+  // reliable first, eight positions a row. A walk never meets a position >= N.
+  function automatic rel_table_t build_rel_table();
+    rel_table_t  table_rows;
+    int unsigned count;
+    for (int unsigned row = 0; row < RelRows; row++) begin
+      table_rows[row] = '0;
+    end
+    for (int unsigned n_log2 = NLog2Min; n_log2 <= NLog2Max; n_log2++) begin
+      count = 0;
+      for (int index = REL_SEQ_LEN - 1; index >= 0; index--) begin
+        if (int'(REL_SEQ[index]) < (1 << n_log2)) begin
+          table_rows[row_base(n_log2)+count/Lanes][count%Lanes] = NAddrW'(REL_SEQ[index]);
+          count++;
+        end
+      end
+    end
+    return table_rows;
+  endfunction
+
+  function automatic block_table_t build_block_inverse();
+    block_table_t inverse = '0;
+    for (int unsigned index = 0; index < Blocks; index++) begin
+      inverse[SUBBLOCK_PATTERN[index]] = BlockW'(index);
+    end
+    return inverse;
+  endfunction
+
+  localparam rel_table_t RelTable = build_rel_table();
+  localparam block_table_t BlockInverse = build_block_inverse();
+
+  // Bit length of value - 1, i.e. ceil(log2 value) for value >= 1
+  function automatic logic [LogW-1:0] ceil_log2(input logic [EW-1:0] value);
+    logic [  EW-1:0] below = value - EW'(1);
+    logic [LogW-1:0] length = '0;
+    for (int unsigned bit_index = 0; bit_index < EW; bit_index++) begin
+      if (below[bit_index]) begin
+        length = LogW'(bit_index + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  // Position n of y for u position u: inverse of the sub-block interleaver
+  function automatic logic [NAddrW-1:0] subblock_inverse(input logic [NAddrW-1:0] position,
+                                                         input logic [ShiftW-1:0] shift);
+    logic [BlockW-1:0] block = BlockW'(position >> shift);
+    logic [NAddrW-1:0] low_mask = ~({NAddrW{1'b1}} << shift);
+    return (NAddrW'(BlockInverse[block]) << shift) | (position & low_mask);
+  endfunction
+
+  // ARBITER
+  state_e state;
+  owner_e owner;
+  logic prefer_srch;
+  logic gen_request;
+  logic srch_request;
+  logic grant_srch;
+  logic accept;
+  logic owner_flush;
+  cons_req_t request;
+
+  assign gen_request = gen_port.req_valid && !gen_port.flush;
+  assign srch_request = srch_port.req_valid && !srch_port.flush;
+  assign grant_srch = srch_request && (prefer_srch || !gen_request);
+  assign gen_port.req_ready = rst_n && state == Idle && gen_request && !grant_srch;
+  assign srch_port.req_ready = rst_n && state == Idle && grant_srch;
+  assign accept = gen_port.req_ready || srch_port.req_ready;
+  assign request = grant_srch ? srch_port.req : gen_port.req;
+  assign owner_flush = owner == OwnerSrch ? srch_port.flush : gen_port.flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_srch <= 1'b0;
+    end else if (accept) begin
+      prefer_srch <= !grant_srch;
+    end
+  end
+
+  // SIZE AND MODE
+  logic [KW-1:0] k_q;
+  logic [EW-1:0] e_q;
+  logic [LogW-1:0] e_log_q;
+  logic [LogW-1:0] k8_log_q;
+  logic low_rate_q;
+  logic [NLog2W-1:0] n_log2_q;
+  rm_mode_e mode_q;
+  logic [BoundW-1:0] punct_below_q;
+  logic [BoundW-1:0] head_below_q;
+  logic [BoundW-1:0] short_from_q;
+  logic [ShiftW-1:0] shift_q;
+
+  logic [NLog2W-1:0] n1;
+  logic [NLog2W-1:0] n_pick;
+  logic [ProdW-1:0] n_full;
+  logic [ProdW-1:0] e_wide;
+  logic [ProdW-1:0] k_wide;
+  logic [ProdW-1:0] head_large;
+  logic [ProdW-1:0] head_small;
+
+  assign e_wide = ProdW'(e_q);
+  assign k_wide = ProdW'(k_q);
+  assign n_full = ProdW'(1) << n_log2_q;
+
+  always_comb begin
+    n1 = NLog2W'(e_log_q);
+    if (e_log_q != '0 && 8 * e_wide <= 9 * (ProdW'(1) << (e_log_q - LogW'(1))) && low_rate_q) begin
+      n1 = NLog2W'(e_log_q - LogW'(1));
+    end
+    n_pick = n1 < NLog2W'(k8_log_q) ? n1 : NLog2W'(k8_log_q);
+    if (n_pick > NLog2W'(NLog2Max)) begin
+      n_pick = NLog2W'(NLog2Max);
+    end
+    if (n_pick < NLog2W'(NLog2Min)) begin
+      n_pick = NLog2W'(NLog2Min);
+    end
+  end
+
+  // ceil(3N/4 - E/2) and ceil(9N/16 - E/4), both positive under puncturing
+  assign head_large = (3 * n_full - 2 * e_wide + ProdW'(3)) >> 2;
+  assign head_small = (9 * n_full - 4 * e_wide + ProdW'(15)) >> 4;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      k_q <= request.k;
+      e_q <= request.e;
+    end
+    if (state == SizeLog) begin
+      e_log_q <= ceil_log2(e_q);
+      k8_log_q <= ceil_log2(EW'(k_q)) + LogW'(3);
+      low_rate_q <= 16 * k_wide < 9 * e_wide;
+    end
+    if (state == SizeN) begin
+      n_log2_q <= n_pick;
+      shift_q  <= ShiftW'(n_pick - NLog2W'(NLog2Min));
+    end
+    if (state == SizeMode) begin
+      punct_below_q <= '0;
+      head_below_q  <= '0;
+      short_from_q  <= BoundW'(NMax);
+      if (e_wide >= n_full) begin
+        mode_q <= RmRepeat;
+      end else if (16 * k_wide <= 7 * e_wide) begin
+        mode_q <= RmPuncture;
+        punct_below_q <= BoundW'(n_full - e_wide);
+        head_below_q <= BoundW'(4 * e_wide >= 3 * n_full ? head_large : head_small);
+      end else begin
+        mode_q <= RmShorten;
+        short_from_q <= BoundW'(e_wide);
+      end
+    end
+  end
+
+  // RELIABILITY WALK
+  logic [RelRowW-1:0] row_q;
+  logic [RowCountW-1:0] rows_left_q;
+  logic [KW-1:0] remain_q;
+  logic issue;
+
+  assign issue = state == Walk && rows_left_q != '0 && remain_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_q <= '0;
+      rows_left_q <= '0;
+    end else if (state == SizeMode) begin
+      row_q <= RelRowW'((n_full - ProdW'(NMin)) >> LaneW);
+      rows_left_q <= RowCountW'(n_full >> LaneW);
+    end else if (issue) begin
+      row_q <= row_q + RelRowW'(1);
+      rows_left_q <= rows_left_q - RowCountW'(1);
+    end
+  end
+
+  // Stage 1: row read
+  logic read_valid_q;
+  rel_row_t read_row_q;
+
+  // Stage 2: exclusion by rate matching
+  logic keep_valid_q;
+  logic [Lanes-1:0] keep_q;
+  rel_row_t keep_row_q;
+  logic [Lanes-1:0] keep;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [NAddrW-1:0] y_index;
+      y_index = subblock_inverse(read_row_q[lane], shift_q);
+      keep[lane] = !(BoundW'(y_index) < punct_below_q || BoundW'(read_row_q[lane]) < head_below_q ||
+                     BoundW'(y_index) >= short_from_q);
+    end
+  end
+
+  // Stage 3: first K kept positions
+  logic pick_valid_q;
+  logic [Lanes-1:0] pick_q;
+  rel_row_t pick_row_q;
+  logic [Lanes-1:0] pick;
+  logic [LaneW:0] kept_count;
+
+  always_comb begin
+    logic [LaneW:0] ahead;
+    ahead = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      pick[lane] = keep_valid_q && keep_q[lane] && KW'(ahead) < remain_q;
+      ahead += (LaneW + 1)'(keep_q[lane]);
+    end
+    kept_count = ahead;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      keep_valid_q <= 1'b0;
+      pick_valid_q <= 1'b0;
+    end else if (!(state == Walk || state == Drain) || owner_flush) begin
+      read_valid_q <= 1'b0;
+      keep_valid_q <= 1'b0;
+      pick_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= issue;
+      keep_valid_q <= read_valid_q;
+      pick_valid_q <= keep_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_row_q <= RelTable[row_q];
+    keep_row_q <= read_row_q;
+    keep_q <= keep;
+    pick_row_q <= keep_row_q;
+    pick_q <= pick;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remain_q <= '0;
+    end else if (state == SizeMode) begin
+      remain_q <= k_q;
+    end else if (keep_valid_q) begin
+      remain_q <= KW'(kept_count) >= remain_q ? '0 : remain_q - KW'(kept_count);
+    end
+  end
+
+  // Stage 4: bitmap
+  logic [NMax-1:0] info_q;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      info_q <= '0;
+    end else if (pick_valid_q) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (pick_q[lane]) begin
+          info_q[pick_row_q[lane]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // CONTROL
+  logic walk_done;
+  logic rsp_taken;
+
+  assign walk_done = !issue && !read_valid_q && !keep_valid_q && !pick_valid_q;
+  assign rsp_taken = state == Respond && (owner == OwnerSrch ? srch_port.rsp_ready : gen_port.rsp_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= Idle;
+      owner <= OwnerGen;
+    end else if (state != Idle && owner_flush) begin
+      state <= Idle;
+    end else begin
+      unique case (state)
+        Idle: begin
+          if (accept) begin
+            state <= SizeLog;
+            owner <= grant_srch ? OwnerSrch : OwnerGen;
+          end
+        end
+        SizeLog: state <= SizeN;
+        SizeN: state <= SizeMode;
+        SizeMode: state <= Walk;
+        Walk: begin
+          if (!issue) begin
+            state <= Drain;
+          end
+        end
+        Drain: begin
+          if (walk_done) begin
+            state <= Respond;
+          end
+        end
+        Respond: begin
+          if (rsp_taken) begin
+            state <= Idle;
+          end
+        end
+        default: state <= Idle;
+      endcase
+    end
+  end
+
+  // RESPONSE
+  cons_rsp_t response;
+
+  assign response.n_log2 = n_log2_q;
+  assign response.mode = mode_q;
+  assign response.info = info_q;
+
+  assign gen_port.rsp_valid = rst_n && state == Respond && owner == OwnerGen;
+  assign gen_port.rsp = response;
+  assign srch_port.rsp_valid = rst_n && state == Respond && owner == OwnerSrch;
+  assign srch_port.rsp = response;
+
+endmodule
