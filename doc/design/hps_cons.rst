@@ -1,0 +1,159 @@
+hps_cons
+========
+
+hps_cons builds the polar code for one (K, E) request at a time. It derives N
+and the rate-matching mode with integer compares, then walks the reliability
+sequence eight positions a cycle from the most reliable end and sets the first
+K positions that rate matching leaves usable in a 512-bit information bitmap.
+It serves two clients, hps_dci for generate jobs and hps_srch for search
+entries.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - port
+     - modport
+     - use
+   * - ``gen_port``
+     - ``hps_cons_if.server``
+     - generate client (hps_dci)
+   * - ``srch_port``
+     - ``hps_cons_if.server``
+     - search client (hps_srch)
+
+The response holds ``n_log2``, ``mode`` (repetition, puncturing or
+shortening) and ``info``, bit u set for an information position u. It is
+driven on both ports, and ``rsp_valid`` is raised only on the port of the
+client that owns the request.
+
+Arbitration
+-----------
+
+A request is accepted only when the engine is idle, so one request is in
+progress at a time and the response must be taken before the next is
+accepted. When both clients ask in the same idle cycle, the one that was not
+served last wins. A client's request is never accepted in a cycle where that
+client asserts ``flush``.
+
+Normal operation
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - state
+     - cycles
+     - work
+   * - size, log
+     - 1
+     - ceil(log2 E), ceil(log2 8K) = 3 + ceil(log2 K), 16K < 9E
+   * - size, N
+     - 1
+     - n1 from 8E <= 9 2^(ceil(log2 E) - 1), n = max(min(n1, n2, 9), 5)
+   * - size, mode
+     - 1
+     - mode, bounds of the excluded ranges, walk start
+   * - walk
+     - up to N/8
+     - one row of eight positions a cycle
+   * - drain
+     - 3 to 4
+     - the walk pipeline empties
+   * - respond
+     - 1 or more
+     - response offered until taken
+
+From acceptance to ``rsp_valid`` takes at most N/8 + 8 cycles, 12 for N = 32
+and 72 for N = 512. The walk stops once K positions are picked, so repetition
+at N = 512 answers within 31 cycles. The bound checked by verification is
+N/8 + 16.
+
+Reliability rows
+~~~~~~~~~~~~~~~~
+
+The 1,024-entry reliability sequence of ``hps_rom_pkg`` is reordered at
+elaboration into one table per N, holding only positions below N, most
+reliable first, eight to a row (N/8 rows for each N, 124 rows in all). A walk
+reads one row a cycle and never meets a position at or above N, which is why
+N = 32 also takes only four rows.
+
+Exclusion test
+~~~~~~~~~~~~~~
+
+Each position u of a row is tested on its own, with no search. With
+B = N/32, the inverse of the sub-block interleaver is
+J^-1(u) = Q(u div B) B + (u mod B), where Q is the inverse of the 32-entry
+pattern, also built at elaboration. Position u is excluded when:
+
+- puncturing and J^-1(u) < N - E (punctured)
+- puncturing and u < T, with T = ceil(3N/4 - E/2) when 4E >= 3N and
+  T = ceil(9N/16 - E/4) otherwise
+- shortening and J^-1(u) >= E (shortened)
+
+Repetition excludes nothing.
+
+Walk pipeline
+~~~~~~~~~~~~~
+
+The walk is four stages: row read, exclusion test, pick and bitmap write. The
+pick stage keeps a count of positions still wanted and picks a kept lane when
+the number of kept lanes ahead of it in the row is below that count, so the
+K-th pick is exact even within a row. Rows issued after the count reaches
+zero pick nothing.
+
+Special cases
+-------------
+
+Flush
+~~~~~
+
+``flush`` from the client that owns the request in progress returns the
+engine to idle at the next edge, from any state including respond, and the
+response is never offered. A flush from the other client only blocks that
+client's own request in that cycle. A client must hold ``req_valid`` and
+``rsp_ready`` low while it flushes and may drop ``req_valid`` without a
+handshake only in a flush cycle.
+
+Requests
+~~~~~~~~
+
+Requests must have 1 <= K <= E and E <= 1,728. hps_srch never sends K > E,
+and hps_dci sends only checked descriptors. Should a walk run out of usable
+positions before K picks, the response carries the positions found. No request
+of the verification sweep, which holds every PDCCH pair, does so.
+
+Reset
+~~~~~
+
+``req_ready`` and ``rsp_valid`` are forced low during reset. A request in
+progress at reset is lost.
+
+Verification
+------------
+
+The testbench under ``dv/unit/cons`` drives both ports, each with its own
+client model, against ``hps_m_cons`` of the C reference model over DPI. The
+requests are every K from 36 to 164 against E of 108, 216, 432, 864 and 1,728
+(K <= E), and every K from 4 to 31 against every E from K to 80, which covers
+N = 32 and 64 in all three modes. The clients add random gaps, response
+backpressure, flushes both before and after acceptance, and two resets in
+mid-traffic with the request held over the reset. A flushed or reset request
+is sent again, so every pair is checked once.
+
+The bound checker ``hps_cons_chk`` holds:
+
+- ports quiet during reset
+- K <= E, K > 0 and E <= 1,728 on every accepted request
+- one grant at a time, no grant while a request is in progress, no grant in a
+  flush cycle
+- requests held until accepted or flushed, responses held until taken
+- a response only on the owner's port, none after its owner's flush
+- a client quiet during its flush
+- n in 5 to 9, no position at or above N and exactly K positions in the
+  response
+- the response within N/8 + 16 cycles of acceptance

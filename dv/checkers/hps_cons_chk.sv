@@ -1,0 +1,172 @@
+// Bound checker of the code construction unit.
+module hps_cons_chk
+  import hps_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          hps_cons_if.server gen_port,
+          hps_cons_if.server srch_port
+);
+
+  // Failures are counted so that a testbench can refuse to pass after one
+  int unsigned failures = 0;
+
+  function automatic void report_failure(input string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  localparam int unsigned LatencyMargin = 16;
+  localparam int unsigned LatencyW = 8;
+
+  // ENGINE TRACKING
+  logic busy_q;
+  logic [KW-1:0] k_q;
+  logic [LatencyW-1:0] age_q;
+  logic gen_accept;
+  logic srch_accept;
+  logic gen_done;
+  logic srch_done;
+  logic owner_srch_q;
+
+  assign gen_accept = gen_port.req_valid && gen_port.req_ready;
+  assign srch_accept = srch_port.req_valid && srch_port.req_ready;
+  assign gen_done = (gen_port.rsp_valid && gen_port.rsp_ready) || (!owner_srch_q && gen_port.flush);
+  assign srch_done = (srch_port.rsp_valid && srch_port.rsp_ready) || (owner_srch_q && srch_port.flush);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      owner_srch_q <= 1'b0;
+      age_q <= '0;
+    end else if (gen_accept || srch_accept) begin
+      busy_q <= 1'b1;
+      owner_srch_q <= srch_accept;
+      k_q <= srch_accept ? srch_port.req.k : gen_port.req.k;
+      age_q <= '0;
+    end else if (busy_q && (owner_srch_q ? srch_done : gen_done)) begin
+      busy_q <= 1'b0;
+    end else if (busy_q && age_q != '1) begin
+      age_q <= age_q + LatencyW'(1);
+    end
+  end
+
+  function automatic logic info_ok(input logic [NLog2W-1:0] n_log2, input logic [NMax-1:0] info,
+                                   input logic [KW-1:0] k);
+    logic [NMax-1:0] above_n;
+    int unsigned ones;
+    above_n = {NMax{1'b1}} << (1 << n_log2);
+    ones = $countones(info);
+    return n_log2 >= NLog2W'(NLog2Min) && n_log2 <= NLog2W'(NLog2Max) && (info & above_n) == '0 &&
+        ones == int'(k);
+  endfunction
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !gen_port.req_ready && !srch_port.req_ready &&
+                   !gen_port.rsp_valid && !srch_port.rsp_valid)
+  else report_failure("a_reset_quiet");
+
+  // REQUESTS
+  a_k_within_e :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (gen_accept || srch_accept) |->
+                   (srch_accept ? EW'(srch_port.req.k) <= srch_port.req.e && srch_port.req.k != '0 :
+                    EW'(gen_port.req.k) <= gen_port.req.e && gen_port.req.k != '0) &&
+                   (srch_accept ? srch_port.req.e : gen_port.req.e) <= EW'(EMax))
+  else report_failure("a_k_within_e");
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gen_port.req_ready && srch_port.req_ready))
+  else report_failure("a_one_grant");
+
+  a_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> !gen_port.req_ready && !srch_port.req_ready)
+  else report_failure("a_one_at_a_time");
+
+  a_no_grant_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(gen_port.flush && gen_port.req_ready) && !(srch_port.flush && srch_port.req_ready))
+  else report_failure("a_no_grant_in_flush");
+
+  a_gen_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_port.req_valid && !gen_port.req_ready |=>
+                   (gen_port.req_valid && $stable(
+      gen_port.req
+  )) || gen_port.flush)
+  else report_failure("a_gen_req_held");
+
+  a_srch_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   srch_port.req_valid && !srch_port.req_ready |=>
+                   (srch_port.req_valid && $stable(
+      srch_port.req
+  )) || srch_port.flush)
+  else report_failure("a_srch_req_held");
+
+  // RESPONSES
+  a_one_response :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gen_port.rsp_valid && srch_port.rsp_valid))
+  else report_failure("a_one_response");
+
+  a_response_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!gen_port.rsp_valid || (busy_q && !owner_srch_q)) &&
+                   (!srch_port.rsp_valid || (busy_q && owner_srch_q)))
+  else report_failure("a_response_owner");
+
+  a_gen_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_port.rsp_valid && !gen_port.rsp_ready && !gen_port.flush |=>
+                   gen_port.rsp_valid && $stable(
+      gen_port.rsp
+  ))
+  else report_failure("a_gen_rsp_held");
+
+  a_srch_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   srch_port.rsp_valid && !srch_port.rsp_ready && !srch_port.flush |=>
+                   srch_port.rsp_valid && $stable(
+      srch_port.rsp
+  ))
+  else report_failure("a_srch_rsp_held");
+
+  a_gen_flush_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_port.flush && busy_q && !owner_srch_q |=> !gen_port.rsp_valid)
+  else report_failure("a_gen_flush_drops");
+
+  a_srch_flush_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   srch_port.flush && busy_q && owner_srch_q |=> !srch_port.rsp_valid)
+  else report_failure("a_srch_flush_drops");
+
+  a_client_quiet_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!gen_port.flush || (!gen_port.req_valid && !gen_port.rsp_ready)) &&
+                   (!srch_port.flush || (!srch_port.req_valid && !srch_port.rsp_ready)))
+  else report_failure("a_client_quiet_in_flush");
+
+  a_gen_info :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_port.rsp_valid |-> info_ok(
+      gen_port.rsp.n_log2, gen_port.rsp.info, k_q
+  ))
+  else report_failure("a_gen_info");
+
+  a_srch_info :
+  assert property (@(posedge clk) disable iff (!rst_n) srch_port.rsp_valid |-> info_ok(
+      srch_port.rsp.n_log2, srch_port.rsp.info, k_q
+  ))
+  else report_failure("a_srch_info");
+
+  // N / 8 + 16 cycles from acceptance to the response
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   busy_q && (gen_port.rsp_valid || srch_port.rsp_valid) && !$past(
+      gen_port.rsp_valid || srch_port.rsp_valid
+  ) |-> int'(age_q) + 1 <=
+      (1 << (gen_port.rsp_valid ? gen_port.rsp.n_log2 : srch_port.rsp.n_log2)) / 8 + LatencyMargin)
+  else report_failure("a_latency");
+
+endmodule

@@ -1,0 +1,71 @@
+// Bound checker of the polar encoder.
+module hps_enc_chk
+  import hps_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          hps_slot_if.sink  slot_bus,
+          hps_cbits_if.sink cbits,
+          hps_cw_if.source  codeword
+);
+
+  // Failures are counted so that a testbench can refuse to pass after one
+  int unsigned failures = 0;
+
+  function automatic void report_failure(input string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  function automatic gen_job_t without_status(input gen_job_t held);
+    gen_job_t plain = held;
+    plain.meta.status = StOk;
+    return plain;
+  endfunction
+
+  function automatic logic status_moved_ok(input status_e now, input status_e earlier,
+                                           input logic killed, input status_e kill_status);
+    return now == earlier || (earlier == StOk && killed && now == kill_status);
+  endfunction
+
+  logic [NMax-1:0] above_n;
+  assign above_n = {NMax{1'b1}} << (1 << codeword.cons.n_log2);
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !cbits.ready && !codeword.valid)
+  else report_failure("a_reset_quiet");
+
+  // HANDSHAKES
+  a_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   codeword.valid && !codeword.ready |=> codeword.valid &&
+                   without_status(
+      codeword.job
+  ) == $past(
+      without_status(codeword.job)
+  ) && $stable(
+      codeword.cons
+  ) && $stable(
+      codeword.codeword
+  ) && status_moved_ok(
+      codeword.job.meta.status,
+      $past(
+          codeword.job.meta.status
+      ),
+      $past(
+          slot_bus.kill.valid && slot_bus.kill.gen_en
+      ),
+      $past(
+          slot_bus.kill.status)
+  ))
+  else report_failure("a_out_held");
+
+  // A codeword of length N leaves every position from N upward clear
+  a_codeword_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   codeword.valid && codeword.job.meta.status == StOk |->
+                   (codeword.codeword & above_n) == '0)
+  else report_failure("a_codeword_length");
+
+endmodule
