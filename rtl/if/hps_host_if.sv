@@ -2,7 +2,7 @@
 interface hps_host_if;
   import hps_pkg::*;
 
-  // Pushes wait (ready low) during strobe and abort processing
+  // Pushes wait (ready low) during strobe processing
   logic gen_push_valid;
   logic gen_push_ready;
   gen_desc_t gen_push_desc;
@@ -11,6 +11,8 @@ interface hps_host_if;
   srch_desc_t srch_push_desc;
   logic [QueueIdxW:0] gen_count;
   logic [QueueIdxW:0] srch_count;
+  logic [SeqW-1:0] gen_seq;  // sequence number of the next push
+  logic [SeqW-1:0] srch_seq;
 
   logic abort_valid;
   logic abort_ready;
@@ -21,7 +23,11 @@ interface hps_host_if;
   logic [SlotW-1:0] slot_load_value;
   logic slot_load_taken;
 
-  // Epoch in force, updated by a commit at slot start
+  // Slot begin, one cycle after the strobe and two before slot_start
+  logic begin_valid;
+  logic [SlotW-1:0] begin_slot;
+
+  // Epoch in force, updated by a commit in the begin cycle
   logic [EpochW-1:0] epoch;
 
   // Counter events
@@ -37,12 +43,16 @@ interface hps_host_if;
       input srch_push_ready,
       input gen_count,
       input srch_count,
+      input gen_seq,
+      input srch_seq,
       output abort_valid,
       output abort_slot,
       input abort_ready,
       output slot_load_armed,
       output slot_load_value,
       input slot_load_taken,
+      input begin_valid,
+      input begin_slot,
       output epoch,
       input late_event,
       input overrun_event
@@ -56,14 +66,41 @@ interface hps_host_if;
       output srch_push_ready,
       output gen_count,
       output srch_count,
+      output gen_seq,
+      output srch_seq,
       input abort_valid,
       input abort_slot,
       output abort_ready,
       input slot_load_armed,
       input slot_load_value,
       output slot_load_taken,
+      output begin_valid,
+      output begin_slot,
       input epoch,
       output late_event,
       output overrun_event
+  );
+  modport monitor(
+      input gen_push_valid,
+      input gen_push_desc,
+      input gen_push_ready,
+      input srch_push_valid,
+      input srch_push_desc,
+      input srch_push_ready,
+      input gen_count,
+      input srch_count,
+      input gen_seq,
+      input srch_seq,
+      input abort_valid,
+      input abort_slot,
+      input abort_ready,
+      input slot_load_armed,
+      input slot_load_value,
+      input slot_load_taken,
+      input begin_valid,
+      input begin_slot,
+      input epoch,
+      input late_event,
+      input overrun_event
   );
 endinterface
