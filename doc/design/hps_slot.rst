@@ -1,0 +1,251 @@
+hps_slot
+========
+
+hps_slot keeps the slot counter and the two job queues. It stamps every job
+with its epoch and status, dispatches jobs in queue order when their window
+opens, marks jobs that an abort or a closed window ends, broadcasts the kill
+that ends them downstream, and merges the generate and search reports onto the
+report stream. It is parameterized by the queue depth (``Depth``, a power of
+two, ``QueueDepth`` = 64 in the block) so that the job-tracking properties can
+be proved at small sizes.
+
+The unit has four parts: the slot counter and strobe sequencer in
+``hps_slot``, one ``hps_slot_queue`` per queue (the search queue is the same
+module with a window lag of one slot) and the report merge in
+``hps_slot_merge``.
+
+Strobe processing
+-----------------
+
+Every strobe starts four cycles of strobe processing. A strobe starts a slot
+when the counter is loaded or ``SLOT_LOAD`` is armed. The new slot s is the
+armed value, or the current slot + 1 (modulo 2^16).
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - hps_slot
+     - hps_regs
+   * - 0 (strobe)
+     - takes the armed load (``slot_load_taken``); registers s; lowers push
+       and abort ready; stops issue from the queues
+     - holds the APB access
+   * - 1 (begin)
+     - ``host.begin_valid`` with s; kill broadcast (OVERRUN, generate slot
+       s - 1, search slot s - 2); every queue entry's tag compared with s
+     - commit if due: copy shadow to active bank of parity epoch + 1, epoch + 1
+   * - 2
+     - marks OVERRUN and restamps epochs from the compares; epoch of the
+       previous slot becomes the old current one, the current one the new
+       epoch; slot counter becomes s
+     - holds
+   * - 3 (slot start)
+     - ``slot_start`` high, ``slot`` = s and ``fill_bank`` = s mod 2 on
+       ``slot_bus``
+     - holds
+   * - 4
+     - pushes and issue resume
+     - accesses complete again
+
+A strobe that starts no slot (before the first load) still holds the APB and
+the queues for the four cycles, so the timing seen by the host never depends
+on the state of the counter. The interface requires strobes at least 64
+cycles apart.
+
+The kill goes out in cycle 1, two cycles before ``slot_start``. A generate
+job of slot s - 1 therefore stops before ``fill_bank`` turns to the new bank,
+and a loopback job cut by the overrun can still clear its CCE range in bank
+(s - 1) mod 2, which the search window of slot s - 1 reads.
+
+Queues
+------
+
+Each queue keeps, per entry, the slot tag, epoch, status, a valid bit and a
+window-open bit in flops, and the descriptor with its sequence number and UE
+in a two-port RAM (``hps_ram_tp``, 64 x 223 bits for generate and 64 x 330
+for search). The queue is a ring with a write and a read pointer and a count.
+``host.gen_count`` and ``host.srch_count`` are the entries in the ring, not
+counting the two dispatch stages.
+
+Push
+~~~~
+
+A push is taken when the request is raised outside strobe processing and the
+queue is not full. The window of a tag t is open during slot t for a
+generate job and slot t + 1 for a search job. With w the tag whose window is
+open now (the current slot, or the current slot - 1 for search):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tag t (signed 16-bit compare)
+     - status
+     - epoch
+     - window open
+   * - t before w
+     - LATE, counted (``host.late_event``)
+     - current epoch
+     - no
+   * - t = w
+     - OK
+     - generate: current epoch; search: previous slot's epoch
+     - yes
+   * - t after w
+     - OK
+     - current epoch, restamped by the strobe that begins slot t
+     - no
+
+Before the counter is loaded every push takes the second row's status with the
+current epoch and a closed window, so it waits. The first slot start then
+marks and restamps it like any other queued job.
+
+Marking
+~~~~~~~
+
+Tag compares over all entries are registered in the cycle of the request and
+applied one cycle later, and the status is checked again when it is applied,
+so a status other than OK is never changed. At the begin of slot s
+(cycles 1 and 2):
+
+- entries whose tag is before their window slot (generate: before s; search:
+  before s - 1) and whose status is OK become OVERRUN;
+- entries tagged s take the new epoch, whatever their status;
+- the window-open bit becomes (tag = s) for generate and (tag = s - 1) for
+  search.
+
+An ABORT write for slot a is taken in cycle A0 when no strobe processing is
+under way. The kill (ABORTED, both slots a) goes out in A1 together with the
+compare, and in A2 entries tagged a with status OK become ABORTED. Issue is
+stopped in A1 and A2, and an entry that a push fills in those cycles is not
+marked, so a job pushed for slot a after the abort runs normally.
+
+Dispatch
+~~~~~~~~
+
+The head entry is issued when it is valid and either its status is not OK
+(a token leaves at once) or its window is open. An OK job whose window has not
+opened blocks the queue. Issue is stopped during strobe processing and in A1
+and A2 of an abort, which also covers every kill cycle, so an entry never
+leaves the ring in a cycle where a kill could miss it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - holds
+     - on a kill for its tag
+   * - read
+     - tag, epoch and status of the issued entry while the RAM is read
+     - status OK becomes the kill status
+   * - dispatch register
+     - the job on ``gen_job`` or ``srch_job``
+     - status OK becomes the kill status
+
+The job moves from the read stage to the dispatch register when the register
+is empty or being taken, so a queue can dispatch one job a cycle. In that
+cycle the UE record is read from the active bank of the job's epoch parity
+(``cfg_gen`` or ``cfg_srch``) and stored with the job. A job whose status is
+still OK after a kill of the same cycle, and whose UE is not valid, becomes
+INVALID. A job's ``seq`` is the number of pushes before it in its queue since
+reset, modulo 256.
+
+Report merge
+------------
+
+``gen_rpt`` and ``srch_rpt`` are merged onto ``rpt_out`` at packet
+boundaries. When both offer a first beat, the source not served last goes
+first. A two-entry buffer sits in front of ``rpt_out``, so the ready signals of
+the inputs are functions of flops only, and ``rpt_out.valid`` is low during
+reset. Every header beat that leaves with status OVERRUN pulses
+``host.overrun_event`` for ``OVERRUN_COUNT`` and the ``OVERRUN`` interrupt bit.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - function
+   * - ``clk``, ``rst_n``, ``slot_strobe``
+     - in
+     - clock, synchronous reset, slot strobe
+   * - ``host``
+     - slot
+     - pushes, abort, slot load, begin cycle, epoch, counts, sequence numbers,
+       late and overrun events
+   * - ``cfg_gen``, ``cfg_srch``
+     - reader
+     - UE record of the dispatched job
+   * - ``slot_bus``
+     - source
+     - ``slot_start``, ``slot_loaded``, ``slot``, ``fill_bank``, ``kill``
+   * - ``gen_job``, ``srch_job``
+     - source
+     - dispatched jobs with their snapshot, epoch, status and sequence number
+   * - ``gen_rpt``, ``srch_rpt``
+     - sink
+     - report packets of the two pipelines
+   * - ``rpt_out``
+     - source
+     - merged report stream
+
+Decisions
+---------
+
+- The begin cycle, the kill and the slot start are spread over cycles 1 to 3
+  so that the commit copy, the tag compares and the status update each have a
+  cycle of their own. The four cycles of strobe processing hide all of it from
+  the host.
+- Jobs pushed before the first ``SLOT_LOAD`` wait with a closed window. There
+  is no current slot to judge them against, and the first slot start marks any
+  whose window has already passed as OVERRUN.
+- A LATE job takes the current epoch. It never runs, and its report still
+  carries a defined epoch.
+- A token leaves as soon as it reaches the head, so a job aborted before its
+  slot begins reports the epoch stamped at its push (or at a later slot start
+  it waited through), not the epoch of its slot.
+- OVERRUN is counted from report headers. Jobs that a strobe ends downstream
+  are only known by their reports.
+- A kill in the cycle a job enters the dispatch register is applied before the
+  UE check, so such a job reports ABORTED or OVERRUN rather than INVALID.
+- A ``SLOT_LOAD`` after the first only changes the counter. Queued jobs are
+  judged by range against the new slot, but the kill names only slots s - 1
+  and s - 2, so a reload should be made with no job in flight.
+
+Verification
+------------
+
+``dv/unit/slot`` runs hps_slot with hps_regs, driven over APB, against a queue
+model written from the Interface note (``slot_tb_pkg``, which keeps the
+register model of ``dv/unit/regs``). The testbench acts as the downstream
+pipelines: it takes jobs with random backpressure, applies every kill to the
+jobs it holds until their report header is offered, and returns one report per
+job after a random delay. It checks every dispatched job against the model
+head (window, sequence number, descriptor, status, epoch and snapshot), that
+an eligible head leaves within 12 cycles, every kill broadcast, round robin at
+the merge input and that every report leaves intact and in order, plus the
+register reads (``LATE_COUNT``, ``OVERRUN_COUNT``, ``STATUS``, ``EPOCH`` and
+the rest) and the slot bus after each strobe.
+
+Directed sections cover pushes before the first load, the push rules of the
+table above with LATE counting, INVALID after a commit, overrun of queued jobs
+and of jobs held in the dispatch register and in flight, a push, a commit and
+a search push in each cycle of strobe processing, aborts of queued, waiting
+and in-flight jobs with a push for the aborted slot after the abort, an abort
+while the dispatch stages drain in each of the four cycles after it, an abort
+next to a strobe, a full queue, a reset in random traffic and a slot counter
+wrapping through 0xFFFF. Random traffic with commits, aborts and random
+backpressure fills the rest, and the test fails unless each queue has
+dispatched jobs of every status.
+
+.. code-block:: none
+
+   verilator --binary --assert --timing -Wno-fatal -f dv/unit/slot/slot.f \
+       --top-module tb -Mdir build/slot -o tb_slot
+   build/slot/tb_slot +seed=1
+
+The same file list runs in the team's simulator, whose command is kept in
+``tools/``, also from a random start state of hps_slot.

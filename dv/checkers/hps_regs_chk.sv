@@ -1,0 +1,130 @@
+// Bound checker of hps_regs: APB4 wait states, strobe hold, host requests and interrupt.
+module hps_regs_chk
+  import hps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic slot_strobe,
+
+    input logic                psel,
+    input logic                penable,
+    input logic                pwrite,
+    input logic [ApbAddrW-1:0] paddr,
+    input logic [ApbDataW-1:0] pwdata,
+    input logic                pready,
+    input logic                pslverr,
+    input logic                irq,
+
+    input logic               gen_push_valid,
+    input logic               gen_push_ready,
+    input logic               srch_push_valid,
+    input logic               srch_push_ready,
+    input logic [QueueIdxW:0] gen_count,
+    input logic [QueueIdxW:0] srch_count,
+    input logic               abort_valid,
+    input logic               abort_ready,
+    input logic               begin_valid,
+    input logic               slot_load_taken,
+    input logic               slot_load_armed,
+
+    input logic [  IrqW-1:0] irq_status,
+    input logic [  IrqW-1:0] irq_enable,
+    input logic [EpochW-1:0] epoch,
+    input logic              commit_apply,
+    input logic              commit_armed
+);
+
+  localparam int unsigned StrobeGap = 64;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // APB4 MASTER RULES
+  apb_setup_then_access :
+  assert property (disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  apb_stable_while_waiting :
+  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+      pwrite
+  ) && $stable(
+      paddr
+  ) && $stable(
+      pwdata
+  ));
+
+  // APB4 SLAVE
+  no_ready_in_reset :
+  assert property (!rst_n |-> !pready);
+
+  ready_only_in_access :
+  assert property (pready |-> psel && penable);
+
+  error_only_with_ready :
+  assert property (pslverr |-> pready);
+
+  no_ready_at_strobe :
+  assert property (slot_strobe |-> !pready);
+
+  for (genvar delay = 1; delay < StrobeHoldCycles; delay++) begin : g_hold
+    no_ready_after_strobe :
+    assert property (disable iff (!rst_n) $past(slot_strobe, delay) |-> !pready);
+  end
+
+  // HOST REQUESTS
+  // The register file waits out the same strobe cycles as the sequencer, so a
+  // request it raises is always taken at once.
+  gen_push_taken :
+  assert property (disable iff (!rst_n) gen_push_valid |-> gen_push_ready);
+
+  srch_push_taken :
+  assert property (disable iff (!rst_n) srch_push_valid |-> srch_push_ready);
+
+  abort_taken :
+  assert property (disable iff (!rst_n) abort_valid |-> abort_ready);
+
+  gen_push_not_full :
+  assert property (disable iff (!rst_n) gen_push_valid |-> 32'(gen_count) < QueueDepth);
+
+  srch_push_not_full :
+  assert property (disable iff (!rst_n) srch_push_valid |-> 32'(srch_count) < QueueDepth);
+
+  one_request :
+  assert property (disable iff (!rst_n) $onehot0({gen_push_valid, srch_push_valid, abort_valid}));
+
+  slot_load_taken_armed :
+  assert property (disable iff (!rst_n) slot_load_taken |-> slot_load_armed && slot_strobe);
+
+  // COMMIT AND EPOCH
+  commit_at_begin :
+  assert property (disable iff (!rst_n) commit_apply |-> begin_valid && commit_armed);
+
+  epoch_steps_at_commit :
+  assert property (disable iff (!rst_n) commit_apply |=> epoch == $past(epoch) + 1'b1);
+
+  epoch_stable_otherwise :
+  assert property (disable iff (!rst_n) !commit_apply |=> epoch == $past(epoch));
+
+  // INTERRUPT
+  irq_is_enabled_status :
+  assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable));
+
+  // STROBE SPACING
+  logic [6:0] since_strobe;
+  logic strobe_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_strobe <= '0;
+      strobe_seen  <= 1'b0;
+    end else if (slot_strobe) begin
+      since_strobe <= '0;
+      strobe_seen  <= 1'b1;
+    end else if (since_strobe != '1) begin
+      since_strobe <= since_strobe + 1'b1;
+    end
+  end
+
+  strobe_spacing :
+  assert property (disable iff (!rst_n) slot_strobe && strobe_seen |-> 32'(since_strobe) >= StrobeGap - 1);
+
+endmodule

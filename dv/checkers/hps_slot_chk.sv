@@ -1,0 +1,196 @@
+// Bound checker of hps_slot: dispatch and report handshakes, queue order, windows and epochs.
+module hps_slot_chk
+  import hps_pkg::*;
+#(
+    parameter  int unsigned Depth = QueueDepth,
+    localparam int unsigned IdxW  = $clog2(Depth)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_strobe,
+
+    // SLOT BUS
+    input logic              slot_start,
+    input logic              slot_loaded,
+    input logic  [SlotW-1:0] slot,
+    input logic              fill_bank,
+    input kill_t             kill,
+
+    // DISPATCH
+    input logic      gen_valid,
+    input logic      gen_ready,
+    input gen_job_t  gen_job,
+    input logic      srch_valid,
+    input logic      srch_ready,
+    input srch_job_t srch_job,
+
+    // REPORTS
+    input logic            gen_rpt_valid,
+    input logic            gen_rpt_ready,
+    input logic            srch_rpt_valid,
+    input logic            srch_rpt_ready,
+    input logic            rpt_valid,
+    input logic            rpt_ready,
+    input logic [RptW-1:0] rpt_data,
+    input logic            rpt_last,
+
+    // HOST SIDE
+    input logic gen_push_valid,
+    input logic gen_push_ready,
+    input logic srch_push_valid,
+    input logic srch_push_ready,
+    input logic late_event,
+    input logic overrun_event,
+
+    // INTERNAL
+    input logic [    IdxW:0] gen_count,
+    input logic [    IdxW:0] srch_count,
+    input logic [EpochW-1:0] epoch_cur,
+    input logic [EpochW-1:0] epoch_prev,
+    input logic              strobe_busy,
+    input logic              gen_issue,
+    input logic              srch_issue
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // DISPATCH HANDSHAKES
+  // Only a kill may change a waiting job, and only from OK to the kill status.
+  gen_held :
+  assert property (gen_valid && !gen_ready |=> gen_valid);
+
+  gen_stable :
+  assert property (gen_valid && !gen_ready |=> gen_job.desc == $past(
+      gen_job.desc
+  ) && gen_job.meta.seq == $past(
+      gen_job.meta.seq
+  ) && gen_job.meta.epoch == $past(
+      gen_job.meta.epoch
+  ) && gen_job.meta.cfg == $past(
+      gen_job.meta.cfg
+  ));
+
+  gen_status_kill_only :
+  assert property (gen_valid && !gen_ready |=> gen_job.meta.status == $past(
+      gen_job.meta.status
+  ) || ($past(
+      gen_job.meta.status
+  ) == StOk && $past(
+      kill.valid
+  ) && gen_job.meta.status == $past(
+      kill.status
+  )));
+
+  srch_held :
+  assert property (srch_valid && !srch_ready |=> srch_valid);
+
+  srch_stable :
+  assert property (srch_valid && !srch_ready |=> srch_job.desc == $past(
+      srch_job.desc
+  ) && srch_job.meta.seq == $past(
+      srch_job.meta.seq
+  ) && srch_job.meta.epoch == $past(
+      srch_job.meta.epoch
+  ) && srch_job.meta.cfg == $past(
+      srch_job.meta.cfg
+  ));
+
+  srch_status_kill_only :
+  assert property (srch_valid && !srch_ready |=> srch_job.meta.status == $past(
+      srch_job.meta.status
+  ) || ($past(
+      srch_job.meta.status
+  ) == StOk && $past(
+      kill.valid
+  ) && srch_job.meta.status == $past(
+      kill.status
+  )));
+
+  // WINDOWS AND EPOCHS
+  gen_in_window :
+  assert property (gen_valid && gen_job.meta.status == StOk |->
+                   slot_loaded && gen_job.desc.slot == slot && gen_job.meta.epoch == epoch_cur &&
+                   gen_job.meta.cfg.valid);
+
+  srch_in_window :
+  assert property (srch_valid && srch_job.meta.status == StOk |->
+                   slot_loaded && srch_job.desc.slot == slot - 1'b1 &&
+                   srch_job.meta.epoch == epoch_prev && srch_job.meta.cfg.valid);
+
+  no_issue_in_strobe :
+  assert property (strobe_busy |-> !gen_issue && !srch_issue);
+
+  // A job that leaves a queue entry in a kill cycle would miss that kill
+  no_issue_in_kill :
+  assert property (kill.valid |-> !gen_issue && !srch_issue);
+
+  // QUEUE ORDER
+  logic [SeqW-1:0] gen_seq_expected;
+  logic [SeqW-1:0] srch_seq_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_seq_expected  <= '0;
+      srch_seq_expected <= '0;
+    end else begin
+      if (gen_valid && gen_ready) begin
+        gen_seq_expected <= gen_seq_expected + 1'b1;
+      end
+      if (srch_valid && srch_ready) begin
+        srch_seq_expected <= srch_seq_expected + 1'b1;
+      end
+    end
+  end
+
+  gen_seq_in_order :
+  assert property (gen_valid |-> gen_job.meta.seq == gen_seq_expected);
+
+  srch_seq_in_order :
+  assert property (srch_valid |-> srch_job.meta.seq == srch_seq_expected);
+
+  gen_count_bound :
+  assert property (32'(gen_count) <= Depth);
+
+  srch_count_bound :
+  assert property (32'(srch_count) <= Depth);
+
+  gen_no_push_when_full :
+  assert property (gen_push_valid && gen_push_ready |-> 32'(gen_count) < Depth);
+
+  srch_no_push_when_full :
+  assert property (srch_push_valid && srch_push_ready |-> 32'(srch_count) < Depth);
+
+  late_with_push :
+  assert property (late_event |-> (gen_push_valid && gen_push_ready) ||
+                                  (srch_push_valid && srch_push_ready));
+
+  // SLOT TIMING
+  start_after_strobe :
+  assert property (slot_start |-> slot_loaded && $past(slot_strobe, StrobeHoldCycles - 1));
+
+  fill_bank_is_parity :
+  assert property (fill_bank == slot[0]);
+
+  slot_steady :
+  assert property (!slot_start |-> $stable(slot));
+
+  kill_status_valid :
+  assert property (kill.valid |-> kill.status inside {StAborted, StOverrun});
+
+  // REPORT STREAM
+  rpt_held :
+  assert property (rpt_valid && !rpt_ready |=> rpt_valid);
+
+  rpt_stable :
+  assert property (rpt_valid && !rpt_ready |=> $stable(rpt_data) && $stable(rpt_last));
+
+  one_source_taken :
+  assert property (!(gen_rpt_valid && gen_rpt_ready && srch_rpt_valid && srch_rpt_ready));
+
+  overrun_on_header :
+  assert property (overrun_event |-> rpt_valid && rpt_ready && rpt_data[2:0] == StOverrun);
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/pkg/hps_pkg.sv
+rtl/if/hps_slot_if.sv
+rtl/if/hps_host_if.sv
+rtl/if/hps_cfg_if.sv
+rtl/if/hps_csr_if.sv
+rtl/ctl/hps_regs_bank.sv
+rtl/ctl/hps_regs_stage.sv
+rtl/ctl/hps_regs.sv
+dv/checkers/hps_regs_chk.sv
+dv/unit/regs/regs_tb_pkg.sv
+dv/unit/regs/tb_regs.sv

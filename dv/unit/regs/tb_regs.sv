@@ -1,0 +1,728 @@
+// Unit testbench of hps_regs against a register model written from the Interface note.
+module tb;
+  import hps_pkg::*;
+  import regs_tb_pkg::*;
+
+  localparam int unsigned RandomCycles = 20000;
+  localparam int unsigned StrobeGap = 64;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+  logic slot_strobe;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata;
+  logic [ApbDataW/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [ApbDataW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  hps_slot_if slot_bus ();
+  hps_host_if host ();
+  hps_cfg_if cfg_gen ();
+  hps_cfg_if cfg_srch ();
+  hps_csr_if csr ();
+
+  hps_regs u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot_strobe(slot_strobe),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .irq        (irq),
+      .slot_bus   (slot_bus.sink),
+      .host       (host.regs),
+      .cfg_gen    (cfg_gen.bank),
+      .cfg_srch   (cfg_srch.bank),
+      .csr        (csr.regs)
+  );
+
+  // SEQUENCER STUB
+  // Host side of the slot sequencer as the hps_slot note gives it: the begin
+  // cycle follows the strobe, the slot starts three cycles after it, and
+  // requests wait out the four strobe cycles.
+  logic [1:0] stub_hold;
+  logic stub_begin;
+  logic stub_apply;
+  logic [SlotW-1:0] stub_begin_slot;
+  logic stub_loaded;
+  logic [SlotW-1:0] stub_slot;
+  logic [QueueIdxW:0] stub_gen_count;
+  logic [QueueIdxW:0] stub_srch_count;
+  logic [SeqW-1:0] stub_gen_seq;
+  logic [SeqW-1:0] stub_srch_seq;
+  logic stub_late;
+  logic stub_overrun;
+  logic stub_llr_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stub_hold <= '0;
+      stub_begin <= 1'b0;
+      stub_apply <= 1'b0;
+      stub_begin_slot <= '0;
+      stub_loaded <= 1'b0;
+      stub_slot <= '0;
+      stub_gen_seq <= '0;
+      stub_srch_seq <= '0;
+    end else begin
+      stub_hold  <= slot_strobe ? 2'd3 : (stub_hold != 0 ? stub_hold - 1'b1 : 2'd0);
+      stub_begin <= slot_strobe && (stub_loaded || host.slot_load_armed);
+      if (slot_strobe) begin
+        stub_begin_slot <= host.slot_load_armed ? host.slot_load_value : stub_slot + 1'b1;
+      end
+      stub_apply <= stub_begin;
+      if (stub_apply) begin
+        stub_slot   <= stub_begin_slot;
+        stub_loaded <= 1'b1;
+      end
+      if (host.gen_push_valid && host.gen_push_ready) begin
+        stub_gen_seq <= stub_gen_seq + 1'b1;
+      end
+      if (host.srch_push_valid && host.srch_push_ready) begin
+        stub_srch_seq <= stub_srch_seq + 1'b1;
+      end
+    end
+  end
+
+  assign host.gen_push_ready = !(slot_strobe || stub_hold != 0);
+  assign host.srch_push_ready = !(slot_strobe || stub_hold != 0);
+  assign host.abort_ready = !(slot_strobe || stub_hold != 0);
+  assign host.slot_load_taken = slot_strobe && host.slot_load_armed;
+  assign host.begin_valid = stub_begin;
+  assign host.begin_slot = stub_begin_slot;
+  assign host.gen_count = stub_gen_count;
+  assign host.srch_count = stub_srch_count;
+  assign host.gen_seq = stub_gen_seq;
+  assign host.srch_seq = stub_srch_seq;
+  assign host.late_event = stub_late;
+  assign host.overrun_event = stub_overrun;
+  assign csr.llr_drop = stub_llr_drop;
+  assign slot_bus.slot = stub_slot;
+  assign slot_bus.slot_loaded = stub_loaded;
+  assign slot_bus.slot_start = 1'b0;
+  assign slot_bus.fill_bank = stub_slot[0];
+  assign slot_bus.kill = '0;
+
+  logic [UeW-1:0] gen_ue;
+  logic gen_parity;
+  logic [UeW-1:0] srch_ue;
+  logic srch_parity;
+
+  assign cfg_gen.ue = gen_ue;
+  assign cfg_gen.parity = gen_parity;
+  assign cfg_srch.ue = srch_ue;
+  assign cfg_srch.parity = srch_parity;
+
+  // REGISTER MODEL
+  regs_model model = new();
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned completions = 0;
+  longint unsigned last_done = 0;
+  logic last_err = 1'b0;
+  logic [ApbDataW-1:0] last_rdata = '0;
+  logic [1:0] model_hold = '0;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void expect_eq(input string what, input logic [1023:0] seen,
+                                    input logic [1023:0] want);
+    checks++;
+    if (seen !== want) begin
+      fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, want));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    regs_ctx_t ctx;
+    logic expect_ready;
+    logic expect_err;
+    logic push_gen;
+    logic push_srch;
+
+    ctx.gen_count = stub_gen_count;
+    ctx.srch_count = stub_srch_count;
+    ctx.gen_seq = stub_gen_seq;
+    ctx.srch_seq = stub_srch_seq;
+    ctx.slot = stub_slot;
+    ctx.loaded = stub_loaded;
+
+    if (!rst_n) begin
+      expect_eq("pready in reset", pready, 1'b0);
+      model.reset();
+      model_hold <= '0;
+    end else begin
+      // Access completion and data
+      expect_ready = psel && penable && !(slot_strobe || model_hold != 0);
+      expect_eq($sformatf("pready (addr 0x%0h)", paddr), pready, expect_ready);
+      push_gen  = 1'b0;
+      push_srch = 1'b0;
+      if (pready) begin
+        completions++;
+        last_done  = cycle;
+        expect_err = model.error(paddr, pwrite, ctx);
+        last_err   = pslverr;
+        expect_eq($sformatf("pslverr (addr 0x%0h write %0d)", paddr, pwrite), pslverr, expect_err);
+        if (!pwrite) begin
+          last_rdata = prdata;
+          expect_eq($sformatf("prdata (addr 0x%0h)", paddr), prdata, model.read(paddr, ctx));
+        end
+        push_gen  = pwrite && paddr == RegGenPush && !expect_err;
+        push_srch = pwrite && paddr == RegSrchPush && !expect_err;
+      end
+
+      // Host requests
+      expect_eq("gen push", host.gen_push_valid && host.gen_push_ready, push_gen);
+      expect_eq("srch push", host.srch_push_valid && host.srch_push_ready, push_srch);
+      if (push_gen) begin
+        expect_eq("gen descriptor", host.gen_push_desc, model.gen_desc());
+      end
+      if (push_srch) begin
+        expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
+      end
+      expect_eq("abort", host.abort_valid && host.abort_ready,
+                pready && pwrite && paddr == RegAbort);
+      if (host.abort_valid && host.abort_ready) begin
+        expect_eq("abort slot", host.abort_slot, pwdata[SlotW-1:0]);
+      end
+
+      // Outputs of state
+      expect_eq("irq", irq, |(model.irq_status & model.irq_enable));
+      expect_eq("gain", csr.gain, model.gain);
+      expect_eq("epoch", host.epoch, model.epoch);
+      expect_eq("slot load armed", host.slot_load_armed, model.load_armed);
+      expect_eq("slot load value", host.slot_load_value, model.load_value);
+      expect_eq("cfg_gen", cfg_gen.cfg, model.cfg(gen_parity, gen_ue));
+      expect_eq("cfg_srch", cfg_srch.cfg, model.cfg(srch_parity, srch_ue));
+
+      // State update
+      if (pready) begin
+        model.access(paddr, pwrite, pwdata, pstrb, ctx);
+      end
+      if (host.begin_valid) begin
+        model.slot_begin(host.begin_slot);
+      end
+      if (host.slot_load_taken) begin
+        model.load_armed = 1'b0;
+      end
+      model.events(stub_llr_drop, stub_overrun, stub_late);
+      model_hold <= slot_strobe ? 2'd3 : (model_hold != 0 ? model_hold - 1'b1 : 2'd0);
+    end
+  end
+
+  // DRIVERS
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // One APB access; returns the completion cycle. A reset ends the access.
+  task automatic apb(input logic write, input logic [ApbAddrW-1:0] addr,
+                     input logic [ApbDataW-1:0] data = '0, input logic [3:0] strb = 4'hF);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!(pready && rst_n) && rst_n);
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
+                    input logic [3:0] strb = 4'hF);
+    apb(1'b1, addr, data, strb);
+  endtask
+
+  task automatic rd(input logic [ApbAddrW-1:0] addr);
+    apb(1'b0, addr);
+  endtask
+
+  longint unsigned last_strobe = 0;
+
+  task automatic strobe();
+    @(negedge clk);
+    while (last_strobe != 0 && cycle - last_strobe < StrobeGap + 1) @(negedge clk);
+    slot_strobe = 1'b1;
+    last_strobe = cycle;
+    @(negedge clk);
+    slot_strobe = 1'b0;
+  endtask
+
+  task automatic do_reset(input int unsigned cycles = 3);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    last_strobe = 0;
+  endtask
+
+  // Every mapped and a spread of unmapped word addresses
+  function automatic logic [ApbAddrW-1:0] addr_at(input int unsigned index);
+    return ApbAddrW'(index * 4);
+  endfunction
+
+  task automatic read_all();
+    for (int unsigned word = 0; word < (1 << (ApbAddrW - 2)); word++) begin
+      if (model.mapped(addr_at(word)) || word % 61 == 0) begin
+        rd(addr_at(word));
+      end
+    end
+  endtask
+
+  // SCENARIOS
+  logic [ApbAddrW-1:0] unmapped_list[] = '{
+      12'h038,
+      12'h0FC,
+      12'h124,
+      12'h13C,
+      12'h174,
+      12'h17C,
+      12'h3FC,
+      12'h414,
+      12'h418,
+      12'h41C,
+      12'h4F4,
+      12'h500,
+      12'h614,
+      12'h6FC,
+      12'h700,
+      12'h800,
+      12'h9A0,
+      12'hBFC,
+      12'hC00,
+      12'hFFC
+  };
+
+  task automatic check_access_types();
+    logic [ApbAddrW-1:0] addr;
+    for (int unsigned word = 0; word < (1 << (ApbAddrW - 2)); word++) begin
+      addr = addr_at(word);
+      if (!model.mapped(
+              addr
+          ) || addr == RegGenPush || addr == RegSrchPush || addr == RegAbort || addr == RegCommit ||
+              addr == RegSlotLoad) begin
+        continue;
+      end
+      wr(addr, 32'hFFFF_FFFF);
+      rd(addr);
+      wr(addr, 32'hA5C3_5A3C, 4'b0101);
+      rd(addr);
+      wr(addr, 32'h0000_0000, 4'b1010);
+      rd(addr);
+    end
+    // W1C of sticky bits raised by the stubs
+    @(negedge clk);
+    stub_llr_drop = 1'b1;
+    stub_overrun  = 1'b1;
+    @(negedge clk);
+    stub_llr_drop = 1'b0;
+    stub_overrun  = 1'b0;
+    rd(RegIrqStatus);
+    wr(RegIrqStatus, 32'h0000_0002);
+    rd(RegIrqStatus);
+    wr(RegIrqStatus, 32'hFFFF_FFFF, 4'b0000);
+    rd(RegIrqStatus);
+    wr(RegIrqStatus, 32'hFFFF_FFFF);
+    rd(RegIrqStatus);
+
+    // An event in the cycle of the W1C write that clears its bit, and in the
+    // cycle of a counter write
+    fork
+      wr(RegIrqStatus, 32'h0000_001F);
+      begin
+        repeat (2) @(negedge clk);
+        stub_llr_drop = 1'b1;
+        @(negedge clk);
+        stub_llr_drop = 1'b0;
+      end
+    join
+    rd(RegIrqStatus);
+    if (!last_rdata[IrqLlrDrop]) fail("LLR_DROP lost to a W1C write in the same cycle");
+    fork
+      wr(RegLlrDropCount, 32'h0000_0010);
+      begin
+        repeat (2) @(negedge clk);
+        stub_llr_drop = 1'b1;
+        @(negedge clk);
+        stub_llr_drop = 1'b0;
+      end
+    join
+    rd(RegLlrDropCount);
+    if (last_rdata != 32'h11) fail("event lost to a counter write in the same cycle");
+    wr(RegIrqStatus, 32'h0000_001F);
+  endtask
+
+  task automatic check_errors();
+    // Unmapped words in every area and the reserved threshold table
+    foreach (unmapped_list[index]) begin
+      rd(unmapped_list[index]);
+      if (!last_err) fail($sformatf("no pslverr reading 0x%0h", unmapped_list[index]));
+      wr(unmapped_list[index], 32'h1234_5678);
+      if (!last_err) fail($sformatf("no pslverr writing 0x%0h", unmapped_list[index]));
+    end
+    rd(RegIrqStatus);
+    if (!last_rdata[IrqAddrError]) fail("ADDR_ERROR not set");
+    wr(RegIrqStatus, 32'h1F);
+
+    // Push to a full queue, then to a queue with one free entry
+    stub_gen_count  = 7'(QueueDepth);
+    stub_srch_count = 7'(QueueDepth);
+    wr(RegGenPush, 0);
+    if (!last_err) fail("no pslverr on a full generate queue");
+    wr(RegSrchPush, 0);
+    if (!last_err) fail("no pslverr on a full search queue");
+    rd(RegIrqStatus);
+    if (!last_rdata[IrqPushFull]) fail("PUSH_FULL not set");
+    stub_gen_count  = 7'(QueueDepth - 1);
+    stub_srch_count = 7'(QueueDepth - 1);
+    wr(RegGenPush, 0);
+    if (last_err) fail("pslverr on a generate queue with room");
+    wr(RegSrchPush, 0);
+    if (last_err) fail("pslverr on a search queue with room");
+    stub_gen_count  = '0;
+    stub_srch_count = '0;
+    rd(RegSequence);
+    rd(RegStatus);
+  endtask
+
+  task automatic strobe_during_access(input int offset, input logic write,
+                                      input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+    longint unsigned access_start;
+    longint unsigned strobe_cycle;
+    while (last_strobe != 0 && cycle - last_strobe < StrobeGap + 8) @(negedge clk);
+    fork
+      apb(write, addr, data);
+      begin
+        repeat (2) @(negedge clk);
+        access_start = cycle;
+        if (offset < 0) begin
+          fail("negative strobe offset");
+        end
+        repeat (offset) @(negedge clk);
+        slot_strobe  = 1'b1;
+        strobe_cycle = cycle;
+        last_strobe  = cycle;
+        @(negedge clk);
+        slot_strobe = 1'b0;
+      end
+    join
+    if (last_done >= strobe_cycle && last_done < strobe_cycle + StrobeHoldCycles) begin
+      fail($sformatf("access completed %0d cycles after the strobe", last_done - strobe_cycle));
+    end
+    if (offset == 0 && last_done != strobe_cycle + StrobeHoldCycles) begin
+      fail($sformatf(
+           "access in the strobe cycle completed %0d cycles after it", last_done - strobe_cycle));
+    end
+  endtask
+
+  task automatic write_ue(input int unsigned ue, input logic [31:0] base);
+    for (int unsigned word = 0; word < UeWords; word++) begin
+      wr(RegShadowUe + ApbAddrW'(UeStride * ue + 4 * word), base ^ (32'h0101_0101 * word));
+    end
+  endtask
+
+  task automatic read_active();
+    for (int unsigned ue = 0; ue < UeNum; ue++) begin
+      for (int unsigned word = 0; word < UeWords; word++) begin
+        rd(RegActiveUe + ApbAddrW'(UeStride * ue + 4 * word));
+      end
+    end
+    rd(RegEpoch);
+    rd(RegCommit);
+  endtask
+
+  task automatic check_commit();
+    logic [15:0] epoch_before;
+
+    // Slot load, then a commit for slot 102
+    wr(RegSlotLoad, 32'h8000_0064);
+    rd(RegSlotLoad);
+    strobe();
+    idle(4);
+    rd(RegSlot);
+    rd(RegSlotLoad);
+    for (int unsigned ue = 0; ue < UeNum; ue++) write_ue(ue, 32'h13F1_0000 + ue * 32'h1111);
+    wr(RegCommit, 32'h0000_0066);
+    read_active();
+    strobe();  // slot 101
+    read_active();
+    strobe();  // slot 102 applies
+    read_active();
+    rd(RegIrqStatus);
+    if (last_rdata[IrqLateCommit]) fail("LATE_COMMIT on a commit in time");
+
+    // A second COMMIT replaces the first
+    write_ue(3, 32'h0BAD_0003);
+    wr(RegCommit, 32'h0000_0069);
+    wr(RegCommit, 32'h0000_0067);
+    strobe();  // slot 103 applies the replacement
+    read_active();
+
+    // A late commit applies at the next slot start and is flagged
+    write_ue(5, 32'h0077_0005);
+    wr(RegCommit, 32'h0000_0010);
+    strobe();  // slot 104
+    read_active();
+    rd(RegIrqStatus);
+    if (!last_rdata[IrqLateCommit]) fail("LATE_COMMIT not set");
+    wr(RegIrqStatus, 32'h1F);
+
+    // COMMIT written in the strobe cycle is armed after that strobe
+    write_ue(6, 32'h0066_0006);
+    rd(RegEpoch);
+    epoch_before = last_rdata[15:0];
+    strobe_during_access(0, 1'b1, RegCommit, 32'h0000_0069);  // slot 105 starts, target 105
+    rd(RegEpoch);
+    if (last_rdata[15:0] != epoch_before)
+      fail("commit written at the strobe applied at that strobe");
+    rd(RegCommit);
+    strobe();  // slot 106: late apply
+    read_active();
+
+    // Shadow write in the strobe cycle lands after the copy
+    wr(RegCommit, 32'h0000_006B);
+    strobe_during_access(0, 1'b1, RegShadowUe + 12'h004, 32'h0000_BEEF);  // slot 107 copies
+    read_active();
+    rd(RegShadowUe + 12'h004);
+  endtask
+
+  task automatic check_counters();
+    wr(RegLlrDropCount, 32'hFFFF_FFFD);
+    repeat (5) begin
+      @(negedge clk);
+      stub_llr_drop = 1'b1;
+      stub_late = 1'b1;
+      @(negedge clk);
+      stub_llr_drop = 1'b0;
+      stub_late = 1'b0;
+    end
+    rd(RegLlrDropCount);
+    if (last_rdata != 32'hFFFF_FFFF) fail("LLR_DROP_COUNT does not saturate");
+    rd(RegLateCount);
+    wr(RegLateCount, 32'h0000_0000);
+    rd(RegLateCount);
+    wr(RegIrqEnable, 32'h1F);
+    rd(RegIrqStatus);
+    if (!irq) fail("irq low with enabled sticky bits");
+    wr(RegIrqStatus, 32'h1F);
+    if (irq) fail("irq high after clearing");
+    wr(RegIrqEnable, 0);
+  endtask
+
+  task automatic check_reset();
+    // Reset in the wait states of an access at a strobe
+    fork
+      apb(1'b1, RegGain, 32'h0000_1234);
+      begin
+        repeat (2) @(negedge clk);
+        slot_strobe = 1'b1;
+        @(negedge clk);
+        slot_strobe = 1'b0;
+        rst_n = 1'b0;
+      end
+    join
+    repeat (3) @(negedge clk);
+
+    // Setup phase in the last reset cycle, access phase in the first cycle after it
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = RegGain;
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_strobe = 0;
+    penable = 1'b1;
+    @(posedge clk);
+    if (!pready) fail("no completion in the first cycle after reset");
+    if (prdata != 32'(GainReset)) fail("GAIN not at its reset value after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_all();
+  endtask
+
+  task automatic random_traffic(input int unsigned cycles);
+    longint unsigned stop;
+    logic [ApbAddrW-1:0] addr;
+    int unsigned pick;
+    stop = cycle + cycles;
+    fork
+      begin
+        while (cycle < stop) begin
+          pick = $urandom_range(0, 99);
+          if (pick < 60) begin
+            do addr = addr_at($urandom_range(0, 1023)); while (!model.mapped(addr) && pick < 55);
+          end else if (pick < 80) begin
+            addr = RegShadowUe + ApbAddrW'($urandom_range(0, 255) & 32'hFC);
+          end else begin
+            addr = ApbAddrW'($urandom_range(0, 16'h17F) & 32'hFFC);
+          end
+          if (addr == RegSlotLoad && $urandom_range(0, 3) != 0) continue;
+          apb($urandom_range(0, 1), addr, $urandom(), 4'($urandom_range(0, 15)));
+          if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 4));
+        end
+      end
+      begin
+        while (cycle < stop) begin
+          idle($urandom_range(StrobeGap, 3 * StrobeGap));
+          strobe();
+        end
+      end
+      begin
+        while (cycle < stop) begin
+          @(negedge clk);
+          stub_llr_drop = ($urandom_range(0, 15) == 0);
+          stub_overrun = ($urandom_range(0, 31) == 0);
+          stub_late = ($urandom_range(0, 31) == 0);
+          gen_ue = UeW'($urandom());
+          srch_ue = UeW'($urandom());
+          gen_parity = 1'($urandom());
+          srch_parity = 1'($urandom());
+          if ($urandom_range(0, 63) == 0) begin
+            stub_gen_count  = 7'($urandom_range(60, 64));
+            stub_srch_count = 7'($urandom_range(60, 64));
+          end
+        end
+        stub_llr_drop = 1'b0;
+        stub_overrun = 1'b0;
+        stub_late = 1'b0;
+      end
+    join
+  endtask
+
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    rst_n = 1'b0;
+    slot_strobe = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    stub_gen_count = '0;
+    stub_srch_count = '0;
+    stub_late = 1'b0;
+    stub_overrun = 1'b0;
+    stub_llr_drop = 1'b0;
+    gen_ue = '0;
+    srch_ue = '0;
+    gen_parity = 1'b0;
+    srch_parity = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+
+    $display("reset values");
+    read_all();
+    $display("access types");
+    check_access_types();
+    $display("error responses");
+    check_errors();
+    $display("strobe wait states");
+    for (int offset = 0; offset < 6; offset++) begin
+      strobe_during_access(offset, offset % 2, RegGain, 32'h0000_0100 + offset);
+      strobe_during_access(offset, 1'b1, RegGenPush, 0);
+      strobe_during_access(offset, 1'b1, RegAbort, 32'h0000_0ABC);
+    end
+    $display("commit");
+    check_commit();
+    $display("counters and interrupt");
+    check_counters();
+    $display("reset in traffic");
+    check_reset();
+    $display("random traffic");
+    random_traffic(RandomCycles);
+    $display("reset in random traffic");
+    fork
+      random_traffic(2000);
+      begin
+        idle($urandom_range(200, 1500));
+        rst_n = 1'b0;
+        idle(2);
+        rst_n = 1'b1;
+      end
+    join
+    read_all();
+
+    if (completions < 1000) fail($sformatf("only %0d accesses completed", completions));
+    if (errors == 0) begin
+      $display("PASS tb_regs: %0d checks, %0d accesses, seed %0d", checks, completions, seed);
+    end else begin
+      $display("FAIL tb_regs: %0d errors in %0d checks, seed %0d", errors, checks, seed);
+    end
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $error("watchdog: test did not finish");
+    $finish;
+  end
+
+endmodule
+
+bind hps_regs hps_regs_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_strobe    (slot_strobe),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .irq            (irq),
+    .gen_push_valid (host.gen_push_valid),
+    .gen_push_ready (host.gen_push_ready),
+    .srch_push_valid(host.srch_push_valid),
+    .srch_push_ready(host.srch_push_ready),
+    .gen_count      (host.gen_count),
+    .srch_count     (host.srch_count),
+    .abort_valid    (host.abort_valid),
+    .abort_ready    (host.abort_ready),
+    .begin_valid    (host.begin_valid),
+    .slot_load_taken(host.slot_load_taken),
+    .slot_load_armed(host.slot_load_armed),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .epoch          (epoch),
+    .commit_apply   (commit_apply),
+    .commit_armed   (commit_armed)
+);
