@@ -1,0 +1,260 @@
+#!/usr/bin/env python3
+"""Check sw/hps_regs.h against the register map and widths in rtl/pkg/hps_pkg.sv."""
+
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HEADER = ROOT / "sw" / "hps_regs.h"
+PACKAGE = ROOT / "rtl" / "pkg" / "hps_pkg.sv"
+
+
+def sv_literal(text):
+    """Value of a SystemVerilog number such as 12'h0FC, 32'h4850_5301 or 64."""
+    text = text.replace("_", "")
+    match = re.fullmatch(r"(\d+)?'([hdbo])([0-9a-fA-F]+)", text)
+    if match:
+        base = {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(2)]
+        return int(match.group(3), base)
+    return int(text)
+
+
+def read_package(path):
+    params = {}
+    pattern = re.compile(r"localparam\s+(?:int\s+unsigned|int\s+signed|int|logic\s*\[[^\]]*\]|logic)?"
+                         r"\s*(\w+)\s*=\s*([^;]+);")
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0]
+        match = pattern.search(line)
+        if not match:
+            continue
+        name, expr = match.group(1), match.group(2).strip()
+        expr = re.sub(r"\d*'[hdbo][0-9a-fA-F_]+", lambda m: str(sv_literal(m.group(0))), expr)
+        try:
+            params[name] = eval(expr, {"__builtins__": {}}, dict(params))
+        except (NameError, SyntaxError):
+            continue
+    return params
+
+
+def read_header(path):
+    defines = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"#define\s+(\w+)(\(([^)]*)\))?\s+(.+?)\s*(/\*.*)?$", line)
+        if not match or match.group(1).endswith("_H"):
+            continue
+        name, args, body = match.group(1), match.group(3), match.group(4)
+        body = re.sub(r"\b(0x[0-9a-fA-F]+|\d+)u\b", r"\1", body)
+        body = body.replace("/", "//")
+        if args is not None:
+            arg_names = [arg.strip() for arg in args.split(",")]
+            defines[name] = eval("lambda " + ",".join(arg_names) + ": " + body)
+        else:
+            defines[name] = body
+    resolved = {}
+    for name, value in defines.items():
+        if callable(value):
+            resolved[name] = value
+    for _ in range(4):
+        for name, value in defines.items():
+            if not callable(value) and name not in resolved:
+                try:
+                    resolved[name] = eval(value, {"__builtins__": {}}, dict(resolved))
+                except NameError:
+                    pass
+    return resolved
+
+
+def bit_count(mask):
+    return bin(mask).count("1")
+
+
+def contiguous(mask):
+    if mask == 0:
+        return False
+    low = mask & -mask
+    return ((mask + low) & mask) == 0
+
+
+class Checker:
+    def __init__(self, header, package):
+        self.header = header
+        self.package = package
+        self.used = set()
+        self.passed = 0
+        self.failed = 0
+
+    def h(self, name):
+        self.used.add(name)
+        return self.header[name]
+
+    def p(self, name):
+        return self.package[name]
+
+    def check(self, what, ok):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+            print(f"FAIL {what}")
+
+    def equal(self, what, seen, want):
+        self.check(f"{what}: header {seen:#x}, package {want:#x}", seen == want)
+
+
+def main():
+    header = read_header(HEADER)
+    package = read_package(PACKAGE)
+    c = Checker(header, package)
+
+    # Offsets
+    offsets = {
+        "HPS_ID": "RegId", "HPS_STATUS": "RegStatus", "HPS_IRQ_STATUS": "RegIrqStatus",
+        "HPS_IRQ_ENABLE": "RegIrqEnable", "HPS_SLOT": "RegSlot", "HPS_SLOT_LOAD": "RegSlotLoad",
+        "HPS_EPOCH": "RegEpoch", "HPS_COMMIT": "RegCommit", "HPS_ABORT": "RegAbort",
+        "HPS_GAIN": "RegGain", "HPS_LLR_DROP_COUNT": "RegLlrDropCount",
+        "HPS_OVERRUN_COUNT": "RegOverrunCount", "HPS_LATE_COUNT": "RegLateCount",
+        "HPS_SEQUENCE": "RegSequence", "HPS_GEN_PUSH": "RegGenPush", "HPS_SRCH_PUSH": "RegSrchPush",
+    }
+    for name, param in offsets.items():
+        c.equal(name, c.h(name), c.p(param))
+    c.equal("HPS_GEN_DESC(0)", c.h("HPS_GEN_DESC")(0), c.p("RegGenDesc"))
+    c.equal("HPS_SRCH_DESC(0)", c.h("HPS_SRCH_DESC")(0), c.p("RegSrchDesc"))
+    c.equal("HPS_SHADOW_UE(0)", c.h("HPS_SHADOW_UE")(0), c.p("RegShadowUe"))
+    c.equal("HPS_ACTIVE_UE(0)", c.h("HPS_ACTIVE_UE")(0), c.p("RegActiveUe"))
+    c.equal("UE stride", c.h("HPS_SHADOW_UE")(1) - c.h("HPS_SHADOW_UE")(0), c.p("UeStride"))
+    c.equal("active UE stride", c.h("HPS_ACTIVE_UE")(1) - c.h("HPS_ACTIVE_UE")(0), c.p("UeStride"))
+    c.equal("GEN_DESC stride", c.h("HPS_GEN_DESC")(1) - c.h("HPS_GEN_DESC")(0), 4)
+    c.equal("SRCH_DESC stride", c.h("HPS_SRCH_DESC")(1) - c.h("HPS_SRCH_DESC")(0), 4)
+
+    # Sizes and fixed values
+    c.equal("HPS_GEN_DESC_WORDS", c.h("HPS_GEN_DESC_WORDS"), c.p("GenDescWords"))
+    c.equal("HPS_SRCH_DESC_WORDS", c.h("HPS_SRCH_DESC_WORDS"), c.p("SrchDescWords"))
+    c.equal("GEN_PUSH after the words", c.h("HPS_GEN_DESC")(c.h("HPS_GEN_DESC_WORDS")),
+            c.p("RegGenPush"))
+    c.equal("SRCH_PUSH after the words", c.h("HPS_SRCH_DESC")(c.h("HPS_SRCH_DESC_WORDS")),
+            c.p("RegSrchPush"))
+    c.equal("HPS_UE_COUNT", c.h("HPS_UE_COUNT"), c.p("UeNum"))
+    c.equal("HPS_UE_WORDS", c.h("HPS_UE_WORDS"), c.p("UeWords"))
+    c.equal("HPS_QUEUE_DEPTH", c.h("HPS_QUEUE_DEPTH"), c.p("QueueDepth"))
+    c.equal("HPS_ID_VALUE", c.h("HPS_ID_VALUE"), c.p("IdValue"))
+    c.equal("HPS_GAIN_RESET", c.h("HPS_GAIN_RESET"), c.p("GainReset"))
+    c.check("UE record fits its stride", c.h("HPS_UE_WORDS") * 4 <= c.p("UeStride"))
+
+    # Interrupt bits
+    irq_bits = {
+        "HPS_IRQ_PUSH_FULL": "IrqPushFull", "HPS_IRQ_LLR_DROP": "IrqLlrDrop",
+        "HPS_IRQ_LATE_COMMIT": "IrqLateCommit", "HPS_IRQ_OVERRUN": "IrqOverrun",
+        "HPS_IRQ_ADDR_ERROR": "IrqAddrError",
+    }
+    for name, param in irq_bits.items():
+        c.equal(name, c.h(name), 1 << c.p(param))
+    c.equal("HPS_IRQ_ALL", c.h("HPS_IRQ_ALL"), (1 << c.p("IrqW")) - 1)
+
+    # UE record word offsets
+    for name, param in {"HPS_UE_CTRL": "UeCtrl", "HPS_UE_NRNTI": "UeNrnti",
+                        "HPS_UE_RNTI01": "UeRnti01", "HPS_UE_RNTI23": "UeRnti23",
+                        "HPS_UE_SIZES": "UeSizes"}.items():
+        c.equal(name, c.h(name), c.p(param))
+
+    # Field widths: mask name, shift name or None, width in the package
+    count_w = c.p("QueueIdxW") + 1
+    fields = [
+        ("HPS_STATUS_GEN_COUNT_MASK", "HPS_STATUS_GEN_COUNT_SHIFT", count_w),
+        ("HPS_STATUS_SRCH_COUNT_MASK", "HPS_STATUS_SRCH_COUNT_SHIFT", count_w),
+        ("HPS_SLOT_VALUE_MASK", None, c.p("SlotW")),
+        ("HPS_SLOT_LOAD_VALUE_MASK", None, c.p("SlotW")),
+        ("HPS_EPOCH_MASK", None, c.p("EpochW")),
+        ("HPS_COMMIT_TARGET_MASK", None, c.p("SlotW")),
+        ("HPS_ABORT_SLOT_MASK", None, c.p("SlotW")),
+        ("HPS_GAIN_MASK", None, c.p("GainW")),
+        ("HPS_SEQUENCE_GEN_MASK", "HPS_SEQUENCE_GEN_SHIFT", c.p("SeqW")),
+        ("HPS_SEQUENCE_SRCH_MASK", "HPS_SEQUENCE_SRCH_SHIFT", c.p("SeqW")),
+        ("HPS_UE_CTRL_RNTI_VALID_MASK", "HPS_UE_CTRL_RNTI_VALID_SHIFT", c.p("RntiNum")),
+        ("HPS_UE_CTRL_N_ID_MASK", "HPS_UE_CTRL_N_ID_SHIFT", c.p("NidW")),
+        ("HPS_UE_NRNTI_MASK", None, c.p("RntiW")),
+        ("HPS_UE_RNTI_LO_MASK", "HPS_UE_RNTI_LO_SHIFT", c.p("RntiW")),
+        ("HPS_UE_RNTI_HI_MASK", "HPS_UE_RNTI_HI_SHIFT", c.p("RntiW")),
+        ("HPS_UE_SIZE0_MASK", "HPS_UE_SIZE0_SHIFT", c.p("AW")),
+        ("HPS_UE_SIZE1_MASK", "HPS_UE_SIZE1_SHIFT", c.p("AW")),
+        ("HPS_GEN_W5_SLOT_MASK", "HPS_GEN_W5_SLOT_SHIFT", c.p("SlotW")),
+        ("HPS_GEN_W5_A_MASK", "HPS_GEN_W5_A_SHIFT", c.p("AW")),
+        ("HPS_GEN_W6_RNTI_MASK", "HPS_GEN_W6_RNTI_SHIFT", c.p("RntiW")),
+        ("HPS_GEN_W6_UE_MASK", "HPS_GEN_W6_UE_SHIFT", c.p("UeW")),
+        ("HPS_GEN_W6_AL_MASK", "HPS_GEN_W6_AL_SHIFT", c.p("AlCodeW")),
+        ("HPS_GEN_W6_CCE_MASK", "HPS_GEN_W6_CCE_SHIFT", c.p("CceW")),
+        ("HPS_GEN_W7_SNR_MASK", "HPS_GEN_W7_SNR_SHIFT", c.p("SnrW")),
+        ("HPS_SRCH_W0_SLOT_MASK", "HPS_SRCH_W0_SLOT_SHIFT", c.p("SlotW")),
+        ("HPS_SRCH_W0_UE_MASK", "HPS_SRCH_W0_UE_SHIFT", c.p("UeW")),
+        ("HPS_SRCH_W1_COUNT_MASK", None, c.p("CandCountW")),
+        ("HPS_SRCH_CCE_MASK", None, c.p("CceW")),
+    ]
+    for mask_name, shift_name, width in fields:
+        mask = c.h(mask_name)
+        c.check(f"{mask_name} is contiguous and within 32 bits", contiguous(mask) and mask < 1 << 32)
+        c.equal(f"{mask_name} width", bit_count(mask), width)
+        if shift_name is not None:
+            c.equal(f"{shift_name}", c.h(shift_name), (mask & -mask).bit_length() - 1)
+
+    # Single-bit fields
+    for name in ["HPS_STATUS_COMMIT_ARMED", "HPS_STATUS_SLOT_LOADED", "HPS_STATUS_SLOT_LOAD_ARMED",
+                 "HPS_SLOT_LOAD_ARM", "HPS_COMMIT_ARMED", "HPS_UE_CTRL_VALID",
+                 "HPS_GEN_W7_NOISE_OFF", "HPS_GEN_W7_LOOPBACK", "HPS_GEN_W7_SYM_OUT"]:
+        c.check(f"{name} is one bit", bit_count(c.h(name)) == 1)
+
+    # Fields of one register never overlap
+    registers = {
+        "STATUS": ["HPS_STATUS_GEN_COUNT_MASK", "HPS_STATUS_SRCH_COUNT_MASK",
+                   "HPS_STATUS_COMMIT_ARMED", "HPS_STATUS_SLOT_LOADED",
+                   "HPS_STATUS_SLOT_LOAD_ARMED"],
+        "SLOT_LOAD": ["HPS_SLOT_LOAD_VALUE_MASK", "HPS_SLOT_LOAD_ARM"],
+        "COMMIT": ["HPS_COMMIT_TARGET_MASK", "HPS_COMMIT_ARMED"],
+        "SEQUENCE": ["HPS_SEQUENCE_GEN_MASK", "HPS_SEQUENCE_SRCH_MASK"],
+        "UE_CTRL": ["HPS_UE_CTRL_VALID", "HPS_UE_CTRL_RNTI_VALID_MASK", "HPS_UE_CTRL_N_ID_MASK"],
+        "UE_RNTI": ["HPS_UE_RNTI_LO_MASK", "HPS_UE_RNTI_HI_MASK"],
+        "UE_SIZES": ["HPS_UE_SIZE0_MASK", "HPS_UE_SIZE1_MASK"],
+        "GEN word 5": ["HPS_GEN_W5_SLOT_MASK", "HPS_GEN_W5_A_MASK"],
+        "GEN word 6": ["HPS_GEN_W6_RNTI_MASK", "HPS_GEN_W6_UE_MASK", "HPS_GEN_W6_AL_MASK",
+                       "HPS_GEN_W6_CCE_MASK"],
+        "GEN word 7": ["HPS_GEN_W7_SNR_MASK", "HPS_GEN_W7_NOISE_OFF", "HPS_GEN_W7_LOOPBACK",
+                       "HPS_GEN_W7_SYM_OUT"],
+        "SRCH word 0": ["HPS_SRCH_W0_SLOT_MASK", "HPS_SRCH_W0_UE_MASK"],
+    }
+    for register, names in registers.items():
+        seen = 0
+        overlap = False
+        for name in names:
+            mask = c.h(name)
+            overlap |= (seen & mask) != 0
+            seen |= mask
+        c.check(f"{register} fields do not overlap", not overlap)
+
+    # Descriptor geometry
+    payload_words = c.h("HPS_GEN_PAYLOAD_WORDS")
+    c.check("payload words hold AMax bits and no more words than needed",
+            (payload_words - 1) * 32 < c.p("AMax") <= payload_words * 32)
+    c.check("generate control words follow the payload", payload_words + 3 == c.h("HPS_GEN_DESC_WORDS"))
+    c.equal("HPS_SRCH_STARTS_PER_AL", c.h("HPS_SRCH_STARTS_PER_AL"), c.p("CandPerAl"))
+    counts_end = c.h("HPS_SRCH_W1_COUNT_SHIFT")(c.p("AlNum") - 1) + bit_count(c.h("HPS_SRCH_W1_COUNT_MASK"))
+    c.check("every AL count fits word 1", counts_end <= 32)
+    last_word = c.h("HPS_SRCH_CCE_WORD")(c.p("AlNum") - 1, c.p("CandPerAl") - 1)
+    c.equal("last CCE start word", last_word, c.p("SrchDescWords") - 1)
+    c.equal("first CCE start word", c.h("HPS_SRCH_CCE_WORD")(0, 0), 2)
+    shifts = {c.h("HPS_SRCH_CCE_SHIFT")(start) for start in range(c.p("CandPerAl"))}
+    c.check("CCE starts fill distinct bytes", len(shifts) == 4 and
+            max(shifts) + bit_count(c.h("HPS_SRCH_CCE_MASK")) <= 32)
+    for al_code in range(c.p("AlNum")):
+        words = {c.h("HPS_SRCH_CCE_WORD")(al_code, start) for start in range(c.p("CandPerAl"))}
+        c.equal(f"CCE start words of AL code {al_code}", len(words), c.p("CandPerAl") // 4)
+
+    # Every definition is checked
+    for name in sorted(set(header) - c.used):
+        c.check(f"{name} is not checked against the package", False)
+
+    print(f"{c.passed} passed, {c.failed} failed")
+    return 0 if c.failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,123 @@
+#ifndef HPS_REGS_H
+#define HPS_REGS_H
+
+/* REGISTER OFFSETS */
+#define HPS_ID                0x000u
+#define HPS_STATUS            0x004u
+#define HPS_IRQ_STATUS        0x008u
+#define HPS_IRQ_ENABLE        0x00Cu
+#define HPS_SLOT              0x010u
+#define HPS_SLOT_LOAD         0x014u
+#define HPS_EPOCH             0x018u
+#define HPS_COMMIT            0x01Cu
+#define HPS_ABORT             0x020u
+#define HPS_GAIN              0x024u
+#define HPS_LLR_DROP_COUNT    0x028u
+#define HPS_OVERRUN_COUNT     0x02Cu
+#define HPS_LATE_COUNT        0x030u
+#define HPS_SEQUENCE          0x034u
+#define HPS_GEN_DESC(word)    (0x100u + 4u * (word))
+#define HPS_GEN_PUSH          0x120u
+#define HPS_SRCH_DESC(word)   (0x140u + 4u * (word))
+#define HPS_SRCH_PUSH         0x170u
+#define HPS_SHADOW_UE(ue)     (0x400u + 0x20u * (ue))
+#define HPS_ACTIVE_UE(ue)     (0x600u + 0x20u * (ue))
+
+#define HPS_GEN_DESC_WORDS    8u
+#define HPS_SRCH_DESC_WORDS   12u
+#define HPS_UE_COUNT          8u
+#define HPS_UE_WORDS          5u
+#define HPS_QUEUE_DEPTH       64u
+
+/* RESET AND FIXED VALUES */
+#define HPS_ID_VALUE          0x48505301u
+#define HPS_GAIN_RESET        0x00F8u
+
+/* STATUS */
+#define HPS_STATUS_GEN_COUNT_SHIFT        0u
+#define HPS_STATUS_GEN_COUNT_MASK         0x0000007Fu
+#define HPS_STATUS_SRCH_COUNT_SHIFT       8u
+#define HPS_STATUS_SRCH_COUNT_MASK        0x00007F00u
+#define HPS_STATUS_COMMIT_ARMED           (1u << 16)
+#define HPS_STATUS_SLOT_LOADED            (1u << 17)
+#define HPS_STATUS_SLOT_LOAD_ARMED        (1u << 18)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define HPS_IRQ_PUSH_FULL                 (1u << 0)
+#define HPS_IRQ_LLR_DROP                  (1u << 1)
+#define HPS_IRQ_LATE_COMMIT               (1u << 2)
+#define HPS_IRQ_OVERRUN                   (1u << 3)
+#define HPS_IRQ_ADDR_ERROR                (1u << 4)
+#define HPS_IRQ_ALL                       0x0000001Fu
+
+/* SLOT, SLOT_LOAD, EPOCH, COMMIT, ABORT, GAIN */
+#define HPS_SLOT_VALUE_MASK               0x0000FFFFu
+#define HPS_SLOT_LOAD_VALUE_MASK          0x0000FFFFu
+#define HPS_SLOT_LOAD_ARM                 (1u << 31)
+#define HPS_EPOCH_MASK                    0x0000FFFFu
+#define HPS_COMMIT_TARGET_MASK            0x0000FFFFu
+#define HPS_COMMIT_ARMED                  (1u << 31)
+#define HPS_ABORT_SLOT_MASK               0x0000FFFFu
+#define HPS_GAIN_MASK                     0x0000FFFFu
+
+/* SEQUENCE */
+#define HPS_SEQUENCE_GEN_SHIFT            0u
+#define HPS_SEQUENCE_GEN_MASK             0x000000FFu
+#define HPS_SEQUENCE_SRCH_SHIFT           8u
+#define HPS_SEQUENCE_SRCH_MASK            0x0000FF00u
+
+/* UE RECORD WORDS */
+#define HPS_UE_CTRL                       0x00u
+#define HPS_UE_NRNTI                      0x04u
+#define HPS_UE_RNTI01                     0x08u
+#define HPS_UE_RNTI23                     0x0Cu
+#define HPS_UE_SIZES                      0x10u
+
+#define HPS_UE_CTRL_VALID                 (1u << 0)
+#define HPS_UE_CTRL_RNTI_VALID_SHIFT      4u
+#define HPS_UE_CTRL_RNTI_VALID_MASK       0x000000F0u
+#define HPS_UE_CTRL_N_ID_SHIFT            16u
+#define HPS_UE_CTRL_N_ID_MASK             0x03FF0000u
+#define HPS_UE_NRNTI_MASK                 0x0000FFFFu
+#define HPS_UE_RNTI_LO_SHIFT              0u
+#define HPS_UE_RNTI_LO_MASK               0x0000FFFFu
+#define HPS_UE_RNTI_HI_SHIFT              16u
+#define HPS_UE_RNTI_HI_MASK               0xFFFF0000u
+#define HPS_UE_SIZE0_SHIFT                0u
+#define HPS_UE_SIZE0_MASK                 0x000000FFu
+#define HPS_UE_SIZE1_SHIFT                8u
+#define HPS_UE_SIZE1_MASK                 0x0000FF00u
+
+/* GENERATE DESCRIPTOR: words 0 to 4 hold the payload, a_0 at bit A - 1 */
+#define HPS_GEN_PAYLOAD_WORDS             5u
+#define HPS_GEN_W5_SLOT_SHIFT             0u
+#define HPS_GEN_W5_SLOT_MASK              0x0000FFFFu
+#define HPS_GEN_W5_A_SHIFT                16u
+#define HPS_GEN_W5_A_MASK                 0x00FF0000u
+#define HPS_GEN_W6_RNTI_SHIFT             0u
+#define HPS_GEN_W6_RNTI_MASK              0x0000FFFFu
+#define HPS_GEN_W6_UE_SHIFT               16u
+#define HPS_GEN_W6_UE_MASK                0x00070000u
+#define HPS_GEN_W6_AL_SHIFT               19u
+#define HPS_GEN_W6_AL_MASK                0x00380000u
+#define HPS_GEN_W6_CCE_SHIFT              22u
+#define HPS_GEN_W6_CCE_MASK               0x1FC00000u
+#define HPS_GEN_W7_SNR_SHIFT              0u
+#define HPS_GEN_W7_SNR_MASK               0x0000FFFFu
+#define HPS_GEN_W7_NOISE_OFF              (1u << 16)
+#define HPS_GEN_W7_LOOPBACK               (1u << 17)
+#define HPS_GEN_W7_SYM_OUT                (1u << 18)
+
+/* SEARCH DESCRIPTOR: start i of AL code c in byte (i mod 4) of word 2 + 2c + i / 4 */
+#define HPS_SRCH_W0_SLOT_SHIFT            0u
+#define HPS_SRCH_W0_SLOT_MASK             0x0000FFFFu
+#define HPS_SRCH_W0_UE_SHIFT              16u
+#define HPS_SRCH_W0_UE_MASK               0x00070000u
+#define HPS_SRCH_W1_COUNT_SHIFT(al_code)  (4u * (al_code))
+#define HPS_SRCH_W1_COUNT_MASK            0x0000000Fu
+#define HPS_SRCH_CCE_WORD(al_code, start) (2u + 2u * (al_code) + (start) / 4u)
+#define HPS_SRCH_CCE_SHIFT(start)         (8u * ((start) % 4u))
+#define HPS_SRCH_CCE_MASK                 0x0000007Fu
+#define HPS_SRCH_STARTS_PER_AL            8u
+
+#endif
