@@ -130,7 +130,8 @@ After reset no slot runs and strobes are ignored until the host has written
 ``SLOT_LOAD`` with its ARM bit. The next strobe then loads the slot counter with
 ``SLOT_LOAD.VALUE`` and starts that slot. Every later strobe starts the next
 slot, unless ``SLOT_LOAD`` is armed again, in which case that strobe loads the
-new value instead of counting. Loading lets the block follow a source that kept
+new value instead of counting. A reload moves only the counter, so host
+software makes it with no job queued or in flight. Loading lets the block follow a source that kept
 running across a reset.
 
 The strobe that begins slot s does, in this order, in the cycles of strobe
@@ -147,11 +148,15 @@ processing:
    Bank (s - 1) mod 2 is sealed and becomes the search bank of slot s - 1.
 5. The generate window of slot s and the search window of slot s - 1 open.
 
-Strobe processing takes ``StrobeHoldCycles`` (4) cycles starting with the
-strobe cycle. No APB access completes in these cycles (``pready`` is low), and
-no job is dispatched or pushed. An access that arrives in the strobe cycle is
-therefore completed after the strobe and is judged against the new slot and
-epoch.
+Strobe processing takes ``StrobeHoldCycles`` (4) cycles, counted from the
+strobe cycle as cycle 0. In cycle 1 an armed commit copies the shadow bank and
+the overrun kill goes out to the pipelines. In cycle 2 the queued entries are
+marked and restamped. In cycle 3 the new slot starts: ``SLOT`` and the fill
+bank change and the new fill bank's valid bits clear. No APB access completes
+in cycles 0 to 3 (``pready`` is low, combinationally from ``slot_strobe`` in
+cycle 0), and no job is dispatched or pushed. An access that arrives in the
+strobe cycle therefore completes after the strobe and is judged against the
+new slot and epoch.
 
 .. list-table:: Windows
    :header-rows: 1
@@ -175,9 +180,14 @@ of one queue in slot order.
 Epochs
 ------
 
-Each slot carries the epoch in force after its starting strobe. A job carries
-the epoch of its own slot: a generate or search job tagged s reports epoch(s)
-and runs with the active bank of that epoch's parity. A job pushed for a slot
+Each slot carries the epoch in force after its starting strobe. A job that
+runs carries the epoch of its own slot: a generate or search job tagged s
+reports epoch(s) and runs with the active bank of that epoch's parity. A job
+that ends before its slot starts (LATE, or ABORTED while it waited) reports
+the epoch it was last stamped with. A LATE job is stamped with the current
+epoch at the push. Jobs pushed before the first slot load wait with the
+current epoch; the first slot start marks those whose window has already
+closed as OVERRUN. A job pushed for a slot
 that has already started (the current slot, or for a search job the previous
 slot) takes that slot's epoch at the push. Any other job takes the current
 epoch at the push and is restamped by the strobe that begins its slot.
@@ -191,7 +201,11 @@ or before that strobe.
 Register map
 ------------
 
-All registers are 32 bits wide. Read-write registers honour ``pstrb``.
+All registers are 32 bits wide. Read-write registers honour ``pstrb``; a
+write to ``COMMIT``, ``ABORT`` or a push register acts whatever its ``pstrb``.
+Staging words read back all 32 bits as written. A counter written in the same
+cycle as one of its events takes the written value plus one, and a sticky
+status bit set in the same cycle as a write that clears it stays set.
 Write-only registers read as zero. An access to an address not listed
 completes with ``pslverr`` and sets ``IRQ_STATUS.ADDR_ERROR``. Writes to
 read-only registers are ignored without error.
@@ -214,7 +228,8 @@ read-only registers are ignored without error.
      - ``STATUS``
      - RO
      - 0
-     - 6:0 GEN_COUNT (queued generate jobs), 14:8 SRCH_COUNT, 16 COMMIT_ARMED,
+     - 6:0 GEN_COUNT (generate jobs in the queue, not counting the dispatch
+       stages), 14:8 SRCH_COUNT, 16 COMMIT_ARMED,
        17 SLOT_LOADED, 18 SLOT_LOAD_ARMED
    * - 0x008
      - ``IRQ_STATUS``
@@ -266,7 +281,8 @@ read-only registers are ignored without error.
      - ``OVERRUN_COUNT``
      - RW
      - 0
-     - 31:0 jobs ended with OVERRUN, saturating; a write loads the value
+     - 31:0 OVERRUN reports sent, counted as their header leaves; saturating;
+       a write loads the value
    * - 0x030
      - ``LATE_COUNT``
      - RW
@@ -313,7 +329,7 @@ read-only registers are ignored without error.
      - 
      - 
      - reserved for the decoder's threshold table; not built, accesses
-       complete with ``pslverr``
+       complete with ``pslverr`` and set ``ADDR_ERROR``
 
 UE record, at offsets 0x00 to 0x10 of a record:
 
@@ -556,9 +572,11 @@ Status
    * - LATE
      - the job was pushed after its window had closed and did not run
    * - INVALID
-     - the descriptor was rejected at dispatch and the job did not run
+     - the descriptor was rejected before the job ran (UE check at dispatch,
+       field checks in the first stage of the generate chain)
 
-A job keeps the first status other than OK that it receives. A job that will
+A job keeps the first status other than OK that it receives, so a kill in
+the same cycle as the descriptor check wins over INVALID. A job that will
 not run still passes through its pipeline and reports behind every earlier job
 of its queue. A search report whose header beat has been offered on the
 report stream keeps its status, and its hits stay in the hit memory until its
