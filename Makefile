@@ -1,0 +1,46 @@
+# Lint, test and structural checks of the PDCCH polar subsystem.
+SHELL := /bin/bash
+BUILD ?= build
+TEST ?=
+SEED ?= 1
+VENV := $(BUILD)/venv
+PY := $(VENV)/bin/python
+export BUILD PY
+
+include tools/tools.mk
+
+.PHONY: all lint test elab venv clean
+
+all: lint test elab
+
+# PYTHON ENVIRONMENT
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/py/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet -r dv/py/requirements.txt
+	touch $@
+
+# LINT
+lint:
+	verilator --lint-only -Wall rtl/hps_waivers.vlt -f rtl/hps.f --top-module hps_top
+	slang --quiet -f rtl/hps.f --top hps_top
+
+# TESTS
+# Without TEST the CI set runs; with TEST one top-level test runs with SEED
+test: venv
+ifeq ($(TEST),)
+	dv/run_tests.sh dv/tests/ci.txt
+else
+	printf 'top %s %s hps_tb hps_top dv/tests/top.f %s\n' $(TEST) $(SEED) "$(TOP_C_SOURCES)" > $(BUILD)/one_test.txt
+	dv/run_tests.sh $(BUILD)/one_test.txt
+endif
+
+# STRUCTURAL CHECK
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+clean:
+	rm -rf $(BUILD)
