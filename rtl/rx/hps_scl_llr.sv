@@ -1,0 +1,157 @@
+// LLR arrays of the eight paths with the read stage and the path crossbar.
+module hps_scl_llr
+  import hps_pkg::*;
+  import hps_scl_pkg::*;
+(
+    input  logic                    clk,
+    // Each stage reads only the step fields it needs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                   step_read,
+    input  step_t                   step_cross,
+    input  step_t                   step_write,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ptr_row_t [ListSize-1:0] llr_ptr,
+    // CHANNEL MEMORY
+    output logic     [    RowW-1:0] chan_row_a,
+    output logic     [    RowW-1:0] chan_row_b,
+    input  llr_row_t                chan_data_a,
+    input  llr_row_t                chan_data_b,
+    // PROCESSING ELEMENTS
+    input  llr_row_t [ListSize-1:0] wr_data,
+    output llr_row_t [ListSize-1:0] operand_a,
+    output llr_row_t [ListSize-1:0] operand_b
+);
+
+  // READ ADDRESS
+  // An output stage of one row reads its source row at index 0; wider stages
+  // read row r and row r + rows(stage) of the source.
+  logic [StageW-1:0] source_stage;
+  logic [  RowW-1:0] row_a;
+  logic [  RowW-1:0] row_b;
+
+  always_comb begin
+    source_stage = step_read.stage + StageW'(1);
+    if (step_read.stage >= StageW'(LaneLog2)) begin
+      row_a = step_read.row;
+      row_b = step_read.row + stage_rows(step_read.stage);
+    end else begin
+      row_a = '0;
+      row_b = '0;
+    end
+  end
+
+  assign chan_row_a = row_a;
+  assign chan_row_b = row_b;
+
+  // ARRAYS
+  // Stage 0 is never a source, so it is not stored.
+  llr_row_t [StageNum-1:0][ListSize-1:0] stage_data_a;
+  llr_row_t [StageNum-1:0][ListSize-1:0] stage_data_b;
+
+  assign stage_data_a[0] = '0;
+  assign stage_data_b[0] = '0;
+
+  for (genvar stage = 1; stage < StageNum; stage++) begin : g_stage
+    localparam int unsigned Rows = (stage > LaneLog2) ? (1 << (stage - LaneLog2)) : 1;
+    localparam int unsigned Lanes = (stage >= LaneLog2) ? LaneNum : (1 << stage);
+    localparam int unsigned IndexW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Lanes-1:0][LlrW-1:0] mem[ListSize][Rows];
+    if (Rows > 1) begin : g_rows
+      logic [IndexW-1:0] write_index;
+      logic [IndexW-1:0] read_index_a;
+      logic [IndexW-1:0] read_index_b;
+
+      assign write_index  = step_write.row[IndexW-1:0];
+      assign read_index_a = row_a[IndexW-1:0];
+      assign read_index_b = row_b[IndexW-1:0];
+
+      always_ff @(posedge clk) begin
+        if (step_write.valid && step_write.stage == StageW'(stage)) begin
+          for (int path = 0; path < ListSize; path++) begin
+            mem[path][write_index] <= wr_data[path][Lanes-1:0];
+          end
+        end
+      end
+
+      for (genvar path = 0; path < ListSize; path++) begin : g_path
+        assign stage_data_a[stage][path] = llr_row_t'(mem[path][read_index_a]);
+        assign stage_data_b[stage][path] = llr_row_t'(mem[path][read_index_b]);
+      end
+    end else begin : g_row
+      always_ff @(posedge clk) begin
+        if (step_write.valid && step_write.stage == StageW'(stage)) begin
+          for (int path = 0; path < ListSize; path++) begin
+            mem[path][0] <= wr_data[path][Lanes-1:0];
+          end
+        end
+      end
+
+      for (genvar path = 0; path < ListSize; path++) begin : g_path
+        assign stage_data_a[stage][path] = llr_row_t'(mem[path][0]);
+        assign stage_data_b[stage][path] = llr_row_t'(mem[path][0]);
+      end
+    end
+  end
+
+  // READ REGISTER
+  llr_row_t [ListSize-1:0] read_a;
+  llr_row_t [ListSize-1:0] read_b;
+  llr_row_t chan_a;
+  llr_row_t chan_b;
+
+  llr_row_t [ListSize-1:0] source_a;
+  llr_row_t [ListSize-1:0] source_b;
+
+  always_comb begin
+    source_a = '0;
+    source_b = '0;
+    for (int stage = 1; stage < StageNum; stage++) begin
+      if (source_stage == StageW'(stage)) begin
+        source_a = stage_data_a[stage];
+        source_b = stage_data_b[stage];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_read.valid) begin
+      if (step_read.src == SrcChannel) begin
+        chan_a <= chan_data_a;
+        chan_b <= chan_data_b;
+      end else if (step_read.src == SrcArray) begin
+        read_a <= source_a;
+        read_b <= source_b;
+      end
+    end
+  end
+
+  // PATH CROSSBAR
+  logic [StageW-1:0] cross_source;
+  logic [ListSize-1:0][PathW-1:0] cross_ptr;
+
+  always_comb begin
+    cross_source = step_cross.stage + StageW'(1);
+    cross_ptr = '0;
+    for (int path = 0; path < ListSize; path++) begin
+      for (int stage = 1; stage < StageNum; stage++) begin
+        if (cross_source == StageW'(stage)) cross_ptr[path] = llr_ptr[path][stage];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_cross.valid && step_cross.src != SrcBypass) begin
+      for (int path = 0; path < ListSize; path++) begin
+        if (step_cross.src == SrcChannel) begin
+          operand_a[path] <= chan_a;
+          operand_b[path] <= chan_b;
+        end else begin
+          operand_a[path] <= read_a[cross_ptr[path]];
+          operand_b[path] <= read_b[cross_ptr[path]];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,102 @@
+// Thirty-two min-sum f and g elements of one path with the lane routing of small stages.
+module hps_scl_pe
+  import hps_pkg::*;
+  import hps_scl_pkg::*;
+(
+    input  logic                    clk,
+    // Each stage reads only the step fields it needs.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                   step_compute,
+    input  step_t                   step_output,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  llr_row_t                operand_a,
+    input  llr_row_t                operand_b,
+    input  ps_row_t                 beta,
+    output llr_row_t                result,
+    output llr_row_t                result_q,
+    output logic     [PenaltyW-1:0] penalty_q
+);
+
+  localparam logic signed [LlrW:0] LlrMax = (LlrW + 1)'(2 ** (LlrW - 1) - 1);
+
+  function automatic logic [LlrW-1:0] f_op(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b);
+    logic [LlrW-1:0] mag_a;
+    logic [LlrW-1:0] mag_b;
+    logic [LlrW-1:0] mag;
+    mag_a = a[LlrW-1] ? -a : a;
+    mag_b = b[LlrW-1] ? -b : b;
+    mag   = (mag_a < mag_b) ? mag_a : mag_b;
+    return (a[LlrW-1] ^ b[LlrW-1]) ? -mag : mag;
+  endfunction
+
+  function automatic logic [LlrW-1:0] g_op(input logic [LlrW-1:0] a, input logic [LlrW-1:0] b,
+                                           input logic u);
+    logic signed [LlrW:0] sum;
+    sum = u ? ($signed({b[LlrW-1], b}) - $signed({a[LlrW-1], a})) :
+        ($signed({b[LlrW-1], b}) + $signed({a[LlrW-1], a}));
+    if (sum > LlrMax) sum = LlrMax;
+    else if (sum < -LlrMax) sum = -LlrMax;
+    return sum[LlrW-1:0];
+  endfunction
+
+  // LANE ROUTING
+  // Stages of 32 outputs and more take a and b from two source rows. Smaller
+  // stages find both halves of their parent in one row, which is the array row
+  // or, in a descent, the previous result of this path.
+  llr_row_t source;
+  llr_row_t lane_a;
+  llr_row_t lane_b;
+
+  assign source = (step_compute.src == SrcBypass) ? result_q : operand_a;
+
+  always_comb begin
+    lane_a = source;
+    lane_b = operand_b;
+    if (step_compute.stage < StageW'(LaneLog2)) begin
+      lane_b = '0;
+      for (int lane = 0; lane < LaneNum; lane++) begin
+        for (int stage = 0; stage < LaneLog2; stage++) begin
+          if (step_compute.stage == StageW'(stage) && lane + (1 << stage) < LaneNum) begin
+            lane_b[lane] = source[lane+(1<<stage)];
+          end
+        end
+      end
+    end
+  end
+
+  // F AND G
+  always_comb begin
+    for (int lane = 0; lane < LaneNum; lane++) begin
+      result[lane] = step_compute.g ? g_op(lane_a[lane], lane_b[lane], beta[lane]) :
+          f_op(lane_a[lane], lane_b[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_compute.valid) begin
+      result_q <= result;
+    end
+  end
+
+  // RATE-0 PENALTY OF ONE ROW
+  logic [PenaltyW-1:0] penalty;
+
+  always_comb begin
+    penalty = '0;
+    for (int lane = 0; lane < LaneNum; lane++) begin
+      logic [LlrW-1:0] magnitude;
+      magnitude = -result_q[lane];
+      if (result_q[lane][LlrW-1] && (step_output.stage >= StageW'(LaneLog2)
+                                     || lane < (1 << step_output.stage))) begin
+        penalty = penalty + PenaltyW'(magnitude);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_output.valid && step_output.sink == SinkRate0) begin
+      penalty_q <= penalty;
+    end
+  end
+
+endmodule

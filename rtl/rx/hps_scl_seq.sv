@@ -1,0 +1,238 @@
+// Node sequencer: walks the node list and issues datapath steps, splits and combines.
+module hps_scl_seq
+  import hps_pkg::*;
+  import hps_scl_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  start,
+    input  logic                  flush,
+    input  logic     [NLog2W-1:0] n_log2,
+    input  node_t                 node_head,
+    input  logic                  node_valid,
+    output logic                  node_pop,
+    input  logic     [       1:0] info_count,
+    input  logic                  split_done,
+    input  logic                  all_failed,
+    output step_t                 step,
+    output combine_t              combine,
+    output logic                  done
+);
+
+  typedef enum logic [2:0] {
+    SeqIdle,
+    SeqWait,
+    SeqRun,
+    SeqGap,
+    SeqTail,
+    SeqSplit,
+    SeqDrain,
+    SeqDone
+  } seq_state_e;
+
+  // Bubbles before an array read of a stage that was written over several
+  // rows, and after the last row of a Rate-0 node so that its penalty reaches
+  // the metrics before the next split reads them. A single bit leaves its node
+  // so that the next node issues in the cycle the selection comes out of the
+  // sorter (leaf read, cross, compute, candidates and three sorter stages).
+  localparam logic [2:0] GapCycles = 3'd2;
+  localparam logic [2:0] TailCycles = 3'd1;
+  localparam logic [2:0] SplitCycles = 3'd5;
+
+  seq_state_e state;
+  node_t current;
+  logic [StageW-1:0] stage;
+  logic [RowW-1:0] row;
+  logic g;
+  step_src_e src;
+  logic [2:0] wait_count;
+  logic outstanding;  // a selection is in flight
+  combine_t held;  // combine of a single bit, issued after its selection
+
+  // FIRST STEP OF THE HEAD NODE
+  // A node at leaf i > 0 starts with g at stage ctz(i), right below the common
+  // ancestor with the previous leaf. The first node starts with f from the
+  // root. A single bit needs its own CRC order entry beyond the one that an
+  // outstanding selection still uses.
+  logic head_ok;
+  logic [StageW-1:0] first_stage;
+  logic first_g;
+  step_src_e first_src;
+
+  always_comb begin
+    head_ok = node_valid && (node_head.kind != NodeBit || info_count > 2'(outstanding));
+    if (node_head.leaf == '0) begin
+      first_stage = n_log2 - StageW'(1);
+      first_g = 1'b0;
+    end else begin
+      first_stage = trailing_zeros(LeafW'(node_head.leaf));
+      first_g = 1'b1;
+    end
+    first_src = (first_stage + StageW'(1) == n_log2) ? SrcChannel : SrcArray;
+  end
+
+  // ISSUE ENGINE
+  // Issues one row and finds the next row, step or phase. A step that follows a
+  // one-row step takes its parent from the result register of its own path.
+  typedef struct packed {
+    node_t node;
+    logic [StageW-1:0] stage;
+    logic [RowW-1:0] row;
+    logic g;
+    step_src_e src;
+  } cursor_t;
+
+  logic issue_now;
+  cursor_t issue_in;
+  cursor_t issue_next;
+  step_t issue_step;
+  seq_state_e issue_state;
+  logic [2:0] issue_wait;
+
+  always_comb begin
+    issue_step.valid = issue_now;
+    issue_step.g = issue_in.g;
+    issue_step.src = issue_in.src;
+    issue_step.stage = issue_in.stage;
+    issue_step.row = issue_in.row;
+    if (issue_in.stage != issue_in.node.stage) begin
+      issue_step.sink = SinkStore;
+    end else if (issue_in.node.kind == NodeRate0) begin
+      issue_step.sink = SinkRate0;
+    end else begin
+      issue_step.sink = SinkLeaf;
+    end
+
+    issue_next = issue_in;
+    issue_wait = '0;
+    if (issue_in.row + RowW'(1) < stage_rows(issue_in.stage)) begin
+      issue_next.row = issue_in.row + RowW'(1);
+      issue_state = SeqRun;
+    end else if (issue_in.stage == issue_in.node.stage) begin
+      if (issue_in.node.kind == NodeRate0) begin
+        issue_state = SeqTail;
+        issue_wait  = TailCycles;
+      end else begin
+        issue_state = SeqSplit;
+        issue_wait  = SplitCycles;
+      end
+    end else begin
+      issue_next.stage = issue_in.stage - StageW'(1);
+      issue_next.row = '0;
+      issue_next.g = 1'b0;
+      if (stage_rows(issue_in.stage) == RowW'(1)) begin
+        issue_next.src = SrcBypass;
+        issue_state = SeqRun;
+      end else begin
+        issue_next.src = SrcArray;
+        issue_state = SeqGap;
+        issue_wait = GapCycles;
+      end
+    end
+  end
+
+  // END OF THE CURRENT NODE
+  // The combine reaches from the node up to the next left child, at stage
+  // ctz of the leaf after the node.
+  combine_t finish;
+  logic [LeafW-1:0] next_leaf;
+
+  always_comb begin
+    next_leaf = LeafW'(current.leaf) + (LeafW'(1) << current.stage);
+    finish.valid = !current.last;
+    finish.leaf_bit = current.kind == NodeBit;
+    finish.low = current.stage;
+    finish.high = current.last ? n_log2 : trailing_zeros(next_leaf);
+  end
+
+  // STATE
+  logic leave;
+  logic start_head;
+  logic stop;
+
+  always_comb begin
+    leave = (state == SeqTail || state == SeqSplit) && wait_count == '0;
+    stop = split_done && all_failed;
+    start_head = head_ok && !stop && (state == SeqWait || (leave && !current.last));
+    node_pop = start_head;
+    issue_now = start_head || (state == SeqRun && !stop);
+
+    if (start_head) begin
+      issue_in.node = node_head;
+      issue_in.stage = first_stage;
+      issue_in.row = '0;
+      issue_in.g = first_g;
+      issue_in.src = first_src;
+    end else begin
+      issue_in.node = current;
+      issue_in.stage = stage;
+      issue_in.row = row;
+      issue_in.g = g;
+      issue_in.src = src;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state <= SeqIdle;
+    end else if (start) begin
+      state <= SeqWait;
+    end else if (stop) begin
+      state <= SeqDone;
+    end else if (issue_now) begin
+      state <= issue_state;
+    end else if (leave) begin
+      if (!current.last) state <= SeqWait;
+      else if (state == SeqTail) state <= SeqDone;
+      else state <= SeqDrain;
+    end else if (state == SeqGap && wait_count == 3'd1) begin
+      state <= SeqRun;
+    end else if (state == SeqDrain && split_done) begin
+      state <= SeqDone;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      step <= '0;
+      combine <= '0;
+      held <= '0;
+      outstanding <= 1'b0;
+    end else begin
+      step <= issue_step;
+      if (leave && state == SeqTail) begin
+        combine <= finish;
+      end else if (split_done) begin
+        combine <= held;
+      end else begin
+        combine.valid <= 1'b0;
+      end
+      if (leave && state == SeqSplit) begin
+        held <= finish;
+      end else if (split_done) begin
+        held.valid <= 1'b0;
+      end
+      if (issue_now && issue_step.sink == SinkLeaf) begin
+        outstanding <= 1'b1;
+      end else if (split_done) begin
+        outstanding <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_now) begin
+      current <= issue_next.node;
+      stage <= issue_next.stage;
+      row <= issue_next.row;
+      g <= issue_next.g;
+      src <= issue_next.src;
+      wait_count <= issue_wait;
+    end else if (state == SeqGap || state == SeqTail || state == SeqSplit) begin
+      wait_count <= wait_count - 3'd1;
+    end
+  end
+
+  assign done = state == SeqDone;
+
+endmodule
