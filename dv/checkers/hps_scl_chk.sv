@@ -1,0 +1,151 @@
+// Bound checker of a list decoder core.
+module hps_scl_chk
+  import hps_pkg::*;
+  import hps_scl_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input kill_t                                  kill,
+    // PORTS
+    input logic                                   cmd_valid,
+    input logic                                   cmd_ready,
+    input dec_cmd_t                               cmd_word,
+    input logic                                   spare_free,
+    input logic                                   wr_en,
+    input logic                                   result_valid,
+    input logic                                   result_ready,
+    input core_result_t                           result_word,
+    // LIFECYCLE
+    input logic                                   start,
+    input logic                                   flush,
+    input logic                                   latch,
+    input logic                                   complete,
+    input logic         [         1:0]            busy,
+    input logic                                   pending_valid,
+    input logic                                   pending_half,
+    input logic                                   active_valid,
+    input logic                                   active_held,
+    input logic                                   active_half,
+    input logic                                   seq_done,
+    // DATAPATH
+    input logic         [  NLog2W-1:0]            n_log2,
+    input step_t                                  step_read,
+    input step_t                                  step_compute,
+    input step_t                                  step_penalty,
+    input combine_t                               combine,
+    input logic                                   sel_valid,
+    input logic         [ListSize-1:0]            sel_live,
+    input logic         [ListSize-1:0][CandW-1:0] sel_index,
+    input logic         [ListSize-1:0][  PmW-1:0] sel_metric,
+    input logic         [ListSize-1:0]            failed,
+    input logic         [ListSize-1:0][  PmW-1:0] metric,
+    input logic         [ PmBaseW-1:0]            base
+);
+
+  logic cmd_killed;
+
+  assign cmd_killed = kill.valid && kill.srch_en && kill.srch_slot == cmd_word.slot;
+
+  // RESET AND HANDSHAKES
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !result_valid && !cmd_ready && !spare_free);
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_ready |=> result_valid && $stable(
+      result_word
+  ));
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready && !cmd_killed |=> cmd_valid && $stable(
+      cmd_word
+  ));
+
+  a_write_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> spare_free);
+
+  // BUFFER HALVES AND LIFECYCLE
+  a_halves_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_valid && active_valid |-> pending_half != active_half);
+
+  a_pending_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_valid |-> busy[pending_half]);
+
+  a_active_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_valid && !active_held |-> busy[active_half]);
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active_valid || latch);
+
+  a_latch_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latch |-> active_valid && (active_held || complete) && (!result_valid || result_ready));
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |=> !active_valid && !step_read.valid && !combine.valid && !seq_done);
+
+  a_held_done :
+  assert property (@(posedge clk) disable iff (!rst_n) active_held |-> seq_done);
+
+  // SEQUENCER
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_read.valid |-> step_read.stage < n_log2 && step_read.row < stage_rows(
+      step_read.stage
+  ));
+
+  a_combine_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      combine.valid |-> combine.low <= combine.high && combine.high < n_log2);
+
+  a_update_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid |-> !step_compute.valid && !combine.valid
+      && !(step_penalty.valid && step_penalty.sink == SinkRate0));
+
+  // METRICS NEVER DECREASE
+  // Each survivor's full metric after a selection is compared with its
+  // parent's before it, and each live path's metric across a Rate-0 penalty.
+  logic [ListSize-1:0][PmBaseW-1:0] full;
+  logic [ListSize-1:0][PmBaseW-1:0] full_before;
+  logic [ListSize-1:0][PathW-1:0] parent_before;
+  logic [ListSize-1:0] live_before;
+  logic selected;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      logic [PmBaseW:0] sum;
+      sum = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
+      full[path] = sum[PmBaseW] ? '1 : sum[PmBaseW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    selected <= rst_n && sel_valid;
+    full_before <= full;
+    live_before <= sel_live;
+    for (int rank = 0; rank < ListSize; rank++) parent_before[rank] <= sel_index[rank][CandW-1:1];
+  end
+
+  for (genvar path = 0; path < ListSize; path++) begin : g_path
+    a_survivor_metric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        selected && live_before[path] |-> full[path] >= full_before[parent_before[path]]);
+
+    a_penalty_metric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_penalty.valid && step_penalty.sink == SinkRate0 && !failed[path]
+        |=> metric[path] >= $past(
+        metric[path]
+    ));
+  end
+
+  a_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      selected && live_before[0] |-> metric[0] == '0);
+
+endmodule
