@@ -7,8 +7,9 @@ interface hps_llr_wr_if;
   logic [WordAddrW-1:0] addr;
   logic [WordW-1:0] data;
 
-  // Clears the valid bits of words first..last of the fill bank in one cycle
+  // Clears the valid bits of words first..last of bank clear_bank in one cycle
   logic clear_valid;
+  logic clear_bank;
   logic [WordAddrW-1:0] clear_first;
   logic [WordAddrW-1:0] clear_last;
 
@@ -18,6 +19,7 @@ interface hps_llr_wr_if;
       output data,
       input ready,
       output clear_valid,
+      output clear_bank,
       output clear_first,
       output clear_last
   );
@@ -27,6 +29,7 @@ interface hps_llr_wr_if;
       input data,
       output ready,
       input clear_valid,
+      input clear_bank,
       input clear_first,
       input clear_last
   );
@@ -36,6 +39,7 @@ interface hps_llr_wr_if;
       input data,
       input ready,
       input clear_valid,
+      input clear_bank,
       input clear_first,
       input clear_last
   );
