@@ -1,0 +1,283 @@
+// Fixed-point Box-Muller noise source, one complex sample per draw.
+module hps_chan_noise
+  import hps_chan_rom_pkg::*;
+#(
+    localparam int unsigned GaussW = 16  // magnitude, 13 fraction bits
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              draw,
+    input  logic              advance,
+    output logic [GaussW-1:0] gauss_i,
+    output logic              neg_i,
+    output logic [GaussW-1:0] gauss_q,
+    output logic              neg_q
+);
+
+  localparam int unsigned WordW = 32;
+  localparam int unsigned UniW = WordW + 1;
+  localparam int unsigned ZW = 6;
+  localparam int unsigned IndexW = 8;
+  localparam int unsigned FracW = 16;
+  localparam int unsigned ExpW = 30;  // -2 ln u, 24 fraction bits
+  localparam int unsigned HalfW = 4;
+  localparam int unsigned MagW = 16;  // 0..32768, 15 fraction bits
+  localparam int unsigned PhaseW = 30;
+  localparam int unsigned AngleDelay = 7;
+
+  // UNIFORM GENERATORS
+  logic [WordW-1:0] radius_word0;
+  logic [WordW-1:0] radius_word3;
+  logic [WordW-1:0] angle_word0;
+  logic [WordW-1:0] angle_word3;
+
+  hps_chan_xoshiro #(
+      .Seed0(32'h6A09_E667),
+      .Seed1(32'hBB67_AE85),
+      .Seed2(32'h3C6E_F372),
+      .Seed3(32'hA54F_F53A)
+  ) u_radius_gen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (draw),
+      .word0(radius_word0),
+      .word3(radius_word3)
+  );
+
+  hps_chan_xoshiro #(
+      .Seed0(32'h510E_527F),
+      .Seed1(32'h9B05_688C),
+      .Seed2(32'h1F83_D9AB),
+      .Seed3(32'h5BE0_CD19)
+  ) u_angle_gen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .step (draw),
+      .word0(angle_word0),
+      .word3(angle_word3)
+  );
+
+  function automatic logic [ZW-1:0] lzc33(input logic [UniW-1:0] value);
+    lzc33 = ZW'(UniW);
+    for (int bit_index = 0; bit_index < UniW; bit_index++) begin
+      if (value[bit_index]) lzc33 = ZW'(UniW - 1 - bit_index);
+    end
+  endfunction
+
+  function automatic logic [ZW-2:0] lzc30(input logic [ExpW-1:0] value);
+    lzc30 = (ZW - 1)'(ExpW);
+    for (int bit_index = 0; bit_index < ExpW; bit_index++) begin
+      if (value[bit_index]) lzc30 = (ZW - 1)'(ExpW - 1 - bit_index);
+    end
+  endfunction
+
+  // OUTPUT FUNCTION
+  logic [WordW-1:0] radius_sum_s0;
+  logic [WordW-1:0] radius_word0_s0;
+  logic [WordW-1:0] angle_sum_s0;
+  logic [WordW-1:0] angle_word0_s0;
+  logic [WordW-1:0] radius_uni_s1;
+  logic [WordW-1:0] angle_uni_s1;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      radius_sum_s0 <= radius_word0 + radius_word3;
+      radius_word0_s0 <= radius_word0;
+      angle_sum_s0 <= angle_word0 + angle_word3;
+      angle_word0_s0 <= angle_word0;
+      radius_uni_s1 <= {radius_sum_s0[WordW-8:0], radius_sum_s0[WordW-1:WordW-7]} + radius_word0_s0;
+      angle_uni_s1 <= {angle_sum_s0[WordW-8:0], angle_sum_s0[WordW-1:WordW-7]} + angle_word0_s0;
+    end
+  end
+
+  // LOGARITHM
+  logic [            UniW-1:0] uni_s2;
+  logic [              ZW-1:0] lead_s2;
+  logic [              ZW-1:0] lead_s3;
+  logic [          IndexW-1:0] ln_index_s3;
+  logic [           FracW-1:0] ln_frac_s3;
+  // Bits below the interpolation fraction are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [            UniW-1:0] normalized;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [        LN_EXP_W-1:0] ln_exp_s4;
+  logic [       LN_BASE_W-1:0] ln_base_s4;
+  logic [      LN_SLOPE_W-1:0] ln_slope_s4;
+  logic [           FracW-1:0] ln_frac_s4;
+  logic [LN_SLOPE_W+FracW-1:0] ln_product_s5;
+  logic [            ExpW-1:0] ln_diff_s5;
+  logic [            ExpW-1:0] exp_s6;
+
+  assign normalized = uni_s2 << lead_s2;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      uni_s2 <= {radius_uni_s1, 1'b1};
+      lead_s2 <= lzc33({radius_uni_s1, 1'b1});
+      lead_s3 <= lead_s2;
+      ln_index_s3 <= normalized[WordW-1-:IndexW];
+      ln_frac_s3 <= normalized[WordW-IndexW-1-:FracW];
+      ln_exp_s4 <= LN_EXP[lead_s3];
+      ln_base_s4 <= LN_BASE[ln_index_s3];
+      ln_slope_s4 <= LN_SLOPE[ln_index_s3];
+      ln_frac_s4 <= ln_frac_s3;
+      ln_product_s5 <= ln_slope_s4 * ln_frac_s4;
+      ln_diff_s5 <= ln_exp_s4 - ExpW'(ln_base_s4);
+      exp_s6 <= ln_diff_s5 - ExpW'(ln_product_s5 >> FracW);
+    end
+  end
+
+  // SQUARE ROOT
+  logic [ExpW-1:0] exp_s7;
+  logic [HalfW-1:0] half_lead_s7;
+  logic [HalfW-1:0] half_lead_s8;
+  // Bits below the interpolation fraction are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ExpW-1:0] exp_norm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [IndexW-1:0] sqrt_index_s8;
+  logic [FracW-1:0] sqrt_frac_s8;
+  logic [IndexW-1:0] sqrt_row;
+  logic [HalfW-1:0] half_lead_s9;
+  logic [SQRT_BASE_W-1:0] sqrt_base_s9;
+  logic [SQRT_SLOPE_W-1:0] sqrt_slope_s9;
+  logic [FracW-1:0] sqrt_frac_s9;
+  logic [HalfW-1:0] half_lead_s10;
+  logic [SQRT_BASE_W-1:0] sqrt_base_s10;
+  logic [SQRT_SLOPE_W+FracW-1:0] sqrt_product_s10;
+  logic [HalfW-1:0] half_lead_s11;
+  logic [GaussW-1:0] root_s11;
+
+  assign exp_norm = exp_s7 << {half_lead_s7, 1'b0};
+  assign sqrt_row = sqrt_index_s8 - IndexW'(64);
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      exp_s7 <= exp_s6;
+      half_lead_s7 <= HalfW'(lzc30(exp_s6) >> 1);
+      half_lead_s8 <= half_lead_s7;
+      sqrt_index_s8 <= exp_norm[ExpW-1-:IndexW];
+      sqrt_frac_s8 <= exp_norm[ExpW-IndexW-1-:FracW];
+      half_lead_s9 <= half_lead_s8;
+      sqrt_base_s9 <= SQRT_BASE[sqrt_row];
+      sqrt_slope_s9 <= SQRT_SLOPE[sqrt_row];
+      sqrt_frac_s9 <= sqrt_frac_s8;
+      half_lead_s10 <= half_lead_s9;
+      sqrt_base_s10 <= sqrt_base_s9;
+      sqrt_product_s10 <= sqrt_slope_s9 * sqrt_frac_s9;
+      half_lead_s11 <= half_lead_s10;
+      root_s11 <= sqrt_base_s10 + GaussW'(sqrt_product_s10 >> FracW);
+    end
+  end
+
+  // ANGLE
+  // Bits below the interpolation fraction are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PhaseW-1:0] phase_sin;
+  logic [PhaseW-1:0] phase_cos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] quadrant_s2;
+  logic [SIN_BASE_W-1:0] sin_base_s2;
+  logic [SIN_SLOPE_W-1:0] sin_slope_s2;
+  logic [FracW-1:0] sin_frac_s2;
+  logic [SIN_BASE_W-1:0] cos_base_s2;
+  logic [SIN_SLOPE_W-1:0] cos_slope_s2;
+  logic [FracW-1:0] cos_frac_s2;
+  logic [1:0] quadrant_s3;
+  logic [SIN_BASE_W-1:0] sin_base_s3;
+  logic [SIN_SLOPE_W+FracW-1:0] sin_product_s3;
+  logic [SIN_BASE_W-1:0] cos_base_s3;
+  logic [SIN_SLOPE_W+FracW-1:0] cos_product_s3;
+  logic [1:0] quadrant_s4;
+  logic [MagW-1:0] sin_mag_s4;
+  logic [MagW-1:0] cos_mag_s4;
+
+  assign phase_sin = angle_uni_s1[PhaseW-1:0];
+  assign phase_cos = ~angle_uni_s1[PhaseW-1:0];
+
+  // The interpolation point is the middle of each step, so the complement
+  // phase reads the exact mirror of the sine.
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      quadrant_s2 <= angle_uni_s1[WordW-1-:2];
+      sin_base_s2 <= SIN_BASE[phase_sin[PhaseW-1-:IndexW]];
+      sin_slope_s2 <= SIN_SLOPE[phase_sin[PhaseW-1-:IndexW]];
+      sin_frac_s2 <= {phase_sin[PhaseW-IndexW-1-:FracW-1], 1'b1};
+      cos_base_s2 <= SIN_BASE[phase_cos[PhaseW-1-:IndexW]];
+      cos_slope_s2 <= SIN_SLOPE[phase_cos[PhaseW-1-:IndexW]];
+      cos_frac_s2 <= {phase_cos[PhaseW-IndexW-1-:FracW-1], 1'b1};
+      quadrant_s3 <= quadrant_s2;
+      sin_base_s3 <= sin_base_s2;
+      sin_product_s3 <= sin_slope_s2 * sin_frac_s2;
+      cos_base_s3 <= cos_base_s2;
+      cos_product_s3 <= cos_slope_s2 * cos_frac_s2;
+      quadrant_s4 <= quadrant_s3;
+      sin_mag_s4 <= sin_base_s3 + MagW'(sin_product_s3 >> FracW);
+      cos_mag_s4 <= cos_base_s3 + MagW'(cos_product_s3 >> FracW);
+    end
+  end
+
+  // Angle waits for the radius
+  logic [1:0] quadrant_delay[AngleDelay];
+  logic [MagW-1:0] sin_delay[AngleDelay];
+  logic [MagW-1:0] cos_delay[AngleDelay];
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      quadrant_delay[0] <= quadrant_s4;
+      sin_delay[0] <= sin_mag_s4;
+      cos_delay[0] <= cos_mag_s4;
+      for (int stage = 1; stage < AngleDelay; stage++) begin
+        quadrant_delay[stage] <= quadrant_delay[stage-1];
+        sin_delay[stage] <= sin_delay[stage-1];
+        cos_delay[stage] <= cos_delay[stage-1];
+      end
+    end
+  end
+
+  // COMPONENTS
+  logic [1:0] quadrant_s11;
+  logic [MagW-1:0] sin_s11;
+  logic [MagW-1:0] cos_s11;
+  logic [GaussW-1:0] radius_s12;
+  logic [MagW-1:0] mag_i_s12;
+  logic [MagW-1:0] mag_q_s12;
+  logic neg_i_s12;
+  logic neg_q_s12;
+  logic [GaussW+MagW-1:0] product_i_s13;
+  logic [GaussW+MagW-1:0] product_q_s13;
+  logic neg_i_s13;
+  logic neg_q_s13;
+  logic [GaussW-1:0] gauss_i_s14;
+  logic [GaussW-1:0] gauss_q_s14;
+  logic neg_i_s14;
+  logic neg_q_s14;
+
+  assign quadrant_s11 = quadrant_delay[AngleDelay-1];
+  assign sin_s11 = sin_delay[AngleDelay-1];
+  assign cos_s11 = cos_delay[AngleDelay-1];
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      radius_s12 <= root_s11 >> half_lead_s11;
+      mag_i_s12 <= quadrant_s11[0] ? sin_s11 : cos_s11;
+      mag_q_s12 <= quadrant_s11[0] ? cos_s11 : sin_s11;
+      neg_i_s12 <= quadrant_s11[1] ^ quadrant_s11[0];
+      neg_q_s12 <= quadrant_s11[1];
+      product_i_s13 <= radius_s12 * mag_i_s12;
+      product_q_s13 <= radius_s12 * mag_q_s12;
+      neg_i_s13 <= neg_i_s12;
+      neg_q_s13 <= neg_q_s12;
+      gauss_i_s14 <= GaussW'((product_i_s13 + (GaussW + MagW)'(1 << 14)) >> 15);
+      gauss_q_s14 <= GaussW'((product_q_s13 + (GaussW + MagW)'(1 << 14)) >> 15);
+      neg_i_s14 <= neg_i_s13;
+      neg_q_s14 <= neg_q_s13;
+    end
+  end
+
+  assign gauss_i = gauss_i_s14;
+  assign gauss_q = gauss_q_s14;
+  assign neg_i   = neg_i_s14;
+  assign neg_q   = neg_q_s14;
+
+endmodule
