@@ -1,0 +1,161 @@
+hps_llrbuf
+==========
+
+hps_llrbuf holds the channel LLRs of two slots. Bank s mod 2 is filled during
+slot s, from the receive stream and from loopback, and is read during slot
+s + 1 by rate recovery while the other bank fills. Each bank is 2,048 words of
+four 6-bit LLRs, and it is kept as four identical replicas so that the four
+read ports never contend. That gives eight single-port RAMs of 2,048 x 24 bits
+behind ``hps_ram_sp``. Writes go to all four replicas of the fill bank at
+once, and read port k reads replica k of the bank it names.
+
+A valid bit per word, held in flops, records whether the word was written
+since its bank was last cleared. A read of a word whose bit is clear returns
+four zero LLRs, so RAM contents never need a reset and a bank never shows data
+from two slots back.
+
+Write port
+----------
+
+One write port serves the stream and loopback. Both are decided in the cycle
+the data is accepted and written one cycle later, with the bank latched at
+acceptance, so a write accepted just before a slot start still lands in the
+old slot's bank.
+
+- A loopback write (``loop_wr.valid``) is always accepted (``loop_wr.ready``
+  is tied high). It goes to the fill bank at ``loop_wr.addr``.
+- In a cycle with a loopback write, ``s_axis_llr_tready`` is low and the
+  stream beat waits one cycle.
+- When a stream beat and a loopback write reach the same word in different
+  cycles, the later write holds.
+
+Receive stream
+--------------
+
+A beat carries four LLRs, LLR j in ``tdata`` bits 8j+5..8j, packed into a
+word with LLR j in bits 6j+5..6j. ``tuser[15:0]`` holds the packet's slot and
+``tuser[16]`` marks its first beat. The framing state is one open flag and a
+12-bit word counter. Each accepted beat is judged against the slot of the
+cycle in which it is accepted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - accepted beat
+     - outcome
+   * - ``slot_loaded`` low
+     - dropped
+   * - slot before the current slot
+     - dropped
+   * - current slot, first beat
+     - written at word 0, packet opened (closed at once if ``tlast``), counter
+       set to 1
+   * - current slot, packet open, counter below 2,048
+     - written at the counter, which then increments
+   * - current slot, no packet open, or counter at 2,048
+     - dropped
+   * - ``tlast`` on a current-slot beat
+     - packet closed
+
+A beat whose slot is after the current slot is not accepted. ``tready``
+stays low until that slot starts. ``slot_start`` closes any open packet, so
+the rest of a packet whose slot has ended is dropped by its slot tag, and a
+beat of the new slot needs a first beat before it is written. After reset no
+packet is open, so beats are dropped until a first beat arrives in a loaded
+slot. Every dropped beat gives one ``csr.llr_drop`` pulse in the following
+cycle.
+
+``s_axis_llr_tready`` is
+
+::
+
+   rst_n && !loop_wr.valid && !(tvalid && slot_loaded && slot_diff(tuser[15:0], slot) > 0)
+
+It depends on ``tuser`` in the same cycle. The path is one 16-bit subtract
+and a few gates, and we accept it in exchange for a buffer that never takes a
+beat it cannot judge. It is low during reset and may be high in the first
+cycle after reset.
+
+Valid bits
+----------
+
+The valid bits of both banks are 2 x 2,048 flops. They change on each edge in
+this order, so a later rule overrides an earlier one:
+
+1. A write landing in this cycle sets the bit of its word in its bank.
+2. ``slot_start`` clears every bit of bank ``fill_bank`` (the new fill bank,
+   since ``slot`` and ``fill_bank`` change in the cycle of ``slot_start``).
+3. A range clear requested one cycle earlier clears the bits of words
+   ``clear_first`` to ``clear_last`` of bank ``clear_bank``.
+
+A range clear is pipelined over two stages. The first compares the range with
+the 64 groups of 32 words (inside, first group, last group) and decodes the
+word offsets within a group into two 32-bit masks. The second combines them
+into the 2,048-bit mask and applies it. A clear requested in the same cycle
+as a loopback write of the killed job therefore lands on the same edge as that
+write and wins.
+
+Reset clears both banks' valid bits, the framing state and the write and read
+pipelines. RAM contents are not reset.
+
+Read ports
+----------
+
+Each of ``rd0`` to ``rd3`` returns data ``LlrReadLatency`` (2) cycles after
+``en``, with ``data_valid`` high in that cycle. The RAM and the valid bit are
+read in the address cycle, the data is masked in the next and registered for
+the port. A port reads the bank named by its ``bank`` bit. Rate recovery reads
+only the search bank, which is never the bank being written, so a single-port
+replica never sees a read and a write together. The checker asserts this.
+Should it happen, the write wins and the read data is undefined.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - modport or direction
+     - use
+   * - ``slot_bus``
+     - ``hps_slot_if.sink``
+     - ``slot``, ``slot_loaded``, ``slot_start``, ``fill_bank``
+   * - ``csr``
+     - ``hps_csr_if.llrbuf``
+     - ``llr_drop`` pulse per dropped beat
+   * - ``s_axis_llr_*``
+     - in, ``tready`` out
+     - receive LLR stream
+   * - ``loop_wr``
+     - ``hps_llr_wr_if.sink``
+     - loopback words and range clears from hps_chan
+   * - ``rd0`` to ``rd3``
+     - ``hps_llr_rd_if.slave``
+     - read ports of rate recovery
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/llrbuf`` keeps a reference of both banks and
+their valid bits, applies each update on the edge given above, and checks
+``tready`` in every cycle, every ``llr_drop`` pulse and every read on the four
+ports. It covers beats before the slot is loaded, a full packet with beats
+past word 2,047, future and past packets, the remainder of a packet after the
+strobe followed by beats of the new slot without a first beat, a first beat
+in mid-packet, loopback collisions and random range clears under traffic, and
+resets in mid-packet followed by a first beat, or a stale remainder, in the
+first cycle after reset.
+
+Decisions
+---------
+
+- The slot test is made at acceptance, so a beat accepted before the slot
+  starts belongs to the old slot even if it is written after the start.
+- A beat of the current slot with no open packet is dropped, which covers the
+  beats after reset and after a slot start until the next first beat.
+- A write accepted just before a slot start lands in the start cycle. It
+  reaches the bank being cleared only after a slot load that keeps the bank
+  parity, and then it belongs to an older slot, so the clear wins.
+- A range clear carries its own bank (``clear_bank``), because an overrun
+  loopback job's words lie in the bank of the slot that has just ended.

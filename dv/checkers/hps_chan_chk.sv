@@ -1,0 +1,119 @@
+// Handshake and invariant assertions for hps_chan.
+module hps_chan_chk
+  import hps_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      sym_valid,
+    input logic                      sym_ready,
+    input sym_beat_t                 sym_beat,
+    input logic                      sym_tvalid,
+    input logic                      sym_tready,
+    input logic      [SymTdataW-1:0] sym_tdata,
+    input logic      [SymTuserW-1:0] sym_tuser,
+    input logic                      sym_tlast,
+    input logic                      rpt_valid,
+    input logic                      rpt_ready,
+    input logic      [     RptW-1:0] rpt_data,
+    input logic                      rpt_last,
+    input logic                      loop_valid,
+    input logic                      loop_ready,
+    input logic                      clear_valid,
+    input logic      [WordAddrW-1:0] clear_first,
+    input logic      [WordAddrW-1:0] clear_last,
+    input logic      [          2:0] job_count,
+    input logic      [          1:0] out_count,
+    input logic                      alloc,
+    input logic      [          1:0] alloc_tag,
+    input logic                      amp_done,
+    input logic      [          1:0] amp_tag,
+    input logic                      gauss_valid,
+    input logic      [          1:0] gauss_tag,
+    input logic                      advance
+);
+
+  localparam int unsigned JobSlots = 4;
+
+  // RESET
+  assert property (@(posedge clk) !rst_n |-> !sym_ready)
+  else $error("hps_chan: symbol input ready in reset");
+
+  assert property (@(posedge clk) !rst_n |=> !sym_tvalid && !rpt_valid && !loop_valid)
+  else $error("hps_chan: output valid in reset");
+
+  // HANDSHAKES
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && !sym_ready |=> sym_valid && $stable(
+      sym_beat
+  ))
+  else $error("hps_chan: symbol input beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_tvalid && !sym_tready |=> sym_tvalid && $stable(
+      {sym_tdata, sym_tuser, sym_tlast}
+  ))
+  else $error("hps_chan: m_axis_sym beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_valid && !rpt_ready |=> rpt_valid && $stable(
+      {rpt_data, rpt_last}
+  ))
+  else $error("hps_chan: report beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) loop_valid |-> loop_ready)
+  else $error("hps_chan: loopback write offered while refused");
+
+  // STREAM CONTENT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_tvalid && sym_tuser[SeqW] |-> sym_tlast && (sym_tdata == '0))
+  else $error("hps_chan: truncated beat without tlast or with data");
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> clear_first <= clear_last)
+  else $error("hps_chan: clear range reversed");
+
+  // REPORT SHAPE
+  logic report_phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_phase <= 1'b0;
+    end else if (rpt_valid && rpt_ready) begin
+      report_phase <= !report_phase;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_valid && !report_phase |-> !rpt_last && !rpt_data[3])
+  else $error("hps_chan: report header malformed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid && report_phase |-> rpt_last)
+  else $error("hps_chan: generate report without tlast on beat 1");
+
+  // OCCUPANCY
+  assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'(JobSlots))
+  else $error("hps_chan: job table overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2)
+  else $error("hps_chan: output buffer overflow");
+
+  // AMPLITUDE READY BEFORE USE
+  logic [JobSlots-1:0] amp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amp_ready <= '0;
+    end else begin
+      if (amp_done) begin
+        amp_ready[amp_tag] <= 1'b1;
+      end
+      if (alloc) begin
+        amp_ready[alloc_tag] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gauss_valid && advance |-> amp_ready[gauss_tag])
+  else $error("hps_chan: noise amplitude used before it was written");
+
+endmodule

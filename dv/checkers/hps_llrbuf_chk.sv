@@ -1,0 +1,76 @@
+// Handshake and invariant assertions for hps_llrbuf.
+module hps_llrbuf_chk
+  import hps_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    tvalid,
+    input logic                    tready,
+    input logic [   LlrTdataW-1:0] tdata,
+    input logic [   LlrTuserW-1:0] tuser,
+    input logic                    tlast,
+    input logic                    beat_future,
+    input logic                    beat_write,
+    input logic                    beat_drop,
+    input logic                    llr_drop,
+    input logic [     WordAddrW:0] packet_word,
+    input logic                    loop_valid,
+    input logic                    loop_ready,
+    input logic                    clear_valid,
+    input logic [   WordAddrW-1:0] clear_first,
+    input logic [   WordAddrW-1:0] clear_last,
+    input logic                    write_valid,
+    input logic                    write_bank,
+    input logic [LlrReadPorts-1:0] read_en,
+    input logic [LlrReadPorts-1:0] read_bank,
+    input logic [LlrReadPorts-1:0] data_valid
+);
+
+  // RESET
+  assert property (@(posedge clk) !rst_n |-> !tready)
+  else $error("hps_llrbuf: tready in reset");
+
+  assert property (@(posedge clk) !rst_n |=> !llr_drop && !write_valid)
+  else $error("hps_llrbuf: activity in reset");
+
+  // STREAM
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      {tdata, tuser, tlast}
+  ))
+  else $error("hps_llrbuf: LLR beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tready |-> !beat_future)
+  else $error("hps_llrbuf: beat of a later slot accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) packet_word <= (WordAddrW + 1)'(BankWords))
+  else $error("hps_llrbuf: packet word counter past the bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) llr_drop == $past(beat_drop))
+  else $error("hps_llrbuf: drop pulse without a dropped beat");
+
+  // WRITE PORT
+  assert property (@(posedge clk) disable iff (!rst_n) loop_ready)
+  else $error("hps_llrbuf: loopback write refused");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(loop_valid && beat_write))
+  else $error("hps_llrbuf: stream and loopback write in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> clear_first <= clear_last)
+  else $error("hps_llrbuf: clear range reversed");
+
+  // A single-port bank cannot be read and written in one cycle
+  for (genvar port = 0; port < LlrReadPorts; port++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(write_valid && read_en[port] && (read_bank[port] == write_bank)))
+    else $error("hps_llrbuf: read port %0d reads the bank being written", port);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n, 2
+    ) |-> data_valid[port] == $past(
+        read_en[port], LlrReadLatency
+    ))
+    else
+      $error("hps_llrbuf: read port %0d data not %0d cycles after address", port, LlrReadLatency);
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+rtl/pkg/hps_pkg.sv
+rtl/if/hps_slot_if.sv
+rtl/if/hps_csr_if.sv
+rtl/if/hps_llr_wr_if.sv
+rtl/if/hps_llr_rd_if.sv
+rtl/common/hps_ram_sp.sv
+rtl/rx/hps_llrbuf_valid.sv
+rtl/rx/hps_llrbuf.sv
+dv/checkers/hps_llrbuf_chk.sv
+dv/unit/llrbuf/llrbuf_bind.sv
+dv/unit/llrbuf/tb_hps_llrbuf.sv
