@@ -271,7 +271,8 @@ read-only registers are ignored without error.
      - ``GAIN``
      - RW
      - 0x00F8
-     - 15:0 LLR quantizer gain
+     - 15:0 LLR quantizer gain, taken by a generate job when its first
+       symbol reaches the quantizer
    * - 0x028
      - ``LLR_DROP_COUNT``
      - RW
@@ -373,7 +374,8 @@ Generate descriptor
      - 15:0 RNTI (CRC mask), 18:16 UE, 21:19 AL code (AL = 2^code, 0 to 4),
        28:22 CCE (first CCE)
    * - 7
-     - 15:0 SNR in 0.01 dB (signed), 16 NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT
+     - 15:0 SNR in 0.01 dB (signed, clamped to -20.00 to +80.00 dB), 16
+       NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT
 
 A generate job is INVALID when its UE is not valid in the job's epoch, A is
 outside 12 to 140, the AL code is above 4, K = A + 24 exceeds E = 108 AL, or
