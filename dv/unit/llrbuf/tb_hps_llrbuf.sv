@@ -177,7 +177,7 @@ module tb;
 
     // Drop pulse of the previous cycle
     if (rst_n && csr.llr_drop != drop_last_cycle) fail("llr_drop pulse mismatch");
-    if (csr.llr_drop) drops_seen++;
+    if (rst_n && csr.llr_drop) drops_seen++;
     drop_last_cycle = 1'b0;
 
     if (!rst_n) begin
