@@ -2,7 +2,7 @@
 # Runs the tests of a list file and prints one summary line.
 # List lines, each optionally ending in "# known: reason":
 #   py NAME SCRIPT [ARGS...]
-#   unit|top NAME SEED TOP DUT FILELIST [C SOURCES...]
+#   unit|top NAME SEED TOP DUT FILELIST [C SOURCES...] [+PLUSARGS...]
 set -uo pipefail
 list=${1:-dv/tests/ci.txt}
 only=${2:-}
@@ -62,8 +62,8 @@ export build
 grep -Ev '^\s*(#|$)' "$list" | sed 's/#.*//' | while read -r kind name seed top dut filelist sources; do
   [ -n "$only" ] && [ "$name" != "$only" ] && continue
   case $kind in
-    unit) echo "$name $top $filelist $sources" ;;
-    top) echo "top $top $filelist $sources" ;;
+    unit) echo "$name $top $filelist ${sources%%+*}" ;;
+    top) echo "top $top $filelist ${sources%%+*}" ;;
   esac
 done | sed "s/ *$//" | sort -u -k1,1 | xargs -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" -L 1 bash -c 'build_one "$@"' _
 
@@ -87,7 +87,10 @@ while read -r line; do
     unit | top)
       label="${kind}_${name}_s${seed}"
       log="$build/logs/$label.log"
-      plusargs="+seed=$seed +verilator+seed+$seed +verilator+rand+reset+2"
+      extra=""
+      [[ $sources == *+* ]] && extra="+${sources#*+}"
+      sources=${sources%%+*}
+      plusargs="+seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra"
       [ "$kind" = top ] && plusargs="$plusargs +test=$name"
       binary=$name
       [ "$kind" = top ] && binary=top
@@ -103,7 +106,9 @@ while read -r line; do
       # Same test in the team's simulator from a random start state
       label="${kind}_${name}_s${seed}_sim2"
       log="$build/logs/$label.log"
-      FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut PLUSARGS="+seed=$seed +test=$name" \
+      plusargs="+seed=$seed $extra"
+      [ "$kind" = top ] && plusargs="$plusargs +test=$name"
+      FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut PLUSARGS=$plusargs \
         timeout 900 bash -c "eval \"\$SIM2_RUN\"" >"$log" 2>&1
       code=$?
       ;;
