@@ -1,0 +1,116 @@
+// Dispatch of decode entries through code construction to rate recovery.
+module hps_srch_disp
+  import hps_pkg::*;
+  import hps_srch_pkg::*;
+#(
+    parameter  int unsigned Entries = DecEntries,
+    localparam int unsigned EntIdxW = $clog2(Entries)
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input kill_t kill,
+
+    // DECODE TABLE
+    input  logic                   disp_valid,
+    input  logic     [EntIdxW-1:0] disp_entry,
+    input  logic                   disp_generation,
+    input  dec_key_t               disp_key,
+    output logic                   disp_take,
+
+    hps_cons_if.client    cons,
+    hps_dec_cmd_if.source dec_cmd
+);
+
+  typedef enum logic [1:0] {
+    Idle,
+    Request,
+    Wait,
+    Flush
+  } cons_state_e;
+
+  // CONSTRUCTION STAGE
+  cons_state_e state;
+  logic [EntIdxW-1:0] entry;
+  logic generation;
+  dec_key_t key;
+  logic handoff;
+  logic cmd_valid;
+  logic cmd_killed;
+
+  assign disp_take = rst_n && state == Idle && disp_valid;
+
+  assign cons.req_valid = rst_n && state == Request;
+  assign cons.req = '{k: KW'(key.a) + KW'(CrcW), e: e_of_al(key.al)};
+  assign cons.rsp_ready = rst_n && (state == Flush || (state == Wait && (!cmd_valid || dec_cmd.ready)));
+  assign cons.flush = rst_n && state == Flush;
+  assign handoff = state == Wait && cons.rsp_valid && cons.rsp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= Idle;
+    end else begin
+      case (state)
+        Idle: begin
+          if (disp_take && !kill_hits(kill, disp_key.slot)) begin
+            state <= Request;
+          end
+        end
+        Request: begin
+          if (kill_hits(kill, key.slot)) begin
+            state <= Flush;
+          end else if (cons.req_ready) begin
+            state <= Wait;
+          end
+        end
+        Wait: begin
+          if (handoff) begin
+            state <= Idle;
+          end else if (kill_hits(kill, key.slot)) begin
+            state <= Flush;
+          end
+        end
+        default: state <= Idle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_take) begin
+      entry <= disp_entry;
+      generation <= disp_generation;
+      key <= disp_key;
+    end
+  end
+
+  // COMMAND STAGE
+  assign cmd_killed = kill_hits(kill, dec_cmd.cmd.slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+    end else if (handoff) begin
+      cmd_valid <= !kill_hits(kill, key.slot);
+    end else if (dec_cmd.ready || cmd_killed) begin
+      cmd_valid <= 1'b0;
+    end
+  end
+
+  assign dec_cmd.valid = rst_n && cmd_valid;
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      dec_cmd.cmd <= '{
+          entry: entry,
+          generation: generation,
+          slot: key.slot,
+          bank: key.slot[0],
+          al: key.al,
+          cce: key.cce,
+          a: key.a,
+          c_init: key.c_init,
+          cons: cons.rsp
+      };
+    end
+  end
+
+endmodule

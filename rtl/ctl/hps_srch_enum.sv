@@ -1,0 +1,222 @@
+// Search job intake and candidate enumeration, one candidate a cycle.
+module hps_srch_enum
+  import hps_pkg::*;
+  import hps_srch_pkg::*;
+#(
+    parameter  int unsigned Jobs    = SrchJobs,
+    localparam int unsigned JobIdxW = $clog2(Jobs)
+) (
+    input logic  clk,
+    input logic  rst_n,
+    input kill_t kill,
+
+    hps_srch_job_if.sink job_in,
+
+    // JOB TABLE
+    input  logic                    space,
+    input  logic      [JobIdxW-1:0] tail_index,
+    output logic                    accept_valid,
+    output srch_job_t               accept_job,
+    output logic                    skip_valid,
+    output logic      [JobIdxW-1:0] skip_job,
+
+    // LOOKUPS, one a cycle
+    output logic                   look_valid,
+    output logic                   look_end,
+    output logic     [JobIdxW-1:0] look_job,
+    output logic     [   OrdW-1:0] look_ord,
+    output dec_key_t               look_key
+);
+
+  localparam int unsigned AlCodes = 1 << AlCodeW;
+
+  typedef enum logic {
+    Idle,
+    Run
+  } enum_state_e;
+
+  // CURRENT JOB
+  enum_state_e state;
+  logic live;  // OK and not killed since intake
+  logic [JobIdxW-1:0] job;
+  logic [SlotW-1:0] job_slot;
+  logic [CinitW-1:0] job_c_init;
+  logic [SizeNum-1:0][AW-1:0] job_size;
+  // Indexed by the 3-bit AL code, so the unused codes 5 to 7 are held at zero
+  logic [AlCodes-1:0][CandCountW-1:0] job_count;
+  logic [AlCodes-1:0][CandPerAl-1:0][CceW-1:0] job_cce;
+  al_code_t al;
+  logic [CandCountW-1:0] index;
+  logic size_index;
+
+  // INTAKE
+  logic [AlNum-1:0][CandCountW-1:0] in_count;
+  logic [AlNum-1:0] in_present;
+  al_code_t in_first_al;
+  logic intake_live;
+
+  assign job_in.ready = rst_n && state == Idle && space;
+  assign accept_valid = job_in.valid && job_in.ready;
+  assign accept_job   = job_in.job;
+
+  always_comb begin
+    in_first_al = '0;
+    for (int code = AlNum - 1; code >= 0; code--) begin
+      in_count[code] = job_in.job.desc.count[code] > CandCountW'(CandPerAl) ?
+          CandCountW'(CandPerAl) : job_in.job.desc.count[code];
+      in_present[code] = in_count[code] != '0;
+      if (in_present[code]) begin
+        in_first_al = al_code_t'(code);
+      end
+    end
+    intake_live = job_in.job.meta.status == StOk && in_present != '0 &&
+        !kill_hits(kill, job_in.job.desc.slot);
+  end
+
+  // ITERATION
+  logic [AlNum-1:0] later_present;
+  al_code_t next_al;
+  logic last_start;
+  logic last_candidate;
+  logic stop;
+
+  always_comb begin
+    next_al = al;
+    later_present = '0;
+    for (int code = AlNum - 1; code >= 0; code--) begin
+      if (al_code_t'(code) > al && job_count[code] != '0) begin
+        later_present[code] = 1'b1;
+        next_al = al_code_t'(code);
+      end
+    end
+    last_start = index + 1'b1 == job_count[al];
+    last_candidate = size_index && last_start && later_present == '0;
+    stop = !live || kill_hits(kill, job_slot);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= Idle;
+      live  <= 1'b0;
+    end else if (state == Idle) begin
+      if (accept_valid) begin
+        state <= Run;
+        live  <= intake_live;
+      end
+    end else if (stop || last_candidate) begin
+      state <= Idle;
+      live  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == Idle) begin
+      if (accept_valid) begin
+        job <= tail_index;
+        job_slot <= job_in.job.desc.slot;
+        job_c_init <= c_init_of(job_in.job.meta.cfg.n_rnti, job_in.job.meta.cfg.n_id);
+        job_size <= job_in.job.meta.cfg.size;
+        job_count <= (AlCodes * CandCountW)'(in_count);
+        job_cce <= (AlCodes * CandPerAl * CceW)'(job_in.job.desc.cce);
+        al <= in_first_al;
+        index <= '0;
+        size_index <= 1'b0;
+      end
+    end else if (!size_index) begin
+      size_index <= 1'b1;
+    end else begin
+      size_index <= 1'b0;
+      if (last_start) begin
+        al <= next_al;
+        index <= '0;
+      end else begin
+        index <= index + 1'b1;
+      end
+    end
+  end
+
+  // CANDIDATE STAGE
+  logic cand_valid;  // a candidate to check
+  logic cand_end;  // last item of the job
+  logic cand_first;
+  logic cand_repeat;  // size 1 equal to size 0
+  logic [JobIdxW-1:0] cand_job;
+  dec_key_t cand_key;
+  logic first_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid <= 1'b0;
+      cand_end <= 1'b0;
+      first_pending <= 1'b0;
+    end else begin
+      cand_valid <= state == Run && !stop;
+      cand_end   <= state == Run && (stop || last_candidate);
+      if (accept_valid) begin
+        first_pending <= 1'b1;
+      end else if (state == Run) begin
+        first_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == Run) begin
+      cand_first <= first_pending;
+      cand_repeat <= size_index && job_size[1] == job_size[0];
+      cand_job <= job;
+      cand_key <= '{
+          slot: job_slot,
+          al: al,
+          cce: job_cce[al][index[CandCountW-2:0]],
+          a: job_size[size_index],
+          c_init: job_c_init
+      };
+    end
+  end
+
+  // CHECK STAGE
+  logic bad_size;
+  logic bad_cce;
+  logic bad_rate;
+  logic cand_skip;
+  logic cand_look;
+  logic [OrdW-1:0] ord_next;
+
+  always_comb begin
+    bad_size  = cand_key.a < AW'(AMin) || cand_key.a > AW'(AMax);
+    bad_cce   = {1'b0, cand_key.cce} + (CceW + 1)'(al_of_code(cand_key.al)) > (CceW + 1)'(CceNum);
+    bad_rate  = EW'(cand_key.a) + EW'(CrcW) > e_of_al(cand_key.al);
+    cand_skip = cand_valid && !cand_repeat && (bad_size || bad_cce || bad_rate);
+    cand_look = cand_valid && !cand_repeat && !cand_skip && !kill_hits(kill, cand_key.slot);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid <= 1'b0;
+      look_end   <= 1'b0;
+      skip_valid <= 1'b0;
+      ord_next   <= '0;
+    end else begin
+      look_valid <= cand_look;
+      look_end   <= cand_end;
+      skip_valid <= cand_skip;
+      if (cand_valid && cand_first) begin
+        ord_next <= OrdW'(cand_look);
+      end else if (cand_look) begin
+        ord_next <= ord_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_valid || cand_end) begin
+      look_job <= cand_job;
+      look_ord <= cand_first ? '0 : ord_next;
+      look_key <= cand_key;
+    end
+  end
+
+  assign skip_job = look_job;
+
+endmodule

@@ -1,0 +1,45 @@
+// Types shared by the parts of the search controller.
+package hps_srch_pkg;
+  import hps_pkg::*;
+
+  localparam int unsigned SrchJobs = 16;  // jobs held between intake and report
+  localparam int unsigned OrdW = 7;  // candidate ordinal within a job, 0..79
+  localparam int unsigned HitPerNodeW = 3;  // 0..4 hits of one consumer
+
+  typedef enum logic [1:0] {
+    EntFree    = 2'd0,
+    EntPending = 2'd1,  // allocated, waiting for dispatch
+    EntIssued  = 2'd2,  // in construction, rate recovery or a core
+    EntWalking = 2'd3   // result walk under way, takes no more consumers
+  } entry_state_e;
+
+  // DECODE KEY
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    al_code_t al;
+    logic [CceW-1:0] cce;
+    logic [AW-1:0] a;
+    logic [CinitW-1:0] c_init;
+  } dec_key_t;
+
+  // HIT RECORD
+  typedef struct packed {
+    logic [CycleW-1:0] cycles;
+    logic [AMax-1:0] payload;  // a_0 is bit A-1
+    rpt_hit_t hit;
+  } hit_rec_t;
+
+  // HITS OF ONE CONSUMER, in RNTI index order
+  typedef struct packed {
+    logic [HitPerNodeW-1:0] count;
+    logic [RntiNum-1:0][HitIdxW-1:0] index;
+  } hit_list_t;
+
+  // The search side reads only the search half of the broadcast.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic kill_hits(input kill_t kill, input logic [SlotW-1:0] slot);
+    return kill.valid && kill.srch_en && kill.srch_slot == slot;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
