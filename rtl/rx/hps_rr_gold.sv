@@ -1,0 +1,121 @@
+// Four Gold sequence generators for descrambling, each four bits a cycle.
+module hps_rr_gold
+  import hps_pkg::*;
+#(
+    parameter int unsigned Copies = LlrReadPorts,
+    parameter int unsigned Stride = NMax  // E-domain distance between copies
+) (
+    input logic clk,
+
+    input logic              load,
+    input logic [CinitW-1:0] c_init,
+
+    input  logic [Copies-1:0]                  advance,
+    output logic [Copies-1:0][LlrsPerWord-1:0] bits      // c(k) to c(k+3)
+);
+
+  localparam int unsigned GoldW = 31;
+  localparam int unsigned GoldOffset = 1600;
+  localparam int unsigned PowerBits = 13;
+
+  typedef logic [GoldW-1:0] gold_t;
+  typedef logic [GoldW-1:0][GoldW-1:0] gold_matrix_t;  // row i feeds state bit i
+
+  // JUMP MATRICES
+  // The matrices are built at elaboration by repeated squaring of the one-step
+  // matrix, so the 1,600-step advance is a fixed XOR network.
+  function automatic gold_matrix_t step_matrix(input gold_t taps);
+    gold_matrix_t matrix;
+    matrix = '0;
+    for (int unsigned row = 0; row < GoldW - 1; row++) begin
+      matrix[row][row+1] = 1'b1;
+    end
+    matrix[GoldW-1] = taps;
+    return matrix;
+  endfunction
+
+  function automatic gold_matrix_t multiply(input gold_matrix_t left, input gold_matrix_t right);
+    gold_matrix_t product;
+    product = '0;
+    for (int unsigned row = 0; row < GoldW; row++) begin
+      for (int unsigned inner = 0; inner < GoldW; inner++) begin
+        if (left[row][inner]) begin
+          product[row] ^= right[inner];
+        end
+      end
+    end
+    return product;
+  endfunction
+
+  function automatic gold_matrix_t power(input gold_matrix_t base, input int unsigned exponent);
+    gold_matrix_t result;
+    gold_matrix_t square;
+    result = '0;
+    for (int unsigned row = 0; row < GoldW; row++) begin
+      result[row][row] = 1'b1;
+    end
+    square = base;
+    for (int unsigned bit_index = 0; bit_index < PowerBits; bit_index++) begin
+      if (exponent[bit_index]) begin
+        result = multiply(result, square);
+      end
+      square = multiply(square, square);
+    end
+    return result;
+  endfunction
+
+  function automatic gold_t apply(input gold_matrix_t matrix, input gold_t state);
+    gold_t next;
+    for (int unsigned row = 0; row < GoldW; row++) begin
+      next[row] = ^(matrix[row] & state);
+    end
+    return next;
+  endfunction
+
+  localparam gold_t TapsX1 = GoldW'(32'h0000_0009);  // x1(n+31) = x1(n+3) + x1(n)
+  localparam gold_t TapsX2 = GoldW'(32'h0000_000F);  // x2(n+31) = x2(n+3) + ... + x2(n)
+
+  function automatic gold_matrix_t jump_x2(input int unsigned copy);
+    return power(step_matrix(TapsX2), GoldOffset + copy * Stride);
+  endfunction
+
+  function automatic gold_t start_x1(input int unsigned copy);
+    return apply(power(step_matrix(TapsX1), GoldOffset + copy * Stride), GoldW'(1));
+  endfunction
+
+  // FOUR STEPS A CYCLE
+  function automatic gold_t step4_x1(input gold_t x);
+    return {x[3] ^ x[6], x[2] ^ x[5], x[1] ^ x[4], x[0] ^ x[3], x[GoldW-1:4]};
+  endfunction
+
+  function automatic gold_t step4_x2(input gold_t x);
+    return {
+      x[3] ^ x[4] ^ x[5] ^ x[6],
+      x[2] ^ x[3] ^ x[4] ^ x[5],
+      x[1] ^ x[2] ^ x[3] ^ x[4],
+      x[0] ^ x[1] ^ x[2] ^ x[3],
+      x[GoldW-1:4]
+    };
+  endfunction
+
+  // GENERATORS
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    localparam gold_matrix_t JumpX2 = jump_x2(copy);
+    localparam gold_t StartX1 = start_x1(copy);
+    gold_t x1;
+    gold_t x2;
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        x1 <= StartX1;
+        x2 <= apply(JumpX2, c_init);
+      end else if (advance[copy]) begin
+        x1 <= step4_x1(x1);
+        x2 <= step4_x2(x2);
+      end
+    end
+
+    assign bits[copy] = x1[LlrsPerWord-1:0] ^ x2[LlrsPerWord-1:0];
+  end
+
+endmodule
