@@ -1,0 +1,419 @@
+hps_srch
+========
+
+hps_srch turns search jobs into decodes and decodes back into reports. It
+takes each job from hps_slot in queue order, enumerates its candidates one a
+cycle, and looks every candidate up in a decode table so that a candidate
+shared by several jobs of a window is decoded once. Table entries go in
+allocation order through hps_cons and on to hps_rr. When a core returns a
+result, hps_srch walks the entry's consumers, checks each consumer's RNTIs
+against the eight paths and writes the hits to a hit memory. Reports leave in
+job order once all of a job's decodes have been walked.
+
+The unit is split into seven parts, one module each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - job
+   * - ``hps_srch_jobs``
+     - job table of 16 jobs in intake order, per-job flags and counters
+   * - ``hps_srch_enum``
+     - job intake, candidate enumeration and the skip rules
+   * - ``hps_srch_table``
+     - decode table of 128 entries, three-stage lookup, consumer lists,
+       dispatch order
+   * - ``hps_srch_disp``
+     - construction request and decode command for the next entry
+   * - ``hps_srch_walk``
+     - result screening, consumer walk, RNTI check and hit shaping
+   * - ``hps_srch_hits``
+     - hit records, per-consumer hit lists and record ownership
+   * - ``hps_srch_rpt``
+     - report assembly in job order
+
+Shared types are in ``hps_srch_pkg``. The number of jobs held, the number of
+table entries and the number of hit records are parameters, so the control
+can be proved at small sizes.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - port
+     - interface and modport
+     - use
+   * - ``slot_bus``
+     - ``hps_slot_if.sink``
+     - only ``kill`` is used
+   * - ``job_in``
+     - ``hps_srch_job_if.sink``
+     - search jobs with their UE snapshot, epoch and status
+   * - ``cons``
+     - ``hps_cons_if.client``
+     - construction of (K, E) for the entry being dispatched
+   * - ``dec_cmd``
+     - ``hps_dec_cmd_if.source``
+     - decode commands to hps_rr
+   * - ``result0``, ``result1``
+     - ``hps_core_result_if.sink``
+     - result registers of the two cores, released by ``ready``
+   * - ``rpt``
+     - ``hps_rpt_if.source``
+     - search reports to hps_slot
+
+Jobs
+----
+
+A job is accepted when the enumerator is idle and the next slot of the job
+table is free. The table is a ring of 16 slots. Intake writes the tail and
+report assembly frees the head, so a job index is reused only after the job's
+report has left. By then every consumer record of the job has been walked or
+discarded by a kill, so no table entry and no hit record still names it.
+
+Each slot holds the report fields (status, sequence number, slot, UE, epoch),
+the RNTIs and their valid bits, SIZE0, the SKIPPED, TABLE_FULL and
+HITS_DROPPED flags, and three counters: consumers created, consumers walked
+and hits stored. A job is complete when its last lookup has passed the commit
+stage and either its status is not OK or every consumer has been walked.
+
+Enumeration
+-----------
+
+The enumerator steps through AL code 0 to 4, start index 0 to count - 1 and
+size index 0 and 1, one candidate a cycle. A count above 8 is taken as 8, and
+AL codes with a count of zero take no cycles. A job with no candidates, or
+with a status other than OK, produces one end marker and nothing else.
+
+A registered check stage applies the rules of the Interface note to each
+candidate (AL, cce, A):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - condition
+     - outcome
+   * - size index 1 and SIZE1 equal to SIZE0
+     - ignored, no flag
+   * - A outside 12 to 140 (a size of zero included)
+     - skipped, SKIPPED set
+   * - cce + AL > 75
+     - skipped, SKIPPED set
+   * - A + 24 > 108 AL
+     - skipped, SKIPPED set
+   * - otherwise
+     - lookup with the next candidate ordinal of the job
+
+A lookup carries the job index, the ordinal (0 to 79, in enumeration order)
+and the key (slot, AL, cce, A, c_init), where c_init = (n_RNTI 2^16 + n_ID)
+mod 2^31 from the snapshot. The last item of a job carries an end marker,
+which sets the job's enumeration-done bit when it passes the commit stage.
+The enumerator walks every candidate even after the table has filled, so
+SKIPPED depends only on the descriptor and the UE record.
+
+A job takes one cycle to be accepted, one cycle per enumerated candidate and
+one more cycle before the next job can be accepted.
+
+Decode table
+------------
+
+Each of the 128 entries holds a state, a generation bit, the key and the head
+and tail of its consumer list, all in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - state
+     - meaning
+   * - Free
+     - not allocated
+   * - Pending
+     - allocated, waiting in the dispatch order
+   * - Issued
+     - in hps_cons, hps_rr or a core, or its result is waiting
+   * - Walking
+     - its result walk has begun, it takes no more consumers
+
+Pending and Issued entries are open. A lookup matches an open entry of the
+same window with an equal key, so a candidate is decoded once however many
+jobs ask for it until its walk begins. A lookup that arrives after the walk
+has begun allocates a new entry and decodes again.
+
+The lookup takes three cycles:
+
+1. Compare. The key is compared with all 128 entries in parallel, and the
+   match vector is registered.
+2. Pick. Entries that closed or were reallocated at the last clock edge are
+   masked out, the lowest remaining match is encoded, and the key is compared
+   with the allocation made at that edge, which the compare stage could not
+   see.
+3. Commit. The key is compared once more with the allocation made at the
+   previous edge, and the chosen entry must still be open and must not be
+   beginning its walk in this cycle. The job's consumer record is then
+   appended to the entry. Without a match a new entry is allocated.
+
+These bypasses keep an invariant that the checker asserts every cycle: no two
+open entries share a key.
+
+A new entry takes the lowest free index, or the highest when the lowest was
+taken at the previous edge (the free search is registered). It gets the next
+generation bit and goes into the dispatch order, a FIFO of entry index and
+generation. When no entry is free the job's TABLE_FULL flag is set, and that
+lookup and every later lookup of the job are dropped, including lookups that
+would have matched an open entry.
+
+Consumer lists
+--------------
+
+A consumer record is named by its job index and ordinal (11 bits). An entry
+keeps the head and tail record of its list in flops, and the link from each
+record to the next is held in a 2,048 x 11 link RAM indexed by record. An
+append writes the old tail's link one cycle after the commit, so the commit
+decision does not reach the RAM inputs. A walk reads the links, and an append
+wins the RAM port when both want it. A walk reads its first link at least
+two cycles after the last append to its entry, so the link is always there.
+
+Dispatch
+--------
+
+The dispatch order drops, one a cycle, head items whose entry is no longer
+Pending with their generation (freed by a kill, or freed and reallocated).
+The live head entry becomes Issued, and hps_srch_disp requests its
+construction with K = A + 24 and E = 108 AL. The response and the key form the
+decode command:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``entry``, ``generation``
+     - table entry and its generation bit
+   * - ``slot``
+     - the window's slot, used for flushes by tag
+   * - ``bank``
+     - slot mod 2
+   * - ``al``, ``cce``, ``a``, ``c_init``
+     - the key
+   * - ``cons``
+     - the construction response
+
+The command is held in an output register, and the next construction request
+overlaps it, so one entry a cycle can leave as long as hps_cons and hps_rr
+keep up.
+
+Result walk
+-----------
+
+A result is current when its entry is Issued with the same generation bit. A
+result that is not current is released one cycle after it is first seen,
+whatever the walk is doing, so a stale result never waits behind a walk. A
+result stays in the core's result register for at most two cycles before that
+release, while a freed entry needs a construction, a rate recovery and a
+decode before it can be Issued again with any generation, so one generation
+bit is enough.
+
+The walk takes one current result at a time, core 0 first when both are
+waiting. In its first cycle the entry becomes Walking and the walk latches the
+entry's key, list head and tail, and a ranking of the eight paths: path l
+ranks before path m when its full metric is smaller, or equal with l < m. The
+result itself stays in the core's register until it is released.
+
+For each consumer record in list order the walk checks the four RNTIs of the
+record's job at once. For RNTI i with its valid bit set, path l matches when
+it has not failed, its syndrome s has s[23:16] = 0 and s[15:0] equals the
+RNTI. The hit is the matching path that ranks before every other matching
+path. Each hit is then shaped and stored, one at a time in RNTI index order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - hit field
+     - source
+   * - RNTI, AL, cce, A
+     - the job's RNTI i and the entry's key
+   * - size index
+     - 0 when A equals the job's SIZE0, else 1
+   * - metric
+     - the path's full metric
+   * - decode cycles
+     - the result's cycle count
+   * - payload
+     - the path's decided bits 0 to A - 1 (CRC order, a_0 first) reversed,
+       so that a_0 is bit A - 1
+
+After the last RNTI the walk writes the record's hit list and counts the
+record as walked for its job. After the tail record it releases the result
+and frees the entry. A record takes four cycles plus four cycles per hit, and
+a result about three more.
+
+Hit memory
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - memory
+     - size
+     - contents
+   * - hit records
+     - 256 x 220
+     - cycles, 140-bit payload and the first hit beat; single-port RAM
+   * - hit lists
+     - 2,048 x 35
+     - per consumer record: count (0 to 4) and up to four record indices;
+       single-port RAM
+   * - ownership
+     - 256 x (1 + 4)
+     - used bit and owning job per record, flops
+
+The walk writes and report assembly reads. A walk write wins the port, and
+the report waits a cycle. A hit takes the lowest free record, or the highest
+when the lowest was taken at the last edge. When no record is free the hit is
+dropped and the job's HITS_DROPPED flag is set. Whether a hit finds a free
+record depends on when earlier reports leave, so the flag is timing
+dependent. When a report's last beat has transferred, every record owned by
+its job is freed in one cycle by a parallel compare of the owner tags.
+
+Reports
+-------
+
+Report assembly serves the head of the job table once that job is complete.
+It builds the header in one cycle, and the status is fixed at that point. A
+kill in that same cycle still applies. The header stays offered with that
+status and the job's hit records stay allocated until the last beat has
+transferred, so a stalled report cannot be changed by a strobe or an abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - header field
+     - value
+   * - status, seq, slot, UE, epoch
+     - from the job
+   * - ``is_search``
+     - 1
+   * - flags, hit count
+     - from the job when the status is OK, zero otherwise
+
+For a job with hits, assembly reads the hit lists of ordinals 0 upwards and
+the records they name, and sends four beats per hit in the layout of the
+Interface note. Hits therefore leave in enumeration order and, within a
+candidate, in RNTI index order. ``last`` is set on the header when there are
+no hits, otherwise on the fourth beat of the last hit. The job's slot in the
+table is freed in the cycle after ``last`` transfers, and the next report can
+start in the cycle after that.
+
+Abort and overrun
+-----------------
+
+A kill that names the search slot s acts, in the cycle it is broadcast, on
+everything that holds a job or entry of slot s:
+
+- Job table. Jobs of slot s with status OK take the kill's status. A job
+  accepted in the kill cycle takes it at intake.
+- Enumerator. It stops the job and sends its end marker. Lookups of slot s in
+  the check stage and in the table's three stages are dropped, while their
+  end markers pass.
+- Decode table. Every entry of slot s is freed, whatever its state. Its
+  consumer list is dropped.
+- Dispatch. A construction in progress is flushed with ``cons.flush`` in the
+  next cycle, and a command of slot s waiting on ``dec_cmd`` is withdrawn.
+- Result walk. A walk of slot s stops at once. Its result is then stale and
+  is released by the screen.
+- Reports. A job whose header has not been built reports the kill's status
+  with no hits and no flags. A job whose header was built keeps its status.
+
+Keys carry the slot, so all consumers of an entry belong to the entry's slot,
+and a kill frees a job's entries together with the job. A killed job still
+waits for its end marker before it reports, so no lookup names it after its
+slot in the job table has been reused.
+
+Reset
+-----
+
+Reset clears the job table, the enumerator, every table entry, the dispatch
+order, the dispatch stages, the walk and its screen, the record ownership and
+report assembly. The RAMs are not reset. While ``rst_n`` is low,
+``job_in.ready``, ``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and
+both result ``ready`` outputs are low, and a job offered during reset is taken
+in the first cycle after it.
+
+Decisions
+---------
+
+- Lookups dropped after the table fills include those that would have matched
+  an open entry. A job's hits are then exactly those of a prefix of its
+  candidates, which is simple to state and to check.
+- A report with a status other than OK carries no flags. How far the
+  enumeration of a killed job went depends on the kill's timing, and the flags
+  would say nothing about the job.
+- A CCE start listed twice in one AL list of a job is enumerated twice. The
+  two candidates share one decode and each reports its own hits, so the hits
+  appear twice.
+- A dispatch or a withdrawn command drops ``valid`` without ``ready`` only in
+  the cycle after a kill of its slot. The checkers allow exactly that.
+- The walk serves core 0 first when both results are waiting, as the
+  Interface note requires.
+
+Verification
+------------
+
+``dv/checkers/hps_srch_chk.sv`` is bound to the unit. It checks the reset
+outputs, the handshakes on ``rpt``, ``dec_cmd`` and ``cons`` (with the kill
+and flush exceptions above), that results are released only while offered,
+that reports leave in intake order with the intake's sequence number and
+epoch, that a token keeps its status and a report that is not OK carries
+nothing, the beat count of every report, the state of entries at dispatch
+and walk, that no two open entries share a key, that a kill leaves no entry
+of its slot, and that no hit is written without a free record.
+
+The testbench in ``dv/unit/srch`` drives the unit with a construction
+stand-in, a rate recovery stand-in and two core stand-ins that decode with
+the C model, and checks every report against a reference written in the
+testbench from the rules above. Its cases are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - case
+     - what it shows
+   * - ``enum``
+     - enumeration order (the decode commands follow it), every skip rule,
+       SIZE1 equal to SIZE0, counts above 8, tokens, a job with no
+       candidates
+   * - ``shared``
+     - two jobs of different UEs share a candidate: one decode, a hit in
+       both reports
+   * - ``rnti``
+     - CRCs valid under an RNTI the UE does not have or has disabled give no
+       hit
+   * - ``table_full``
+     - 128 entries held by stalling construction, TABLE_FULL on the jobs
+       that need a 129th, matching lookups still served before the full point
+   * - ``hits_full``
+     - 300 hits against 256 records behind a stalled report stream: exactly
+       256 reported, HITS_DROPPED on the jobs that lost hits
+   * - ``kill_enum``
+     - a kill during the enumeration of an 80-candidate job, with jobs of
+       another slot around it and a later job of the killed slot
+   * - ``kill_cores``
+     - a kill while both cores hold overlapping candidates of two jobs
+   * - ``reset``
+     - reset in traffic, a job offered during reset taken in the first cycle
+       after it
+   * - ``random``
+     - random UEs, placements, candidate lists, tokens, kills, backpressure
+       and decode latencies, two heavy runs (the table may fill) and two
+       light ones

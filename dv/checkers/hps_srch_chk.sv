@@ -1,0 +1,210 @@
+// Bound checker of the search controller.
+module hps_srch_chk
+  import hps_pkg::*;
+  import hps_srch_pkg::*;
+#(
+    parameter  int unsigned Jobs    = SrchJobs,
+    parameter  int unsigned Entries = DecEntries,
+    localparam int unsigned JobIdxW = $clog2(Jobs),
+    localparam int unsigned EntIdxW = $clog2(Entries)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    hps_slot_if.sink        slot_bus,
+    hps_srch_job_if.sink    job_in,
+    hps_cons_if.client      cons,
+    hps_dec_cmd_if.source   dec_cmd,
+    hps_core_result_if.sink result0,
+    hps_core_result_if.sink result1,
+    hps_rpt_if.source       rpt,
+
+    // INTERNAL
+    input kill_t                      kill,
+    input logic                       disp_valid,
+    input logic                       disp_take,
+    input entry_state_e [Entries-1:0] ent_state,
+    input dec_key_t     [Entries-1:0] ent_key,
+    input logic                       walk_begin,
+    input logic         [EntIdxW-1:0] walk_entry,
+    input logic                       walk_end,
+    input logic                       rec_write,
+    input logic                       rec_space,
+    input logic                       head_ready,
+    input logic                       release_valid
+);
+
+  // REPORT TRACKING
+  // Accepted jobs are remembered in intake order and matched against report headers.
+  logic [Jobs-1:0][SeqW-1:0] intake_seq;
+  logic [Jobs-1:0][EpochW-1:0] intake_epoch;
+  status_e [Jobs-1:0] intake_status;
+  logic [JobIdxW-1:0] intake_write;
+  logic [JobIdxW-1:0] intake_read;
+  logic [JobIdxW:0] intake_count;
+  logic in_packet;
+  logic [HitCountW+2:0] beats_left;
+  logic accept;
+  logic beat;
+  logic header_beat;
+  rpt_header_t header;
+
+  assign accept = job_in.valid && job_in.ready;
+  assign beat = rpt.valid && rpt.ready;
+  assign header_beat = beat && !in_packet;
+  assign header = rpt_header_t'(rpt.data);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_write <= '0;
+      intake_read <= '0;
+      intake_count <= '0;
+      in_packet <= 1'b0;
+      beats_left <= '0;
+    end else begin
+      if (accept) begin
+        intake_seq[intake_write] <= job_in.job.meta.seq;
+        intake_epoch[intake_write] <= job_in.job.meta.epoch;
+        intake_status[intake_write] <= job_in.job.meta.status;
+        intake_write <= intake_write + 1'b1;
+      end
+      if (header_beat) begin
+        intake_read <= intake_read + 1'b1;
+      end
+      intake_count <= intake_count + (JobIdxW + 1)'(accept) - (JobIdxW + 1)'(header_beat);
+      if (beat) begin
+        in_packet  <= !rpt.last;
+        beats_left <= header_beat ? (HitCountW + 3)'(header.hit_count) * 4 : beats_left - 1'b1;
+      end
+    end
+  end
+
+  // Open entries never share a key, so a candidate is decoded once. Only an entry
+  // allocated at the last edge can break this, so only its key is compared.
+  entry_state_e [Entries-1:0] state_before;
+
+  always_ff @(posedge clk) begin
+    state_before <= ent_state;
+  end
+
+  function automatic logic keys_unique(input entry_state_e [Entries-1:0] state,
+                                       input entry_state_e [Entries-1:0] previous,
+                                       input dec_key_t [Entries-1:0] key);
+    for (int unsigned fresh = 0; fresh < Entries; fresh++) begin
+      if (state[fresh] == EntPending && previous[fresh] == EntFree) begin
+        for (int unsigned other = 0; other < Entries; other++) begin
+          if (other != fresh && (state[other] == EntPending || state[other] == EntIssued)
+              && key[other] == key[fresh]) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic slot_held(input entry_state_e [Entries-1:0] state,
+                                     input dec_key_t [Entries-1:0] key,
+                                     input logic [SlotW-1:0] slot);
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (state[entry] != EntFree && key[entry].slot == slot) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !job_in.ready && !rpt.valid && !dec_cmd.valid
+                   && !cons.req_valid && !result0.ready && !result1.ready);
+
+  // HANDSHAKES
+  a_rpt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rpt.valid && !rpt.ready |=> rpt.valid && $stable(
+      rpt.data
+  ) && $stable(
+      rpt.last
+  ));
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_cmd.valid && !dec_cmd.ready && !kill_hits(
+      kill, dec_cmd.cmd.slot
+  ) |=> dec_cmd.valid && $stable(
+      dec_cmd.cmd
+  ));
+
+  a_cons_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cons.req_valid && !cons.req_ready |=> (cons.req_valid && $stable(
+      cons.req
+  )) || cons.flush);
+
+  a_cons_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cons.flush |-> !cons.req_valid);
+
+  a_cons_k_within_e :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cons.req_valid |-> EW'(cons.req.k) <= cons.req.e);
+
+  a_result0_release :
+  assert property (@(posedge clk) disable iff (!rst_n) result0.ready |-> result0.valid);
+
+  a_result1_release :
+  assert property (@(posedge clk) disable iff (!rst_n) result1.ready |-> result1.valid);
+
+  // REPORTS
+  a_report_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_beat |-> intake_count != '0 && header.seq == intake_seq[intake_read]
+                   && header.epoch == intake_epoch[intake_read] && header.is_search);
+
+  a_token_status_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_beat && intake_status[intake_read] != StOk
+                   |-> header.status == intake_status[intake_read]);
+
+  a_token_no_hits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_beat && header.status != StOk
+                   |-> header.hit_count == '0 && header.flags == '0 && rpt.last);
+
+  a_hit_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat |-> rpt.last == (header_beat ? header.hit_count == '0 : beats_left == 1));
+
+  a_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_count <= (JobIdxW + 1)'(Jobs));
+
+  a_release_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> head_ready);
+
+  // DECODE TABLE
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> disp_valid);
+
+  a_walk_begin_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   walk_begin |-> ent_state[walk_entry] == EntIssued);
+
+  a_walk_end_walking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   walk_end |-> ent_state[walk_entry] == EntWalking);
+
+  a_keys_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) keys_unique(
+      ent_state, state_before, ent_key
+  ));
+
+  a_killed_entries_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) kill.valid && kill.srch_en |=> !slot_held(
+      ent_state, ent_key, $past(kill.srch_slot)
+  ));
+
+  // HIT MEMORY
+  a_hit_space :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_write |-> rec_space);
+
+endmodule

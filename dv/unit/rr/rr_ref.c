@@ -1,0 +1,69 @@
+#include <stdint.h>
+#include <string.h>
+
+#include "../../model/hps_m_gen.h"
+
+/* The testbench calls these over DPI, and Verilator compiles this file as C++. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define BANKS 2
+
+static int8_t bank[BANKS][HPS_M_BANK_LLRS];
+static int8_t expected[HPS_M_N_MAX];
+static uint32_t state = 1;
+
+static uint32_t next_random(void) {
+  state ^= state << 13;
+  state ^= state >> 17;
+  state ^= state << 5;
+  return state;
+}
+
+/* Fill 0 random, 1 all +31, 2 all -31, 3 random extremes. */
+void rr_bank_fill(int b, int seed, int fill) {
+  state = (uint32_t)seed * 2654435761u + 7u;
+  for (int i = 0; i < HPS_M_BANK_LLRS; i++) {
+    int value;
+    if (fill == 1)
+      value = HPS_M_CHAN_LLR_MAX;
+    else if (fill == 2)
+      value = -HPS_M_CHAN_LLR_MAX;
+    else if (fill == 3)
+      value = (next_random() & 1u) ? HPS_M_CHAN_LLR_MAX : -HPS_M_CHAN_LLR_MAX;
+    else
+      value = (int)(next_random() % 63u) - HPS_M_CHAN_LLR_MAX;
+    bank[b][i] = (int8_t)value;
+  }
+}
+
+int rr_bank_word(int b, int w) { return (int)hps_m_bank_word(&bank[b][4 * w]); }
+
+/* Expected channel memory of one candidate; returns N or -1. */
+int rr_expect(int b, int al_code, int cce, int a, int c_init) {
+  hps_m_cons_t cons;
+  int al = 1 << al_code;
+  int K = a + HPS_M_CRC_LEN;
+  if (hps_m_cons(K, HPS_M_LLRS_PER_CCE * al, &cons) != 0) return -1;
+  memset(expected, 0, sizeof(expected));
+  if (hps_m_rate_recover(bank[b], cce, al, K, a, (uint32_t)c_init, &cons, expected) != 0)
+    return -1;
+  return cons.N;
+}
+
+int rr_expect_llr(int i) { return expected[i]; }
+
+int rr_cons_n_log2(int k, int e) {
+  hps_m_cons_t cons;
+  return hps_m_cons(k, e, &cons) == 0 ? cons.n : -1;
+}
+
+int rr_cons_mode(int k, int e) {
+  hps_m_cons_t cons;
+  return hps_m_cons(k, e, &cons) == 0 ? cons.mode : -1;
+}
+
+#ifdef __cplusplus
+}
+#endif

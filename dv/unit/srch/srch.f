@@ -1,0 +1,22 @@
+rtl/pkg/hps_pkg.sv
+rtl/pkg/hps_rom_pkg.sv
+rtl/if/hps_slot_if.sv
+rtl/if/hps_srch_job_if.sv
+rtl/if/hps_cons_if.sv
+rtl/if/hps_dec_cmd_if.sv
+rtl/if/hps_core_result_if.sv
+rtl/if/hps_rpt_if.sv
+rtl/common/hps_ram_sp.sv
+rtl/ctl/hps_srch_pkg.sv
+rtl/ctl/hps_srch_jobs.sv
+rtl/ctl/hps_srch_enum.sv
+rtl/ctl/hps_srch_table.sv
+rtl/ctl/hps_srch_disp.sv
+rtl/ctl/hps_srch_walk.sv
+rtl/ctl/hps_srch_hits.sv
+rtl/ctl/hps_srch_rpt.sv
+rtl/ctl/hps_srch.sv
+dv/checkers/hps_srch_chk.sv
+dv/unit/srch/srch_stub_cons.sv
+dv/unit/srch/srch_stub_dec.sv
+dv/unit/srch/tb_srch.sv

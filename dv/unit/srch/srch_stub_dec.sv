@@ -1,0 +1,215 @@
+// Rate recovery and core stand-ins: the cores decode with the C model and hold their results.
+module srch_stub_dec
+  import hps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input kill_t kill,
+    input int rr_delay_max,
+    input int core_delay_min,
+    input int core_delay_max,
+    input int ready_percent,
+    hps_dec_cmd_if.sink dec_cmd,
+    hps_core_result_if.source result0,
+    hps_core_result_if.source result1,
+    output int commands,
+    output int results,
+    output int errors
+);
+
+  import "DPI-C" function int srch_cons_n_log2(
+    input int k,
+    input int e
+  );
+  import "DPI-C" function int srch_cons_mode(
+    input int k,
+    input int e
+  );
+  import "DPI-C" function int srch_cons_info(
+    input int k,
+    input int e,
+    input int word
+  );
+  import "DPI-C" function int srch_decode(
+    input int b,
+    input int al_code,
+    input int cce,
+    input int a,
+    input int c_init
+  );
+  import "DPI-C" function int srch_res_failed(
+    input int h,
+    input int path
+  );
+  import "DPI-C" function int srch_res_metric(
+    input int h,
+    input int path
+  );
+  import "DPI-C" function int srch_res_syndrome(
+    input int h,
+    input int path
+  );
+  import "DPI-C" function int srch_res_cycles(input int h);
+  import "DPI-C" function int srch_res_bits(
+    input int h,
+    input int path,
+    input int word
+  );
+
+  function automatic logic killed(input dec_cmd_t cmd);
+    return kill.valid && kill.srch_en && kill.srch_slot == cmd.slot;
+  endfunction
+
+  function automatic logic cons_matches(input dec_cmd_t cmd);
+    int k;
+    int e;
+    k = int'(cmd.a) + CrcW;
+    e = int'(e_of_al(cmd.al));
+    if (int'(cmd.cons.n_log2) != srch_cons_n_log2(k, e)) return 1'b0;
+    if (int'(cmd.cons.mode) != srch_cons_mode(k, e)) return 1'b0;
+    for (int word = 0; word < NMax / 32; word++) begin
+      if (cmd.cons.info[32*word+:32] != srch_cons_info(k, e, word)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic core_result_t decode(input dec_cmd_t cmd);
+    core_result_t result;
+    int handle;
+    handle =
+        srch_decode(int'(cmd.bank), int'(cmd.al), int'(cmd.cce), int'(cmd.a), int'(cmd.c_init));
+    result = '0;
+    result.entry = cmd.entry;
+    result.generation = cmd.generation;
+    if (handle < 0) begin
+      $error("model decode failed for AL code %0d CCE %0d A %0d", cmd.al, cmd.cce, cmd.a);
+      return result;
+    end
+    for (int path = 0; path < ListSize; path++) begin
+      result.failed[path]   = srch_res_failed(handle, path) != 0;
+      result.metric[path]   = PmBaseW'(srch_res_metric(handle, path));
+      result.syndrome[path] = CrcW'(srch_res_syndrome(handle, path));
+      for (int word = 0; word < (KMax + 31) / 32; word++) begin
+        logic [31:0] value;
+        value = srch_res_bits(handle, path, word);
+        for (int bit_index = 0; bit_index < 32; bit_index++) begin
+          if (32 * word + bit_index < KMax) begin
+            result.bits[path][32*word+bit_index] = value[bit_index];
+          end
+        end
+      end
+    end
+    result.cycles = CycleW'(srch_res_cycles(handle));
+    return result;
+  endfunction
+
+  // RATE RECOVERY STAND-IN
+  logic rr_busy;
+  dec_cmd_t rr_cmd;
+  int rr_countdown;
+
+  // CORES
+  logic [1:0] core_busy;
+  dec_cmd_t core_cmd[2];
+  int core_countdown[2];
+
+  logic ready_roll;
+
+  always @(posedge clk) ready_roll <= $urandom_range(99) < ready_percent;
+
+  assign dec_cmd.ready = rst_n && !rr_busy && ready_roll;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_busy <= 1'b0;
+      core_busy <= '0;
+      result0.valid <= 1'b0;
+      result1.valid <= 1'b0;
+      commands <= 0;
+      results <= 0;
+      errors <= 0;
+    end else begin
+      // intake
+      if (dec_cmd.valid && dec_cmd.ready) begin
+        commands <= commands + 1;
+        if (dec_cmd.cmd.bank != dec_cmd.cmd.slot[0] || !cons_matches(
+                dec_cmd.cmd
+            ) || int'(dec_cmd.cmd.cce) + int'(al_of_code(
+                dec_cmd.cmd.al
+            )) > CceNum || int'(dec_cmd.cmd.a) + CrcW > int'(e_of_al(
+                dec_cmd.cmd.al
+            ))) begin
+          $error("bad decode command: entry %0d slot %0d AL code %0d CCE %0d A %0d",
+                 dec_cmd.cmd.entry, dec_cmd.cmd.slot, dec_cmd.cmd.al, dec_cmd.cmd.cce,
+                 dec_cmd.cmd.a);
+          errors <= errors + 1;
+        end
+        if (!killed(dec_cmd.cmd)) begin
+          rr_busy <= 1'b1;
+          rr_cmd <= dec_cmd.cmd;
+          rr_countdown <= $urandom_range(rr_delay_max);
+        end
+      end
+
+      // hand-off to a free core
+      if (rr_busy) begin
+        if (killed(rr_cmd)) begin
+          rr_busy <= 1'b0;
+        end else if (rr_countdown > 0) begin
+          rr_countdown <= rr_countdown - 1;
+        end else begin
+          int pick;
+          pick = -1;
+          if (!core_busy[0] && !core_busy[1]) begin
+            pick = $urandom_range(1);
+          end else if (!core_busy[0]) begin
+            pick = 0;
+          end else if (!core_busy[1]) begin
+            pick = 1;
+          end
+          if (pick >= 0) begin
+            core_busy[pick] <= 1'b1;
+            core_cmd[pick] <= rr_cmd;
+            core_countdown[pick] <= core_delay_min + $urandom_range(
+                core_delay_max - core_delay_min
+            );
+            rr_busy <= 1'b0;
+          end
+        end
+      end
+
+      // decode, finish only into an empty result register
+      for (int core = 0; core < 2; core++) begin
+        if (core_busy[core]) begin
+          if (killed(core_cmd[core])) begin
+            core_busy[core] <= 1'b0;
+          end else if (core_countdown[core] > 0) begin
+            core_countdown[core] <= core_countdown[core] - 1;
+          end else if (core == 0 && !result0.valid) begin
+            result0.valid  <= 1'b1;
+            result0.result <= decode(core_cmd[0]);
+            core_busy[0]   <= 1'b0;
+          end else if (core == 1 && !result1.valid) begin
+            result1.valid  <= 1'b1;
+            result1.result <= decode(core_cmd[1]);
+            core_busy[1]   <= 1'b0;
+          end
+        end
+      end
+
+      // release
+      if (result0.valid && result0.ready) begin
+        result0.valid <= 1'b0;
+      end
+      if (result1.valid && result1.ready) begin
+        result1.valid <= 1'b0;
+      end
+      results <= results + int'(result0.valid && result0.ready) + int'(result1.valid && result1.ready);
+      if (result0.ready && !result0.valid || result1.ready && !result1.valid) begin
+        $error("result released while not offered");
+        errors <= errors + 1;
+      end
+    end
+  end
+
+endmodule
