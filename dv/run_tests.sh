@@ -48,13 +48,22 @@ record() {
 
 # VERILATOR BUILDS
 # Every unit and top binary is built first, several at a time
+# C sources are compiled as C here, because the simulator would compile them as C++
 build_one() {
   local name=$1 top=$2 filelist=$3
   shift 3
   local dir="$build/vl_$name"
+  local log="$build/logs/build_$name.log"
+  local objects=() source
+  mkdir -p "$dir/c"
+  for source in "$@"; do
+    local object="$dir/c/$(basename "${source%.c}").o"
+    cc -std=gnu11 -O2 -fPIC -c "$source" -o "$object" >>"$log" 2>&1 || return 1
+    objects+=("$PWD/$object")
+  done
   verilator --binary --assert --timing -Wno-fatal -j 2 -O1 --x-assign unique --x-initial unique \
-    -CFLAGS -O1 -Mdir "$dir" -o "tb_$name" --top-module "$top" -f "$filelist" "$@" \
-    >"$build/logs/build_$name.log" 2>&1
+    -CFLAGS -O1 -Mdir "$dir" -o "tb_$name" --top-module "$top" -f "$filelist" "${objects[@]}" -LDFLAGS -lm \
+    >"$log" 2>&1
 }
 export -f build_one
 export build
