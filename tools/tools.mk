@@ -7,6 +7,11 @@ GATESYN ?= gatesyn
 # test runner sets FILES, TOP, SEED, DUT and PLUSARGS before it expands this.
 export SIM2_RUN = $(POPPY) sim $$FILES --top $$TOP --seed $$SEED --two-state=random:$$SEED --two-state-module $$DUT $$PLUSARGS
 
+# Build of the same sources without a run, for the mutant scripts. A build
+# error and a failed test both end SIM2_RUN with status 1, and only a failed
+# test kills a mutant.
+export SIM2_BUILD = $(POPPY) sim $$FILES --top $$TOP --lint-only
+
 # Structural lint of the whole design by the synthesis tool
 ELAB_CMD = $(GATESYN) lint --top hps_top --rules chip --no-latches -f rtl/hps.f
 
@@ -42,8 +47,6 @@ FLOW_HOME ?= /opt/orfs/flow
 PNR_TOP ?= hps_top
 PNR_CORES ?= 4
 PNR_DIR = $(SYN_DIR)/pnr/$(PNR_TOP)
-PNR_HOOK = $(CURDIR)/tools/pnr_align_ports.tcl
-PNR_HOOKS = $(foreach step,FLOORPLAN GLOBAL_PLACE RESIZE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT,PRE_$(step)_TCL=$(PNR_HOOK))
 
 pnr:
 	@$(call synth_run,$(PNR_TOP))
@@ -52,6 +55,43 @@ pnr:
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
 	  HPS_FILE_LIST=$(abspath $(HPS_F)) \
 	  SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(PNR_TOP)/$(PNR_TOP).v) \
-	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
-	  $(PNR_HOOKS)
+	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) WORK_HOME=.
+	@$(pnr_check) $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base $(PNR_TOP)
+	@$(MAKE) --no-print-directory pnr-eq
+
+# The routed netlist against the RTL. The checker refuses inputs in its own
+# folder, so they sit one folder below it.
+EQCHECK ?= eqcheck
+EQ_DIR = $(SYN_DIR)/eq/$(PNR_TOP)
+EQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+EQ_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+            OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,\
+            '$(EQ_LIB_DIR)/asap7sc7p5t_$(group)')
+comma = ,
+
+.PHONY: pnr-eq
+pnr-eq:
+	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+	$(GATESYN) ref --top $(PNR_TOP) -D HPS_RAM_MACROS -f $(HPS_F) -o $(EQ_DIR)/in/ref.v \
+	  --findings $(EQ_DIR)/in/ref.found > $(EQ_DIR)/ref.log 2>&1 || { tail -5 $(EQ_DIR)/ref.log; exit 1; }
+	cp $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v $(EQ_DIR)/in/net.v
+	printf '%s\n' "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(PNR_TOP)'" "verilog_design2_top: '$(PNR_TOP)'" \
+	  "liberty_files: [$(subst ' ','$(comma) ',$(strip $(EQ_LIBS)))]" \
+	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
+	  "report_json: 'report.json'" "budget_wall_s: 1800" > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > check.log 2>&1; status=$$?; \
+	  grep -o 'Verdict: [A-Z ]*([a-z 0-9]*)' check.log || tail -5 check.log; exit $$status
+
+# Slack is the worst over both corners; the run fails on negative setup or
+# hold slack or on any violation left by the router.
+pnr_check = python3 -c 'import json, sys; \
+	final = json.load(open(sys.argv[1] + "/6_report.json")); \
+	route = json.load(open(sys.argv[1] + "/5_2_route.json")); \
+	setup = final["finish__timing__setup__ws"]; hold = final["finish__timing__hold__ws"]; \
+	drc = route["detailedroute__route__drc_errors"]; \
+	cells = final["finish__design__instance__count__stdcell"]; \
+	print(f"{sys.argv[2]}: setup {setup:.1f} ps, hold {hold:.1f} ps, router violations {drc}, {cells} cells"); \
+	sys.exit(setup < 0 or hold < 0 or drc > 0)'
 # ---- END SYNTHESIS, TIMING AND LAYOUT ----
