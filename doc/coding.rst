@@ -66,9 +66,13 @@ Channel LLRs
 - Channel LLRs are 6-bit signed values from -31 to +31; -32 never occurs.
   Positive means bit 0. The LLR of f_2i comes from I of symbol i and the LLR
   of f_2i+1 from Q.
-- The quantizer computes clamp((x GAIN + 2^15) >>> 16, -31, 31) for a noisy
-  16-bit component x and the 16-bit unsigned ``GAIN`` register. The reset
-  value 0x00F8 maps 8192 to 31.
+- The quantizer computes clamp((v GAIN + 2^15) >>> 16, -31, 31) for a noisy
+  component v and the 16-bit unsigned ``GAIN`` register. v is the clean
+  component plus its noise before the 16-bit saturation of the symbol
+  stream (22 bits signed), so clipping of the symbol stream at low SNR never
+  reaches the LLRs. The reset value 0x00F8 maps 8192 to 31. For runs near
+  the accuracy point the host sets ``GAIN`` to about 4 2^16 / sigma, which
+  puts the LLR noise at 4 steps rms.
 - A candidate (AL, cce) occupies E = 108 AL LLRs starting at bank LLR 108 cce.
   Bank word w holds LLRs 4w to 4w + 3, LLR 4w + j in bits 6j + 5 to 6j.
 
