@@ -27,10 +27,11 @@ lint:
 	slang --quiet -f rtl/hps.f --top hps_top
 
 # TESTS
-# Without TEST the CI set runs; with TEST one top-level test runs with SEED
+# Without TEST the CI set runs, or its lines named UNIT; with TEST one
+# top-level test runs with SEED
 test: venv
 ifeq ($(TEST),)
-	dv/run_tests.sh dv/tests/ci.txt
+	dv/run_tests.sh dv/tests/ci.txt $(UNIT)
 else
 	printf 'top %s %s hps_tb hps_top dv/tests/top.f %s\n' $(TEST) $(SEED) "$(TOP_C_SOURCES)" > $(BUILD)/one_test.txt
 	dv/run_tests.sh $(BUILD)/one_test.txt
