@@ -1,0 +1,101 @@
+#ifndef HPS_M_SCL_H
+#define HPS_M_SCL_H
+
+#include <stdint.h>
+
+#include "hps_m_gen.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SIZES */
+#define HPS_M_SCL_LIST 8
+#define HPS_M_SCL_CANDS (2 * HPS_M_SCL_LIST)
+#define HPS_M_SCL_PM_MAX 1023
+#define HPS_M_SCL_FULL_MAX 65535
+
+/* NODES */
+typedef enum {
+  HPS_M_NODE_RATE0 = 0,
+  HPS_M_NODE_BIT = 1,
+  HPS_M_NODE_RATE1 = 2,
+  HPS_M_NODE_REP = 3,
+  HPS_M_NODE_SPC = 4
+} hps_m_node_type_t;
+
+/* Node sets for the classifier. HPS_M_NODES_BASE is the current core: Rate-0
+   subtrees and single bits. HPS_M_NODES_LEAF makes every leaf its own node. */
+#define HPS_M_NODES_BASE 0u
+#define HPS_M_NODES_RATE1 1u
+#define HPS_M_NODES_REP 2u
+#define HPS_M_NODES_SPC 4u
+#define HPS_M_NODES_FAST (HPS_M_NODES_RATE1 | HPS_M_NODES_REP | HPS_M_NODES_SPC)
+#define HPS_M_NODES_LEAF 8u
+
+typedef struct {
+  uint8_t type;    /* hps_m_node_type_t */
+  uint8_t stage;   /* node size is 1 << stage */
+  uint16_t first;  /* first leaf */
+} hps_m_node_t;
+
+/* SORTER */
+typedef struct {
+  uint8_t live;
+  uint16_t metric;  /* 10 bits */
+  uint8_t index;    /* 2 * path + bit */
+} hps_m_cand_t;
+
+/* METRIC STOP */
+#define HPS_M_STOP_POINTS 3
+#define HPS_M_STOP_AL_CODES 5
+#define HPS_M_STOP_K_BINS 4
+#define HPS_M_STOP_OFF 0xFFFFu
+
+typedef struct {
+  int count;
+  uint16_t after[HPS_M_STOP_POINTS];      /* information bits decided before the check */
+  uint16_t threshold[HPS_M_STOP_POINTS];  /* a path fails when its full metric exceeds this */
+} hps_m_scl_stop_t;
+
+/* Checkpoint c comes after (K * hps_m_stop_sixteenths[c]) >> 4 information bits. */
+extern const uint8_t hps_m_stop_sixteenths[HPS_M_STOP_POINTS];
+extern const uint16_t
+    hps_m_stop_reset[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
+
+/* RESULT */
+typedef struct {
+  uint8_t failed;
+  uint16_t metric;                /* base plus path metric */
+  uint32_t syndrome;              /* 24 bits */
+  uint8_t bits[HPS_M_K_MAX];      /* CRC order, c_0 = a_0 first */
+} hps_m_scl_path_t;
+
+typedef struct {
+  hps_m_scl_path_t path[HPS_M_SCL_LIST];
+  int leaves;       /* N, or the leaf of the failed split plus one, or the checkpoint's leaf */
+  int terminated;   /* every path failed */
+  int saturations;  /* path metrics clipped at 1023 */
+} hps_m_scl_result_t;
+
+int hps_m_scl_classify(const hps_m_cons_t *cons, unsigned node_set, hps_m_node_t *nodes);
+void hps_m_sort16(const hps_m_cand_t in[HPS_M_SCL_CANDS], hps_m_cand_t out[HPS_M_SCL_LIST]);
+
+int hps_m_scl_decode(const int8_t *llr, const hps_m_cons_t *cons, int A,
+                     hps_m_scl_result_t *out);
+int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,
+                          const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out);
+int hps_m_scl_trace(const int8_t *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,
+                    uint16_t *trace, hps_m_scl_result_t *out);
+int hps_m_scl_best(const hps_m_scl_result_t *result, uint16_t rnti);
+
+int hps_m_stop_k_bin(int K);
+int hps_m_stop_al_code(int al);
+void hps_m_stop_setup(const uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS], int al,
+                      int K, hps_m_scl_stop_t *stop);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
