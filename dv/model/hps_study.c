@@ -1,0 +1,1360 @@
+#include <math.h>
+#include <pthread.h>
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+#include <unistd.h>
+
+#include "hps_m_fscl.h"
+#include "hps_m_gen.h"
+#include "hps_m_scl.h"
+
+/* SETTINGS */
+#define STUDY_RNTI 0x4E21
+#define STUDY_N_RNTI 0x4E21
+#define STUDY_N_ID 301
+#define STUDY_SEED 0x4850533153434C31ull
+#define CHUNK 250
+#define SIXTEENTHS 17
+#define NOISE_RMS 4.0        /* LLR units of noise per component at the quantizer output */
+#define STOP_BUDGET 8.0e-4   /* signal frames lost to the stop, union over checkpoints */
+#define TAIL_KEEP 512
+#define START_CYCLES 8       /* cost model: decode start and result hand-off */
+#define SORT_CYCLES 3
+#define THREADS_MAX 64
+
+static const int al_list[HPS_M_STOP_AL_CODES] = {1, 2, 4, 8, 16};
+static int thread_count = 8;
+static uint64_t job_counter;
+
+/* RANDOM NUMBERS */
+
+typedef struct {
+  uint64_t s[4];
+  int has_spare;
+  double spare;
+} rng_t;
+
+static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
+
+static uint64_t rng_next(rng_t *rng) {
+  uint64_t *s = rng->s;
+  uint64_t result = rotl(s[1] * 5, 7) * 9;
+  uint64_t t = s[1] << 17;
+  s[2] ^= s[0];
+  s[3] ^= s[1];
+  s[1] ^= s[2];
+  s[0] ^= s[3];
+  s[2] ^= t;
+  s[3] = rotl(s[3], 45);
+  return result;
+}
+
+static uint64_t splitmix64(uint64_t *state) {
+  uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static void rng_seed(rng_t *rng, uint64_t stream) {
+  uint64_t state = STUDY_SEED ^ (stream * 0xD1B54A32D192ED03ull);
+  for (int i = 0; i < 4; i++) rng->s[i] = splitmix64(&state);
+  rng->has_spare = 0;
+}
+
+static double uniform(rng_t *rng) { return (double)(rng_next(rng) >> 11) * 0x1.0p-53; }
+
+static double gauss(rng_t *rng) {
+  if (rng->has_spare) {
+    rng->has_spare = 0;
+    return rng->spare;
+  }
+  double u1 = 1.0 - uniform(rng);
+  double u2 = uniform(rng);
+  double radius = sqrt(-2.0 * log(u1));
+  rng->spare = radius * sin(2.0 * M_PI * u2);
+  rng->has_spare = 1;
+  return radius * cos(2.0 * M_PI * u2);
+}
+
+/* COST MODEL */
+
+static int fg_cycles(int stage) { return ((1 << stage) + 31) / 32; }
+
+static int node_cycles(const hps_m_node_t *node, int n) {
+  int stage = node->stage;
+  int size = 1 << stage;
+  int cycles = 0;
+  int top = n;
+  if (node->first != 0) {
+    top = __builtin_ctz(node->first);
+    cycles += fg_cycles(top);
+  }
+  for (int s = top - 1; s >= stage; s--) cycles += fg_cycles(s);
+
+  switch (node->type) {
+    case HPS_M_NODE_RATE0:
+      return cycles + 1;
+    case HPS_M_NODE_BIT:
+      return cycles + SORT_CYCLES;
+    case HPS_M_NODE_REP:
+      return cycles + 1 + SORT_CYCLES;
+    case HPS_M_NODE_RATE1:
+      return cycles + fg_cycles(stage) + SORT_CYCLES * (size < 7 ? size : 7);
+    default:
+      return cycles + fg_cycles(stage) + SORT_CYCLES * (size < 8 ? size : 8);
+  }
+}
+
+/* cost[leaf] is the cycle count of a decode that ends before that leaf. */
+static void cost_table(const hps_m_cons_t *cons, unsigned node_set, int *cost) {
+  hps_m_node_t nodes[HPS_M_N_MAX];
+  int count = hps_m_scl_classify(cons, node_set, nodes);
+  int total = START_CYCLES;
+  int k = 0;
+  for (int leaf = 0; leaf <= cons->N; leaf++) {
+    while (k < count && nodes[k].first < leaf) total += node_cycles(&nodes[k++], cons->n);
+    cost[leaf] = total;
+  }
+}
+
+/* CODES */
+
+typedef struct {
+  int A;
+  int al;
+  int K;
+  int E;
+  hps_m_cons_t cons;
+  uint32_t c_init;
+  uint8_t gold[HPS_M_E_MAX];
+  int cost_base[HPS_M_N_MAX + 1];
+  int cost_fast[HPS_M_N_MAX + 1];
+  int info_leaf[HPS_M_K_MAX + 1];
+  hps_m_scl_stop_t stop;
+  hps_m_fscl_stop_t fstop;
+  double snr;
+  double fer_b;
+} code_t;
+
+static int code_setup(code_t *code, int A, int al) {
+  memset(code, 0, sizeof(*code));
+  code->A = A;
+  code->al = al;
+  code->K = A + HPS_M_CRC_LEN;
+  code->E = HPS_M_LLRS_PER_CCE * al;
+  if (code->K > code->E || hps_m_cons(code->K, code->E, &code->cons) != 0) return -1;
+  code->c_init = hps_m_c_init(STUDY_N_RNTI, STUDY_N_ID);
+  hps_m_gold(code->c_init, code->E, code->gold);
+  cost_table(&code->cons, HPS_M_NODES_BASE, code->cost_base);
+  cost_table(&code->cons, HPS_M_NODES_FAST, code->cost_fast);
+  for (int j = 0; j < code->K; j++) code->info_leaf[j] = code->cons.info_pos[j];
+  code->info_leaf[code->K] = code->cons.N;
+  code->stop.count = 0;
+  code->fstop.count = 0;
+  return 0;
+}
+
+static int sixteenth_index(const code_t *code, int m) { return (code->K * m) >> 4; }
+
+static uint16_t gain_for(double sigma, double rms) {
+  long gain = lround(rms * 65536.0 / sigma);
+  return (uint16_t)(gain < 1 ? 1 : gain > 65535 ? 65535 : gain);
+}
+
+/* FRAMES */
+
+typedef struct {
+  uint8_t payload[HPS_M_A_MAX];
+  uint8_t c[HPS_M_K_MAX];
+  int16_t iq[HPS_M_E_MAX];
+  double channel[HPS_M_E_MAX];
+  int8_t bank[HPS_M_E_MAX];
+  int8_t bank_wide[HPS_M_E_MAX];
+  int8_t llr[HPS_M_N_MAX];
+  int8_t llr_wide[HPS_M_N_MAX];
+  double fllr[HPS_M_N_MAX];
+} frame_t;
+
+static void make_signal(const code_t *code, rng_t *rng, frame_t *frame) {
+  uint8_t c_il[HPS_M_K_MAX];
+  uint8_t d[HPS_M_N_MAX];
+  uint8_t e[HPS_M_E_MAX];
+  uint8_t f[HPS_M_E_MAX];
+  for (int i = 0; i < code->A; i++) frame->payload[i] = (uint8_t)(rng_next(rng) >> 63);
+  hps_m_crc_attach(frame->payload, code->A, STUDY_RNTI, frame->c);
+  hps_m_crc_interleave(frame->c, code->K, c_il);
+  hps_m_polar_encode(c_il, &code->cons, d);
+  hps_m_rate_match(d, &code->cons, code->E, e);
+  hps_m_scramble(e, code->E, code->c_init, f);
+  hps_m_qpsk(f, code->E, frame->iq);
+}
+
+/* The quantizer of a receive path with no 16-bit limit on I and Q, used only
+   to measure what that limit costs. */
+static int8_t quantize_wide(long x, uint16_t gain) {
+  long long scaled = (long long)x * gain + (1 << 15);
+  long long llr = scaled >= 0 ? scaled >> 16 : -((-scaled + 0xFFFF) >> 16);
+  if (llr > HPS_M_CHAN_LLR_MAX) llr = HPS_M_CHAN_LLR_MAX;
+  if (llr < -HPS_M_CHAN_LLR_MAX) llr = -HPS_M_CHAN_LLR_MAX;
+  return (int8_t)llr;
+}
+
+enum { WANT_FLOAT = 1, WANT_WIDE = 2 };
+
+static void channel(const code_t *code, int signal, double sigma, uint16_t gain, unsigned want,
+                    rng_t *rng, frame_t *frame) {
+  double scale = 2.0 * HPS_M_SYMBOL_AMPLITUDE / (sigma * sigma);
+  for (int k = 0; k < code->E; k++) {
+    double x = (signal ? frame->iq[k] : 0.0) + sigma * gauss(rng);
+    frame->channel[k] = scale * x;
+    long rounded = lround(x);
+    long clipped = rounded > 32767 ? 32767 : rounded < -32768 ? -32768 : rounded;
+    frame->bank[k] = hps_m_quantize((int16_t)clipped, gain);
+    if (want & WANT_WIDE) frame->bank_wide[k] = quantize_wide(rounded, gain);
+  }
+  hps_m_rate_recover(frame->bank, 0, code->al, code->K, code->A, code->c_init, &code->cons,
+                     frame->llr);
+  if (want & WANT_WIDE)
+    hps_m_rate_recover(frame->bank_wide, 0, code->al, code->K, code->A, code->c_init,
+                       &code->cons, frame->llr_wide);
+  if (want & WANT_FLOAT) hps_m_frate_recover(frame->channel, code->gold, &code->cons, frame->fllr);
+}
+
+static double sigma_of(double snr) { return HPS_M_SYMBOL_AMPLITUDE * pow(10.0, -snr / 20.0); }
+
+/* PARALLEL RUNNER */
+
+typedef void (*chunk_fn)(void *context, long chunk, rng_t *rng);
+
+typedef struct {
+  chunk_fn function;
+  void *context;
+  long chunks;
+  long next;
+  uint64_t stream;
+} pool_t;
+
+static void *pool_worker(void *argument) {
+  pool_t *pool = argument;
+  for (;;) {
+    long chunk = __atomic_fetch_add(&pool->next, 1, __ATOMIC_RELAXED);
+    if (chunk >= pool->chunks) break;
+    rng_t rng;
+    rng_seed(&rng, (pool->stream << 24) + (uint64_t)chunk);
+    pool->function(pool->context, chunk, &rng);
+  }
+  return NULL;
+}
+
+static void run_pool(chunk_fn function, void *context, long chunks) {
+  pool_t pool = {function, context, chunks, 0, ++job_counter};
+  pthread_t threads[THREADS_MAX];
+  int count = thread_count < chunks ? thread_count : (int)chunks;
+  for (int t = 0; t < count; t++) pthread_create(&threads[t], NULL, pool_worker, &pool);
+  for (int t = 0; t < count; t++) pthread_join(threads[t], NULL);
+}
+
+/* FRAME ERROR RUNS */
+
+enum { DEC_B, DEC_A, DEC_AS, DEC_X, DEC_XS, DEC_W, DEC_COUNT };
+#define BIT(k) (1u << (k))
+static const char *decoder_name[DEC_COUNT] = {"float (b)",        "float (a)",
+                                              "float (a) + stop", "bit-exact",
+                                              "bit-exact + stop", "bit-exact, wide I/Q"};
+
+typedef struct {
+  long frames;
+  long errors[DEC_COUNT];
+  long hits[DEC_COUNT];
+  long lost_x;
+  long lost_a;
+  double cycles_base[DEC_COUNT];
+  double cycles_fast[DEC_COUNT];
+  long ok_x;
+  long saturated_ok;
+  long best_over;
+  long best_max;
+} tally_t;
+
+typedef struct {
+  const code_t *code;
+  double sigma;
+  double rms;
+  unsigned decoders;
+  int signal;
+  long frames;
+  tally_t *tally;
+} fer_job_t;
+
+static int fscl_right(const hps_m_fscl_result_t *result, const uint8_t *c, int K) {
+  int best = hps_m_fscl_best(result, STUDY_RNTI);
+  return best >= 0 && memcmp(result->path[best].bits, c, (size_t)K) == 0;
+}
+
+static int scl_right(const hps_m_scl_result_t *result, const uint8_t *c, int K) {
+  int best = hps_m_scl_best(result, STUDY_RNTI);
+  return best >= 0 && memcmp(result->path[best].bits, c, (size_t)K) == 0;
+}
+
+static void fer_chunk(void *context, long chunk, rng_t *rng) {
+  fer_job_t *job = context;
+  const code_t *code = job->code;
+  tally_t *tally = &job->tally[chunk];
+  memset(tally, 0, sizeof(*tally));
+  frame_t *frame = calloc(1, sizeof(frame_t));
+  hps_m_fscl_result_t *fresult = malloc(sizeof(*fresult));
+  hps_m_scl_result_t *result = malloc(sizeof(*result));
+  uint16_t gain = gain_for(job->sigma, job->rms);
+  long first = chunk * CHUNK;
+  long last = first + CHUNK < job->frames ? first + CHUNK : job->frames;
+
+  for (long i = first; i < last; i++) {
+    if (job->signal) make_signal(code, rng, frame);
+    unsigned want = (job->decoders & (BIT(DEC_B) | BIT(DEC_A) | BIT(DEC_AS)) ? WANT_FLOAT : 0) |
+                    (job->decoders & BIT(DEC_W) ? WANT_WIDE : 0);
+    channel(code, job->signal, job->sigma, gain, want, rng, frame);
+    int right[DEC_COUNT] = {0};
+    for (int k = 0; k < DEC_COUNT; k++) {
+      if (!(job->decoders & (1u << k))) continue;
+      int leaves;
+      int hit;
+      if (k <= DEC_AS) {
+        if (k == DEC_B)
+          hps_m_fscl_decode_b(frame->fllr, &code->cons, code->A, fresult);
+        else
+          hps_m_fscl_decode_a(frame->fllr, &code->cons, code->A, k == DEC_AS ? &code->fstop : NULL,
+                              fresult);
+        right[k] = fscl_right(fresult, frame->c, code->K);
+        hit = hps_m_fscl_best(fresult, STUDY_RNTI) >= 0;
+        leaves = fresult->leaves;
+      } else {
+        const int8_t *llr = k == DEC_W ? frame->llr_wide : frame->llr;
+        hps_m_scl_decode_stop(llr, &code->cons, code->A, k == DEC_XS ? &code->stop : NULL, result);
+        right[k] = scl_right(result, frame->c, code->K);
+        hit = hps_m_scl_best(result, STUDY_RNTI) >= 0;
+        leaves = result->leaves;
+        if (k == DEC_X && job->signal) {
+          int best = hps_m_scl_best(result, STUDY_RNTI);
+          if (right[k]) {
+            tally->ok_x++;
+            if (result->saturations) tally->saturated_ok++;
+          }
+          if (best >= 0) {
+            int metric = result->path[best].metric;
+            if (metric > HPS_M_SCL_PM_MAX) tally->best_over++;
+            if (metric > tally->best_max) tally->best_max = metric;
+          }
+        }
+      }
+      tally->errors[k] += !right[k];
+      tally->hits[k] += hit;
+      tally->cycles_base[k] += code->cost_base[leaves];
+      tally->cycles_fast[k] += code->cost_fast[leaves];
+    }
+    if (right[DEC_X] && !right[DEC_XS]) tally->lost_x++;
+    if (right[DEC_A] && !right[DEC_AS]) tally->lost_a++;
+    tally->frames++;
+  }
+  free(frame);
+  free(fresult);
+  free(result);
+}
+
+static tally_t fer_run(const code_t *code, double snr, double rms, unsigned decoders, int signal,
+                       long frames) {
+  long chunks = (frames + CHUNK - 1) / CHUNK;
+  fer_job_t job = {code, sigma_of(snr), rms, decoders, signal, frames,
+                   calloc((size_t)chunks, sizeof(tally_t))};
+  run_pool(fer_chunk, &job, chunks);
+  tally_t total;
+  memset(&total, 0, sizeof(total));
+  for (long c = 0; c < chunks; c++) {
+    tally_t *part = &job.tally[c];
+    total.frames += part->frames;
+    for (int k = 0; k < DEC_COUNT; k++) {
+      total.errors[k] += part->errors[k];
+      total.hits[k] += part->hits[k];
+      total.cycles_base[k] += part->cycles_base[k];
+      total.cycles_fast[k] += part->cycles_fast[k];
+    }
+    total.lost_x += part->lost_x;
+    total.lost_a += part->lost_a;
+    total.ok_x += part->ok_x;
+    total.saturated_ok += part->saturated_ok;
+    total.best_over += part->best_over;
+    if (part->best_max > total.best_max) total.best_max = part->best_max;
+  }
+  free(job.tally);
+  return total;
+}
+
+static double rate(long count, long frames) { return frames ? (double)count / frames : 0.0; }
+
+/* SNR SEARCH */
+
+static double fer_b(const code_t *code, double snr, long frames) {
+  tally_t tally = fer_run(code, snr, NOISE_RMS, BIT(DEC_B), 1, frames);
+  return rate(tally.errors[DEC_B], tally.frames);
+}
+
+typedef struct {
+  int count;
+  double snr[16];
+  double fer[16];
+  long frames[16];
+} curve_t;
+
+static double measure(const code_t *code, curve_t *curve, double snr, long frames) {
+  double fer = fer_b(code, snr, frames);
+  if (curve->count < 16) {
+    curve->snr[curve->count] = snr;
+    curve->fer[curve->count] = fer;
+    curve->frames[curve->count] = frames;
+    curve->count++;
+  }
+  return fer;
+}
+
+/* Weighted fit of log10 FER against SNR, each point weighted by its error
+   count, solved for FER 1e-2 and rounded to 0.01 dB. */
+static double predict(const curve_t *curve) {
+  double sw = 0, sx = 0, sy = 0, sxx = 0, sxy = 0;
+  for (int i = 0; i < curve->count; i++) {
+    double errors = curve->fer[i] * curve->frames[i];
+    if (errors < 1.0 || curve->fer[i] > 0.5) continue;
+    double w = errors < 1000.0 ? errors : 1000.0;
+    double x = curve->snr[i];
+    double y = log10(curve->fer[i]);
+    sw += w;
+    sx += w * x;
+    sy += w * y;
+    sxx += w * x * x;
+    sxy += w * x * y;
+  }
+  double slope = (sw * sxy - sx * sy) / (sw * sxx - sx * sx);
+  if (!(slope < -0.5)) slope = -0.5;
+  if (slope < -8.0) slope = -8.0;
+  double snr = sx / sw + (-2.0 - sy / sw) / slope;
+  return round(snr * 100.0) / 100.0;
+}
+
+/* Brackets FER 1e-2 with short runs in 1 dB steps, then refines by the fit
+   until the run at the final frame count lands within 10% of 1e-2. */
+static void find_snr(code_t *code, double guess, long coarse, long fine, long final) {
+  curve_t curve = {0, {0}, {0}, {0}};
+  double low = guess;
+  while (measure(code, &curve, low, coarse) <= 1e-2) low -= 1.0;
+  double high = low + 1.0;
+  while (measure(code, &curve, high, coarse) > 1e-2) high += 1.0;
+  low = high - 1.0;
+  measure(code, &curve, low + 1.0 / 3.0, fine);
+  measure(code, &curve, low + 2.0 / 3.0, fine);
+
+  double best_snr = 0.0;
+  double best_distance = HUGE_VAL;
+  double best_fer = 0.0;
+  for (int round_index = 0; round_index < 4; round_index++) {
+    double snr = predict(&curve);
+    int repeat = 0;
+    for (int i = 0; i < curve.count; i++)
+      if (curve.frames[i] == final && curve.snr[i] == snr) repeat = 1;
+    if (repeat) break;
+    double fer = measure(code, &curve, snr, final);
+    double distance = fabs(log10(fer > 0.0 ? fer : 1e-6) + 2.0);
+    if (distance < best_distance) {
+      best_distance = distance;
+      best_snr = snr;
+      best_fer = fer;
+    }
+    if (fer >= 0.9e-2 && fer <= 1.1e-2) break;
+  }
+  code->snr = best_snr;
+  code->fer_b = best_fer;
+}
+
+/* METRIC TRACES */
+
+/* Signal frames give the correct path's metric (forced decisions) and whether
+   the list without the stop decodes the frame. Noise frames give the best
+   metric of the free-running list and where the CRC rule ended it. */
+typedef struct {
+  const code_t *code;
+  double sigma;
+  int signal;
+  long frames;
+  uint16_t *trace;   /* frames x SIXTEENTHS */
+  double *ftrace;
+  uint8_t *right;
+  int16_t *leaves;
+} trace_job_t;
+
+static void trace_chunk(void *context, long chunk, rng_t *rng) {
+  trace_job_t *job = context;
+  const code_t *code = job->code;
+  frame_t *frame = malloc(sizeof(frame_t));
+  hps_m_scl_result_t *result = malloc(sizeof(*result));
+  uint16_t trace[HPS_M_K_MAX + 1];
+  double ftrace[HPS_M_K_MAX + 1];
+  uint16_t gain = gain_for(job->sigma, NOISE_RMS);
+  long first = chunk * CHUNK;
+  long last = first + CHUNK < job->frames ? first + CHUNK : job->frames;
+
+  for (long i = first; i < last; i++) {
+    if (job->signal) make_signal(code, rng, frame);
+    channel(code, job->signal, job->sigma, gain, WANT_FLOAT, rng, frame);
+    if (job->signal) {
+      hps_m_scl_trace(frame->llr, &code->cons, code->A, frame->c, trace, NULL);
+      hps_m_fscl_trace(frame->fllr, &code->cons, code->A, frame->c, ftrace, NULL);
+      hps_m_scl_decode(frame->llr, &code->cons, code->A, result);
+      job->right[i] = (uint8_t)scl_right(result, frame->c, code->K);
+      job->leaves[i] = (int16_t)code->cons.N;
+    } else {
+      hps_m_scl_trace(frame->llr, &code->cons, code->A, NULL, trace, result);
+      hps_m_fscl_trace(frame->fllr, &code->cons, code->A, NULL, ftrace, NULL);
+      job->right[i] = 0;
+      job->leaves[i] = (int16_t)result->leaves;
+    }
+    for (int m = 0; m < SIXTEENTHS; m++) {
+      job->trace[i * SIXTEENTHS + m] = trace[sixteenth_index(code, m)];
+      job->ftrace[i * SIXTEENTHS + m] = ftrace[sixteenth_index(code, m)];
+    }
+  }
+  free(frame);
+  free(result);
+}
+
+static trace_job_t trace_run(const code_t *code, double snr, int signal, long frames) {
+  trace_job_t job = {code,
+                     sigma_of(snr),
+                     signal,
+                     frames,
+                     malloc(sizeof(uint16_t) * (size_t)frames * SIXTEENTHS),
+                     malloc(sizeof(double) * (size_t)frames * SIXTEENTHS),
+                     malloc((size_t)frames),
+                     malloc(sizeof(int16_t) * (size_t)frames)};
+  run_pool(trace_chunk, &job, (frames + CHUNK - 1) / CHUNK);
+  return job;
+}
+
+static void trace_free(trace_job_t *job) {
+  free(job->trace);
+  free(job->ftrace);
+  free(job->right);
+  free(job->leaves);
+}
+
+/* THRESHOLD TABLE */
+
+/* A code standing for its (AL, K bin) cell. The tails hold the largest
+   correct-path metrics at every sixteenth, descending: bit-exact over frames
+   the list decodes without the stop, float over all frames. */
+typedef struct {
+  code_t code;
+  int cell_al;
+  int cell_bin;
+  long signal_frames;
+  double fer_x;
+  uint16_t tail[SIXTEENTHS][TAIL_KEEP];
+  double ftail[SIXTEENTHS][TAIL_KEEP];
+  trace_job_t noise;
+} rep_t;
+
+static int compare_u16_desc(const void *a, const void *b) {
+  return (int)*(const uint16_t *)b - (int)*(const uint16_t *)a;
+}
+
+static int compare_double_desc(const void *a, const void *b) {
+  double x = *(const double *)a;
+  double y = *(const double *)b;
+  return (x < y) - (x > y);
+}
+
+static void keep_tails(rep_t *rep, const trace_job_t *job) {
+  long frames = job->frames;
+  uint16_t *column = malloc(sizeof(uint16_t) * (size_t)frames);
+  double *fcolumn = malloc(sizeof(double) * (size_t)frames);
+  long right = 0;
+  for (long i = 0; i < frames; i++) right += job->right[i];
+  for (int m = 0; m < SIXTEENTHS; m++) {
+    long count = 0;
+    for (long i = 0; i < frames; i++) {
+      if (job->right[i]) column[count++] = job->trace[i * SIXTEENTHS + m];
+      fcolumn[i] = job->ftrace[i * SIXTEENTHS + m];
+    }
+    while (count < TAIL_KEEP) column[count++] = 0;
+    qsort(column, (size_t)count, sizeof(uint16_t), compare_u16_desc);
+    qsort(fcolumn, (size_t)frames, sizeof(double), compare_double_desc);
+    memcpy(rep->tail[m], column, sizeof(uint16_t) * TAIL_KEEP);
+    memcpy(rep->ftail[m], fcolumn, sizeof(double) * TAIL_KEEP);
+  }
+  rep->signal_frames = frames;
+  rep->fer_x = rate(frames - right, frames);
+  free(column);
+  free(fcolumn);
+}
+
+static long allowed_frames(const rep_t *rep, double budget) {
+  long allowed = (long)floor(budget * rep->signal_frames);
+  return allowed >= TAIL_KEEP ? TAIL_KEEP - 1 : allowed;
+}
+
+typedef struct {
+  int count;
+  int sixteenths[4];
+} points_t;
+
+/* Each checkpoint of a cell gets an equal share of the loss budget, and the
+   cell takes the largest threshold of its codes. */
+static void cell_thresholds(const rep_t *reps, int rep_count, const points_t *points, int al_code,
+                            int bin, uint16_t *threshold, double *fthreshold) {
+  int found = 0;
+  for (int c = 0; c < points->count; c++) {
+    threshold[c] = 0;
+    fthreshold[c] = 0.0;
+  }
+  for (int r = 0; r < rep_count; r++) {
+    const rep_t *rep = &reps[r];
+    if (rep->cell_al != al_code || rep->cell_bin != bin) continue;
+    found = 1;
+    long allowed = allowed_frames(rep, STOP_BUDGET / points->count);
+    for (int c = 0; c < points->count; c++) {
+      uint16_t t = rep->tail[points->sixteenths[c]][allowed];
+      double ft = rep->ftail[points->sixteenths[c]][allowed];
+      if (t > threshold[c]) threshold[c] = t;
+      if (ft > fthreshold[c]) fthreshold[c] = ft;
+    }
+  }
+  if (!found)
+    for (int c = 0; c < points->count; c++) {
+      threshold[c] = HPS_M_STOP_OFF;
+      fthreshold[c] = HUGE_VAL;
+    }
+}
+
+/* Noise-only decode time from free-running traces: the decode ends at the
+   first checkpoint whose threshold the best metric exceeds, or where the CRC
+   rule ended the list. */
+static double offline_fraction(const rep_t *rep, const points_t *points, const uint16_t *threshold) {
+  const code_t *code = &rep->code;
+  const trace_job_t *noise = &rep->noise;
+  double sum = 0.0;
+  for (long i = 0; i < noise->frames; i++) {
+    int leaves = noise->leaves[i];
+    for (int c = 0; c < points->count; c++) {
+      int m = points->sixteenths[c];
+      if (noise->trace[i * SIXTEENTHS + m] > threshold[c]) {
+        int stop_leaf = code->info_leaf[sixteenth_index(code, m)];
+        if (stop_leaf < leaves) leaves = stop_leaf;
+        break;
+      }
+    }
+    sum += code->cost_base[leaves];
+  }
+  return sum / noise->frames / code->cost_base[code->cons.N];
+}
+
+static double choose_points(const rep_t *reps, int rep_count, int count, points_t *best) {
+  double best_score = HUGE_VAL;
+  points_t points = {count, {0}};
+  for (int mask = 1; mask < (1 << 16); mask++) {
+    if (__builtin_popcount((unsigned)mask) != count) continue;
+    int c = 0;
+    for (int m = 0; m < 16; m++)
+      if (mask & (1 << m)) points.sixteenths[c++] = m;
+
+    double score = 0.0;
+    for (int r = 0; r < rep_count; r++) {
+      uint16_t threshold[4];
+      double fthreshold[4];
+      cell_thresholds(reps, rep_count, &points, reps[r].cell_al, reps[r].cell_bin, threshold,
+                      fthreshold);
+      score += offline_fraction(&reps[r], &points, threshold);
+    }
+    score /= rep_count;
+    if (score < best_score) {
+      best_score = score;
+      *best = points;
+    }
+  }
+  return best_score;
+}
+
+static void apply_stop(code_t *code, const points_t *points, const uint16_t *threshold,
+                       const double *fthreshold) {
+  code->stop.count = points->count;
+  code->fstop.count = points->count;
+  for (int c = 0; c < points->count; c++) {
+    code->stop.after[c] = (uint16_t)sixteenth_index(code, points->sixteenths[c]);
+    code->stop.threshold[c] = threshold[c];
+    code->fstop.after[c] = code->stop.after[c];
+    code->fstop.threshold[c] = fthreshold[c];
+  }
+}
+
+static void build_rep(rep_t *rep, long signal_frames, long noise_frames) {
+  trace_job_t signal = trace_run(&rep->code, rep->code.snr, 1, signal_frames);
+  keep_tails(rep, &signal);
+  trace_free(&signal);
+  rep->noise = trace_run(&rep->code, rep->code.snr, 0, noise_frames);
+}
+
+static int first_unmasked_crc(const code_t *code) {
+  uint8_t pattern[HPS_M_K_MAX];
+  hps_m_crc_il_pattern(code->K, pattern);
+  for (int j = 0; j < code->K; j++)
+    if (pattern[j] >= code->A && pattern[j] < code->A + HPS_M_CRC_UNMASKED) return j;
+  return code->K;
+}
+
+/* QUICK CHECKS */
+
+static int passed;
+static int failed;
+
+static void check(int condition, const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+static void check(int condition, const char *format, ...) {
+  va_list arguments;
+  va_start(arguments, format);
+  printf(condition ? "PASS " : "FAIL ");
+  vprintf(format, arguments);
+  printf("\n");
+  va_end(arguments);
+  if (condition)
+    passed++;
+  else
+    failed++;
+}
+
+static void naive_sort16(const hps_m_cand_t in[16], hps_m_cand_t out[8]) {
+  memset(out, 0, sizeof(hps_m_cand_t) * 8);
+  for (int i = 0; i < 16; i++) {
+    if (!in[i].live) continue;
+    int rank = 0;
+    for (int j = 0; j < 16; j++) {
+      if (!in[j].live || j == i) continue;
+      if (in[j].metric < in[i].metric || (in[j].metric == in[i].metric && in[j].index < in[i].index))
+        rank++;
+    }
+    if (rank < 8) out[rank] = in[i];
+  }
+}
+
+static void check_sorter(void) {
+  rng_t rng;
+  rng_seed(&rng, 1);
+  int mismatches = 0;
+  for (int trial = 0; trial < 20000; trial++) {
+    hps_m_cand_t in[16];
+    hps_m_cand_t out[8];
+    hps_m_cand_t expected[8];
+    int spread = 1 + (int)(rng_next(&rng) % 1024);
+    for (int i = 0; i < 16; i++) {
+      in[i].live = (uint8_t)((rng_next(&rng) % 4) != 0);
+      in[i].metric = (uint16_t)(rng_next(&rng) % (uint64_t)spread);
+      in[i].index = (uint8_t)i;
+    }
+    hps_m_sort16(in, out);
+    naive_sort16(in, expected);
+    for (int r = 0; r < 8; r++) {
+      if (out[r].live != expected[r].live) mismatches++;
+      else if (out[r].live && (out[r].metric != expected[r].metric || out[r].index != expected[r].index))
+        mismatches++;
+    }
+  }
+  check(mismatches == 0, "hps_m_sort16 matches rank counting on 20000 random sets (%d mismatches)",
+        mismatches);
+}
+
+/* Every unmasked CRC bit must come after each payload bit it depends on in
+   decode order, or the CRC rule would read undecided bits. */
+static void check_crc_order(void) {
+  int violations = 0;
+  for (int A = HPS_M_A_MIN; A <= HPS_M_A_MAX; A++) {
+    int K = A + HPS_M_CRC_LEN;
+    uint8_t pattern[HPS_M_K_MAX];
+    int position[HPS_M_K_MAX];
+    hps_m_crc_il_pattern(K, pattern);
+    for (int j = 0; j < K; j++) position[pattern[j]] = j;
+    uint8_t c[HPS_M_K_MAX];
+    memset(c, 0, sizeof(c));
+    uint32_t base = hps_m_syndrome(c, A);
+    for (int i = 0; i < A; i++) {
+      c[i] = 1;
+      uint32_t delta = hps_m_syndrome(c, A) ^ base;
+      c[i] = 0;
+      for (int q = 0; q < HPS_M_CRC_UNMASKED; q++)
+        if (((delta >> (23 - q)) & 1u) && position[A + q] < position[i]) violations++;
+    }
+  }
+  check(violations == 0, "unmasked CRC bits follow their payload bits for A = 12..140 (%d violations)",
+        violations);
+}
+
+static void check_clean(void) {
+  static const int sweep[] = {12, 20, 31, 39, 57, 64, 81, 100, 120, 140};
+  frame_t *frame = malloc(sizeof(frame_t));
+  hps_m_scl_result_t *result = malloc(sizeof(*result));
+  hps_m_fscl_result_t *fresult_a = malloc(sizeof(*fresult_a));
+  hps_m_fscl_result_t *fresult_b = malloc(sizeof(*fresult_b));
+  rng_t rng;
+  rng_seed(&rng, 2);
+  int cases = 0;
+  int wrong = 0;
+  int disagree = 0;
+  int stopped = 0;
+  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++) {
+    for (size_t s = 0; s < sizeof(sweep) / sizeof(sweep[0]); s++) {
+      code_t code;
+      if (code_setup(&code, sweep[s], al_list[a]) != 0) continue;
+      hps_m_stop_setup(hps_m_stop_reset, code.al, code.K, &code.stop);
+      for (int trial = 0; trial < 4; trial++) {
+        make_signal(&code, &rng, frame);
+        for (int k = 0; k < code.E; k++) {
+          frame->bank[k] = hps_m_quantize(frame->iq[k], HPS_M_GAIN_RESET);
+          frame->channel[k] = frame->iq[k] > 0 ? 8.0 : -8.0;
+        }
+        hps_m_rate_recover(frame->bank, 0, code.al, code.K, code.A, code.c_init, &code.cons,
+                           frame->llr);
+        hps_m_frate_recover(frame->channel, code.gold, &code.cons, frame->fllr);
+
+        hps_m_scl_decode(frame->llr, &code.cons, code.A, result);
+        hps_m_fscl_decode_a(frame->fllr, &code.cons, code.A, NULL, fresult_a);
+        hps_m_fscl_decode_b(frame->fllr, &code.cons, code.A, fresult_b);
+        wrong += !scl_right(result, frame->c, code.K) + !fscl_right(fresult_a, frame->c, code.K) +
+                 !fscl_right(fresult_b, frame->c, code.K);
+
+        int best_x = hps_m_scl_best(result, STUDY_RNTI);
+        int best_a = hps_m_fscl_best(fresult_a, STUDY_RNTI);
+        if (best_x < 0 || best_a < 0 || best_x != best_a || result->path[best_x].metric != 0 ||
+            fresult_a->path[best_a].metric != 0.0 ||
+            memcmp(result->path[best_x].bits, fresult_a->path[best_a].bits, (size_t)code.K))
+          disagree++;
+
+        hps_m_scl_decode_stop(frame->llr, &code.cons, code.A, &code.stop, result);
+        stopped += !scl_right(result, frame->c, code.K);
+        cases++;
+      }
+    }
+  }
+  check(wrong == 0, "clean frames decode right in bit-exact, (a) and (b) over %d frames (%d wrong)",
+        cases, wrong);
+  check(disagree == 0, "bit-exact and (a) pick the same path with metric 0 on clean frames (%d differences)",
+        disagree);
+  check(stopped == 0, "the reset stop table keeps every clean frame (%d lost)", stopped);
+  free(frame);
+  free(result);
+  free(fresult_a);
+  free(fresult_b);
+}
+
+/* Decoder (b) takes frozen subtrees whole. Under min-sum that must give the
+   list of a decoder that takes every leaf on its own. */
+static void check_rate0(void) {
+  static const int codes[3][2] = {{57, 4}, {39, 16}, {100, 1}};
+  static const double snr[3] = {-3.3, -10.4, 8.0};
+  frame_t *frame = malloc(sizeof(frame_t));
+  hps_m_fscl_result_t *merged = malloc(sizeof(*merged));
+  hps_m_fscl_result_t *leaf = malloc(sizeof(*leaf));
+  rng_t rng;
+  rng_seed(&rng, 3);
+  int differences = 0;
+  int frames = 0;
+  for (int t = 0; t < 3; t++) {
+    code_t code;
+    code_setup(&code, codes[t][0], codes[t][1]);
+    for (int i = 0; i < 100; i++) {
+      make_signal(&code, &rng, frame);
+      channel(&code, 1, sigma_of(snr[t]), gain_for(sigma_of(snr[t]), NOISE_RMS), WANT_FLOAT, &rng,
+              frame);
+      hps_m_fscl_decode_b(frame->fllr, &code.cons, code.A, merged);
+      hps_m_fscl_decode(frame->fllr, &code.cons, code.A, HPS_M_NODES_LEAF, 0, NULL, leaf);
+      for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+        const hps_m_fscl_path_t *x = &merged->path[l];
+        const hps_m_fscl_path_t *y = &leaf->path[l];
+        if (x->failed != y->failed ||
+            (!x->failed && (memcmp(x->bits, y->bits, (size_t)code.K) ||
+                            fabs(x->metric - y->metric) > 1e-9 * (1.0 + fabs(y->metric))))) {
+          differences++;
+          break;
+        }
+      }
+      frames++;
+    }
+  }
+  check(differences == 0, "(b) with Rate-0 nodes keeps the bit-by-bit list on %d noisy frames (%d differ)",
+        frames, differences);
+  free(frame);
+  free(merged);
+  free(leaf);
+}
+
+typedef struct {
+  int A;
+  int al;
+  double snr;
+} pair_t;
+
+/* FER 1e-2 points of decoder (b) found by the full study. */
+static const pair_t pairs[2] = {{57, 4, -3.26}, {39, 16, -10.44}};
+
+static void check_fer(void) {
+  for (int p = 0; p < 2; p++) {
+    code_t code;
+    code_setup(&code, pairs[p].A, pairs[p].al);
+    hps_m_stop_setup(hps_m_stop_reset, code.al, code.K, &code.stop);
+    long frames = 4000;
+    tally_t at = fer_run(&code, pairs[p].snr, NOISE_RMS, BIT(DEC_B) | BIT(DEC_X) | BIT(DEC_XS), 1,
+                         frames);
+    double b = rate(at.errors[DEC_B], frames);
+    double x = rate(at.errors[DEC_X], frames);
+    check(b >= 0.4e-2 && b <= 2.0e-2, "(A %d, AL %d) at %.2f dB: FER (b) %.4f within 0.004..0.02",
+          code.A, code.al, pairs[p].snr, b);
+    check(x <= 3.5e-2, "(A %d, AL %d) at %.2f dB: FER bit-exact %.4f at most 0.035", code.A,
+          code.al, pairs[p].snr, x);
+    check(at.lost_x <= 12, "(A %d, AL %d): the stop loses %ld of %ld frames (at most 12)", code.A,
+          code.al, at.lost_x, frames);
+
+    tally_t above = fer_run(&code, pairs[p].snr + 3.0, NOISE_RMS, BIT(DEC_B) | BIT(DEC_X), 1, 2000);
+    check(above.errors[DEC_B] == 0 && above.errors[DEC_X] == 0,
+          "(A %d, AL %d) 3 dB higher: no errors in 2000 frames (b %ld, bit-exact %ld)", code.A,
+          code.al, above.errors[DEC_B], above.errors[DEC_X]);
+    tally_t below = fer_run(&code, pairs[p].snr - 4.0, NOISE_RMS, BIT(DEC_B) | BIT(DEC_X), 1, 1000);
+    check(rate(below.errors[DEC_B], 1000) > 0.3 && rate(below.errors[DEC_X], 1000) > 0.3,
+          "(A %d, AL %d) 4 dB lower: FER above 0.3 (b %.3f, bit-exact %.3f)", code.A, code.al,
+          rate(below.errors[DEC_B], 1000), rate(below.errors[DEC_X], 1000));
+
+    tally_t noise = fer_run(&code, pairs[p].snr, NOISE_RMS, BIT(DEC_XS), 0, 2000);
+    double fraction = noise.cycles_base[DEC_XS] / noise.frames / code.cost_base[code.cons.N];
+    check(fraction > 0.0 && fraction < 1.0 && noise.hits[DEC_XS] <= 2,
+          "(A %d, AL %d) noise only: mean decode time %.3f of a full decode, %ld false hits",
+          code.A, code.al, fraction, noise.hits[DEC_XS]);
+  }
+}
+
+static int quick(void) {
+  check_sorter();
+  check_crc_order();
+  check_clean();
+  check_rate0();
+  check_fer();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
+/* FULL STUDY */
+
+static struct timespec study_start;
+
+static double elapsed(void) {
+  struct timespec now;
+  clock_gettime(CLOCK_MONOTONIC, &now);
+  return (now.tv_sec - study_start.tv_sec) + 1e-9 * (now.tv_nsec - study_start.tv_nsec);
+}
+
+static const char *mode_name(const code_t *code) {
+  return code->cons.mode == HPS_M_MODE_REP     ? "rep"
+         : code->cons.mode == HPS_M_MODE_PUNCT ? "punct"
+                                               : "short";
+}
+
+static const double al_guess[HPS_M_STOP_AL_CODES] = {4.0, 0.0, -3.0, -7.0, -10.0};
+
+/* Three codes per cell: the ends of the K bin and K = 81 or the middle. */
+static int rep_list(int *A, int *al_code, int *bin) {
+  static const int bin_k[HPS_M_STOP_K_BINS][2] = {{36, 63}, {64, 95}, {96, 127}, {128, 164}};
+  int count = 0;
+  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++) {
+    int E = HPS_M_LLRS_PER_CCE * al_list[a];
+    for (int b = 0; b < HPS_M_STOP_K_BINS; b++) {
+      int low = bin_k[b][0];
+      int high = bin_k[b][1] < E ? bin_k[b][1] : E;
+      if (low > high) continue;
+      int ks[3] = {low, b == 1 ? 81 : (low + high) / 2, high};
+      for (int i = 0; i < 3; i++) {
+        if (i > 0 && ks[i] == ks[i - 1]) continue;
+        A[count] = ks[i] - HPS_M_CRC_LEN;
+        al_code[count] = a;
+        bin[count] = b;
+        count++;
+      }
+    }
+  }
+  return count;
+}
+
+typedef struct {
+  long pair_frames;
+  long search_final;
+  long genie_frames;
+  long noise_frames;
+  long check_frames;
+} sizes_t;
+
+static void study_pairs(code_t *pair_code, const sizes_t *sizes) {
+  printf("FER 1e-2 points of decoder (b)\n");
+  for (int p = 0; p < 2; p++) {
+    code_t *code = &pair_code[p];
+    code_setup(code, pairs[p].A, pairs[p].al);
+    find_snr(code, pairs[p].snr + 0.5, 2000, 10000, sizes->pair_frames);
+    printf("  A %3d AL %2d K %3d N %3d %-5s  SNR %6.2f dB  FER (b) %.5f over %ld frames\n", code->A,
+           code->al, code->K, code->cons.N, mode_name(code), code->snr, code->fer_b,
+           sizes->pair_frames);
+  }
+  printf("  [%.0f s]\n\n", elapsed());
+
+  static const double rms_list[] = {3, 4, 5, 6, 8, 10};
+  long frames = sizes->pair_frames / 5;
+  printf("Bit-exact FER against the quantizer scale, %ld frames per entry\n", frames);
+  printf("  (noise rms in LLR units: 16-bit I/Q as specified / I/Q without the 16-bit limit)\n");
+  for (int p = 0; p < 2; p++) {
+    printf("  A %3d AL %2d at %.2f dB:", pair_code[p].A, pair_code[p].al, pair_code[p].snr);
+    for (size_t r = 0; r < sizeof(rms_list) / sizeof(rms_list[0]); r++) {
+      tally_t t = fer_run(&pair_code[p], pair_code[p].snr, rms_list[r], BIT(DEC_X) | BIT(DEC_W), 1,
+                          frames);
+      printf("  %.0f: %.4f/%.4f", rms_list[r], rate(t.errors[DEC_X], t.frames),
+             rate(t.errors[DEC_W], t.frames));
+    }
+    printf("\n");
+  }
+  printf("  [%.0f s]\n\n", elapsed());
+}
+
+static void print_tables(const points_t *points,
+                         uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS],
+                         double ftable[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS]) {
+  int mismatch = 0;
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++)
+    if (points->sixteenths[c] != hps_m_stop_sixteenths[c]) mismatch++;
+  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++)
+    for (int b = 0; b < HPS_M_STOP_K_BINS; b++)
+      for (int c = 0; c < HPS_M_STOP_POINTS; c++)
+        if (table[a][b][c] != hps_m_stop_reset[a][b][c]) mismatch++;
+
+  printf("Stop table, bit-exact full metric, checkpoints after (K * m) >> 4 information bits, m =");
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) printf(" %d", points->sixteenths[c]);
+  printf("\n  K bins: 36..63, 64..95, 96..127, 128..164\n");
+  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++) {
+    printf("  AL %2d:", al_list[a]);
+    for (int b = 0; b < HPS_M_STOP_K_BINS; b++) {
+      printf("  {");
+      for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+        if (table[a][b][c] == HPS_M_STOP_OFF)
+          printf("%s  off", c ? "," : "");
+        else
+          printf("%s %4u", c ? "," : "", table[a][b][c]);
+      }
+      printf(" }");
+    }
+    printf("\n");
+  }
+  printf("Stop table, float (a) metric\n");
+  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++) {
+    printf("  AL %2d:", al_list[a]);
+    for (int b = 0; b < HPS_M_STOP_K_BINS; b++) {
+      printf("  {");
+      for (int c = 0; c < HPS_M_STOP_POINTS; c++) printf("%s %6.1f", c ? "," : "", ftable[a][b][c]);
+      printf(" }");
+    }
+    printf("\n");
+  }
+  if (mismatch)
+    printf("Reset table in hps_m_scl.c DIFFERS from this derivation in %d entries\n\n", mismatch);
+  else
+    printf("Reset table in hps_m_scl.c matches this derivation\n\n");
+}
+
+static void study_noise(rep_t *reps, int rep_count, long frames) {
+  printf("Noise-only decode time as a fraction of a full decode, %ld frames per code\n", frames);
+  printf("  base: Rate-0 nodes and single bits; fast: with Rate-1, REP and SPC nodes\n");
+  printf("  %2s %3s %7s | %4s %4s | %-13s | %-13s | %5s | %-11s\n", "AL", "K", "SNR", "full",
+         "full", "bit-exact+stop", "(a) + stop", "CRC", "first CRC");
+  printf("  %2s %3s %7s | %4s %4s | %6s %6s | %6s %6s | %5s | %5s %5s\n", "", "", "", "base",
+         "fast", "base", "fast", "base", "fast", "base", "base", "fast");
+  double worst[2] = {0.0, 0.0};
+  double mean[2] = {0.0, 0.0};
+  long hits = 0;
+  long total = 0;
+  for (int r = 0; r < rep_count; r++) {
+    code_t *code = &reps[r].code;
+    tally_t t = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS) | BIT(DEC_AS), 0, frames);
+    double full_base = code->cost_base[code->cons.N];
+    double full_fast = code->cost_fast[code->cons.N];
+    double fraction[2] = {t.cycles_base[DEC_XS] / t.frames / full_base,
+                          t.cycles_fast[DEC_XS] / t.frames / full_fast};
+    int leaf = code->info_leaf[first_unmasked_crc(code)];
+    printf("  %2d %3d %7.2f | %4.0f %4.0f | %6.3f %6.3f | %6.3f %6.3f | %5.3f | %5.3f %5.3f\n",
+           code->al, code->K, code->snr, full_base, full_fast, fraction[0], fraction[1],
+           t.cycles_base[DEC_AS] / t.frames / full_base, t.cycles_fast[DEC_AS] / t.frames / full_fast,
+           t.cycles_base[DEC_X] / t.frames / full_base, code->cost_base[leaf] / full_base,
+           code->cost_fast[leaf] / full_fast);
+    for (int k = 0; k < 2; k++) {
+      if (fraction[k] > worst[k]) worst[k] = fraction[k];
+      mean[k] += fraction[k] / rep_count;
+    }
+    hits += t.hits[DEC_XS];
+    total += t.frames;
+  }
+  printf("  bit-exact + stop: mean %.3f, worst %.3f (base); mean %.3f, worst %.3f (fast)\n", mean[0],
+         worst[0], mean[1], worst[1]);
+  printf("  false hits for the RNTI on noise, bit-exact + stop: %ld of %ld (%.2e)\n  [%.0f s]\n\n",
+         hits, total, rate(hits, total), elapsed());
+}
+
+static void study_loss(rep_t *reps, int rep_count, long frames) {
+  printf("Signal frames lost to the stop at each code's own FER 1e-2 point, %ld frames per code\n",
+         frames);
+  long lost = 0;
+  long lost_a = 0;
+  long total = 0;
+  double worst = 0.0;
+  for (int r = 0; r < rep_count; r++) {
+    code_t *code = &reps[r].code;
+    tally_t t = fer_run(code, code->snr, NOISE_RMS,
+                        BIT(DEC_X) | BIT(DEC_XS) | BIT(DEC_A) | BIT(DEC_AS), 1, frames);
+    printf("  AL %2d K %3d: bit-exact FER %.4f, lost %3ld | (a) FER %.4f, lost %3ld\n", code->al,
+           code->K, rate(t.errors[DEC_X], t.frames), t.lost_x, rate(t.errors[DEC_A], t.frames),
+           t.lost_a);
+    lost += t.lost_x;
+    lost_a += t.lost_a;
+    total += t.frames;
+    if (rate(t.lost_x, t.frames) > worst) worst = rate(t.lost_x, t.frames);
+  }
+  printf("  lost overall: bit-exact %.5f (worst code %.5f), (a) %.5f\n  [%.0f s]\n\n",
+         rate(lost, total), worst, rate(lost_a, total), elapsed());
+}
+
+static void study_pair_runs(code_t *pair_code, const points_t *points,
+                            uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS],
+                            double ftable[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS], long frames) {
+  printf("The two pairs at the FER 1e-2 point of (b), %ld frames, one channel draw for all decoders\n",
+         frames);
+  for (int p = 0; p < 2; p++) {
+    code_t *code = &pair_code[p];
+    int al_code = hps_m_stop_al_code(code->al);
+    int bin = hps_m_stop_k_bin(code->K);
+    apply_stop(code, points, table[al_code][bin], ftable[al_code][bin]);
+    tally_t t = fer_run(code, code->snr, NOISE_RMS, 0x3Fu, 1, frames);
+    printf("  A %d AL %d at %.2f dB\n", code->A, code->al, code->snr);
+    for (int k = 0; k < DEC_COUNT; k++)
+      printf("    %-20s FER %.5f (%ld)\n", decoder_name[k], rate(t.errors[k], t.frames), t.errors[k]);
+    printf("    lost to the stop: bit-exact %ld, (a) %ld\n", t.lost_x, t.lost_a);
+
+    tally_t noise = fer_run(code, code->snr, NOISE_RMS,
+                            BIT(DEC_B) | BIT(DEC_X) | BIT(DEC_XS) | BIT(DEC_AS), 0, frames / 5);
+    printf("    noise only, %ld frames: time bit-exact + stop %.3f base %.3f fast, (a) + stop %.3f base %.3f fast\n",
+           noise.frames, noise.cycles_base[DEC_XS] / noise.frames / code->cost_base[code->cons.N],
+           noise.cycles_fast[DEC_XS] / noise.frames / code->cost_fast[code->cons.N],
+           noise.cycles_base[DEC_AS] / noise.frames / code->cost_base[code->cons.N],
+           noise.cycles_fast[DEC_AS] / noise.frames / code->cost_fast[code->cons.N]);
+    printf("    false hits on noise: (b) %ld, bit-exact %ld, bit-exact + stop %ld\n",
+           noise.hits[DEC_B], noise.hits[DEC_X], noise.hits[DEC_XS]);
+  }
+  printf("  [%.0f s]\n\n", elapsed());
+}
+
+/* Thresholds set for an operating point above the accuracy SNR, each pair on
+   its own, with checkpoints chosen again for that point. */
+static void study_offset(const code_t *pair_code, const sizes_t *sizes) {
+  printf("Stop set for a higher operating SNR (pair codes alone, checkpoints chosen per row)\n");
+  printf("  %-16s %5s %-12s %-18s %-12s %-13s %s\n", "code", "dB", "checkpoints", "thresholds",
+         "noise base", "noise fast", "signal FER / lost");
+  for (int p = 0; p < 2; p++) {
+    for (int offset = 0; offset <= 3; offset++) {
+      rep_t *rep = calloc(1, sizeof(rep_t));
+      rep->code = pair_code[p];
+      rep->code.snr = pair_code[p].snr + offset;
+      build_rep(rep, sizes->genie_frames, sizes->noise_frames);
+      points_t points;
+      choose_points(rep, 1, HPS_M_STOP_POINTS, &points);
+      uint16_t threshold[4];
+      double fthreshold[4];
+      cell_thresholds(rep, 1, &points, rep->cell_al, rep->cell_bin, threshold, fthreshold);
+      apply_stop(&rep->code, &points, threshold, fthreshold);
+      tally_t noise = fer_run(&rep->code, rep->code.snr, NOISE_RMS, BIT(DEC_XS), 0, sizes->check_frames);
+      tally_t signal = fer_run(&rep->code, rep->code.snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 1,
+                               sizes->check_frames);
+      char name[32];
+      char marks[32];
+      char limits[40];
+      snprintf(name, sizeof(name), "A %d AL %d", rep->code.A, rep->code.al);
+      snprintf(marks, sizeof(marks), "%d %d %d", points.sixteenths[0], points.sixteenths[1],
+               points.sixteenths[2]);
+      snprintf(limits, sizeof(limits), "%u %u %u", threshold[0], threshold[1], threshold[2]);
+      printf("  %-16s %+5.2f %-12s %-18s %-12.3f %-13.3f %.5f / %ld\n", name, rep->code.snr, marks,
+             limits, noise.cycles_base[DEC_XS] / noise.frames / rep->code.cost_base[rep->code.cons.N],
+             noise.cycles_fast[DEC_XS] / noise.frames / rep->code.cost_fast[rep->code.cons.N],
+             rate(signal.errors[DEC_X], signal.frames), signal.lost_x);
+      trace_free(&rep->noise);
+      free(rep);
+    }
+  }
+  printf("  [%.0f s]\n\n", elapsed());
+}
+
+static void study_saturation(const rep_t *reps, int rep_count, long frames) {
+  const code_t *code = NULL;
+  for (int r = 0; r < rep_count; r++)
+    if (reps[r].code.al == 16 && reps[r].code.K == 81) code = &reps[r].code;
+  if (!code) return;
+  printf("Metric saturation, AL 16 K 81 at %.2f dB, %ld frames, no stop\n", code->snr, frames);
+  static const double rms_check[] = {NOISE_RMS, 10.0};
+  for (int i = 0; i < 2; i++) {
+    tally_t t = fer_run(code, code->snr, rms_check[i], BIT(DEC_X), 1, frames);
+    printf("  noise rms %4.1f: FER %.4f, best full metric above 1023 in %ld frames (%.4f), "
+           "largest %ld, decoded frames with a clipped path metric %ld of %ld\n",
+           rms_check[i], rate(t.errors[DEC_X], t.frames), t.best_over, rate(t.best_over, t.frames),
+           t.best_max, t.saturated_ok, t.ok_x);
+  }
+  printf("  [%.0f s]\n\n", elapsed());
+}
+
+static int compare_u16_asc(const void *a, const void *b) {
+  return (int)*(const uint16_t *)a - (int)*(const uint16_t *)b;
+}
+
+/* Correct-path metric on signal frames against the list's best metric on
+   noise-only frames, at the pair's accuracy point. */
+static void study_separation(const code_t *pair_code, long frames) {
+  printf("Correct-path metric on signal frames against the list's best metric on noise, %ld frames each\n",
+         frames);
+  printf("  (bit-exact full metric after (K * m) >> 4 information bits; signal over the frames the list decodes)\n");
+  uint16_t *values = malloc(sizeof(uint16_t) * (size_t)frames);
+  uint16_t *noise_values = malloc(sizeof(uint16_t) * (size_t)frames);
+  for (int p = 0; p < 2; p++) {
+    const code_t *code = &pair_code[p];
+    trace_job_t signal = trace_run(code, code->snr, 1, frames);
+    trace_job_t noise = trace_run(code, code->snr, 0, frames);
+    printf("  A %d AL %d at %.2f dB, first unmasked CRC bit is information bit %d\n", code->A,
+           code->al, code->snr, first_unmasked_crc(code));
+    printf("    %2s %4s | signal %5s %6s | noise %5s %6s %6s | noise above the signal 99.9%%\n", "m",
+           "bit", "mean", "99.9%", "mean", "10%", "50%");
+    for (int m = 0; m <= 16; m += 2) {
+      long count = 0;
+      double signal_sum = 0.0;
+      double noise_sum = 0.0;
+      for (long i = 0; i < frames; i++) {
+        if (signal.right[i]) {
+          values[count++] = signal.trace[i * SIXTEENTHS + m];
+          signal_sum += signal.trace[i * SIXTEENTHS + m];
+        }
+        noise_values[i] = noise.trace[i * SIXTEENTHS + m];
+        noise_sum += noise_values[i];
+      }
+      qsort(values, (size_t)count, sizeof(uint16_t), compare_u16_asc);
+      qsort(noise_values, (size_t)frames, sizeof(uint16_t), compare_u16_asc);
+      uint16_t limit = values[(long)(0.999 * (count - 1))];
+      long above = 0;
+      for (long i = 0; i < frames; i++) above += noise_values[i] > limit;
+      printf("    %2d %4d | %12.1f %6u | %11.1f %6u %6u | %.3f\n", m, sixteenth_index(code, m),
+             signal_sum / count, limit, noise_sum / frames, noise_values[frames / 10],
+             noise_values[frames / 2], rate(above, frames));
+    }
+    trace_free(&signal);
+    trace_free(&noise);
+  }
+  free(values);
+  free(noise_values);
+  printf("  [%.0f s]\n\n", elapsed());
+}
+
+static void study_cycles(void) {
+  printf("Full decode cycles of the cost model at N = 512 (AL 4)\n ");
+  for (int K = 36; K <= 164; K += 16) {
+    code_t code;
+    code_setup(&code, K - HPS_M_CRC_LEN, 4);
+    printf(" K %3d: %4d/%-4d", K, code.cost_base[code.cons.N], code.cost_fast[code.cons.N]);
+  }
+  printf("  (base/fast)\n\n");
+}
+
+static int full(const sizes_t *sizes) {
+  clock_gettime(CLOCK_MONOTONIC, &study_start);
+  printf("Decoder study: %d threads, seed 0x%016llx\n", thread_count, (unsigned long long)STUDY_SEED);
+  printf("GAIN = round(%.1f * 65536 / sigma), sigma = 8192 * 10^(-SNR/20), noise rms %.1f LLR units\n",
+         NOISE_RMS, NOISE_RMS);
+  printf("Stop budget %.1e of signal frames per cell, split evenly over %d checkpoints\n\n",
+         STOP_BUDGET, HPS_M_STOP_POINTS);
+  study_cycles();
+
+  code_t pair_code[2];
+  study_pairs(pair_code, sizes);
+
+  int rep_A[64];
+  int rep_al[64];
+  int rep_bin[64];
+  int rep_count = rep_list(rep_A, rep_al, rep_bin);
+  rep_t *reps = calloc((size_t)rep_count, sizeof(rep_t));
+  printf("Codes per (AL, K bin) cell: FER 1e-2 point of (b) over %ld frames, %ld signal frames with\n"
+         "the correct path's metric, %ld noise-only frames with the list's best metric\n",
+         sizes->search_final, sizes->genie_frames, sizes->noise_frames);
+  for (int r = 0; r < rep_count; r++) {
+    rep_t *rep = &reps[r];
+    code_setup(&rep->code, rep_A[r], al_list[rep_al[r]]);
+    rep->cell_al = rep_al[r];
+    rep->cell_bin = rep_bin[r];
+    find_snr(&rep->code, al_guess[rep_al[r]] + (rep->code.K - 60) / 25.0, 1000, 3000,
+             sizes->search_final);
+    build_rep(rep, sizes->genie_frames, sizes->noise_frames);
+    printf("  AL %2d K %3d bin %d N %3d %-5s SNR %6.2f FER (b) %.4f bit-exact %.4f  correct-path metric: 99.9%% %5u end [%.0f s]\n",
+           rep->code.al, rep->code.K, rep->cell_bin, rep->code.cons.N, mode_name(&rep->code),
+           rep->code.snr, rep->code.fer_b, rep->fer_x,
+           rep->tail[16][allowed_frames(rep, 1e-3)], elapsed());
+    fflush(stdout);
+  }
+  printf("\n");
+
+  points_t points = {0, {0}};
+  for (int count = 1; count <= 4; count++) {
+    points_t candidate;
+    double score = choose_points(reps, rep_count, count, &candidate);
+    printf("Best %d checkpoint(s), offline estimate: m =", count);
+    for (int c = 0; c < count; c++) printf(" %d", candidate.sixteenths[c]);
+    printf(", mean noise-only time %.3f\n", score);
+    if (count == HPS_M_STOP_POINTS) points = candidate;
+  }
+  printf("\n");
+
+  uint16_t table[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
+  double ftable[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
+  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++)
+    for (int b = 0; b < HPS_M_STOP_K_BINS; b++)
+      cell_thresholds(reps, rep_count, &points, a, b, table[a][b], ftable[a][b]);
+  print_tables(&points, table, ftable);
+  for (int r = 0; r < rep_count; r++)
+    apply_stop(&reps[r].code, &points, table[reps[r].cell_al][reps[r].cell_bin],
+               ftable[reps[r].cell_al][reps[r].cell_bin]);
+
+  study_noise(reps, rep_count, sizes->check_frames);
+  study_loss(reps, rep_count, sizes->check_frames);
+  study_pair_runs(pair_code, &points, table, ftable, sizes->pair_frames);
+  study_offset(pair_code, sizes);
+  study_saturation(reps, rep_count, sizes->pair_frames / 2);
+  study_separation(pair_code, sizes->genie_frames / 2);
+  printf("Study done in %.0f s\n", elapsed());
+
+  for (int r = 0; r < rep_count; r++) trace_free(&reps[r].noise);
+  free(reps);
+  return 0;
+}
+
+int main(void) {
+  long cores = sysconf(_SC_NPROCESSORS_ONLN);
+  const char *threads = getenv("STUDY_THREADS");
+  thread_count = threads ? atoi(threads) : (int)(cores > 0 ? cores : 8);
+  if (thread_count < 1) thread_count = 1;
+  if (thread_count > THREADS_MAX) thread_count = THREADS_MAX;
+
+  const char *quick_mode = getenv("STUDY_QUICK");
+  if (quick_mode && atoi(quick_mode)) return quick();
+
+  static const sizes_t full_sizes = {100000, 10000, 50000, 4000, 10000};
+  static const sizes_t short_sizes = {4000, 2000, 4000, 500, 1000};
+  const char *short_mode = getenv("STUDY_SHORT");
+  return full(short_mode && atoi(short_mode) ? &short_sizes : &full_sizes);
+}
