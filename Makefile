@@ -9,7 +9,7 @@ export BUILD PY
 
 include tools/tools.mk
 
-.PHONY: all lint test elab venv clean
+.PHONY: all lint test elab venv clean study study-quick cycles
 
 all: lint test elab
 
@@ -36,6 +36,23 @@ else
 	printf 'top %s %s hps_tb hps_top dv/tests/top.f %s\n' $(TEST) $(SEED) "$(TOP_C_SOURCES)" > $(BUILD)/one_test.txt
 	dv/run_tests.sh $(BUILD)/one_test.txt
 endif
+
+# DECODER STUDY
+STUDY_SOURCES := dv/model/hps_study.c dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/model/hps_m_fscl.c
+
+$(BUILD)/study/hps_study: $(STUDY_SOURCES) $(wildcard dv/model/*.h)
+	mkdir -p $(BUILD)/study
+	cc -O2 -Idv/model -o $@ $(STUDY_SOURCES) -lm -pthread
+
+study: $(BUILD)/study/hps_study
+	$(BUILD)/study/hps_study | tee $(BUILD)/study/study.log
+
+study-quick: $(BUILD)/study/hps_study
+	STUDY_QUICK=1 $(BUILD)/study/hps_study
+
+# DECODE CYCLES at N = 512 for K = 36, 81 and 164
+cycles:
+	$(MAKE) -C dv/scl cycles BUILD=$(abspath $(BUILD))/scl
 
 # STRUCTURAL CHECK
 elab:
