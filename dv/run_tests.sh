@@ -2,6 +2,7 @@
 # Runs the tests of a list file and prints one summary line.
 # List lines, each optionally ending in "# known: reason":
 #   py NAME SCRIPT [ARGS...]
+#   make NAME TARGET
 #   unit|top NAME SEED TOP DUT FILELIST [C SOURCES...] [+PLUSARGS...]
 set -uo pipefail
 list=${1:-dv/tests/ci.txt}
@@ -91,6 +92,13 @@ while read -r line; do
       log="$build/logs/$label.log"
       # For a Python check the third field is the script and the rest its arguments
       $python $seed $top $dut $filelist $sources >"$log" 2>&1
+      code=$?
+      ;;
+    make)
+      label="make_$name"
+      log="$build/logs/$label.log"
+      # For a make line the third field is the target
+      make -s "$seed" >"$log" 2>&1
       code=$?
       ;;
     unit | top)
