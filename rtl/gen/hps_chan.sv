@@ -29,8 +29,10 @@ module hps_chan
   localparam int unsigned NoiseShiftedW = 21;
   localparam int unsigned NoiseW = 20;
   localparam int unsigned SumW = 22;
-  localparam int unsigned QuantProductW = SymW + GainW + 1;
-  localparam int unsigned QuantW = 17;
+  localparam int unsigned QuantShift = 16;
+  localparam int unsigned LowProductW = QuantShift + GainW;
+  localparam int unsigned HighProductW = SumW - QuantShift + GainW;
+  localparam int unsigned QuantW = SumW;
   localparam int unsigned SymIndexW = 10;  // up to 864 symbols a job
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = 2;
@@ -221,6 +223,8 @@ module hps_chan
   logic signed [SumW-1:0] sum_q_s18;
   logic signed [SymW-1:0] noisy_i_s19;
   logic signed [SymW-1:0] noisy_q_s19;
+  logic signed [SumW-1:0] unclipped_i_s19;
+  logic signed [SumW-1:0] unclipped_q_s19;
 
   assign clean_i = clean(pipe_bits[17][1]);
   assign clean_q = clean(pipe_bits[17][0]);
@@ -234,9 +238,13 @@ module hps_chan
       if (info[pipe_tag[18]].noise_off) begin
         noisy_i_s19 <= SymW'(clean(pipe_bits[18][1]));
         noisy_q_s19 <= SymW'(clean(pipe_bits[18][0]));
+        unclipped_i_s19 <= clean(pipe_bits[18][1]);
+        unclipped_q_s19 <= clean(pipe_bits[18][0]);
       end else begin
         noisy_i_s19 <= saturate(sum_i_s18);
         noisy_q_s19 <= saturate(sum_q_s18);
+        unclipped_i_s19 <= sum_i_s18;
+        unclipped_q_s19 <= sum_q_s18;
       end
     end
   end
@@ -248,8 +256,10 @@ module hps_chan
     return ChLlrW'(value);
   endfunction
 
-  logic signed [QuantProductW-1:0] quant_i_s20;
-  logic signed [QuantProductW-1:0] quant_q_s20;
+  logic [LowProductW-1:0] low_i_s20;
+  logic [LowProductW-1:0] low_q_s20;
+  logic signed [HighProductW-1:0] high_i_s20;
+  logic signed [HighProductW-1:0] high_q_s20;
   logic signed [QuantW-1:0] scaled_i_s21;
   logic signed [QuantW-1:0] scaled_q_s21;
   logic signed [SymW-1:0] noisy_i_s20;
@@ -262,14 +272,30 @@ module hps_chan
   logic signed [ChLlrW-1:0] llr_q_s22;
   logic need_out_s22;
 
+  // The unclipped sum is split at the quantizer shift, so the high partial
+  // product adds to the top half of the low one unshifted and no multiply is
+  // wider than 16 x 16.
+  function automatic logic signed [QuantW-1:0] round_sum(input logic signed [HighProductW-1:0] high,
+                                                         input logic [LowProductW-1:0] low);
+    return QuantW'(high) + QuantW'(low[LowProductW-1:QuantShift]) + QuantW'(low[QuantShift-1]);
+  endfunction
+
+  logic [GainW-1:0] job_gain;
+  logic signed [GainW:0] signed_gain;
+
+  assign job_gain = info[pipe_tag[19]].gain;
+  assign signed_gain = $signed({1'b0, job_gain});
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      quant_i_s20 <= noisy_i_s19 * $signed({1'b0, info[pipe_tag[19]].gain});
-      quant_q_s20 <= noisy_q_s19 * $signed({1'b0, info[pipe_tag[19]].gain});
+      low_i_s20 <= unclipped_i_s19[QuantShift-1:0] * job_gain;
+      low_q_s20 <= unclipped_q_s19[QuantShift-1:0] * job_gain;
+      high_i_s20 <= $signed(unclipped_i_s19[SumW-1:QuantShift]) * signed_gain;
+      high_q_s20 <= $signed(unclipped_q_s19[SumW-1:QuantShift]) * signed_gain;
       noisy_i_s20 <= noisy_i_s19;
       noisy_q_s20 <= noisy_q_s19;
-      scaled_i_s21 <= QuantW'((quant_i_s20 + QuantProductW'(1 << 15)) >>> 16);
-      scaled_q_s21 <= QuantW'((quant_q_s20 + QuantProductW'(1 << 15)) >>> 16);
+      scaled_i_s21 <= round_sum(high_i_s20, low_i_s20);
+      scaled_q_s21 <= round_sum(high_q_s20, low_q_s20);
       noisy_i_s21 <= noisy_i_s20;
       noisy_q_s21 <= noisy_q_s20;
       llr_i_s22 <= clamp_llr(scaled_i_s21);
