@@ -181,9 +181,10 @@ x_I = 8192 (1 - 2 f_2i) and x_Q = 8192 (1 - 2 f_2i+1). For each component
 with magnitude g and sign from the table above::
 
    n   = (g sm + 2^(st - 1)) >> st             20 bits, unsigned
-   y   = clamp(x + sign n, -32768, 32767)      sent on m_axis_sym
+   v   = x + sign n                            22 bits, signed
+   y   = clamp(v, -32768, 32767)               sent on m_axis_sym
 
-With ``NOISE_OFF`` set, y = x and the draw is still made.
+With ``NOISE_OFF`` set, v = x and the draw is still made.
 
 The noise is Gaussian within the limits of the transform. The radius reaches
 sqrt(66 ln 2), about 6.77 sigma. Saturation of y sets in where 8192 plus
@@ -244,11 +245,21 @@ undefined.
 Quantizer and loopback words
 ----------------------------
 
-With ``LOOPBACK`` set each noisy component is quantized as the Coding
-conventions note gives, llr = clamp((y GAIN + 2^15) >>> 16, -31, 31), using
-the ``GAIN`` value taken when the job's first beat entered hps_chan. A write
-to ``GAIN`` therefore applies from the next job whose first beat arrives
-after it.
+With ``LOOPBACK`` set each component is quantized from v, ahead of the
+saturation of the symbol stream, as the Coding conventions note gives::
+
+   llr = clamp((v GAIN + 2^15) >>> 16, -31, 31)
+
+``GAIN`` is the value taken when the job's first beat entered hps_chan, so a
+write to ``GAIN`` applies from the next job whose first beat arrives after
+it. The symbol stream still carries y, and only the LLRs see the unclipped
+noise.
+
+We split v at bit 16 into a signed high part of 6 bits and an unsigned low
+part of 16 bits, and multiply each by ``GAIN`` in the same stage. Because the
+split falls on the quantizer shift, the next stage adds the high product to
+the upper 16 bits of the low product, with bit 15 of the low product as the
+rounding carry. The result equals the rule exactly.
 
 Symbols pair up into words. Symbol i of the job goes to fill bank word
 27 cce + i/2, with the LLRs of I and Q of the even symbol in LLR slots 0 and 1
@@ -424,11 +435,11 @@ Pipeline
    * - 18
      - x plus or minus n
    * - 19
-     - saturation to 16 bits, noise-off select
+     - saturation of y to 16 bits, noise-off select of v and y
    * - 20
-     - y GAIN products
+     - partial products of the high and low parts of v with ``GAIN``
    * - 21
-     - rounding add and shift
+     - partial products added with the rounding carry
    * - 22
      - LLR clamp, retire stage
    * - retire
@@ -441,16 +452,19 @@ entry long before its first beat reaches stage 15.
 Verification
 ------------
 
-The unit testbench in ``dv/unit/chan`` rebuilds the tables from their
-formulas in real arithmetic and checks every symbol, loopback word, range
-clear and report against that model. It runs with random backpressure on all
-outputs and covers tokens, random ``GAIN`` values, SNRs beyond both clamps,
-aborts at random points of a job (also in the cycle of a loopback write, after
-the last symbol while the report waits, and in the cycle a header is loaded),
-overruns by a slot change ahead of the broadcast, and resets in mid-job
-followed by a beat in the first cycle after reset. The expected status of
-every job follows from whether its header was offered before the kill, and
-every clear is checked for its range, bank and cycle.
+The unit testbench in ``dv/unit/chan`` rebuilds the tables from their formulas
+in real arithmetic and checks every symbol, loopback word, range clear and
+report against that model. It runs with random backpressure on all outputs and
+covers tokens, random ``GAIN`` values, SNRs beyond both clamps, loopback jobs
+at AL 16 at -10.4 dB and -10 dB with ``GAIN`` near 4 2^16 / sigma, aborts at
+random points of a job (also in the cycle of a loopback write, after the last
+symbol while the report waits, and in the cycle a header is loaded), overruns
+by a slot change ahead of the broadcast, and resets in mid-job followed by a
+beat in the first cycle after reset. The expected status of every job follows
+from whether its header was offered before the kill, and every clear is
+checked for its range, bank and cycle. In the two low-SNR jobs about a fifth
+of the LLRs would change if y were quantized instead of v, and the testbench
+fails if fewer than a tenth would.
 
 With ``+noise_file`` the testbench first draws 100,224 samples at each of 8,
 12, 20 and 30 dB, starting from reset, so the file is the same for every seed
@@ -468,6 +482,12 @@ Decisions
 - The SNR is clamped to -20 dB and +80 dB. Below -20 dB the 16-bit symbols are
   saturated anyway, and above +80 dB sigma is under one LSB.
 - ``GAIN`` is sampled per job, so one job is never quantized with two gains.
+- The quantizer takes v rather than y. Near the accuracy point of AL 16 the
+  16-bit clamp cuts the noise at about 1.2 sigma, and clipped LLRs would
+  raise the decoder's frame error rate.
+- The 22 x 16 bit product is formed from two partial products, so that no
+  multiply is wider than 16 x 16 and the stage after it holds one add of
+  22 bits, as 600 MHz requires.
 - A packet that never opened is not closed.
 - A finished loopback job that is killed before its report is offered also
   clears its words, so no search can find the codeword of a job reported as

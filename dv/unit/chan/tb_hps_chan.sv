@@ -139,16 +139,20 @@ class chan_model;
     st = sigma_shift[w];
   endfunction
 
-  static function int noisy(int clean, longint g, bit neg, longint sm, int st);
+  // Noisy component ahead of the symbol stream's saturation
+  static function int unclipped(int clean, longint g, bit neg, longint sm, int st);
     longint n = (g * sm + (64'd1 << (st - 1))) >> st;
-    longint y = neg ? clean - n : clean + n;
-    if (y > 32767) y = 32767;
-    if (y < -32768) y = -32768;
-    return int'(y);
+    return int'(neg ? clean - n : clean + n);
   endfunction
 
-  static function int quantize(int y, int gain);
-    longint product = longint'(y) * longint'(gain) + 32768;
+  static function int saturate(int v);
+    if (v > 32767) return 32767;
+    if (v < -32768) return -32768;
+    return v;
+  endfunction
+
+  static function int quantize(int v, int gain);
+    longint product = longint'(v) * longint'(gain) + 32768;
     longint scaled = product >>> 16;
     if (scaled > 31) scaled = 31;
     if (scaled < -31) scaled = -31;
@@ -183,6 +187,7 @@ class job_rec;
   longint kill_cycle;
   int gain;
   int accepted_symbols;
+  int clip_changes;  // LLRs that quantizing the saturated symbol would change
   int exp_i[$];
   int exp_q[$];
   int exp_llr_i[$];
@@ -424,17 +429,23 @@ module tb;
         if (sym.beat.has_symbol) begin
           longint g_i, g_q, sm;
           bit neg_i, neg_q;
-          int st, x_i, x_q, y_i, y_q;
+          int st, x_i, x_q, v_i, v_q, y_i, y_q, llr_i, llr_q;
           model.draw(g_i, neg_i, g_q, neg_q);
           model.amplitude(job.snr, sm, st);
-          x_i = sym.beat.bits[1] ? -8192 : 8192;
-          x_q = sym.beat.bits[0] ? -8192 : 8192;
-          y_i = job.noise_off ? x_i : chan_model::noisy(x_i, g_i, neg_i, sm, st);
-          y_q = job.noise_off ? x_q : chan_model::noisy(x_q, g_q, neg_q, sm, st);
+          x_i   = sym.beat.bits[1] ? -8192 : 8192;
+          x_q   = sym.beat.bits[0] ? -8192 : 8192;
+          v_i   = job.noise_off ? x_i : chan_model::unclipped(x_i, g_i, neg_i, sm, st);
+          v_q   = job.noise_off ? x_q : chan_model::unclipped(x_q, g_q, neg_q, sm, st);
+          y_i   = chan_model::saturate(v_i);
+          y_q   = chan_model::saturate(v_q);
+          llr_i = chan_model::quantize(v_i, job.gain);
+          llr_q = chan_model::quantize(v_q, job.gain);
           job.exp_i.push_back(y_i);
           job.exp_q.push_back(y_q);
-          job.exp_llr_i.push_back(chan_model::quantize(y_i, job.gain));
-          job.exp_llr_q.push_back(chan_model::quantize(y_q, job.gain));
+          job.exp_llr_i.push_back(llr_i);
+          job.exp_llr_q.push_back(llr_q);
+          if (llr_i != chan_model::quantize(y_i, job.gain)) job.clip_changes++;
+          if (llr_q != chan_model::quantize(y_q, job.gain)) job.clip_changes++;
           job.accepted_symbols++;
         end else begin
           job.cut_upstream = 1'b1;
@@ -746,6 +757,7 @@ module tb;
   // TEST SEQUENCE
   string noise_path;
   int noise_jobs;
+  int low_snrs[2] = '{-1040, -1000};
 
   initial begin
     model = new();
@@ -814,6 +826,31 @@ module tb;
     end
     release_all();
     wait_idle(20000);
+
+    // Loopback at AL 16 near the accuracy point, where the symbol stream clips
+    // often. About a fifth of these LLRs change if the saturated symbol is
+    // quantized instead of the unclipped sum, and at least a tenth must.
+    $display("phase: low SNR loopback");
+    p_tready = 70;
+    foreach (low_snrs[s]) begin
+      automatic real sigma = 8192.0 * (10.0 ** (-low_snrs[s] / 2000.0));
+      automatic int gain = $rtoi(4.0 * 65536.0 / sigma + 0.5);
+      automatic int words_before = words_checked;
+      automatic job_rec job;
+      csr.gain <= 16'(gain);
+      @(posedge clk);
+      job = make_job(4, low_snrs[s], 1'b0, 1'b1, 1'b1, StOk);
+      release_all();
+      wait_idle(20000);
+      $display("SNR %0d: GAIN %0d, %0d of %0d LLRs differ from those of the saturated symbols",
+               job.snr, job.gain, job.clip_changes, 2 * job.nsym);
+      if (!job.reported || job.rpt_status != StOk || words_checked - words_before != job.nsym / 2)
+        fail($sformatf("low-SNR job %0d: %0d words checked", job.id, words_checked - words_before));
+      if (job.clip_changes < job.nsym / 5)
+        fail($sformatf(
+             "low-SNR job %0d: only %0d LLRs depend on the clipping", job.id, job.clip_changes));
+    end
+    p_tready = 100;
 
     // Random jobs, clamps, tokens and gains under backpressure
     $display("phase: random jobs");
