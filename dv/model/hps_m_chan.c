@@ -163,30 +163,49 @@ void hps_m_chan_draw(hps_m_chan_t *chan, int32_t *g_i, int32_t *g_q) {
 
 /* SYMBOLS */
 
-static int16_t saturate16(int32_t value) {
-  if (value > 32767) return 32767;
-  if (value < -32768) return -32768;
-  return (int16_t)value;
+int16_t hps_m_chan_saturate(int32_t v) {
+  if (v > 32767) return 32767;
+  if (v < -32768) return -32768;
+  return (int16_t)v;
+}
+
+void hps_m_chan_noisy(hps_m_chan_t *chan, const hps_m_chan_sigma_t *sigma, int noise_off,
+                      const int16_t *x, int32_t *v) {
+  int32_t g[2];
+  hps_m_chan_draw(chan, &g[0], &g[1]);
+  for (int part = 0; part < 2; part++)
+    v[part] = noise_off ? x[part] : (int32_t)x[part] + hps_m_chan_scale(g[part], sigma);
 }
 
 void hps_m_chan_symbol(hps_m_chan_t *chan, const hps_m_chan_sigma_t *sigma, int noise_off,
                        const int16_t *x, int16_t *y) {
-  int32_t g[2];
-  hps_m_chan_draw(chan, &g[0], &g[1]);
-  for (int part = 0; part < 2; part++)
-    y[part] = noise_off ? x[part] : saturate16((int32_t)x[part] + hps_m_chan_scale(g[part], sigma));
+  int32_t v[2];
+  hps_m_chan_noisy(chan, sigma, noise_off, x, v);
+  for (int part = 0; part < 2; part++) y[part] = hps_m_chan_saturate(v[part]);
 }
 
 void hps_m_chan_job(hps_m_chan_t *chan, const int16_t *iq, int E, int snr, int noise_off,
-                    int16_t *y) {
+                    int16_t *y, int32_t *v) {
   hps_m_chan_sigma_t sigma;
   hps_m_chan_sigma(snr, &sigma);
-  for (int k = 0; k + 1 < E; k += 2) hps_m_chan_symbol(chan, &sigma, noise_off, iq + k, y + k);
+  for (int k = 0; k + 1 < E; k += 2) {
+    int32_t pair[2];
+    hps_m_chan_noisy(chan, &sigma, noise_off, iq + k, pair);
+    for (int part = 0; part < 2; part++) {
+      if (y) y[k + part] = hps_m_chan_saturate(pair[part]);
+      if (v) v[k + part] = pair[part];
+    }
+  }
 }
 
-int hps_m_chan_loopback(const int16_t *y, int E, uint16_t gain, int cce, int8_t *bank) {
+/* LOOPBACK */
+
+/* Quantize v, never the saturated y. At low SNR with a small GAIN the 16-bit
+   clip would otherwise cap the LLRs well below 31. */
+int hps_m_chan_loopback(const int32_t *v, int E, uint16_t gain, int cce, int8_t *bank) {
   if (cce < 0 || HPS_M_LLRS_PER_CCE * cce + E > HPS_M_LLRS_PER_CCE * HPS_M_CCE_COUNT) return -1;
-  hps_m_demap(y, E, gain, bank + HPS_M_LLRS_PER_CCE * cce);
+  int8_t *window = bank + HPS_M_LLRS_PER_CCE * cce;
+  for (int k = 0; k < E; k++) window[k] = hps_m_quantize(v[k], gain);
   return 0;
 }
 

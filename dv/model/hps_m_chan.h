@@ -50,11 +50,14 @@ int32_t hps_m_chan_scale(int32_t g, const hps_m_chan_sigma_t *sigma);
 void hps_m_chan_draw(hps_m_chan_t *chan, int32_t *g_i, int32_t *g_q);
 
 /* NOISY SYMBOLS AND LOOPBACK */
+int16_t hps_m_chan_saturate(int32_t v);
+void hps_m_chan_noisy(hps_m_chan_t *chan, const hps_m_chan_sigma_t *sigma, int noise_off,
+                      const int16_t *x, int32_t *v);
 void hps_m_chan_symbol(hps_m_chan_t *chan, const hps_m_chan_sigma_t *sigma, int noise_off,
                        const int16_t *x, int16_t *y);
 void hps_m_chan_job(hps_m_chan_t *chan, const int16_t *iq, int E, int snr, int noise_off,
-                    int16_t *y);
-int hps_m_chan_loopback(const int16_t *y, int E, uint16_t gain, int cce, int8_t *bank);
+                    int16_t *y, int32_t *v); /* y or v may be NULL */
+int hps_m_chan_loopback(const int32_t *v, int E, uint16_t gain, int cce, int8_t *bank);
 void hps_m_chan_normals(hps_m_chan_t *chan, int count, int32_t *g);
 
 #ifdef __cplusplus

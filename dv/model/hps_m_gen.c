@@ -225,8 +225,8 @@ int hps_m_encode_dci(const uint8_t *payload, int A, uint16_t rnti, uint16_t n_rn
 
 /* QUANTIZER AND BANK WORDS */
 
-int8_t hps_m_quantize(int16_t x, uint16_t gain) {
-  int64_t scaled = (int64_t)x * gain + (1 << 15);
+int8_t hps_m_quantize(int32_t v, uint16_t gain) {
+  int64_t scaled = (int64_t)v * gain + (1 << 15);
   int64_t llr = scaled >= 0 ? scaled >> 16 : -((-scaled + 0xFFFF) >> 16);
   if (llr > HPS_M_CHAN_LLR_MAX) llr = HPS_M_CHAN_LLR_MAX;
   if (llr < -HPS_M_CHAN_LLR_MAX) llr = -HPS_M_CHAN_LLR_MAX;

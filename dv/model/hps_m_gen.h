@@ -88,7 +88,7 @@ int hps_m_encode_dci(const uint8_t *payload, int A, uint16_t rnti, uint16_t n_rn
                      uint16_t n_id, int al, hps_m_dci_t *out);
 
 /* RECEIVE SIDE */
-int8_t hps_m_quantize(int16_t x, uint16_t gain);
+int8_t hps_m_quantize(int32_t v, uint16_t gain); /* v before the 16-bit saturation */
 void hps_m_demap(const int16_t *iq, int E, uint16_t gain, int8_t *llr);
 uint32_t hps_m_bank_word(const int8_t *llr);
 void hps_m_bank_unword(uint32_t word, int8_t *llr);

@@ -7,7 +7,7 @@ import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 MODEL_DIR = ROOT / "dv" / "model"
-BUILD_DIR = ROOT / "build" / "model_gen"
+BUILD_DIR = ROOT / os.environ.get("BUILD", "build") / "model_gen"
 LIBRARY = BUILD_DIR / "libhpsm.so"
 SOURCE_LIST = BUILD_DIR / "libhpsm.sources"
 
@@ -138,7 +138,7 @@ _PROTOTYPES = {
         [_U8P, ctypes.c_int, ctypes.c_uint16, ctypes.c_uint16, ctypes.c_uint16, ctypes.c_int,
          ctypes.POINTER(Dci)],
     ),
-    "hps_m_quantize": (ctypes.c_int8, [ctypes.c_int16, ctypes.c_uint16]),
+    "hps_m_quantize": (ctypes.c_int8, [ctypes.c_int32, ctypes.c_uint16]),
     "hps_m_demap": (None, [_I16P, ctypes.c_int, ctypes.c_uint16, _I8P]),
     "hps_m_bank_word": (ctypes.c_uint32, [_I8P]),
     "hps_m_bank_unword": (None, [ctypes.c_uint32, _I8P]),
@@ -294,8 +294,8 @@ def encode_dci(payload, rnti, n_rnti, n_id, al):
     return result if status == 0 else None
 
 
-def quantize(x, gain):
-    return int(load().hps_m_quantize(x, gain))
+def quantize(v, gain):
+    return int(load().hps_m_quantize(int(v), int(gain)))
 
 
 def demap(iq, gain):
@@ -378,8 +378,10 @@ _PROTOTYPES.update({
     "hps_m_chan_sigma": (None, [ctypes.c_int, ctypes.POINTER(Sigma)]),
     "hps_m_chan_scale": (ctypes.c_int32, [ctypes.c_int32, ctypes.POINTER(Sigma)]),
     "hps_m_chan_draw": (None, [_CHANP, _I32P, _I32P]),
-    "hps_m_chan_job": (None, [_CHANP, _I16P, ctypes.c_int, ctypes.c_int, ctypes.c_int, _I16P]),
-    "hps_m_chan_loopback": (ctypes.c_int, [_I16P, ctypes.c_int, ctypes.c_uint16, ctypes.c_int, _I8P]),
+    "hps_m_chan_saturate": (ctypes.c_int16, [ctypes.c_int32]),
+    "hps_m_chan_symbol": (None, [_CHANP, ctypes.POINTER(Sigma), ctypes.c_int, _I16P, _I16P]),
+    "hps_m_chan_job": (None, [_CHANP, _I16P, ctypes.c_int, ctypes.c_int, ctypes.c_int, _I16P, _I32P]),
+    "hps_m_chan_loopback": (ctypes.c_int, [_I32P, ctypes.c_int, ctypes.c_uint16, ctypes.c_int, _I8P]),
     "hps_m_chan_normals": (None, [_CHANP, ctypes.c_int, _I32P]),
 })
 
@@ -432,19 +434,36 @@ def chan_normals(chan, count):
     return g.astype(int)
 
 
-def chan_job(chan, iq, snr, noise_off=False):
-    iq = np.ascontiguousarray(iq, dtype=np.int16)
-    y = np.zeros(iq.size, np.int16)
-    load().hps_m_chan_job(ctypes.byref(chan), _ptr(iq, ctypes.c_int16), iq.size, snr, int(noise_off),
-                          _ptr(y, ctypes.c_int16))
+def chan_saturate(v):
+    return int(load().hps_m_chan_saturate(v))
+
+
+def chan_symbol(chan, x, snr, noise_off=False):
+    x = np.ascontiguousarray(x, dtype=np.int16)
+    y = np.zeros(2, np.int16)
+    sigma = Sigma()
+    library = load()
+    library.hps_m_chan_sigma(snr, ctypes.byref(sigma))
+    library.hps_m_chan_symbol(ctypes.byref(chan), ctypes.byref(sigma), int(noise_off), _ptr(x, ctypes.c_int16),
+                              _ptr(y, ctypes.c_int16))
     return y.astype(int)
 
 
-def chan_loopback(y, gain, cce, bank):
-    y = np.ascontiguousarray(y, dtype=np.int16)
+def chan_job(chan, iq, snr, noise_off=False):
+    # Returns the symbol stream y and the unsaturated components v
+    iq = np.ascontiguousarray(iq, dtype=np.int16)
+    y = np.zeros(iq.size, np.int16)
+    v = np.zeros(iq.size, np.int32)
+    load().hps_m_chan_job(ctypes.byref(chan), _ptr(iq, ctypes.c_int16), iq.size, snr, int(noise_off),
+                          _ptr(y, ctypes.c_int16), _ptr(v, ctypes.c_int32))
+    return y.astype(int), v.astype(int)
+
+
+def chan_loopback(v, gain, cce, bank):
+    v = np.ascontiguousarray(v, dtype=np.int32)
     if bank.dtype != np.int8 or bank.size != BANK_LLRS or not bank.flags["C_CONTIGUOUS"]:
         raise ValueError("the bank must be a contiguous int8 array of 8192 LLRs")
-    status = load().hps_m_chan_loopback(_ptr(y, ctypes.c_int16), y.size, gain, cce, _ptr(bank, ctypes.c_int8))
+    status = load().hps_m_chan_loopback(_ptr(v, ctypes.c_int32), v.size, gain, cce, _ptr(bank, ctypes.c_int8))
     if status != 0:
         raise ValueError("hps_m_chan_loopback refused its arguments")
 

@@ -18,6 +18,7 @@ AGGREGATION_LEVELS = (1, 2, 4, 8, 16)
 BASE_SIZES = (12, 13, 20, 27, 31, 39, 40, 57, 64, 81, 100, 120, 140)
 SCL_HEADER = model.MODEL_DIR / "hps_m_scl.h"
 MASK32 = 0xFFFFFFFF
+CHAN_SEEDS = ([0x6A09E667, 0xBB67AE85, 0x3C6EF372, 0xA54FF53A], [0x510E527F, 0x9B05688C, 0x1F83D9AB, 0x5BE0CD19])
 SUBBLOCK = importlib.import_module("py3gpp.nrRateMatchPolar").subblock_interleaving
 
 rng = np.random.default_rng(0x5EED)
@@ -215,6 +216,17 @@ def check_quantizer():
         check(model.quantize(x_value, gain) == int(reference_quantize(x_value, gain)),
               f"quantize({x_value}, {gain:#06x})")
 
+    # unsaturated components up to 22 bits
+    edges = [-(1 << 21), (1 << 21) - 1, -1056736, 1056736, 32768, -32769, 40000, -40000, 65536, -65537]
+    wide = np.array(edges + rng.integers(-(1 << 21), 1 << 21, 3000).tolist(), dtype=np.int64)
+    gains = np.concatenate([np.full(len(edges), 10), rng.integers(0, 64, 1500), rng.integers(0, 1 << 16, 1500)])
+    same([model.quantize(v, g) for v, g in zip(wide, gains)], reference_quantize(wide, gains),
+         "quantizer on 22-bit components")
+    check(model.quantize(40000, 10) == 6 and model.quantize(-40000, 10) == -6,
+          "components beyond 16 bits are not saturated before the gain")
+    check(model.quantize(1056736, 0xFFFF) == 31 and model.quantize(-1056736, 0xFFFF) == -31,
+          "largest component and gain clamp without overflow")
+
 
 def check_bank_words():
     for index in range(64):
@@ -371,15 +383,27 @@ def reference_noise(g, mant, shift):
     return n if g >= 0 else -n
 
 
-def reference_noisy(x, g, mant, shift):
-    return min(max(x + reference_noise(g, mant, shift), -32768), 32767)
+def reference_job(states, clean, snr):
+    # Unsaturated components v of a job, advancing the generator states in place
+    mant, shift = reference_sigma(snr)
+    v = []
+    for k in range(0, len(clean), 2):
+        a, states[0] = reference_xoshiro(states[0])
+        b, states[1] = reference_xoshiro(states[1])
+        g_pair = reference_normal(a, b)
+        v += [int(clean[k + part]) + reference_noise(g_pair[part], mant, shift) for part in (0, 1)]
+    return np.array(v, dtype=int)
+
+
+def saturate(v):
+    return np.clip(v, -32768, 32767)
 
 
 # NOISE SOURCE CHECKS
 
 def check_noise_source():
     # generators
-    seeds = ([0x6A09E667, 0xBB67AE85, 0x3C6EF372, 0xA54FF53A], [0x510E527F, 0x9B05688C, 0x1F83D9AB, 0x5BE0CD19])
+    seeds = CHAN_SEEDS
     chan = model.chan_new()
     check(list(chan.a) == seeds[0] and list(chan.b) == seeds[1], "generator reset state")
     for label, seed in zip("AB", seeds):
@@ -451,7 +475,8 @@ def check_noise_source():
     for snr in (710, 1000, 2000):
         chan = model.chan_new()
         clean = np.tile([8192, -8192], 50000)
-        noisy = model.chan_job(chan, clean, snr)
+        noisy, wide = model.chan_job(chan, clean, snr)
+        same(noisy, wide, f"no saturation at {snr / 100:.2f} dB")
         sigma = 8192 * 10 ** (-snr / 2000)
         ratio = np.var(noisy - clean) / sigma ** 2
         check(abs(ratio - 1) < 0.02, f"noise variance at {snr / 100:.2f} dB is {ratio:.4f} of programmed")
@@ -459,17 +484,19 @@ def check_noise_source():
 
     chan = model.chan_new()
     clean = np.array([8192, -8192, -8192, 8192, 8192, 8192, -8192, -8192])
-    noisy = model.chan_job(chan, clean, -500)
-    states = [list(seeds[0]), list(seeds[1])]
-    expected = []
-    for k in range(0, clean.size, 2):
-        a, states[0] = reference_xoshiro(states[0])
-        b, states[1] = reference_xoshiro(states[1])
-        g_pair = reference_normal(a, b)
-        expected += [reference_noisy(int(clean[k + part]), g_pair[part], *reference_sigma(-500)) for part in (0, 1)]
-    same(noisy, expected, "noisy symbols at -5 dB against the reference")
+    noisy, wide = model.chan_job(chan, clean, -500)
+    expected = reference_job([list(seed) for seed in seeds], clean, -500)
+    same(wide, expected, "noisy components at -5 dB against the reference")
+    same(noisy, saturate(expected), "noisy symbols at -5 dB against the reference")
     chan = model.chan_new()
-    same(model.chan_job(chan, clean, 0, noise_off=True), clean, "noise off passes symbols")
+    pairs = [model.chan_symbol(chan, clean[k:k + 2], -500) for k in range(0, clean.size, 2)]
+    same(np.concatenate(pairs), saturate(expected), "single-symbol entry point at -5 dB")
+    limits = [-(1 << 21), -32769, -32768, -1, 0, 32767, 32768, (1 << 21) - 1]
+    same([model.chan_saturate(v) for v in limits], saturate(limits), "16-bit saturation of the symbol stream")
+    chan = model.chan_new()
+    noisy, wide = model.chan_job(chan, clean, 0, noise_off=True)
+    same(noisy, clean, "noise off passes symbols")
+    same(wide, clean, "noise off passes components to the quantizer")
     check(chan.draws == clean.size // 2, "noise off still draws")
 
     # noisy loopback through rate recovery into py3gpp's decoder
@@ -480,13 +507,56 @@ def check_noise_source():
         dci = model.encode_dci(payload, rnti, 0x4E21, 301, al)
         cce = int(rng.integers(0, model.CCE_COUNT - al + 1))
         bank = np.zeros(model.BANK_LLRS, np.int8)
-        noisy = model.chan_job(chan, dci.bits("iq", dci.E), 1500)
-        model.chan_loopback(noisy, model.GAIN_RESET, cce, bank)
-        same(bank[108 * cce:108 * cce + dci.E], reference_quantize(noisy, model.GAIN_RESET),
+        _, wide = model.chan_job(chan, dci.bits("iq", dci.E), 1500)
+        model.chan_loopback(wide, model.GAIN_RESET, cce, bank)
+        same(bank[108 * cce:108 * cce + dci.E], reference_quantize(wide, model.GAIN_RESET),
              f"A {A} AL {al}: loopback LLRs at 15 dB")
         llr = model.rate_recover(bank, cce, al, A, dci.c_init, dci.cons)
         decoded = guarded(py3gpp.nrPolarDecode, llr.astype(float), dci.K, dci.E, 8, nmax=9, iil=True)
         same(decoded, dci.bits("c", dci.K), f"A {A} AL {al}: py3gpp decodes the 15 dB loopback")
+
+
+def check_low_snr_loopback():
+    # At -10 dB about a fifth of the components lie beyond 16 bits. With GAIN
+    # near 4 2^16 / sigma the saturated stream would cap every LLR at 5, while
+    # the quantizer must see the unsaturated sum.
+    snr = -1000
+    mant, shift = reference_sigma(snr)
+    sigma = mant * 2.0 ** (13 - shift)
+    gain = round(4 * 65536 / sigma)
+    cap = int(reference_quantize(32767, gain))
+
+    chan = model.chan_new()
+    states = [list(seed) for seed in CHAN_SEEDS]
+    bank = np.zeros(model.BANK_LLRS, np.int8)
+    expected = np.zeros(model.BANK_LLRS, dtype=int)
+    from_stream = np.zeros(model.BANK_LLRS, dtype=int)
+    steps = []
+    clipped = 0
+    for cce in (0, 16, 32, 48):
+        dci = model.encode_dci(rng.integers(0, 2, 39), 0x4E21, 0x4E21, 301, 16)
+        clean = dci.bits("iq", dci.E)
+        noisy, wide = model.chan_job(chan, clean, snr)
+        reference = reference_job(states, clean, snr)
+        same(wide, reference, f"CCE {cce}: noisy components at -10 dB against the reference")
+        same(noisy, saturate(reference), f"CCE {cce}: symbol stream at -10 dB keeps the 16-bit saturation")
+        clipped += int(np.count_nonzero(saturate(reference) != reference))
+
+        model.chan_loopback(wide, gain, cce, bank)
+        window = slice(108 * cce, 108 * cce + dci.E)
+        expected[window] = reference_quantize(reference, gain)
+        from_stream[window] = reference_quantize(saturate(reference), gain)
+        steps.append(bank[window].astype(int) * (1 - 2 * dci.bits("f", dci.E)))
+
+    same(bank, expected, f"loopback LLRs at -10 dB with GAIN {gain} from the unsaturated components")
+    check(clipped > 0 and np.any(from_stream != expected),
+          f"-10 dB case does not separate the rules ({clipped} components clipped)")
+    check(int(np.abs(bank).max()) > cap, f"loopback LLRs stay within {cap}, the cap of the saturated stream")
+    steps = np.concatenate(steps)
+    mean = 8192 * gain / 65536
+    rms = math.sqrt((sigma * gain / 65536) ** 2 + 1 / 12)
+    check(abs(steps.mean() - mean) < 0.2, f"LLR mean {steps.mean():.3f} at -10 dB, expected {mean:.3f}")
+    check(abs(steps.std() - rms) < 0.15, f"LLR noise {steps.std():.3f} steps rms at -10 dB, expected {rms:.3f}")
 
 
 # PER-CASE CHECKS
@@ -630,6 +700,7 @@ def main():
     check_payload_words()
     grid, edges = check_construction_grid()
     check_noise_source()
+    check_low_snr_loopback()
 
     coverage = []
     skipped = []
