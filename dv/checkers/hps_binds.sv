@@ -1,0 +1,195 @@
+// Checker binds of every unit for the top-level testbench.
+
+bind hps_dci hps_dci_chk u_dci_chk (.*);
+
+bind hps_cons hps_cons_chk u_cons_chk (.*);
+
+bind hps_enc hps_enc_chk u_enc_chk (.*);
+
+bind hps_rm hps_rm_chk u_rm_chk (.*);
+
+bind hps_regs hps_regs_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_strobe    (slot_strobe),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .irq            (irq),
+    .gen_push_valid (host.gen_push_valid),
+    .gen_push_ready (host.gen_push_ready),
+    .srch_push_valid(host.srch_push_valid),
+    .srch_push_ready(host.srch_push_ready),
+    .gen_count      (host.gen_count),
+    .srch_count     (host.srch_count),
+    .abort_valid    (host.abort_valid),
+    .abort_ready    (host.abort_ready),
+    .begin_valid    (host.begin_valid),
+    .slot_load_taken(host.slot_load_taken),
+    .slot_load_armed(host.slot_load_armed),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .epoch          (epoch),
+    .commit_apply   (commit_apply),
+    .commit_armed   (commit_armed)
+);
+
+bind hps_slot hps_slot_chk #(
+    .Depth(Depth)
+) u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_strobe    (slot_strobe),
+    .slot_start     (slot_bus.slot_start),
+    .slot_loaded    (slot_bus.slot_loaded),
+    .slot           (slot_bus.slot),
+    .fill_bank      (slot_bus.fill_bank),
+    .kill           (slot_bus.kill),
+    .gen_valid      (gen_job.valid),
+    .gen_ready      (gen_job.ready),
+    .gen_job        (gen_job.job),
+    .srch_valid     (srch_job.valid),
+    .srch_ready     (srch_job.ready),
+    .srch_job       (srch_job.job),
+    .gen_rpt_valid  (gen_rpt.valid),
+    .gen_rpt_ready  (gen_rpt.ready),
+    .srch_rpt_valid (srch_rpt.valid),
+    .srch_rpt_ready (srch_rpt.ready),
+    .rpt_valid      (rpt_out.valid),
+    .rpt_ready      (rpt_out.ready),
+    .rpt_data       (rpt_out.data),
+    .rpt_last       (rpt_out.last),
+    .gen_push_valid (host.gen_push_valid),
+    .gen_push_ready (host.gen_push_ready),
+    .srch_push_valid(host.srch_push_valid),
+    .srch_push_ready(host.srch_push_ready),
+    .late_event     (host.late_event),
+    .overrun_event  (host.overrun_event),
+    .gen_count      (gen_count),
+    .srch_count     (srch_count),
+    .epoch_cur      (epoch_cur),
+    .epoch_prev     (epoch_prev),
+    .strobe_busy    (strobe_busy),
+    .gen_issue      (u_gen_queue.issue),
+    .srch_issue     (u_srch_queue.issue)
+);
+
+bind hps_chan hps_chan_chk u_chan_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .sym_valid  (sym.valid),
+    .sym_ready  (sym.ready),
+    .sym_beat   (sym.beat),
+    .sym_tvalid (m_axis_sym_tvalid),
+    .sym_tready (m_axis_sym_tready),
+    .sym_tdata  (m_axis_sym_tdata),
+    .sym_tuser  (m_axis_sym_tuser),
+    .sym_tlast  (m_axis_sym_tlast),
+    .rpt_valid  (rpt.valid),
+    .rpt_ready  (rpt.ready),
+    .rpt_data   (rpt.data),
+    .rpt_last   (rpt.last),
+    .loop_valid (loop_wr.valid),
+    .loop_ready (loop_wr.ready),
+    .clear_valid(loop_wr.clear_valid),
+    .clear_first(loop_wr.clear_first),
+    .clear_last (loop_wr.clear_last),
+    .job_count  (job_count),
+    .out_count  (out_count),
+    .alloc      (alloc),
+    .alloc_tag  (alloc_ptr),
+    .amp_done   (amp_done),
+    .amp_tag    (amp_tag),
+    .gauss_valid(pipe_valid[14]),
+    .gauss_tag  (pipe_tag[14]),
+    .advance    (advance)
+);
+
+bind hps_llrbuf hps_llrbuf_chk u_llrbuf_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .tvalid     (s_axis_llr_tvalid),
+    .tready     (s_axis_llr_tready),
+    .tdata      (s_axis_llr_tdata),
+    .tuser      (s_axis_llr_tuser),
+    .tlast      (s_axis_llr_tlast),
+    .beat_future(beat_future),
+    .beat_write (beat_write),
+    .beat_drop  (beat_drop),
+    .llr_drop   (csr.llr_drop),
+    .packet_word(packet_word),
+    .loop_valid (loop_wr.valid),
+    .loop_ready (loop_wr.ready),
+    .clear_valid(loop_wr.clear_valid),
+    .clear_first(loop_wr.clear_first),
+    .clear_last (loop_wr.clear_last),
+    .write_valid(write_valid_q),
+    .write_bank (write_bank_q),
+    .read_en    (read_en),
+    .read_bank  (read_bank),
+    .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid})
+);
+
+bind hps_rr hps_rr_chk u_rr_chk (.*);
+
+bind hps_srch hps_srch_chk #(
+    .Jobs   (Jobs),
+    .Entries(Entries)
+) u_srch_chk (
+    .*,
+    .ent_key(u_table.key)
+);
+
+bind hps_scl hps_scl_chk u_hps_scl_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .kill         (slot_bus.kill),
+    .cmd_valid    (cmd.valid),
+    .cmd_ready    (cmd.ready),
+    .cmd_word     (cmd.cmd),
+    .spare_free   (chbuf.spare_free),
+    .wr_en        (chbuf.wr_en),
+    .result_valid (result.valid),
+    .result_ready (result.ready),
+    .result_word  (result.result),
+    .start        (start),
+    .flush        (flush),
+    .latch        (latch),
+    .complete     (complete),
+    .busy         (u_ctrl.busy),
+    .pending_valid(u_ctrl.pending_valid),
+    .pending_half (u_ctrl.pending_half),
+    .active_valid (u_ctrl.active_valid),
+    .active_held  (u_ctrl.active_held),
+    .active_half  (active_half),
+    .seq_done     (seq_done),
+    .n_log2       (n_log2),
+    .step_read    (step_read),
+    .step_compute (step_compute),
+    .step_penalty (step_penalty),
+    .combine      (combine),
+    .sel_valid    (sel_valid),
+    .sel_live     (sel_live),
+    .sel_index    (sel_index),
+    .sel_metric   (sel_metric),
+    .failed       (failed),
+    .metric       (metric),
+    .base         (base)
+);
+
+bind hps_sort hps_sort_chk u_hps_sort_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .in_valid  (in_valid),
+    .in_live   (in_live),
+    .in_metric (in_metric),
+    .out_valid (out_valid),
+    .out_live  (out_live),
+    .out_index (out_index),
+    .out_metric(out_metric)
+);

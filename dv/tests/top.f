@@ -1,0 +1,3 @@
+-f rtl/hps.f
+-f dv/checkers/hps_checkers.f
+-f dv/tb/hps_tb.f
