@@ -9,7 +9,7 @@ export BUILD PY
 
 include tools/tools.mk
 
-.PHONY: all lint test elab venv clean study study-quick cycles
+.PHONY: all lint test elab venv clean study study-quick cycles mutants mutants-draw
 
 all: lint test elab
 
@@ -53,6 +53,17 @@ study-quick: $(BUILD)/study/hps_study
 # DECODE CYCLES at N = 512 for K = 36, 81 and 164
 cycles:
 	$(MAKE) -C dv/scl cycles BUILD=$(abspath $(BUILD))/scl
+
+# MUTANTS
+# Every row of the mutant table of deliberate test bugs, or the row named by ID
+ID ?=
+mutants:
+	dv/mutants/run.sh $(ID)
+
+# A new draw goes to the build folder; its rows are added to the table by hand
+mutants-draw:
+	rm -f $(BUILD)/mutants/draw.tsv
+	dv/mutants/draw.sh $(BUILD)/mutants/draw.tsv
 
 # STRUCTURAL CHECK
 elab:

@@ -1,42 +1,4 @@
 #!/usr/bin/env bash
-# Draws the one-line RTL faults of the mutant table. Run through make, which
-# exports SIM2_BUILD, so that every drawn fault is checked to build in both
-# simulators. Usage: draw.sh [OUTPUT], by default dv/mutants/table.tsv.
-#
-# Sites are the lines of logic in rtl/gen, rtl/rx and rtl/ctl: assignments,
-# conditions and case items, with their continuation lines. Comments, blank
-# lines, declarations, port connections, loop headers, enum and struct bodies,
-# assertion-only code and the generated tables are never sites.
-#
-# A site is control logic when its file is in rtl/ctl, when the line names
-# valid, ready, state, phase, count, kill, status, flush, ptr, busy, done,
-# start, req, grant, tag, addr, full, empty or rst (the reset), or when it is a
-# case item of a case on such a signal. Every other site is datapath.
-#
-# Both lists are shuffled with a fixed seed. The draw then walks them in turns,
-# one control site and one datapath site, twice: first it takes the first site
-# of every unit that has none yet, then any site, until each class has 15 and
-# never more than three sites in one unit.
-#
-# Faults come from this list, in this order:
-#   eq      swap == and !=
-#   rel     swap < and <=, or > and >=
-#   and     replace && with ||
-#   not     invert the condition of an if with !, or drop a !
-#   add     replace a binary + with -, or - with +
-#   const   change a constant c to c+1 (a sized value wraps at its width,
-#           the fill values '0 and '1 swap, and the bounds of a range select
-#           are left alone)
-#   mux     swap the arms of ?:
-#   or      drop the term after || or |
-#   stuck   tie the right-hand side of an assignment to '0
-# Row n (from 0) tries the operators from position n mod 9 on, wrapping round,
-# and takes the first that applies to the line. Operators look only at the
-# right-hand side of an assignment, the condition of an if or case, and the
-# whole of a continuation line, and they change the first match there.
-#
-# A drawn fault that does not build in Verilator or in the simulator is left
-# out and the next drawn site takes its row, because a build error is no kill.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -45,6 +7,14 @@ per_class=15
 per_unit=3
 output=${1:-dv/mutants/table.tsv}
 work=${BUILD:-build}/mutants/draw
+
+# The committed table is the record of the draw and holds the results, so a
+# later draw goes to another file and its new rows are added by hand. The
+# simulator build check needs SIM2_BUILD, which make exports.
+if [ -e "$output" ]; then
+  echo "draw.sh: $output exists, name another output file" >&2
+  exit 1
+fi
 
 if [ -z "${SIM2_BUILD:-}" ]; then
   echo "draw.sh: SIM2_BUILD is not set, run it through make mutants-draw" >&2
@@ -77,10 +47,29 @@ UNITS = [  # file prefix, unit, test
     ("hps_slot", "hps_slot", "slot"),
 ]
 GENERATED = {"rtl/gen/hps_chan_rom_pkg.sv"}
+
+# A site is control logic when its file is in rtl/ctl, when the line names one
+# of these words, or when it is a case item of a case on such a signal. Every
+# other site is datapath.
 CONTROL = re.compile(r"valid|ready|state|phase|count|kill|status|flush|ptr|busy|done|start|req"
                      r"|grant|tag|addr|full|empty|rst", re.I)
 KEYWORDS = {"assign", "if", "else", "return", "case", "casez", "unique", "priority", "end",
             "begin", "default", "for", "always_ff", "always_comb", "always", "endcase"}
+
+# FAULT OPERATORS, IN ORDER
+#   eq      swap == and !=
+#   rel     swap < and <=, or > and >=
+#   and     replace && with ||
+#   not     invert the condition of an if with !, or drop a !
+#   add     replace a binary + with -, or - with +
+#   const   change a constant c to c+1 (a sized value wraps at its width, the
+#           fill values '0 and '1 swap, and range-select bounds are left alone)
+#   mux     swap the arms of ?:
+#   or      drop the term after || or |
+#   stuck   tie the right-hand side of an assignment to '0
+# An operator looks only at the right-hand side of an assignment, the condition
+# of an if or case, and the whole of a continuation line, and it changes the
+# first match there.
 OPERATORS = ["eq", "rel", "and", "not", "add", "const", "mux", "or", "stuck"]
 
 
@@ -187,6 +176,9 @@ def statement_spans(code, offset):
     return [], None, "none"
 
 
+# Sites are assignments, conditions and case items, with their continuation
+# lines. Comments, blank lines, declarations, port connections, loop headers,
+# enum and struct bodies, assertion-only code and the generated tables are not.
 def sites(paths):
     for path in paths:
         if path in GENERATED:
@@ -433,6 +425,8 @@ APPLY = {"eq": op_eq, "rel": op_rel, "and": op_and, "not": op_not, "add": op_add
          "const": op_const, "mux": op_mux, "or": op_or, "stuck": op_stuck}
 
 
+# Row n (from 0) tries the operators from position n mod 9 on, wrapping round,
+# and takes the first that applies.
 def mutate(site, row):
     for step in range(len(OPERATORS)):
         name = OPERATORS[(row + step) % len(OPERATORS)]
@@ -454,6 +448,11 @@ def list_sites(paths):
 
 
 # PICK: walk the shuffled lists and keep the faults that build
+# The lists are taken in turns, one control site and one datapath site, twice.
+# The first pass takes the first site of every unit that has none yet, the
+# second any site, until each class is full, with a cap on the sites of a unit.
+# A fault that does not build in Verilator or in the simulator is left out and
+# the next drawn site takes its row, because a build error is no kill.
 def pick(paths, control_file, datapath_file, tests_file, work, per_class, per_unit, output):
     by_key = {site_key(site): site for site in sites(paths)}
     shuffled = {}
@@ -554,6 +553,7 @@ if __name__ == "__main__":
 EOF
 
 # CANDIDATE SITES
+# Each class is shuffled with a fixed seed, so the draw repeats on the same RTL
 files=$(ls rtl/gen/*.sv rtl/rx/*.sv rtl/ctl/*.sv | sort)
 python3 "$work/sites.py" list <<<"$files" >"$work/sites.tsv"
 for class in control datapath; do

@@ -1,0 +1,156 @@
+#!/usr/bin/env bash
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+only=${1:-}
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
+tests=dv/tests/ci.txt
+work=${BUILD:-build}/mutants
+jobs=${JOBS:-8}
+limit=${MUTANT_TIMEOUT:-300}
+
+if [ -z "${SIM2_RUN:-}" ] || [ -z "${SIM2_BUILD:-}" ]; then
+  echo "run.sh: SIM2_RUN and SIM2_BUILD are not set, run it through make mutants" >&2
+  exit 1
+fi
+mkdir -p "$work"
+export work limit tests
+
+# VERDICT
+# The same rule as the test runner: exit 0, a pass line and no failure line.
+# A failed check, an assertion or the testbench's watchdog kills a mutant. A
+# build error, a wall-clock time-out, a line that no longer holds the old text
+# or a test that fails on the unchanged copy means the row could not run.
+verdict() {
+  local code=$1 log=$2
+  [ "$code" -eq 0 ] || return 1
+  grep -Eq '^\s*[0-9]+ passed, [1-9][0-9]* failed' "$log" && return 1
+  grep -Eq '%Error|Assertion failed|\bFAIL(ED)?\b' "$log" && return 1
+  grep -Eq 'PASS|^\s*[1-9][0-9]* passed, 0 failed' "$log"
+}
+
+# ONE COPY, ONE TEST
+# Arguments: directory, test name, then for a mutant its file, line, old and new text
+run_copy() {
+  local dir=$1 test=$2 file=${3:-} line=${4:-} old=${5:-} new=${6:-}
+  rm -rf "$dir"
+  mkdir -p "$dir/build/ci"
+  cp -r rtl dv "$dir/"
+
+  if [ -n "$file" ]; then
+    if ! OLD=$old NEW=$new awk -v target="$line" '
+      NR == target {
+        old = ENVIRON["OLD"]
+        count = 0
+        rest = $0
+        while ((at = index(rest, old)) > 0) {
+          count++
+          rest = substr(rest, at + length(old))
+        }
+        if (count != 1) exit 3
+        at = index($0, old)
+        $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(old))
+      }
+      { print }' "$file" >"$dir/$file"; then
+      local moved
+      moved=$(grep -n -F -- "$old" "$file" | cut -d : -f 1 | paste -s -d ' ')
+      echo "could not run: old text not found exactly once at $file:$line (found at lines: ${moved:-none})" \
+        >"$dir/result"
+      return
+    fi
+  fi
+
+  local kind name seed top dut filelist sources extra=""
+  read -r kind name seed top dut filelist sources < <(grep -E "^unit\s+$test\s" "$tests" | sed 's/#.*//')
+  if [ -z "${name:-}" ]; then
+    echo "could not run: no test $test in $tests" >"$dir/result"
+    return
+  fi
+  [[ $sources == *+* ]] && extra="+${sources#*+}"
+  sources=${sources%%+*}
+
+  if ! (cd "$dir" && FILES="-f $filelist $sources" TOP=$top \
+    bash -c 'eval "exec $SIM2_BUILD"' >build.log 2>&1); then
+    echo "could not run: build error ($(grep -m 1 -i error "$dir/build.log"))" >"$dir/result"
+    return
+  fi
+
+  local code
+  (cd "$dir" && FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut \
+    PLUSARGS="+seed=$seed $extra" \
+    timeout -k 10 "$limit" bash -c 'eval "exec $SIM2_RUN"' >test.log 2>&1)
+  code=$?
+  if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
+    echo "could not run: wall-clock time-out after $limit s" >"$dir/result"
+  elif verdict "$code" "$dir/test.log"; then
+    echo "passed" >"$dir/result"
+  else
+    echo "failed ($(grep -m 1 -E '%Error|Assertion failed|\bFAIL(ED)?\b|ERROR|[1-9][0-9]* failed' \
+      "$dir/test.log" | cut -c 1-120))" >"$dir/result"
+  fi
+}
+export -f run_copy verdict
+
+# ROWS AND BASELINES
+rows=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' -v only="$only" 'only == "" || $1 == only')
+if [ -z "$rows" ]; then
+  echo "run.sh: no row $only in $table" >&2
+  exit 1
+fi
+
+# Every test first runs once on an unchanged copy, because a row of a test
+# that already fails proves nothing.
+{
+  cut -f 8 <<<"$rows" | sort -u | while read -r test; do
+    printf '%s\0%s\0' "$work/base_$test" "$test"
+    printf '\0\0\0\0'
+  done
+  while IFS=$'\t' read -r id unit class file line old new test rest; do
+    printf '%s\0' "$work/$id" "$test" "$file" "$line" "$old" "$new"
+  done <<<"$rows"
+} | xargs -0 -n 6 -P "$jobs" bash -c 'run_copy "$@"' _
+
+# REPORT
+# Passed counts killed rows, failed counts survivors and rows that could not
+# run. A survivor whose result column says equivalent or waived is accepted
+# and counted apart, and such a row that is killed fails, because its entry is
+# wrong.
+passed=0
+failed=0
+accepted=0
+waived=0
+while IFS=$'\t' read -r id unit class file line old new test listed; do
+  result=$(cat "$work/$id/result" 2>/dev/null || echo "could not run: no result")
+  base=$(cat "$work/base_$test/result" 2>/dev/null || echo "no result")
+  verdict=failed
+  if [ "$base" != passed ]; then
+    result="could not run: $test does not pass on the unchanged copy ($base)"
+  elif [ "$result" = passed ]; then
+    result=survived
+    if [[ ${listed:-} == equivalent* || ${listed:-} == waived* ]]; then
+      result="survived, listed as ${listed%%:*}"
+      verdict=accepted
+    fi
+  elif [[ $result == failed* ]]; then
+    result="killed${result#failed}"
+    verdict=passed
+    if [[ ${listed:-} == equivalent* || ${listed:-} == waived* ]]; then
+      result="$result, but listed as ${listed%%:*}"
+      verdict=failed
+    fi
+  fi
+  [[ ${listed:-} == waived* ]] && waived=$((waived + 1))
+  printf '%-4s %-10s %-8s %-9s %s\n' "$id" "$unit" "$class" "$test" "$result"
+  case $verdict in
+    passed) passed=$((passed + 1)) ;;
+    accepted) accepted=$((accepted + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done <<<"$rows"
+echo "survivors listed as equivalent or waived: $accepted"
+if [ "$waived" -gt 2 ]; then
+  echo "run.sh: $waived rows are waived, at most two may be"
+  failed=$((failed + waived))
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
