@@ -68,8 +68,8 @@ the candidate at CCE 0.
 
 - QPSK at amplitude 8192 and Gaussian noise per component with sigma =
   8192 10^(-SNR/20), so SNR is Es/N0 in dB.
-- The bit-exact path rounds x + n, saturates it to 16 bits as hps_chan does,
-  and quantizes it with GAIN = round(4 x 65536 / sigma). The noise then has an
+- The bit-exact path rounds x + n and quantizes it unsaturated, as hps_chan
+  does, with GAIN = round(4 x 65536 / sigma). The noise then has an
   rms of 4 LLR units. Rate recovery is ``hps_m_rate_recover``.
 - The float path uses the unquantized LLR 2 x 8192 (x + n) / sigma^2, rate
   recovery in double, and 10^12 at shortened positions.
@@ -95,26 +95,26 @@ step starts to show. At AL 4 the scale hardly matters within the spread of
      - 8
      - 10
    * - A 57, AL 4, -3.26 dB
-     - 1.00e-2
+     - 0.98e-2
      - 0.84e-2
      - 0.89e-2
      - 0.88e-2
      - 0.88e-2
      - 0.76e-2
-   * - A 39, AL 16, -10.44 dB
-     - 3.25e-2
-     - 2.02e-2
-     - 2.02e-2
-     - 2.38e-2
-     - 3.84e-2
-     - 6.71e-2
-   * - same, I and Q not saturated
-     - 0.98e-2
-     - 0.92e-2
+   * - A 39, AL 16, -10.43 dB
+     - 0.95e-2
+     - 0.89e-2
      - 1.06e-2
-     - 1.55e-2
+     - 1.50e-2
      - 3.36e-2
-     - 6.78e-2
+     - 6.67e-2
+   * - same, I and Q clipped to 16 bits first
+     - 3.16e-2
+     - 1.97e-2
+     - 1.98e-2
+     - 2.35e-2
+     - 3.75e-2
+     - 6.59e-2
 
 Accuracy
 --------
@@ -122,7 +122,7 @@ Accuracy
 We took A = 57 at AL 4 (K = 81, N = 512, puncturing) and A = 39 at AL 16
 (K = 63, N = 512, repetition). Each SNR point is where decoder (b) gives FER
 1e-2, found by bracketing and a fit of log FER and confirmed at 0.01 dB
-resolution over 10^5 frames, where (b) gave 1.050e-2 and 1.082e-2. The table
+resolution over 10^5 frames, where (b) gave 1.050e-2 and 1.059e-2. The table
 below comes from a second run of 10^5 frames, in which all decoders of a row
 saw the same channel draws.
 
@@ -136,40 +136,33 @@ saw the same channel draws.
      - (a) + stop
      - bit-exact
      - bit-exact + stop
-     - bit-exact, I and Q not saturated
+     - bit-exact, I and Q clipped to 16 bits
    * - A 57, AL 4
      - -3.26 dB
      - 1.050e-2
      - 0.787e-2
      - 0.793e-2
-     - 0.892e-2
-     - 0.892e-2
      - 0.889e-2
+     - 0.889e-2
+     - 0.892e-2
    * - A 39, AL 16
-     - -10.44 dB
-     - 1.134e-2
-     - 0.939e-2
-     - 0.944e-2
-     - 2.232e-2
-     - 2.288e-2
-     - 1.024e-2
+     - -10.43 dB
+     - 1.099e-2
+     - 0.907e-2
+     - 0.913e-2
+     - 1.000e-2
+     - 1.000e-2
+     - 2.161e-2
 
-- At AL 4 the bit-exact model meets the 1.1e-2 target with margin. The CRC
-  rule is worth more than the quantization costs. It keeps the correct path
-  through a wrong-sign LLR at an unmasked CRC bit, and puts (a) 17% to 25%
-  below (b).
-- At AL 16 the bit-exact model misses the target at 2.23e-2. The loss is the
-  16-bit saturation of the noisy I and Q in front of the quantizer. At
-  -10.44 dB sigma is 27,300, so x + n saturates at 1.2 sigma. With the same
-  decoder and an unsaturated sum the FER is 1.02e-2.
-- We propose that hps_chan quantizes the unsaturated sum, which is 21 bits
-  signed at the -20 dB clamp, and keeps the 16-bit saturation for
-  ``m_axis_sym`` only. The Coding conventions would then define the quantizer
-  on that sum.
+- The bit-exact model meets the 1.1e-2 target at both pairs. The CRC rule is
+  worth more than the quantization costs. It keeps the correct path through a
+  wrong-sign LLR at an unmasked CRC bit, and puts (a) 17% to 25% below (b).
+- The last column shows why the quantizer works on the unsaturated noisy
+  component. At -10.43 dB sigma is 27,300, so x + n clipped to 16 bits would
+  saturate at 1.2 sigma and more than double the FER at AL 16.
 - Across the 57 codes of the next section the bit-exact FER at the FER 1e-2
-  point of (b) was 0.21e-2 to 1.31e-2 at AL 1 to AL 8 and 1.12e-2 to 2.08e-2
-  at AL 16. Those points and FERs rest on 10^4 frames each, about 10%, so
-  they show the AL 16 loss but do not test the target code by code.
+  point of (b) was 0.21e-2 to 1.23e-2. Those points and FERs rest on 10^4
+  frames each, about 10%, so they do not test the target code by code.
 
 Metric stop
 -----------

@@ -194,14 +194,11 @@ static void make_signal(const code_t *code, rng_t *rng, frame_t *frame) {
   hps_m_qpsk(f, code->E, frame->iq);
 }
 
-/* The quantizer of a receive path with no 16-bit limit on I and Q, used only
-   to measure what that limit costs. */
-static int8_t quantize_wide(long x, uint16_t gain) {
-  long long scaled = (long long)x * gain + (1 << 15);
-  long long llr = scaled >= 0 ? scaled >> 16 : -((-scaled + 0xFFFF) >> 16);
-  if (llr > HPS_M_CHAN_LLR_MAX) llr = HPS_M_CHAN_LLR_MAX;
-  if (llr < -HPS_M_CHAN_LLR_MAX) llr = -HPS_M_CHAN_LLR_MAX;
-  return (int8_t)llr;
+/* A receive path that clips I and Q to 16 bits before the quantizer, used
+   only to measure what such a limit would cost. */
+static int8_t quantize_clipped(long x, uint16_t gain) {
+  long clipped = x > 32767 ? 32767 : x < -32768 ? -32768 : x;
+  return hps_m_quantize((int32_t)clipped, gain);
 }
 
 enum { WANT_FLOAT = 1, WANT_WIDE = 2 };
@@ -213,9 +210,8 @@ static void channel(const code_t *code, int signal, double sigma, uint16_t gain,
     double x = (signal ? frame->iq[k] : 0.0) + sigma * gauss(rng);
     frame->channel[k] = scale * x;
     long rounded = lround(x);
-    long clipped = rounded > 32767 ? 32767 : rounded < -32768 ? -32768 : rounded;
-    frame->bank[k] = hps_m_quantize((int16_t)clipped, gain);
-    if (want & WANT_WIDE) frame->bank_wide[k] = quantize_wide(rounded, gain);
+    frame->bank[k] = hps_m_quantize((int32_t)rounded, gain);
+    if (want & WANT_WIDE) frame->bank_wide[k] = quantize_clipped(rounded, gain);
   }
   hps_m_rate_recover(frame->bank, 0, code->al, code->K, code->A, code->c_init, &code->cons,
                      frame->llr);
@@ -265,7 +261,7 @@ enum { DEC_B, DEC_A, DEC_AS, DEC_X, DEC_XS, DEC_W, DEC_COUNT };
 #define BIT(k) (1u << (k))
 static const char *decoder_name[DEC_COUNT] = {"float (b)",        "float (a)",
                                               "float (a) + stop", "bit-exact",
-                                              "bit-exact + stop", "bit-exact, wide I/Q"};
+                                              "bit-exact + stop", "bit-exact, clipped I/Q"};
 
 typedef struct {
   long frames;
@@ -1011,7 +1007,7 @@ static void study_pairs(code_t *pair_code, const sizes_t *sizes) {
   static const double rms_list[] = {3, 4, 5, 6, 8, 10};
   long frames = sizes->pair_frames / 5;
   printf("Bit-exact FER against the quantizer scale, %ld frames per entry\n", frames);
-  printf("  (noise rms in LLR units: 16-bit I/Q as specified / I/Q without the 16-bit limit)\n");
+  printf("  (noise rms in LLR units: quantizer as specified / I/Q clipped to 16 bits first)\n");
   for (int p = 0; p < 2; p++) {
     printf("  A %3d AL %2d at %.2f dB:", pair_code[p].A, pair_code[p].al, pair_code[p].snr);
     for (size_t r = 0; r < sizeof(rms_list) / sizeof(rms_list[0]); r++) {
