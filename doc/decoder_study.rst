@@ -158,7 +158,7 @@ saw the same channel draws.
   worth more than the quantization costs. It keeps the correct path through a
   wrong-sign LLR at an unmasked CRC bit, and puts (a) 17% to 25% below (b).
 - The last column shows why the quantizer works on the unsaturated noisy
-  component. At -10.43 dB sigma is 27,300, so x + n clipped to 16 bits would
+  component. At -10.43 dB sigma is 27,200, so x + n clipped to 16 bits would
   saturate at 1.2 sigma and more than double the FER at AL 16.
 - Across the 57 codes of the next section the bit-exact FER at the FER 1e-2
   point of (b) was 0.21e-2 to 1.23e-2. Those points and FERs rest on 10^4
@@ -190,20 +190,20 @@ checkpoints are m = 7, 12 and 14 sixteenths of K for every cell.
      - 92, 96, 96
      - 58, 65, 66
    * - 4
-     - 477, 481, 482
-     - 383, 391, 391
-     - 297, 308, 308
+     - 497, 500, 500
+     - 384, 393, 393
+     - 297, 309, 309
      - 256, 263, 263
    * - 8
-     - 638, 650, 650
-     - 591, 604, 605
-     - 487, 507, 507
-     - 428, 437, 438
+     - 742, 748, 748
+     - 619, 630, 631
+     - 495, 515, 516
+     - 429, 439, 441
    * - 16
-     - 758, 770, 773
-     - 754, 761, 765
-     - 645, 669, 669
-     - 579, 590, 590
+     - 1040, 1048, 1048
+     - 901, 916, 916
+     - 715, 742, 743
+     - 608, 622, 624
 
 We set the table as follows.
 
@@ -221,7 +221,7 @@ We set the table as follows.
   threshold of its codes.
 - The checkpoints minimise the estimated noise-only decode time over all 57
   codes, estimated from 4,000 noise-only frames per code. Two checkpoints
-  estimate 0.963 and four 0.958, against 0.959 for three.
+  estimate 0.965 and four 0.960, against 0.961 for three.
 
 The thresholds hold for the quantizer scale above. The metric scales with
 GAIN, so a host that programs a different scale, or an operating point other
@@ -274,14 +274,14 @@ loses with it, on fresh frames at each code's own FER 1e-2 point.
      - bit-exact
      - (a)
    * - 57 codes, 10^4 frames each
-     - 1.5e-4 overall, 8e-4 for the worst code (AL 4, K 64)
+     - 1.7e-4 overall, 8e-4 for the worst code (AL 16, K 128)
      - 0.7e-4 overall
    * - A 57, AL 4, 10^5 frames
      - 0
      - 6e-5
    * - A 39, AL 16, 10^5 frames
-     - 5.6e-4
-     - 5e-5
+     - 0
+     - 6e-5
 
 Noise-only decode time
 ----------------------
@@ -380,25 +380,25 @@ Rate-1 and L splits for SPC, away from CRC bits.
      - 0.30 to 0.48
    * - 4
      - 12
-     - 0.967 (1.000)
-     - 0.992 (1.000)
+     - 0.968 (1.000)
+     - 0.993 (1.000)
      - 0.956
      - 0.39 to 0.56
    * - 8
      - 12
-     - 0.971 (0.998)
-     - 0.994 (1.000)
+     - 0.976 (0.999)
+     - 0.996 (1.000)
      - 0.957
      - 0.39 to 0.57
    * - 16
      - 12
-     - 0.970 (1.000)
-     - 0.993 (1.000)
+     - 0.976 (1.000)
+     - 0.996 (1.000)
      - 0.956
      - 0.39 to 0.57
 
-The target of 45% is not met. The mean over all codes is 0.959 with Rate-0
-nodes and single bits and 0.972 with the faster nodes, so the stop saves about
+The target of 45% is not met. The mean over all codes is 0.961 with Rate-0
+nodes and single bits and 0.973 with the faster nodes, so the stop saves about
 4% where 55% was asked for. The last column gives the time at which the first
 unmasked CRC bit is decided, in the base cost model.
 
@@ -409,9 +409,10 @@ unmasked CRC bit is decided, in the base cost model.
   to 73% with the faster nodes. Evidence from the CRC cannot arrive earlier.
 - Before that bit, the list's best metric on noise is not separable from the
   correct path's metric on signal frames at the accuracy SNR. The table below
-  shows the two pairs. Noise rises above the signal's 99.9% point only once
-  unmasked CRC bits have been decided, because each forced bit charges a
-  noise path ``|alpha|`` half the time.
+  shows the two pairs. Before that bit at most 0.1% of noise frames lie above
+  the signal's 99.9% point. The share grows only once unmasked CRC bits have
+  been decided, because each forced bit charges a noise path ``|alpha|`` half
+  the time.
 
 .. list-table:: Correct-path metric on signal frames and best metric on noise, bit-exact full metric after (K m) >> 4 information bits, 25,000 frames each (make study)
    :header-rows: 1
@@ -424,52 +425,52 @@ unmasked CRC bit is decided, in the base cost model.
      - noise above the signal 99.9%
    * - A 57, AL 4 (first unmasked CRC bit after 28 bits)
      - 4
-     - 236.8
+     - 236.9
      - 316
      - 258
      - 0.000
    * - 
      - 8
-     - 249.2
+     - 249.4
      - 341
      - 293
      - 0.001
    * - 
      - 12
-     - 250.2
-     - 343
+     - 250.3
+     - 344
      - 302
-     - 0.036
+     - 0.035
    * - 
      - 14
-     - 250.2
-     - 343
+     - 250.3
+     - 344
      - 367
-     - 0.679
+     - 0.674
    * - A 39, AL 16 (first unmasked CRC bit after 20 bits)
      - 4
-     - 562.4
-     - 702
-     - 611
-     - 0.000
+     - 672.1
+     - 852
+     - 743
+     - 0.001
    * - 
      - 8
-     - 591.0
-     - 746
-     - 669
-     - 0.011
+     - 704.0
+     - 902
+     - 814
+     - 0.014
    * - 
      - 12
-     - 595.4
-     - 758
-     - 775
-     - 0.614
+     - 708.5
+     - 911
+     - 942
+     - 0.672
    * - 
      - 14
-     - 595.6
-     - 758
-     - 775
-     - 0.614
+     - 708.7
+     - 911
+     - 942
+     - 0.672
 
 The stop works once the table is set for an operating point above the
 accuracy SNR, because the correct path's metric falls with SNR while the
@@ -490,13 +491,13 @@ noise-only metric at a fixed noise rms does not. With each pair's table set
      - 8, 10, 13
      - 346, 346, 351
      - 0.916 (0.957)
-     - 0.87e-2, 4
+     - 0.83e-2, 4
    * - A 57, AL 4
      - -2.26 dB
-     - 7, 10, 13
-     - 319, 323, 323
-     - 0.879 (0.932)
-     - 0, 4
+     - 8, 11, 13
+     - 323, 323, 323
+     - 0.878 (0.934)
+     - 0, 3
    * - A 57, AL 4
      - -1.26 dB
      - 4, 6, 8
@@ -510,32 +511,32 @@ noise-only metric at a fixed noise rms does not. With each pair's table set
      - 0.346 (0.329)
      - 0, 11
    * - A 39, AL 16
-     - -10.44 dB
+     - -10.43 dB
      - 9, 11, 12
-     - 760, 769, 769
-     - 0.911 (0.958)
-     - 2.18e-2, 10
+     - 928, 936, 936
+     - 0.912 (0.958)
+     - 0.87e-2, 2
    * - A 39, AL 16
-     - -9.44 dB
-     - 7, 11, 12
-     - 709, 718, 718
-     - 0.854 (0.929)
-     - 0.07e-2, 5
+     - -9.43 dB
+     - 6, 11, 12
+     - 829, 845, 845
+     - 0.817 (0.899)
+     - 0.04e-2, 3
    * - A 39, AL 16
-     - -8.44 dB
+     - -8.43 dB
      - 4, 6, 11
-     - 656, 670, 685
-     - 0.602 (0.650)
-     - 0.01e-2, 10
+     - 718, 738, 745
+     - 0.586 (0.635)
+     - 0.01e-2, 7
    * - A 39, AL 16
-     - -7.44 dB
+     - -7.43 dB
      - 2, 3, 4
-     - 563, 564, 629
-     - 0.371 (0.396)
-     - 0, 6
+     - 599, 599, 667
+     - 0.369 (0.395)
+     - 0, 4
 
 The loss counts of this table come from 10^4 frames against a budget of 8
-frames, so they are coarse. Three rows lost 10 or 11.
+frames, so they are coarse. One row, 3 dB above the A 57 point, lost 11.
 
 Path metric range
 -----------------
@@ -552,19 +553,22 @@ We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.31 dB, over
      - largest best full metric
      - decoded frames with a clipped path metric
    * - 4
-     - 1.74e-2
+     - 0.72e-2
      - none
-     - 830
-     - 0 of 49,130
+     - 836
+     - 0 of 49,641
    * - 10
-     - 6.43e-2
-     - 92% of frames
-     - 1,776
-     - 0 of 46,784
+     - 5.85e-2
+     - 94% of frames
+     - 2,054
+     - 5 of 47,075
 
 At a noise rms of 10 a plain 10-bit metric would saturate in nearly every
-frame, while the normalised metric never clipped a path of a decoded frame. At
-the scale we chose the full metric stays below 1,023.
+frame, and even the normalised metric clipped a path in 5 decoded frames. At
+the scale we chose no path clipped and the best full metric of this code
+stayed below 1,023. The correct path's full metric does pass 1,023 at AL 16
+with short payloads. At K = 36 its 99.9% point at the end of the decode is
+1,027, and the thresholds of that cell lie above 1,023 as well.
 
 False hits
 ----------
@@ -572,18 +576,18 @@ False hits
 The CRC rule spends the eight unmasked CRC bits on the search, so every
 surviving path passes them and only the sixteen masked bits are left to
 reject a wrong path. A noise-only candidate then gives a hit for a given RNTI
-with a probability of about 8 x 2^-16, or 1.2 x 10^-4. We measured 57 hits in
-570,000 noise-only decodes with the stop (1.0 x 10^-4). Decoder (b), which
-checks all 24 bits at the end, gave one hit in 40,000. A slot of 96
-noise-only decodes, each checked against four RNTIs, will then see a false
-hit about once in 20 slots.
+with a probability of about 8 x 2^-16, or 1.2 x 10^-4. We measured 49 hits in
+570,000 noise-only decodes with the stop (0.86 x 10^-4), somewhat below that
+estimate. Decoder (b), which checks all 24 bits at the end, gave one hit in
+40,000. A slot of 96 noise-only decodes, each checked against four RNTIs, will
+then see a false hit about once in 20 slots at the estimate, or once in 30 at
+the measured rate.
 
 Running the study
 -----------------
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
-number of threads). It took 64 CPU minutes, 25 minutes on a shared 8-core
-machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
+number of threads). It took 33 minutes on a shared 8-core machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
 less. ``make study-quick`` runs the same program with ``STUDY_QUICK=1`` in a
 few seconds and checks:
 

@@ -897,7 +897,7 @@ typedef struct {
 } pair_t;
 
 /* FER 1e-2 points of decoder (b) found by the full study. */
-static const pair_t pairs[2] = {{57, 4, -3.26}, {39, 16, -10.44}};
+static const pair_t pairs[2] = {{57, 4, -3.26}, {39, 16, -10.43}};
 
 static void check_fer(void) {
   for (int p = 0; p < 2; p++) {
