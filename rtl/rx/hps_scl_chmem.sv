@@ -18,18 +18,28 @@ module hps_scl_chmem
     output llr_row_t                                rd_data_b
 );
 
-  llr_row_t mem[2][RowNum];
+  // CHANNEL HALVES
+  // Each half is its own array of 4,096 bits, so it stays in flops.
+  llr_row_t [1:0] half_data_a;
+  llr_row_t [1:0] half_data_b;
 
-  // Ports are applied in order, so the highest port wins on a shared address.
-  always_ff @(posedge clk) begin
-    for (int port = 0; port < LlrReadPorts; port++) begin
-      if (wr_en && wr_mask[port]) begin
-        mem[wr_half][wr_addr[port][NAddrW-1:LaneLog2]][wr_addr[port][LaneLog2-1:0]] <= wr_data[port];
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    llr_row_t mem[RowNum];
+
+    // Ports are applied in order, so the highest port wins on a shared address.
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < LlrReadPorts; port++) begin
+        if (wr_en && wr_mask[port] && wr_half == 1'(half)) begin
+          mem[wr_addr[port][NAddrW-1:LaneLog2]][wr_addr[port][LaneLog2-1:0]] <= wr_data[port];
+        end
       end
     end
+
+    assign half_data_a[half] = mem[rd_row_a];
+    assign half_data_b[half] = mem[rd_row_b];
   end
 
-  assign rd_data_a = mem[rd_half][rd_row_a];
-  assign rd_data_b = mem[rd_half][rd_row_b];
+  assign rd_data_a = half_data_a[rd_half];
+  assign rd_data_b = half_data_b[rd_half];
 
 endmodule

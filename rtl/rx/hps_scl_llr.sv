@@ -56,40 +56,36 @@ module hps_scl_llr
     localparam int unsigned Lanes = (stage >= LaneLog2) ? LaneNum : (1 << stage);
     localparam int unsigned IndexW = (Rows > 1) ? $clog2(Rows) : 1;
 
-    logic [Lanes-1:0][LlrW-1:0] mem[ListSize][Rows];
-    if (Rows > 1) begin : g_rows
-      logic [IndexW-1:0] write_index;
-      logic [IndexW-1:0] read_index_a;
-      logic [IndexW-1:0] read_index_b;
+    // One array per path keeps every array within the flop limit of 4,096 bits.
+    for (genvar path = 0; path < ListSize; path++) begin : g_path
+      logic [Lanes-1:0][LlrW-1:0] mem[Rows];
 
-      assign write_index  = step_write.row[IndexW-1:0];
-      assign read_index_a = row_a[IndexW-1:0];
-      assign read_index_b = row_b[IndexW-1:0];
+      if (Rows > 1) begin : g_rows
+        logic [IndexW-1:0] write_index;
+        logic [IndexW-1:0] read_index_a;
+        logic [IndexW-1:0] read_index_b;
 
-      always_ff @(posedge clk) begin
-        if (step_write.valid && step_write.stage == StageW'(stage)) begin
-          for (int path = 0; path < ListSize; path++) begin
-            mem[path][write_index] <= wr_data[path][Lanes-1:0];
+        assign write_index  = step_write.row[IndexW-1:0];
+        assign read_index_a = row_a[IndexW-1:0];
+        assign read_index_b = row_b[IndexW-1:0];
+
+        always_ff @(posedge clk) begin
+          if (step_write.valid && step_write.stage == StageW'(stage)) begin
+            mem[write_index] <= wr_data[path][Lanes-1:0];
           end
         end
-      end
 
-      for (genvar path = 0; path < ListSize; path++) begin : g_path
-        assign stage_data_a[stage][path] = llr_row_t'(mem[path][read_index_a]);
-        assign stage_data_b[stage][path] = llr_row_t'(mem[path][read_index_b]);
-      end
-    end else begin : g_row
-      always_ff @(posedge clk) begin
-        if (step_write.valid && step_write.stage == StageW'(stage)) begin
-          for (int path = 0; path < ListSize; path++) begin
-            mem[path][0] <= wr_data[path][Lanes-1:0];
+        assign stage_data_a[stage][path] = llr_row_t'(mem[read_index_a]);
+        assign stage_data_b[stage][path] = llr_row_t'(mem[read_index_b]);
+      end else begin : g_row
+        always_ff @(posedge clk) begin
+          if (step_write.valid && step_write.stage == StageW'(stage)) begin
+            mem[0] <= wr_data[path][Lanes-1:0];
           end
         end
-      end
 
-      for (genvar path = 0; path < ListSize; path++) begin : g_path
-        assign stage_data_a[stage][path] = llr_row_t'(mem[path][0]);
-        assign stage_data_b[stage][path] = llr_row_t'(mem[path][0]);
+        assign stage_data_a[stage][path] = llr_row_t'(mem[0]);
+        assign stage_data_b[stage][path] = llr_row_t'(mem[0]);
       end
     end
   end
