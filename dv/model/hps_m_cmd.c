@@ -1,0 +1,509 @@
+#include "hps_m_cmd.h"
+
+#include <ctype.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* KEYWORDS AND KEYS */
+
+typedef struct {
+  const char *name;
+  int kind;
+  const char *keys;      /* every key the command takes */
+  const char *required;  /* keys that must be given */
+} cmd_spec_t;
+
+static const cmd_spec_t specs[] = {
+    {"cfg", HPS_CMD_CFG, " ue rnti nid sizes nrnti valid ", " ue "},
+    {"commit", HPS_CMD_COMMIT, " slot ", " slot "},
+    {"gen", HPS_CMD_GEN, " slot ue rnti a al cce dci snr_db loop sym count ",
+     " slot ue rnti a al cce dci "},
+    {"search", HPS_CMD_SEARCH, " slot ue al1 al2 al4 al8 al16 count ", " slot ue "},
+    {"abort", HPS_CMD_ABORT, " slot ", " slot "},
+    {"slot_load", HPS_CMD_SLOT_LOAD, " slot arm ", " slot "},
+    {"strobe", HPS_CMD_STROBE, " count every after on ", ""},
+    {"run", HPS_CMD_RUN, " cycles idle sym_stall rpt_stall llr_gap ", ""},
+    {"llr", HPS_CMD_LLR,
+     " slot ue rnti a al cce dci snr_db nid nrnti send gap first last words reset at tag ",
+     " slot "},
+    {"reset", HPS_CMD_RESET, " cycles ", ""},
+    {"apb", HPS_CMD_APB, " read write addr data expect mask err strb ", " addr "},
+    {"expect", HPS_CMD_EXPECT, " decodes ", " decodes "},
+    {"random", HPS_CMD_RANDOM, " slots first ues gen search period commit abort ",
+     " slots first "},
+};
+
+#define SPEC_COUNT ((int)(sizeof(specs) / sizeof(specs[0])))
+
+/* Next token of *cursor delimited by any of delims, or NULL */
+static char *token(char **cursor, const char *delims) {
+  char *start = *cursor;
+  while (*start && strchr(delims, *start)) start++;
+  if (!*start) {
+    *cursor = start;
+    return NULL;
+  }
+  char *end = start;
+  while (*end && !strchr(delims, *end)) end++;
+  if (*end) *end++ = '\0';
+  *cursor = end;
+  return start;
+}
+
+static int listed(const char *list, const char *key) {
+  char probe[HPS_CMD_KEY_LEN + 2];
+  snprintf(probe, sizeof probe, " %s ", key);
+  return strstr(list, probe) != NULL;
+}
+
+const char *hps_cmd_kind_name(int kind) {
+  for (int i = 0; i < SPEC_COUNT; i++)
+    if (specs[i].kind == kind) return specs[i].name;
+  return kind == HPS_CMD_END ? "end" : "error";
+}
+
+/* ONE COMMAND */
+
+int hps_cmd_parse(const char *text, int line, hps_cmd_t *cmd, char *error, int error_len) {
+  memset(cmd, 0, sizeof(*cmd));
+  cmd->line = line;
+  snprintf(cmd->text, sizeof cmd->text, "%s", text);
+
+  char buffer[HPS_CMD_TEXT_LEN];
+  snprintf(buffer, sizeof buffer, "%s", text);
+  char *save = buffer;
+  char *word = token(&save, " \t\r\n");
+  if (!word) {
+    cmd->kind = HPS_CMD_END;
+    return 0;
+  }
+
+  const cmd_spec_t *spec = NULL;
+  for (int i = 0; i < SPEC_COUNT; i++)
+    if (strcmp(word, specs[i].name) == 0) spec = &specs[i];
+  if (!spec) {
+    snprintf(error, (size_t)error_len, "line %d: unknown command '%s'", line, word);
+    cmd->kind = HPS_CMD_ERROR;
+    return -1;
+  }
+  cmd->kind = spec->kind;
+
+  /* A bare word is a flag with the value 1 */
+  while ((word = token(&save, " \t\r\n")) != NULL) {
+    if (cmd->field_count == HPS_CMD_FIELDS) {
+      snprintf(error, (size_t)error_len, "line %d: too many fields", line);
+      cmd->kind = HPS_CMD_ERROR;
+      return -1;
+    }
+    hps_cmd_field_t *field = &cmd->field[cmd->field_count];
+    char *equals = strchr(word, '=');
+    if (equals) {
+      *equals = '\0';
+      snprintf(field->value, sizeof field->value, "%s", equals + 1);
+    } else {
+      snprintf(field->value, sizeof field->value, "1");
+    }
+    snprintf(field->key, sizeof field->key, "%s", word);
+    if (!listed(spec->keys, field->key)) {
+      snprintf(error, (size_t)error_len, "line %d: '%s' takes no key '%s'", line, spec->name,
+               field->key);
+      cmd->kind = HPS_CMD_ERROR;
+      return -1;
+    }
+    if (hps_cmd_has(cmd, field->key)) {
+      snprintf(error, (size_t)error_len, "line %d: key '%s' given twice", line, field->key);
+      cmd->kind = HPS_CMD_ERROR;
+      return -1;
+    }
+    cmd->field_count++;
+  }
+
+  char required[128];
+  snprintf(required, sizeof required, "%s", spec->required);
+  char *save_required = required;
+  for (char *key = token(&save_required, " "); key; key = token(&save_required, " ")) {
+    if (!hps_cmd_has(cmd, key)) {
+      snprintf(error, (size_t)error_len, "line %d: '%s' needs '%s='", line, spec->name, key);
+      cmd->kind = HPS_CMD_ERROR;
+      return -1;
+    }
+  }
+  return 0;
+}
+
+static const hps_cmd_field_t *find(const hps_cmd_t *cmd, const char *key) {
+  for (int i = 0; i < cmd->field_count; i++)
+    if (strcmp(cmd->field[i].key, key) == 0) return &cmd->field[i];
+  return NULL;
+}
+
+int hps_cmd_has(const hps_cmd_t *cmd, const char *key) { return find(cmd, key) != NULL; }
+
+static long long number(const char *text) { return strtoll(text, NULL, 0); }
+
+long long hps_cmd_int(const hps_cmd_t *cmd, const char *key, long long fallback) {
+  const hps_cmd_field_t *field = find(cmd, key);
+  return field ? number(field->value) : fallback;
+}
+
+int hps_cmd_list(const hps_cmd_t *cmd, const char *key, long long *values, int max) {
+  const hps_cmd_field_t *field = find(cmd, key);
+  if (!field) return 0;
+  int count = 0;
+  const char *cursor = field->value;
+  while (*cursor && count < max) {
+    char *end = NULL;
+    values[count++] = strtoll(cursor, &end, 0);
+    if (end == cursor) break;
+    cursor = (*end == ',') ? end + 1 : end;
+    if (*end != ',') break;
+  }
+  return count;
+}
+
+/* Payload in hexadecimal, any length up to 160 bits, low word first */
+int hps_cmd_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words) {
+  memset(words, 0, sizeof(uint32_t) * HPS_CMD_PAYLOAD_WORDS);
+  const hps_cmd_field_t *field = find(cmd, key);
+  if (!field) return -1;
+  const char *digits = field->value;
+  if (digits[0] == '0' && (digits[1] == 'x' || digits[1] == 'X')) digits += 2;
+  int length = (int)strlen(digits);
+  int nibble = 0;
+  for (int i = length - 1; i >= 0; i--) {
+    char c = digits[i];
+    if (c == '_') continue;
+    if (!isxdigit((unsigned char)c)) return -1;
+    int value = isdigit((unsigned char)c) ? c - '0' : (tolower((unsigned char)c) - 'a' + 10);
+    if (nibble >= 8 * HPS_CMD_PAYLOAD_WORDS) return -1;
+    words[nibble / 8] |= (uint32_t)value << (4 * (nibble % 8));
+    nibble++;
+  }
+  return 0;
+}
+
+/* Decimal with up to two places, returned in hundredths */
+int hps_cmd_centi(const hps_cmd_t *cmd, const char *key, int fallback) {
+  const hps_cmd_field_t *field = find(cmd, key);
+  if (!field) return fallback;
+  double value = strtod(field->value, NULL);
+  return (int)(value >= 0 ? value * 100.0 + 0.5 : value * 100.0 - 0.5);
+}
+
+int hps_cmd_al_code(int al) {
+  for (int code = 0; code < 5; code++)
+    if (al == (1 << code)) return code;
+  return -1;
+}
+
+/* SCRIPT */
+
+#define PENDING_MAX 8192
+
+typedef struct {
+  FILE *file;
+  int line;
+  char rest[HPS_CMD_TEXT_LEN];  /* text after a ';' on the current line */
+  int has_rest;
+  char **pending;  /* generated lines, taken before the file */
+  int pending_head;
+  int pending_count;
+  unsigned long long random_state;
+  hps_cmd_t current;
+  char error[256];
+} script_t;
+
+static script_t script;
+
+static unsigned long long draw(void) {
+  /* splitmix64 */
+  unsigned long long z = (script.random_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static int draw_below(int limit) { return limit <= 0 ? 0 : (int)(draw() % (unsigned)limit); }
+
+int hps_cmd_open(const char *path, int seed) {
+  if (script.file) fclose(script.file);
+  for (int i = 0; i < script.pending_count; i++) free(script.pending[(script.pending_head + i) % PENDING_MAX]);
+  free(script.pending);
+  memset(&script, 0, sizeof script);
+  script.pending = (char **)calloc(PENDING_MAX, sizeof(char *));
+  script.random_state = 0x5EED0000ull + (unsigned long long)(unsigned)seed;
+  script.file = fopen(path, "r");
+  if (!script.file) {
+    snprintf(script.error, sizeof script.error, "cannot open %s", path);
+    return -1;
+  }
+  return 0;
+}
+
+int hps_cmd_push_text(const char *text) {
+  if (script.pending_count == PENDING_MAX) return -1;
+  int slot = (script.pending_head + script.pending_count) % PENDING_MAX;
+  size_t length = strlen(text) + 1;
+  script.pending[slot] = (char *)malloc(length);
+  memcpy(script.pending[slot], text, length);
+  script.pending_count++;
+  return 0;
+}
+
+static int pending_pop(char *out, int out_len) {
+  if (script.pending_count == 0) return 0;
+  char *text = script.pending[script.pending_head];
+  snprintf(out, (size_t)out_len, "%s", text);
+  free(text);
+  script.pending[script.pending_head] = NULL;
+  script.pending_head = (script.pending_head + 1) % PENDING_MAX;
+  script.pending_count--;
+  return 1;
+}
+
+/* One statement from the pending lines or the file, comments removed */
+static int next_statement(char *out, int out_len) {
+  for (;;) {
+    if (pending_pop(out, out_len)) return 1;
+
+    char raw[HPS_CMD_TEXT_LEN];
+    if (script.has_rest) {
+      snprintf(raw, sizeof raw, "%s", script.rest);
+      script.has_rest = 0;
+    } else {
+      if (!script.file || !fgets(raw, sizeof raw, script.file)) return 0;
+      script.line++;
+      char *hash = strchr(raw, '#');
+      if (hash) *hash = '\0';
+    }
+
+    char *semicolon = strchr(raw, ';');
+    if (semicolon) {
+      *semicolon = '\0';
+      snprintf(script.rest, sizeof script.rest, "%s", semicolon + 1);
+      script.has_rest = 1;
+    }
+
+    char *start = raw;
+    while (isspace((unsigned char)*start)) start++;
+    char *end = start + strlen(start);
+    while (end > start && isspace((unsigned char)end[-1])) *--end = '\0';
+    if (*start == '\0') continue;
+    snprintf(out, (size_t)out_len, "%s", start);
+    return 1;
+  }
+}
+
+/* RANDOM TRAFFIC */
+
+typedef struct {
+  int valid;
+  int rnti[4];
+  int rnti_count;
+  int nid;
+  int nrnti;
+  int size[2];
+} random_ue_t;
+
+static void random_ue(random_ue_t *ue, int index) {
+  ue->valid = 1;
+  ue->rnti_count = 1 + draw_below(4);
+  for (int r = 0; r < ue->rnti_count; r++) ue->rnti[r] = 0x0100 + index * 0x1000 + draw_below(0x0F00);
+  ue->nid = draw_below(1024);
+  ue->nrnti = draw_below(3) == 0 ? 0 : ue->rnti[0];
+  ue->size[0] = 12 + draw_below(70);
+  ue->size[1] = draw_below(3) == 0 ? 0 : 12 + draw_below(129);
+}
+
+static void emit_cfg(int index, const random_ue_t *ue) {
+  char text[HPS_CMD_TEXT_LEN];
+  char rntis[64] = "";
+  for (int r = 0; r < ue->rnti_count; r++) {
+    char one[12];
+    snprintf(one, sizeof one, "%s0x%04x", r ? "," : "", ue->rnti[r]);
+    strcat(rntis, one);
+  }
+  snprintf(text, sizeof text, "cfg ue=%d rnti=%s nid=%d sizes=%d,%d nrnti=0x%04x", index, rntis,
+           ue->nid, ue->size[0], ue->size[1], ue->nrnti);
+  hps_cmd_push_text(text);
+}
+
+static int fits(int a, int al) { return a + 24 <= 108 * al; }
+
+/* Expands one random directive into plain commands and directives. Every slot
+   gets fresh configuration for some UEs and a commit for that slot, then
+   loopback generate jobs and search jobs over their candidates and a few
+   others, then the slot's run time and the strobe. */
+static void expand_random(const hps_cmd_t *cmd) {
+  int slots = (int)hps_cmd_int(cmd, "slots", 4);
+  int first = (int)hps_cmd_int(cmd, "first", 0);
+  int ues = (int)hps_cmd_int(cmd, "ues", 4);
+  int gens = (int)hps_cmd_int(cmd, "gen", 3);
+  int searches = (int)hps_cmd_int(cmd, "search", 2);
+  int period = (int)hps_cmd_int(cmd, "period", 6000);
+  int commit = (int)hps_cmd_int(cmd, "commit", 1);
+  int abort_percent = (int)hps_cmd_int(cmd, "abort", 0);
+  if (ues < 1) ues = 1;
+  if (ues > 8) ues = 8;
+
+  random_ue_t ue[8];
+  char text[HPS_CMD_TEXT_LEN];
+  for (int u = 0; u < ues; u++) {
+    random_ue(&ue[u], u);
+    emit_cfg(u, &ue[u]);
+  }
+  snprintf(text, sizeof text, "commit slot=%d", first & 0xFFFF);
+  hps_cmd_push_text(text);
+
+  for (int i = 0; i < slots; i++) {
+    int slot = (first + i) & 0xFFFF;
+
+    /* configuration of the next slot, written before its strobe */
+    if (commit && i > 0) {
+      int changes = 1 + draw_below(2);
+      for (int c = 0; c < changes; c++) {
+        int u = draw_below(ues);
+        random_ue(&ue[u], u);
+        emit_cfg(u, &ue[u]);
+      }
+      snprintf(text, sizeof text, "commit slot=%d", slot);
+      hps_cmd_push_text(text);
+    }
+
+    /* generate jobs of this slot on disjoint CCE ranges */
+    int used[75] = {0};
+    int cand_al[16];
+    int cand_cce[16];
+    int cand_ue[16];
+    int cand_count = 0;
+    for (int g = 0; g < gens && cand_count < 16; g++) {
+      int u = draw_below(ues);
+      int size_index = (ue[u].size[1] && draw_below(2)) ? 1 : 0;
+      int a = ue[u].size[size_index];
+      int code = draw_below(5);
+      while (!fits(a, 1 << code)) code++;
+      int al = 1 << code;
+      int cce = -1;
+      for (int attempt = 0; attempt < 20 && cce < 0; attempt++) {
+        int start = draw_below(75 / al) * al;
+        int clash = 0;
+        for (int x = start; x < start + al; x++) clash |= used[x];
+        if (!clash) cce = start;
+      }
+      if (cce < 0) continue;
+      for (int x = cce; x < cce + al; x++) used[x] = 1;
+      int rnti = draw_below(8) == 0 ? 0xFFF0 + draw_below(15) : ue[u].rnti[draw_below(ue[u].rnti_count)];
+      char dci[48];
+      snprintf(dci, sizeof dci, "0x%08x%08x%08x%08x%08x", (unsigned)draw(), (unsigned)draw(),
+               (unsigned)draw(), (unsigned)draw(), (unsigned)draw());
+      snprintf(text, sizeof text, "gen slot=%d ue=%d rnti=0x%04x a=%d al=%d cce=%d dci=%s sym=%d",
+               slot, u, rnti, a, al, cce, dci, draw_below(2));
+      hps_cmd_push_text(text);
+      cand_al[cand_count] = code;
+      cand_cce[cand_count] = cce;
+      cand_ue[cand_count] = u;
+      cand_count++;
+    }
+
+    /* search jobs of this slot, run in the next one */
+    for (int s = 0; s < searches; s++) {
+      int u = cand_count && draw_below(4) ? cand_ue[draw_below(cand_count)] : draw_below(ues);
+      int list[5][8];
+      int count[5] = {0};
+      for (int c = 0; c < cand_count; c++) {
+        if (cand_ue[c] != u && draw_below(2)) continue;
+        if (count[cand_al[c]] < 8) list[cand_al[c]][count[cand_al[c]]++] = cand_cce[c];
+      }
+      int extra = draw_below(4);
+      for (int x = 0; x < extra; x++) {
+        int code = draw_below(5);
+        if (count[code] < 8) list[code][count[code]++] = draw_below(76 - (1 << code));
+      }
+      int length = snprintf(text, sizeof text, "search slot=%d ue=%d", slot, u);
+      static const char *names[5] = {"al1", "al2", "al4", "al8", "al16"};
+      for (int code = 0; code < 5; code++) {
+        if (!count[code]) continue;
+        length += snprintf(text + length, sizeof text - (size_t)length, " %s=", names[code]);
+        for (int x = 0; x < count[code]; x++)
+          length += snprintf(text + length, sizeof text - (size_t)length, "%s%d", x ? "," : "",
+                             list[code][x]);
+      }
+      hps_cmd_push_text(text);
+    }
+
+    /* an abort of the slot whose search window is open, at a random point */
+    int split = abort_percent ? 64 + draw_below(period - 128) : period / 2;
+    snprintf(text, sizeof text, "run cycles=%d", split);
+    hps_cmd_push_text(text);
+    if (abort_percent && draw_below(100) < abort_percent) {
+      snprintf(text, sizeof text, "abort slot=%d", (slot - 1) & 0xFFFF);
+      hps_cmd_push_text(text);
+    }
+    snprintf(text, sizeof text, "run cycles=%d", period - split);
+    hps_cmd_push_text(text);
+    hps_cmd_push_text("strobe");
+  }
+
+  /* close the last windows; under this load no slot may overrun */
+  snprintf(text, sizeof text, "run cycles=%d", period);
+  hps_cmd_push_text(text);
+  hps_cmd_push_text("strobe");
+  hps_cmd_push_text("run idle");
+  hps_cmd_push_text("apb read addr=0x02c expect=0");
+}
+
+int hps_cmd_next(void) {
+  char statement[HPS_CMD_TEXT_LEN];
+  for (;;) {
+    if (!next_statement(statement, sizeof statement)) {
+      memset(&script.current, 0, sizeof script.current);
+      script.current.kind = HPS_CMD_END;
+      script.current.line = script.line;
+      return HPS_CMD_END;
+    }
+    if (hps_cmd_parse(statement, script.line, &script.current, script.error,
+                      (int)sizeof script.error) != 0)
+      return HPS_CMD_ERROR;
+    if (script.current.kind == HPS_CMD_RANDOM) {
+      hps_cmd_t directive = script.current;
+      expand_random(&directive);
+      continue;
+    }
+    return script.current.kind;
+  }
+}
+
+/* ACCESS FROM THE TESTBENCH */
+
+const hps_cmd_t *hps_cmd_current(void) { return &script.current; }
+int hps_cmd_kind(void) { return script.current.kind; }
+int hps_cmd_line(void) { return script.current.line; }
+const char *hps_cmd_text(void) { return script.current.text; }
+const char *hps_cmd_error(void) { return script.error; }
+int hps_cmd_has_key(const char *key) { return hps_cmd_has(&script.current, key); }
+
+int hps_cmd_get(const char *key, int fallback) {
+  return (int)hps_cmd_int(&script.current, key, fallback);
+}
+
+int hps_cmd_count(const char *key) {
+  long long values[HPS_CMD_LIST_MAX];
+  return hps_cmd_list(&script.current, key, values, HPS_CMD_LIST_MAX);
+}
+
+int hps_cmd_item(const char *key, int index) {
+  long long values[HPS_CMD_LIST_MAX];
+  int count = hps_cmd_list(&script.current, key, values, HPS_CMD_LIST_MAX);
+  return index < count ? (int)values[index] : 0;
+}
+
+int hps_cmd_word(const char *key, int index) {
+  uint32_t words[HPS_CMD_PAYLOAD_WORDS];
+  if (hps_cmd_payload(&script.current, key, words) != 0) return 0;
+  return index >= 0 && index < HPS_CMD_PAYLOAD_WORDS ? (int)words[index] : 0;
+}
+
+int hps_cmd_snr(const char *key, int fallback) {
+  return hps_cmd_centi(&script.current, key, fallback);
+}

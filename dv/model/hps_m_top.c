@@ -1,0 +1,1990 @@
+#include "hps_m_top.h"
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hps_m_chan.h"
+#include "hps_m_cmd.h"
+#include "hps_m_gen.h"
+#include "hps_m_scl.h"
+
+/* REGISTER MAP */
+#define REG_ID 0x000
+#define REG_STATUS 0x004
+#define REG_IRQ_STATUS 0x008
+#define REG_IRQ_ENABLE 0x00C
+#define REG_SLOT 0x010
+#define REG_SLOT_LOAD 0x014
+#define REG_EPOCH 0x018
+#define REG_COMMIT 0x01C
+#define REG_ABORT 0x020
+#define REG_GAIN 0x024
+#define REG_LLR_DROP_COUNT 0x028
+#define REG_OVERRUN_COUNT 0x02C
+#define REG_LATE_COUNT 0x030
+#define REG_SEQUENCE 0x034
+#define REG_GEN_DESC 0x100
+#define REG_GEN_PUSH 0x120
+#define REG_SRCH_DESC 0x140
+#define REG_SRCH_PUSH 0x170
+#define REG_SHADOW_UE 0x400
+#define REG_ACTIVE_UE 0x600
+#define UE_STRIDE 0x20
+#define ID_VALUE 0x48505301u
+
+#define IRQ_PUSH_FULL 0x01u
+#define IRQ_LLR_DROP 0x02u
+#define IRQ_LATE_COMMIT 0x04u
+#define IRQ_OVERRUN 0x08u
+#define IRQ_ADDR_ERROR 0x10u
+#define IRQ_ALL 0x1Fu
+
+#define UE_COUNT 8
+#define UE_WORDS 5
+#define GEN_WORDS 8
+#define SRCH_WORDS 12
+#define AL_CODES 5
+#define STARTS_PER_AL 8
+#define BANK_LLRS 8192
+#define BANK_WORDS 2048
+#define CCE_COUNT 75
+#define LLRS_PER_CCE 108
+#define IMAGES 4
+#define EPOCH_HISTORY 16
+#define SLOT_HISTORY 16
+#define MESSAGES 256
+#define MESSAGE_LEN 512
+#define NOTES 64
+#define RPT_BEATS_MAX (1 + 4 * 512)
+
+/* word states of a slot image */
+#define WORD_EMPTY 0
+#define WORD_STREAM 1
+#define WORD_LOOP 2
+#define WORD_UNSURE 3
+
+static const uint32_t ue_masks[UE_WORDS] = {0x03FF00F1u, 0x0000FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+                                            0x0000FFFFu};
+static const uint32_t gen_masks[GEN_WORDS] = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
+                                              0xFFFFFFFFu, 0xFFFFFFFFu, 0x00FFFFFFu,
+                                              0x1FFFFFFFu, 0x0007FFFFu};
+static const uint32_t srch_masks[SRCH_WORDS] = {0x0007FFFFu, 0x000FFFFFu, 0x7F7F7F7Fu,
+                                                0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu,
+                                                0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu,
+                                                0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu};
+
+/* TYPES */
+
+typedef struct {
+  int valid;
+  int rnti_valid;
+  int nid;
+  int nrnti;
+  int rnti[4];
+  int size[2];
+} ue_t;
+
+typedef struct {
+  long long from;
+  long long until;
+  int status;
+} kill_t;
+
+typedef struct {
+  int is_search;
+  int seq;
+  int slot;
+  int ue;
+  uint32_t desc[SRCH_WORDS];
+  long long push_cycle;
+  int push_epoch;
+  int late;
+  long long restamp_cycle;
+  int restamp_epoch;
+  int kill_count;
+  kill_t kill[4];
+  long long dispatch_cycle;
+  long long unit_cycle;
+  int gain;
+  int unit_status;
+  int loop_applied;
+  int reported;
+  int checked;
+  int status;  /* as reported */
+  /* symbol packet */
+  int sym_beats;
+  int sym_closed;
+  int sym_truncated;
+  int16_t *sym_iq;  /* observed noisy I and Q, 2 per symbol */
+  int16_t *chan_iq; /* noisy I and Q from the noise model, 2 per symbol drawn */
+  int chan_draws;
+  /* report kept for a deferred check */
+  long long *beats;
+  int beat_count;
+} job_t;
+
+typedef struct {
+  int slot;
+  int in_use;
+  int8_t llr[BANK_LLRS];
+  uint8_t state[BANK_WORDS];
+} image_t;
+
+typedef struct {
+  int slot;
+  int used;
+  int words;
+  int8_t llr[BANK_LLRS];
+} eq_packet_t;
+
+typedef struct {
+  int key_al;
+  int key_cce;
+  int key_a;
+  uint32_t key_c_init;
+  hps_m_scl_result_t result;
+  int8_t llr[HPS_M_N_MAX];
+  hps_m_cons_t cons;
+  int cycles;  /* first reported cycle count, -1 unknown */
+} decode_t;
+
+typedef struct {
+  int rnti;
+  int al_code;
+  int cce;
+  int a;
+  int size_index;
+  int metric;
+  uint32_t payload[5];
+  int decode;  /* index into the window's decode list */
+} hit_t;
+
+typedef struct {
+  int slot;
+  int count;
+  int capacity;
+  decode_t *list;
+} window_t;
+
+typedef struct {
+  /* register file */
+  uint32_t shadow[UE_COUNT][UE_WORDS];
+  uint32_t active[2][UE_COUNT][UE_WORDS];
+  uint32_t history[EPOCH_HISTORY][UE_COUNT][UE_WORDS];
+  int history_epoch[EPOCH_HISTORY];
+  uint32_t gen_desc[GEN_WORDS];
+  uint32_t srch_desc[SRCH_WORDS];
+  uint32_t gen_raw[GEN_WORDS];  /* staging words as written, undefined bits kept */
+  uint32_t srch_raw[SRCH_WORDS];
+  int epoch;
+  int commit_armed;
+  int commit_target;
+  int slot_loaded;
+  int slot;
+  int previous_slot;
+  int slot_load_armed;
+  int slot_load_value;
+  int slot_epoch[SLOT_HISTORY];
+  int slot_epoch_tag[SLOT_HISTORY];
+  long long slot_start_cycle;
+  int gain;
+  uint32_t irq_status;
+  uint32_t irq_unsure;
+  uint32_t irq_enable;
+  uint32_t llr_drop_count;
+  int llr_drop_unsure;
+  uint32_t late_count;
+  uint32_t overrun_base;
+  long long overrun_base_cycle;
+  int gen_seq;
+  int srch_seq;
+
+  /* jobs of both queues, in push order */
+  job_t *jobs;
+  int job_count;
+  int job_capacity;
+  int gen_next;   /* first gen job without a report */
+  int srch_next;
+
+  /* LLR stream framing */
+  int llr_seen_first;
+  int llr_open;
+  int llr_slot;
+  int llr_word;
+  long long strobe_cycle;
+
+  image_t image[IMAGES];
+  eq_packet_t eq[IMAGES];
+  window_t window[IMAGES];
+
+  /* report being received */
+  long long rpt[RPT_BEATS_MAX];
+  int rpt_count;
+
+  /* symbol packet being received */
+  int sym_job;
+
+  uint64_t random_state;
+  FILE *noise_file;
+  hps_m_chan_t chan;  /* noise source, one draw per symbol beat hps_chan accepts */
+  int chan_known;     /* every draw since reset was seen */
+
+  char message[MESSAGES][MESSAGE_LEN];
+  int message_head;
+  int message_count;
+  int errors;
+  int checks;
+  char note[NOTES][MESSAGE_LEN];
+  int note_count;
+} model_t;
+
+static model_t *top;
+
+/* run totals, kept across port resets */
+static int total_status[2][8];
+static int total_hits;
+static int total_truncated;
+static int total_loop_checks;
+static int total_metric_checks;
+
+static void judge_ready(void);
+
+/* MESSAGES */
+
+static void fail(const char *format, ...) {
+  top->errors++;
+  if (top->message_count == MESSAGES) return;
+  int index = (top->message_head + top->message_count) % MESSAGES;
+  va_list args;
+  va_start(args, format);
+  vsnprintf(top->message[index], MESSAGE_LEN, format, args);
+  va_end(args);
+  top->message_count++;
+}
+
+static void note(const char *format, ...) {
+  if (top->note_count == NOTES) return;
+  va_list args;
+  va_start(args, format);
+  vsnprintf(top->note[top->note_count], MESSAGE_LEN, format, args);
+  va_end(args);
+  top->note_count++;
+}
+
+static void check(int condition, const char *format, ...) {
+  top->checks++;
+  if (condition) return;
+  top->errors++;
+  if (top->message_count == MESSAGES) return;
+  int index = (top->message_head + top->message_count) % MESSAGES;
+  va_list args;
+  va_start(args, format);
+  vsnprintf(top->message[index], MESSAGE_LEN, format, args);
+  va_end(args);
+  top->message_count++;
+}
+
+const char *hps_top_message(void) {
+  static char out[MESSAGE_LEN];
+  if (!top || top->message_count == 0) return "";
+  snprintf(out, sizeof out, "%s", top->message[top->message_head]);
+  top->message_head = (top->message_head + 1) % MESSAGES;
+  top->message_count--;
+  return out;
+}
+
+int hps_top_errors(void) { return top ? top->errors : 0; }
+int hps_top_checks(void) { return top ? top->checks : 0; }
+int hps_top_note_count(void) { return top ? top->note_count : 0; }
+const char *hps_top_note(int index) {
+  return top && index >= 0 && index < top->note_count ? top->note[index] : "";
+}
+
+/* SMALL HELPERS */
+
+static int slot_diff(int a, int b) { return (int16_t)(uint16_t)(a - b); }
+
+static uint64_t draw(void) {
+  uint64_t z = (top->random_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static double gaussian(void) {
+  double u1 = ((double)(draw() >> 11) + 1.0) / 9007199254740993.0;
+  double u2 = (double)(draw() >> 11) / 9007199254740992.0;
+  return sqrt(-2.0 * log(u1)) * cos(6.283185307179586 * u2);
+}
+
+static ue_t ue_decode(const uint32_t *words) {
+  ue_t ue;
+  ue.valid = (int)(words[0] & 1u);
+  ue.rnti_valid = (int)((words[0] >> 4) & 0xFu);
+  ue.nid = (int)((words[0] >> 16) & 0x3FFu);
+  ue.nrnti = (int)(words[1] & 0xFFFFu);
+  ue.rnti[0] = (int)(words[2] & 0xFFFFu);
+  ue.rnti[1] = (int)(words[2] >> 16);
+  ue.rnti[2] = (int)(words[3] & 0xFFFFu);
+  ue.rnti[3] = (int)(words[3] >> 16);
+  ue.size[0] = (int)(words[4] & 0xFFu);
+  ue.size[1] = (int)((words[4] >> 8) & 0xFFu);
+  return ue;
+}
+
+static int history_index(int epoch) {
+  for (int i = 0; i < EPOCH_HISTORY; i++)
+    if (top->history_epoch[i] == epoch) return i;
+  return -1;
+}
+
+static ue_t ue_of_epoch(int epoch, int ue) {
+  int index = history_index(epoch);
+  if (index < 0) {
+    fail("model: configuration of epoch %d is no longer held", epoch);
+    index = 0;
+  }
+  return ue_decode(top->history[index][ue]);
+}
+
+static int epoch_of_slot(int slot) {
+  int index = slot & (SLOT_HISTORY - 1);
+  return top->slot_epoch_tag[index] == slot ? top->slot_epoch[index] : -1;
+}
+
+/* GENERATE DESCRIPTOR FIELDS */
+
+static int gen_a(const job_t *job) { return (int)((job->desc[5] >> 16) & 0xFFu); }
+static int gen_rnti(const job_t *job) { return (int)(job->desc[6] & 0xFFFFu); }
+static int gen_al_code(const job_t *job) { return (int)((job->desc[6] >> 19) & 7u); }
+static int gen_cce(const job_t *job) { return (int)((job->desc[6] >> 22) & 0x7Fu); }
+static int gen_snr(const job_t *job) { return (int16_t)(job->desc[7] & 0xFFFFu); }
+static int gen_noise_off(const job_t *job) { return (int)((job->desc[7] >> 16) & 1u); }
+static int gen_loop(const job_t *job) { return (int)((job->desc[7] >> 17) & 1u); }
+static int gen_sym(const job_t *job) { return (int)((job->desc[7] >> 18) & 1u); }
+
+static int gen_descriptor_ok(const job_t *job) {
+  int a = gen_a(job);
+  int code = gen_al_code(job);
+  if (a < 12 || a > 140 || code > 4) return 0;
+  int al = 1 << code;
+  if (a + 24 > LLRS_PER_CCE * al) return 0;
+  if (gen_cce(job) + al > CCE_COUNT) return 0;
+  return 1;
+}
+
+static int srch_count(const job_t *job, int code) {
+  int count = (int)((job->desc[1] >> (4 * code)) & 0xFu);
+  return count > STARTS_PER_AL ? STARTS_PER_AL : count;
+}
+
+static int srch_start(const job_t *job, int code, int index) {
+  uint32_t word = job->desc[2 + 2 * code + index / 4];
+  return (int)((word >> (8 * (index % 4))) & 0x7Fu);
+}
+
+/* INIT AND RESET */
+
+static void clear_state(void) {
+  uint64_t random_state = top->random_state;
+  FILE *noise_file = top->noise_file;
+  for (int i = 0; i < top->job_count; i++) {
+    free(top->jobs[i].sym_iq);
+    free(top->jobs[i].chan_iq);
+    free(top->jobs[i].beats);
+  }
+  free(top->jobs);
+  for (int i = 0; i < IMAGES; i++) free(top->window[i].list);
+
+  char message[MESSAGES][MESSAGE_LEN];
+  int head = top->message_head;
+  int count = top->message_count;
+  int errors = top->errors;
+  int checks = top->checks;
+  char note_text[NOTES][MESSAGE_LEN];
+  int notes = top->note_count;
+  memcpy(message, top->message, sizeof message);
+  memcpy(note_text, top->note, sizeof note_text);
+
+  eq_packet_t eq[IMAGES];
+  memcpy(eq, top->eq, sizeof eq);
+
+  memset(top, 0, sizeof(*top));
+  top->random_state = random_state;
+  top->noise_file = noise_file;
+  memcpy(top->message, message, sizeof message);
+  memcpy(top->note, note_text, sizeof note_text);
+  memcpy(top->eq, eq, sizeof eq);
+  top->message_head = head;
+  top->message_count = count;
+  top->errors = errors;
+  top->checks = checks;
+  top->note_count = notes;
+
+  top->gain = 0x00F8;
+  hps_m_chan_reset(&top->chan);
+  top->chan_known = 1;
+  for (int i = 0; i < EPOCH_HISTORY; i++) top->history_epoch[i] = -1;
+  top->history_epoch[0] = 0;
+  for (int i = 0; i < SLOT_HISTORY; i++) top->slot_epoch_tag[i] = -1;
+  top->sym_job = -1;
+  top->overrun_base_cycle = -1;
+  top->strobe_cycle = -1000000;
+  for (int i = 0; i < IMAGES; i++) top->image[i].slot = -1;
+}
+
+void hps_top_init(int seed) {
+  if (!top) top = (model_t *)calloc(1, sizeof(model_t));
+  memset(total_status, 0, sizeof total_status);
+  total_hits = 0;
+  total_truncated = 0;
+  total_loop_checks = 0;
+  total_metric_checks = 0;
+  top->random_state = 0xA5A5000000000000ull ^ (uint64_t)(uint32_t)seed;
+  for (int i = 0; i < IMAGES; i++) top->eq[i].used = 0;
+  clear_state();
+}
+
+void hps_top_reset(long long cycle) {
+  note("port reset at cycle %lld", cycle);
+  for (int i = 0; i < top->job_count; i++)
+    if (!top->jobs[i].reported) note("job %s seq %d of slot %d ended by the port reset",
+                                     top->jobs[i].is_search ? "search" : "gen", top->jobs[i].seq,
+                                     top->jobs[i].slot);
+  clear_state();
+}
+
+/* SLOT IMAGES: bank contents of one slot */
+
+static image_t *image_of(int slot) {
+  for (int i = 0; i < IMAGES; i++)
+    if (top->image[i].in_use && top->image[i].slot == slot) return &top->image[i];
+  return NULL;
+}
+
+static image_t *image_start(int slot) {
+  image_t *image = &top->image[slot & (IMAGES - 1)];
+  memset(image, 0, sizeof(*image));
+  image->slot = slot;
+  image->in_use = 1;
+  return image;
+}
+
+static void image_write(image_t *image, int word, const int8_t *llr, int source) {
+  if (!image || word < 0 || word >= BANK_WORDS) return;
+  uint8_t old = image->state[word];
+  memcpy(&image->llr[4 * word], llr, 4);
+  if (old == WORD_UNSURE || (old != WORD_EMPTY && old != source))
+    image->state[word] = WORD_UNSURE;
+  else
+    image->state[word] = (uint8_t)source;
+}
+
+static void image_unsure(image_t *image, int first_word, int last_word) {
+  if (!image) return;
+  for (int w = first_word; w <= last_word && w < BANK_WORDS; w++)
+    if (w >= 0) image->state[w] = WORD_UNSURE;
+}
+
+/* KILL AND STATUS RULES */
+
+static void add_kill(job_t *job, long long from, long long until, int status) {
+  if (job->late || job->kill_count == 4) return;
+  job->kill[job->kill_count].from = from;
+  job->kill[job->kill_count].until = until;
+  job->kill[job->kill_count].status = status;
+  job->kill_count++;
+}
+
+/* Epochs the job may report: the push epoch, or the epoch of its slot when
+   the strobe that began the slot restamped it while still queued. */
+static int epoch_choices(const job_t *job, int *epochs) {
+  if (job->restamp_cycle < 0) {
+    epochs[0] = job->push_epoch;
+    return 1;
+  }
+  long long d = job->dispatch_cycle;
+  if (d >= 0 && d < job->restamp_cycle) {
+    epochs[0] = job->push_epoch;
+    return 1;
+  }
+  if (d >= job->restamp_cycle + HPS_TOP_STROBE_HOLD) {
+    epochs[0] = job->restamp_epoch;
+    return 1;
+  }
+  epochs[0] = job->restamp_epoch;
+  if (job->push_epoch == job->restamp_epoch) return 1;
+  epochs[1] = job->push_epoch;
+  return 2;
+}
+
+/* Status if nothing kills the job, for one epoch */
+static int base_status(const job_t *job, int epoch) {
+  if (job->late) return HPS_TOP_LATE;
+  ue_t ue = ue_of_epoch(epoch, job->ue);
+  if (!ue.valid) return HPS_TOP_INVALID;
+  if (!job->is_search && !gen_descriptor_ok(job)) return HPS_TOP_INVALID;
+  return HPS_TOP_OK;
+}
+
+/* Bit mask of the statuses the job may report. A kill takes effect somewhere
+   in [from, until]; the job is past its reach once its report was offered
+   (or, for a job rejected at dispatch, once it was dispatched). */
+static unsigned status_choices(const job_t *job, int epoch) {
+  int base = base_status(job, epoch);
+  if (base == HPS_TOP_LATE) return 1u << HPS_TOP_LATE;
+  long long decisive = base == HPS_TOP_INVALID ? job->dispatch_cycle : job->unit_cycle;
+  if (decisive < 0) decisive = job->unit_cycle;
+  if (decisive < 0) decisive = 0x7FFFFFFFFFFFFFFFll;
+
+  unsigned allowed = 0;
+  for (int k = 0; k < job->kill_count; k++) {
+    const kill_t *kill = &job->kill[k];
+    if (decisive > kill->until) return allowed | (1u << kill->status);
+    if (decisive >= kill->from) allowed |= 1u << kill->status;
+  }
+  return allowed | (1u << base);
+}
+
+/* REGISTER FILE */
+
+static uint32_t strobe_mask(int strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++)
+    if (strb & (1 << b)) mask |= 0xFFu << (8 * b);
+  return mask;
+}
+
+static void rw_write(uint32_t *reg, uint32_t data, int strb, uint32_t mask) {
+  uint32_t bytes = strobe_mask(strb) & mask;
+  *reg = (*reg & ~bytes) | (data & bytes);
+}
+
+/* A job that has not been dispatched may sit in the dispatch register once its
+   window is open or it is a token; one whose window is still ahead cannot. */
+static int may_be_dispatching(const job_t *job) {
+  if (job->late || job->kill_count) return 1;
+  if (!top->slot_loaded) return 0;
+  int d = slot_diff(job->slot, top->slot);
+  return job->is_search ? d < 0 : d <= 0;
+}
+
+static int queued_jobs(int is_search, int *low) {
+  int pushed = 0;
+  int dispatched = 0;
+  const job_t *head = NULL;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *job = &top->jobs[i];
+    if (job->is_search != is_search) continue;
+    pushed++;
+    if (job->dispatch_cycle >= 0 || job->reported)
+      dispatched++;
+    else if (!head)
+      head = job;
+  }
+  int high = pushed - dispatched;
+  *low = high > 0 && head && may_be_dispatching(head) ? high - 1 : high;
+  return high;
+}
+
+static uint32_t overrun_count_range(uint32_t *high) {
+  uint32_t low = top->overrun_base;
+  *high = low;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *job = &top->jobs[i];
+    int hit = 0;
+    int maybe = 0;
+    for (int k = 0; k < job->kill_count; k++) {
+      if (job->kill[k].status != HPS_TOP_OVERRUN) continue;
+      if (job->kill[k].from <= top->overrun_base_cycle) continue;
+      if (job->reported) {
+        hit = job->status == HPS_TOP_OVERRUN;
+      } else {
+        int epochs[2];
+        epoch_choices(job, epochs);
+        unsigned allowed = status_choices(job, epochs[0]);
+        if (allowed == (1u << HPS_TOP_OVERRUN))
+          hit = 1;
+        else if (allowed & (1u << HPS_TOP_OVERRUN))
+          maybe = 1;
+      }
+    }
+    if (hit) low++;
+    if (hit || maybe) (*high)++;
+  }
+  return low;
+}
+
+static int push_job(int is_search, long long cycle, int pslverr) {
+  int low = 0;
+  int high = queued_jobs(is_search, &low);
+  if (low >= HPS_TOP_QUEUE_DEPTH) {
+    check(pslverr, "push to a full %s queue (%d queued) completed without pslverr",
+          is_search ? "search" : "generate", low);
+  } else if (high < HPS_TOP_QUEUE_DEPTH) {
+    check(!pslverr, "%s push with %d queued got pslverr", is_search ? "search" : "generate",
+          high);
+  }
+  if (pslverr) {
+    top->irq_status |= IRQ_PUSH_FULL;
+    return 0;
+  }
+
+  if (top->job_count == top->job_capacity) {
+    top->job_capacity = top->job_capacity ? 2 * top->job_capacity : 256;
+    top->jobs = (job_t *)realloc(top->jobs, sizeof(job_t) * (size_t)top->job_capacity);
+  }
+  job_t *job = &top->jobs[top->job_count++];
+  memset(job, 0, sizeof(*job));
+  job->is_search = is_search;
+  job->push_cycle = cycle;
+  job->dispatch_cycle = -1;
+  job->unit_cycle = -1;
+  job->restamp_cycle = -1;
+  job->gain = top->gain;
+  if (is_search) {
+    memcpy(job->desc, top->srch_desc, sizeof top->srch_desc);
+    job->slot = (int)(job->desc[0] & 0xFFFFu);
+    job->ue = (int)((job->desc[0] >> 16) & 7u);
+    job->seq = top->srch_seq;
+    top->srch_seq = (top->srch_seq + 1) & 0xFF;
+  } else {
+    memcpy(job->desc, top->gen_desc, sizeof top->gen_desc);
+    job->slot = (int)(job->desc[5] & 0xFFFFu);
+    job->ue = (int)((job->desc[6] >> 16) & 7u);
+    job->seq = top->gen_seq;
+    top->gen_seq = (top->gen_seq + 1) & 0xFF;
+  }
+
+  /* window rules at the push */
+  int restamp = 1;
+  job->push_epoch = top->epoch;
+  if (top->slot_loaded) {
+    int d = slot_diff(job->slot, top->slot);
+    int closed = is_search ? d < -1 : d < 0;
+    if (closed) {
+      job->late = 1;
+      restamp = 0;
+      if (top->late_count != 0xFFFFFFFFu) top->late_count++;
+    } else if (d == 0) {
+      restamp = 0;
+    } else if (d == -1) {
+      int previous = epoch_of_slot((job->slot) & 0xFFFF);
+      job->push_epoch = previous >= 0 ? previous : top->epoch;
+      restamp = 0;
+    }
+  }
+  job->restamp_cycle = restamp ? -2 : -1; /* -2: waiting for its slot */
+  return 1;
+}
+
+static void apply_abort(int slot, long long start, long long end) {
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *job = &top->jobs[i];
+    if (job->slot != slot || job->push_cycle >= end) continue;
+    add_kill(job, start, end + HPS_TOP_KILL_SLACK, HPS_TOP_ABORTED);
+  }
+}
+
+static uint32_t reg_read(int addr, int *error) {
+  *error = 0;
+  if (addr >= REG_SHADOW_UE && addr < REG_SHADOW_UE + UE_COUNT * UE_STRIDE &&
+      (addr & (UE_STRIDE - 1)) < 4 * UE_WORDS)
+    return top->shadow[(addr - REG_SHADOW_UE) / UE_STRIDE][(addr & (UE_STRIDE - 1)) / 4];
+  if (addr >= REG_ACTIVE_UE && addr < REG_ACTIVE_UE + UE_COUNT * UE_STRIDE &&
+      (addr & (UE_STRIDE - 1)) < 4 * UE_WORDS)
+    return top->active[top->epoch & 1][(addr - REG_ACTIVE_UE) / UE_STRIDE]
+                      [(addr & (UE_STRIDE - 1)) / 4];
+  if (addr >= REG_GEN_DESC && addr < REG_GEN_DESC + 4 * GEN_WORDS)
+    return top->gen_desc[(addr - REG_GEN_DESC) / 4];
+  if (addr >= REG_SRCH_DESC && addr < REG_SRCH_DESC + 4 * SRCH_WORDS)
+    return top->srch_desc[(addr - REG_SRCH_DESC) / 4];
+  switch (addr) {
+    case REG_ID: return ID_VALUE;
+    case REG_IRQ_STATUS: return top->irq_status;
+    case REG_IRQ_ENABLE: return top->irq_enable;
+    case REG_SLOT: return top->slot_loaded ? (uint32_t)top->slot : 0u;
+    case REG_SLOT_LOAD:
+      return (uint32_t)top->slot_load_value | (top->slot_load_armed ? 0x80000000u : 0u);
+    case REG_EPOCH: return (uint32_t)top->epoch;
+    case REG_COMMIT:
+      return (uint32_t)top->commit_target | (top->commit_armed ? 0x80000000u : 0u);
+    case REG_GAIN: return (uint32_t)top->gain;
+    case REG_LLR_DROP_COUNT: return top->llr_drop_count;
+    case REG_LATE_COUNT: return top->late_count;
+    case REG_SEQUENCE: return (uint32_t)(top->gen_seq | (top->srch_seq << 8));
+    case REG_STATUS:
+    case REG_OVERRUN_COUNT:
+    case REG_ABORT:
+    case REG_GEN_PUSH:
+    case REG_SRCH_PUSH: return 0;
+    default: *error = 1; return 0;
+  }
+}
+
+int hps_top_apb(long long start, long long end, int write, int addr, int data, int strb,
+                int pslverr, int prdata) {
+  int errors = top->errors;
+  addr &= 0xFFC;
+  uint32_t value = (uint32_t)data;
+  int error = 0;
+  uint32_t expected = reg_read(addr, &error);
+
+  if (!write) {
+    check(pslverr == error, "read of 0x%03x: pslverr %d, expected %d", addr, pslverr, error);
+    if (error) {
+      top->irq_status |= IRQ_ADDR_ERROR;
+      return top->errors - errors;
+    }
+    uint32_t got = (uint32_t)prdata;
+    if (addr == REG_STATUS) {
+      int gen_low, srch_low;
+      int gen_high = queued_jobs(0, &gen_low);
+      int srch_high = queued_jobs(1, &srch_low);
+      int gen_count = (int)(got & 0x7Fu);
+      int srch_count = (int)((got >> 8) & 0x7Fu);
+      uint32_t flags = (top->commit_armed ? 1u << 16 : 0u) | (top->slot_loaded ? 1u << 17 : 0u) |
+                       (top->slot_load_armed ? 1u << 18 : 0u);
+      check(gen_count >= gen_low && gen_count <= gen_high,
+            "STATUS.GEN_COUNT %d outside %d..%d", gen_count, gen_low, gen_high);
+      check(srch_count >= srch_low && srch_count <= srch_high,
+            "STATUS.SRCH_COUNT %d outside %d..%d", srch_count, srch_low, srch_high);
+      check((got & 0xFFFF8080u) == flags, "STATUS flags 0x%08x, expected 0x%08x",
+            got & 0xFFFF8080u, flags);
+    } else if (addr == REG_OVERRUN_COUNT) {
+      uint32_t high;
+      uint32_t low = overrun_count_range(&high);
+      check(got >= low && got <= high, "OVERRUN_COUNT %u outside %u..%u", got, low, high);
+    } else if (addr == REG_IRQ_STATUS) {
+      uint32_t sure = ~top->irq_unsure & IRQ_ALL;
+      check((got & sure) == (top->irq_status & sure) && (got & ~IRQ_ALL) == 0,
+            "IRQ_STATUS 0x%02x, expected 0x%02x in bits 0x%02x", got, top->irq_status, sure);
+      top->irq_status = got & IRQ_ALL;
+      top->irq_unsure = 0;
+    } else if (addr == REG_LLR_DROP_COUNT && top->llr_drop_unsure) {
+      check(got >= top->llr_drop_count && got <= top->llr_drop_count + (uint32_t)top->llr_drop_unsure,
+            "LLR_DROP_COUNT %u outside %u..%u", got, top->llr_drop_count,
+            top->llr_drop_count + (uint32_t)top->llr_drop_unsure);
+      top->llr_drop_count = got;
+      top->llr_drop_unsure = 0;
+    } else if (addr >= REG_GEN_DESC && addr < REG_GEN_DESC + 4 * GEN_WORDS) {
+      uint32_t raw = top->gen_raw[(addr - REG_GEN_DESC) / 4];
+      check(got == expected || got == raw,
+            "read of 0x%03x returned 0x%08x, expected 0x%08x (fields) or 0x%08x (as written)",
+            addr, got, expected, raw);
+    } else if (addr >= REG_SRCH_DESC && addr < REG_SRCH_DESC + 4 * SRCH_WORDS) {
+      uint32_t raw = top->srch_raw[(addr - REG_SRCH_DESC) / 4];
+      check(got == expected || got == raw,
+            "read of 0x%03x returned 0x%08x, expected 0x%08x (fields) or 0x%08x (as written)",
+            addr, got, expected, raw);
+    } else {
+      check(got == expected, "read of 0x%03x returned 0x%08x, expected 0x%08x", addr, got,
+            expected);
+    }
+    return top->errors - errors;
+  }
+
+  /* writes */
+  if (addr >= REG_SHADOW_UE && addr < REG_SHADOW_UE + UE_COUNT * UE_STRIDE &&
+      (addr & (UE_STRIDE - 1)) < 4 * UE_WORDS) {
+    int word = (addr & (UE_STRIDE - 1)) / 4;
+    rw_write(&top->shadow[(addr - REG_SHADOW_UE) / UE_STRIDE][word], value, strb, ue_masks[word]);
+  } else if (addr >= REG_GEN_DESC && addr < REG_GEN_DESC + 4 * GEN_WORDS) {
+    int word = (addr - REG_GEN_DESC) / 4;
+    rw_write(&top->gen_desc[word], value, strb, gen_masks[word]);
+    rw_write(&top->gen_raw[word], value, strb, 0xFFFFFFFFu);
+  } else if (addr >= REG_SRCH_DESC && addr < REG_SRCH_DESC + 4 * SRCH_WORDS) {
+    int word = (addr - REG_SRCH_DESC) / 4;
+    rw_write(&top->srch_desc[word], value, strb, srch_masks[word]);
+    rw_write(&top->srch_raw[word], value, strb, 0xFFFFFFFFu);
+  } else if (addr == REG_IRQ_STATUS) {
+    uint32_t clear = value & strobe_mask(strb) & IRQ_ALL;
+    top->irq_status &= ~clear;
+    top->irq_unsure &= ~clear;
+  } else if (addr == REG_IRQ_ENABLE) {
+    rw_write(&top->irq_enable, value, strb, IRQ_ALL);
+  } else if (addr == REG_SLOT_LOAD) {
+    uint32_t reg = (uint32_t)top->slot_load_value | (top->slot_load_armed ? 0x80000000u : 0u);
+    rw_write(&reg, value, strb, 0x8000FFFFu);
+    top->slot_load_value = (int)(reg & 0xFFFFu);
+    top->slot_load_armed = (int)(reg >> 31);
+  } else if (addr == REG_COMMIT) {
+    uint32_t reg = (uint32_t)top->commit_target;
+    rw_write(&reg, value, strb, 0xFFFFu);
+    top->commit_target = (int)reg;
+    top->commit_armed = 1;
+  } else if (addr == REG_ABORT) {
+    apply_abort((int)(value & 0xFFFFu), start, end);
+  } else if (addr == REG_GAIN) {
+    uint32_t reg = (uint32_t)top->gain;
+    rw_write(&reg, value, strb, 0xFFFFu);
+    top->gain = (int)reg;
+  } else if (addr == REG_LLR_DROP_COUNT) {
+    rw_write(&top->llr_drop_count, value, strb, 0xFFFFFFFFu);
+    top->llr_drop_unsure = 0;
+  } else if (addr == REG_OVERRUN_COUNT) {
+    uint32_t high;
+    uint32_t reg = overrun_count_range(&high);
+    rw_write(&reg, value, strb, 0xFFFFFFFFu);
+    top->overrun_base = reg;
+    top->overrun_base_cycle = end;
+  } else if (addr == REG_LATE_COUNT) {
+    rw_write(&top->late_count, value, strb, 0xFFFFFFFFu);
+  } else if (addr == REG_GEN_PUSH) {
+    push_job(0, end, pslverr);
+    return top->errors - errors;
+  } else if (addr == REG_SRCH_PUSH) {
+    push_job(1, end, pslverr);
+    return top->errors - errors;
+  }
+  check(pslverr == error, "write of 0x%03x: pslverr %d, expected %d", addr, pslverr, error);
+  if (error) top->irq_status |= IRQ_ADDR_ERROR;
+  return top->errors - errors;
+}
+
+/* STROBE */
+
+void hps_top_strobe(long long cycle) {
+  if (!top->slot_loaded && !top->slot_load_armed) return;
+  int previous_epoch = top->epoch;
+  int slot = top->slot_load_armed ? top->slot_load_value : ((top->slot + 1) & 0xFFFF);
+  if (top->slot_loaded) {
+    int index = top->slot & (SLOT_HISTORY - 1);
+    top->slot_epoch_tag[index] = top->slot;
+    top->slot_epoch[index] = previous_epoch;
+  }
+  top->previous_slot = top->slot_loaded ? top->slot : -1;
+  top->slot_load_armed = 0;
+  top->slot_loaded = 1;
+  top->slot = slot;
+  top->strobe_cycle = cycle;
+
+  /* commit */
+  if (top->commit_armed && slot_diff(slot, top->commit_target) >= 0) {
+    if (slot_diff(slot, top->commit_target) > 0) top->irq_status |= IRQ_LATE_COMMIT;
+    top->epoch = (top->epoch + 1) & 0xFFFF;
+    memcpy(top->active[top->epoch & 1], top->shadow, sizeof top->shadow);
+    int index = top->epoch & (EPOCH_HISTORY - 1);
+    memcpy(top->history[index], top->shadow, sizeof top->shadow);
+    top->history_epoch[index] = top->epoch;
+    top->commit_armed = 0;
+  }
+  int index = slot & (SLOT_HISTORY - 1);
+  top->slot_epoch_tag[index] = slot;
+  top->slot_epoch[index] = top->epoch;
+
+  /* overrun, restamp */
+  long long until = cycle + HPS_TOP_STROBE_HOLD - 1;
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *job = &top->jobs[i];
+    int d = slot_diff(job->slot, slot);
+    if (job->is_search ? d < -1 : d < 0) {
+      int before = job->kill_count;
+      add_kill(job, cycle, until, HPS_TOP_OVERRUN);
+      if (job->kill_count > before && !job->reported && job->unit_cycle < 0) {
+        if (before == 0 && job->dispatch_cycle < 0)
+          top->irq_status |= IRQ_OVERRUN;
+        else
+          top->irq_unsure |= IRQ_OVERRUN;
+      }
+    }
+    if (d == 0 && job->restamp_cycle == -2) {
+      job->restamp_cycle = cycle;
+      job->restamp_epoch = top->epoch;
+    }
+  }
+
+  image_start(slot);
+  (void)previous_epoch;
+}
+
+/* LLR STREAM */
+
+static void llr_drop(long long cycle, int unsure) {
+  (void)cycle;
+  if (unsure) {
+    top->llr_drop_unsure++;
+    top->irq_unsure |= IRQ_LLR_DROP;
+    return;
+  }
+  if (top->llr_drop_count != 0xFFFFFFFFu) top->llr_drop_count++;
+  top->irq_status |= IRQ_LLR_DROP;
+}
+
+int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
+  int errors = top->errors;
+  int first = (tuser >> 16) & 1;
+  int tag = tuser & 0xFFFF;
+  int8_t llr[4];
+  for (int j = 0; j < 4; j++) {
+    int value = (tdata >> (8 * j)) & 0x3F;
+    llr[j] = (int8_t)(value >= 32 ? value - 64 : value);
+  }
+
+  if (first) {
+    top->llr_seen_first = 1;
+    top->llr_open = 1;
+    top->llr_slot = tag;
+    top->llr_word = 0;
+  }
+  if (!top->llr_seen_first || !top->slot_loaded || !top->llr_open) {
+    llr_drop(cycle, 0);
+    return top->errors - errors;
+  }
+
+  int word = top->llr_word++;
+  if (tlast) top->llr_open = 0;
+
+  /* beats accepted during strobe processing still belong to the old slot,
+     which the model holds as the previous one */
+  int in_hold = cycle < top->strobe_cycle + HPS_TOP_STROBE_HOLD;
+  int current = top->slot;
+  int d = slot_diff(top->llr_slot, current);
+  if (in_hold) {
+    int old = top->previous_slot;
+    if (top->llr_slot == old) {
+      image_t *image = image_of(old);
+      if (word < BANK_WORDS) {
+        image_write(image, word, llr, WORD_STREAM);
+        image_unsure(image, word, word);
+      }
+      llr_drop(cycle, 1);
+      return top->errors - errors;
+    }
+    if (d == 0) {
+      image_t *image = image_of(current);
+      if (word < BANK_WORDS) {
+        image_write(image, word, llr, WORD_STREAM);
+        image_unsure(image, word, word);
+      }
+      return top->errors - errors;
+    }
+  }
+
+  if (d > 0) {
+    check(0, "LLR beat of future slot %d accepted in slot %d at cycle %lld", top->llr_slot,
+          current, cycle);
+    return top->errors - errors;
+  }
+  if (d < 0 || word >= BANK_WORDS) {
+    llr_drop(cycle, 0);
+    return top->errors - errors;
+  }
+  image_write(image_of(current), word, llr, WORD_STREAM);
+  return top->errors - errors;
+}
+
+/* PIPELINE EVENTS FROM THE MONITORS */
+
+static job_t *find_job(int is_search, int seq, int need_unreported) {
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *job = &top->jobs[i];
+    if (job->is_search != is_search || job->seq != seq) continue;
+    if (need_unreported && job->reported) continue;
+    return job;
+  }
+  return NULL;
+}
+
+void hps_top_dispatch(int is_search, int seq, long long cycle) {
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *job = &top->jobs[i];
+    if (job->is_search == is_search && job->seq == seq && job->dispatch_cycle < 0 &&
+        !job->reported) {
+      job->dispatch_cycle = cycle;
+      job->gain = top->gain;
+      return;
+    }
+  }
+  fail("dispatch of %s seq %d at cycle %lld matches no queued job", is_search ? "search" : "gen",
+       seq, cycle);
+}
+
+static void try_loopback(job_t *job, int status);
+
+void hps_top_unit_report(int is_search, int seq, int status, long long cycle) {
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *job = &top->jobs[i];
+    if (job->is_search == is_search && job->seq == seq && job->unit_cycle < 0 && !job->reported) {
+      job->unit_cycle = cycle;
+      job->unit_status = status;
+      if (!is_search) try_loopback(job, status);
+      return;
+    }
+  }
+}
+
+/* GENERATE JOB EXPECTATIONS */
+
+static int gen_encode(const job_t *job, int epoch, hps_m_dci_t *dci);
+static int job_epoch(const job_t *job);
+
+/* A symbol beat accepted by hps_chan: one draw of the noise source */
+void hps_top_chan_beat(int seq, int index, long long cycle) {
+  job_t *job = NULL;
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *candidate = &top->jobs[i];
+    if (!candidate->is_search && candidate->seq == seq && !candidate->reported &&
+        candidate->dispatch_cycle >= 0 && candidate->chan_draws == index) {
+      job = candidate;
+      break;
+    }
+  }
+  int16_t x[2] = {0, 0};
+  int16_t y[2];
+  hps_m_chan_sigma_t sigma;
+  if (!job || !gen_descriptor_ok(job)) {
+    fail("hps_chan took symbol %d of gen seq %d at cycle %lld, which the model cannot place",
+         index, seq, cycle);
+    hps_m_chan_sigma(0, &sigma);
+    hps_m_chan_symbol(&top->chan, &sigma, 1, x, y);
+    top->chan_known = 0;
+    return;
+  }
+  int E = LLRS_PER_CCE << gen_al_code(job);
+  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
+  if (gen_encode(job, job_epoch(job), dci) == 0 && index < E / 2) {
+    x[0] = dci->iq[2 * index];
+    x[1] = dci->iq[2 * index + 1];
+  }
+  free(dci);
+  hps_m_chan_sigma(gen_snr(job), &sigma);
+  hps_m_chan_symbol(&top->chan, &sigma, gen_noise_off(job), x, y);
+  if (!job->chan_iq) job->chan_iq = (int16_t *)calloc((size_t)E, sizeof(int16_t));
+  if (index < E / 2 && top->chan_known) {
+    job->chan_iq[2 * index] = y[0];
+    job->chan_iq[2 * index + 1] = y[1];
+  }
+  job->chan_draws++;
+}
+
+static int gen_encode(const job_t *job, int epoch, hps_m_dci_t *dci) {
+  ue_t ue = ue_of_epoch(epoch, job->ue);
+  uint8_t payload[HPS_M_A_MAX];
+  hps_m_payload_from_words(job->desc, gen_a(job), payload);
+  return hps_m_encode_dci(payload, gen_a(job), (uint16_t)gen_rnti(job), (uint16_t)ue.nrnti,
+                          (uint16_t)ue.nid, 1 << gen_al_code(job), dci);
+}
+
+static int job_epoch(const job_t *job) {
+  int epochs[2];
+  epoch_choices(job, epochs);
+  return epochs[0];
+}
+
+int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast) {
+  int errors = top->errors;
+  int seq = tuser & 0xFF;
+  int truncated = (tuser >> 8) & 1;
+
+  job_t *job = top->sym_job >= 0 ? &top->jobs[top->sym_job] : NULL;
+  if (!job || job->sym_closed) {
+    job = NULL;
+    for (int i = 0; i < top->job_count; i++) {
+      job_t *candidate = &top->jobs[i];
+      if (candidate->is_search || candidate->seq != seq || candidate->sym_beats ||
+          candidate->sym_closed || candidate->reported)
+        continue;
+      job = candidate;
+      top->sym_job = i;
+      break;
+    }
+    if (!job) {
+      fail("symbol beat with sequence %d at cycle %lld belongs to no generate job", seq, cycle);
+      return top->errors - errors;
+    }
+    check(gen_sym(job), "gen seq %d sent symbols without SYM_OUT", seq);
+    check(!job->late, "gen seq %d sent symbols although LATE", seq);
+  }
+  check(job->seq == seq, "symbol beat with sequence %d inside the packet of seq %d", seq,
+        job->seq);
+
+  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
+  int epoch = job_epoch(job);
+  int symbols = gen_descriptor_ok(job) ? LLRS_PER_CCE * (1 << gen_al_code(job)) / 2 : 0;
+
+  if (truncated) {
+    check(tlast && tdata == 0, "truncating beat of gen seq %d needs tlast and zero tdata", seq);
+    check(job->sym_beats > 0, "gen seq %d sent a truncating beat without starting its packet",
+          seq);
+    job->sym_closed = 1;
+    job->sym_truncated = 1;
+  } else if (gen_encode(job, epoch, dci) != 0) {
+    fail("gen seq %d sent a symbol but its descriptor cannot be encoded", seq);
+  } else {
+    int i = job->sym_beats;
+    int16_t got_i = (int16_t)(tdata & 0xFFFF);
+    int16_t got_q = (int16_t)((tdata >> 16) & 0xFFFF);
+    if (i >= symbols) {
+      fail("gen seq %d sent symbol %d of %d", seq, i, symbols);
+    } else {
+      if (!job->sym_iq) job->sym_iq = (int16_t *)calloc((size_t)(2 * symbols), sizeof(int16_t));
+      job->sym_iq[2 * i] = got_i;
+      job->sym_iq[2 * i + 1] = got_q;
+      int ideal_i = dci->iq[2 * i];
+      int ideal_q = dci->iq[2 * i + 1];
+      if (gen_noise_off(job)) {
+        check(got_i == ideal_i && got_q == ideal_q,
+              "gen seq %d symbol %d: got (%d, %d), expected (%d, %d)", seq, i, got_i, got_q,
+              ideal_i, ideal_q);
+      } else if (job->chan_iq && job->chan_draws > i && top->chan_known) {
+        check(got_i == job->chan_iq[2 * i] && got_q == job->chan_iq[2 * i + 1],
+              "gen seq %d symbol %d: got (%d, %d), the noise model gives (%d, %d)", seq, i, got_i,
+              got_q, job->chan_iq[2 * i], job->chan_iq[2 * i + 1]);
+        if (top->noise_file)
+          fprintf(top->noise_file, "%d %d %d\n", gen_snr(job), got_i - ideal_i, got_q - ideal_q);
+      } else {
+        double sigma = 8192.0 * pow(10.0, -gen_snr(job) / 2000.0);
+        double bound = 7.0 * sigma + 2.0;
+        int ok_i = fabs((double)got_i - ideal_i) <= bound || got_i == 32767 || got_i == -32768;
+        int ok_q = fabs((double)got_q - ideal_q) <= bound || got_q == 32767 || got_q == -32768;
+        check(ok_i && ok_q, "gen seq %d symbol %d: (%d, %d) is more than 7 sigma from (%d, %d)",
+              seq, i, got_i, got_q, ideal_i, ideal_q);
+        if (top->noise_file)
+          fprintf(top->noise_file, "%d %d %d\n", gen_snr(job), got_i - ideal_i, got_q - ideal_q);
+      }
+      job->sym_beats++;
+    }
+    check(tlast == (job->sym_beats == symbols), "gen seq %d symbol %d: tlast %d", seq, i, tlast);
+    if (tlast) job->sym_closed = 1;
+  }
+  free(dci);
+  if (job->sym_closed) {
+    if (job->unit_cycle >= 0) try_loopback(job, job->unit_status);
+    judge_ready();
+  }
+  return top->errors - errors;
+}
+
+/* Loopback LLRs of a generate job once its outcome is known */
+static void apply_loopback(job_t *job, int epoch, int status) {
+  image_t *image = image_of(job->slot);
+  if (!image || !gen_loop(job) || !gen_descriptor_ok(job)) return;
+  int al = 1 << gen_al_code(job);
+  int E = LLRS_PER_CCE * al;
+  int first_word = 27 * gen_cce(job);
+  int last_word = first_word + E / 4 - 1;
+
+  if (status != HPS_TOP_OK) {
+    for (int w = first_word; w <= last_word; w++)
+      if (image->state[w] == WORD_STREAM || image->state[w] == WORD_UNSURE) {
+        image->state[w] = WORD_UNSURE;
+      } else if (status == HPS_TOP_OVERRUN && job->dispatch_cycle >= 0) {
+        image->state[w] = WORD_UNSURE;
+      } else {
+        image->state[w] = WORD_EMPTY;
+        memset(&image->llr[4 * w], 0, 4);
+      }
+    return;
+  }
+
+  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
+  if (gen_encode(job, epoch, dci) != 0) {
+    free(dci);
+    return;
+  }
+  int modelled = job->chan_iq && job->chan_draws == E / 2 && top->chan_known;
+  int known = gen_noise_off(job) || modelled || (job->sym_iq && job->sym_beats == E / 2);
+  if (!known) {
+    image_unsure(image, first_word, last_word);
+    note("loopback LLRs of gen seq %d are not predicted: noise without SYM_OUT", job->seq);
+    free(dci);
+    return;
+  }
+  for (int w = first_word; w <= last_word; w++) {
+    int8_t llr[4];
+    for (int j = 0; j < 4; j++) {
+      int k = 4 * (w - first_word) + j;
+      int16_t x = gen_noise_off(job) ? dci->iq[k] : modelled ? job->chan_iq[k] : job->sym_iq[k];
+      llr[j] = hps_m_quantize(x, (uint16_t)job->gain);
+    }
+    image_write(image, w, llr, WORD_LOOP);
+  }
+  free(dci);
+}
+
+static void try_loopback(job_t *job, int status) {
+  if (job->loop_applied || job->is_search) return;
+  if (!gen_loop(job)) {
+    job->loop_applied = 1;
+    return;
+  }
+  int E = LLRS_PER_CCE << (gen_al_code(job) & 7);
+  int modelled = job->chan_iq && job->chan_draws == E / 2 && top->chan_known;
+  int waiting = status == HPS_TOP_OK && !gen_noise_off(job) && !modelled && gen_sym(job) &&
+                !job->sym_closed;
+  if (waiting) return;
+  apply_loopback(job, job_epoch(job), status);
+  job->loop_applied = 1;
+}
+
+/* SEARCH EXPECTATIONS */
+
+static window_t *window_of(int slot) {
+  window_t *window = &top->window[slot & (IMAGES - 1)];
+  if (window->slot != slot || !window->list) {
+    free(window->list);
+    memset(window, 0, sizeof(*window));
+    window->slot = slot;
+    window->capacity = 64;
+    window->list = (decode_t *)calloc((size_t)window->capacity, sizeof(decode_t));
+  }
+  return window;
+}
+
+/* Every loopback generate job of the slot has its outcome */
+static int slot_settled(int slot) {
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *job = &top->jobs[i];
+    if (!job->is_search && job->slot == slot && gen_loop(job) && !job->loop_applied) return 0;
+  }
+  return 1;
+}
+
+static int decode_candidate(int slot, int al_code, int cce, int a, uint32_t c_init, int *unsure) {
+  window_t *window = window_of(slot);
+  int al = 1 << al_code;
+  for (int i = 0; i < window->count; i++) {
+    decode_t *entry = &window->list[i];
+    if (entry->key_al == al_code && entry->key_cce == cce && entry->key_a == a &&
+        entry->key_c_init == c_init)
+      return i;
+  }
+  if (window->count == window->capacity) {
+    window->capacity *= 2;
+    window->list = (decode_t *)realloc(window->list, sizeof(decode_t) * (size_t)window->capacity);
+  }
+  decode_t *entry = &window->list[window->count];
+  memset(entry, 0, sizeof(*entry));
+  entry->key_al = al_code;
+  entry->key_cce = cce;
+  entry->key_a = a;
+  entry->key_c_init = c_init;
+  entry->cycles = -1;
+
+  image_t *image = image_of(slot);
+  int8_t bank[BANK_LLRS];
+  memset(bank, 0, sizeof bank);
+  *unsure = 0;
+  if (!image) {
+    fail("model: bank of slot %d is no longer held", slot);
+  } else {
+    for (int w = 0; w < BANK_WORDS; w++) {
+      if (image->state[w] == WORD_EMPTY) continue;
+      memcpy(&bank[4 * w], &image->llr[4 * w], 4);
+    }
+    int first_word = 27 * cce;
+    int last_word = first_word + 27 * al - 1;
+    for (int w = first_word; w <= last_word; w++)
+      if (image->state[w] == WORD_UNSURE) *unsure = 1;
+  }
+  hps_m_cons(a + 24, LLRS_PER_CCE * al, &entry->cons);
+  hps_m_rate_recover(bank, cce, al, a + 24, a, c_init, &entry->cons, entry->llr);
+  hps_m_scl_decode(entry->llr, &entry->cons, a, &entry->result);
+  return window->count++;
+}
+
+typedef struct {
+  int flags;
+  int hit_count;
+  hit_t hits[HPS_TOP_HIT_RECORDS];
+  int decodes;
+  int unsure;
+} search_expect_t;
+
+static void search_expect(const job_t *job, int epoch, search_expect_t *out) {
+  memset(out, 0, sizeof(*out));
+  ue_t ue = ue_of_epoch(epoch, job->ue);
+  uint32_t c_init = hps_m_c_init((uint16_t)ue.nrnti, (uint16_t)ue.nid);
+  for (int code = 0; code < AL_CODES; code++) {
+    int al = 1 << code;
+    for (int index = 0; index < srch_count(job, code); index++) {
+      int cce = srch_start(job, code, index);
+      for (int size_index = 0; size_index < 2; size_index++) {
+        int a = ue.size[size_index];
+        if (size_index == 1 && a == ue.size[0]) continue;
+        if (cce + al > CCE_COUNT || a < 12 || a > 140 || a + 24 > LLRS_PER_CCE * al) {
+          out->flags |= 1;
+          continue;
+        }
+        int unsure = 0;
+        int d = decode_candidate(job->slot, code, cce, a, c_init, &unsure);
+        out->unsure |= unsure;
+        const hps_m_scl_result_t *result = &window_of(job->slot)->list[d].result;
+        for (int r = 0; r < 4; r++) {
+          if (!(ue.rnti_valid & (1 << r))) continue;
+          int best = hps_m_scl_best(result, (uint16_t)ue.rnti[r]);
+          if (best < 0) continue;
+          if (out->hit_count == HPS_TOP_HIT_RECORDS) {
+            out->flags |= 4;
+            continue;
+          }
+          hit_t *hit = &out->hits[out->hit_count++];
+          hit->rnti = ue.rnti[r];
+          hit->al_code = code;
+          hit->cce = cce;
+          hit->a = a;
+          hit->size_index = size_index;
+          hit->metric = result->path[best].metric;
+          hit->decode = d;
+          hps_m_payload_to_words(result->path[best].bits, a, hit->payload);
+        }
+      }
+    }
+  }
+  out->decodes = window_of(job->slot)->count;
+}
+
+/* REPORTS */
+
+static const char *status_name(int status) {
+  static const char *names[8] = {"OK", "ABORTED", "OVERRUN", "LATE", "INVALID", "5", "6", "7"};
+  return names[status & 7];
+}
+
+static void describe_allowed(unsigned allowed, char *text, int length) {
+  text[0] = '\0';
+  for (int s = 0; s < 8; s++)
+    if (allowed & (1u << s)) {
+      strncat(text, status_name(s), (size_t)length - strlen(text) - 1);
+      strncat(text, " ", (size_t)length - strlen(text) - 1);
+    }
+}
+
+static uint32_t payload_field(const long long *beats, int hit, int first_bit, int width) {
+  /* payload bits sit at beat 2 bits 63:16, beat 3 bits 63:0, beat 4 bits 27:0 */
+  uint32_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = first_bit + b;
+    int beat;
+    int position;
+    if (bit < 48) {
+      beat = 2;
+      position = 16 + bit;
+    } else if (bit < 112) {
+      beat = 3;
+      position = bit - 48;
+    } else {
+      beat = 4;
+      position = bit - 112;
+    }
+    uint64_t word = (uint64_t)beats[1 + 4 * hit + beat - 1];
+    value |= (uint32_t)((word >> position) & 1u) << b;
+  }
+  return value;
+}
+
+/* Encode then decode at high SNR returns the payload and the RNTI */
+static void loopback_invariant(const job_t *search, int epoch, const long long *beats,
+                               int hit_count) {
+  ue_t ue = ue_of_epoch(epoch, search->ue);
+  uint32_t c_init = hps_m_c_init((uint16_t)ue.nrnti, (uint16_t)ue.nid);
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *gen = &top->jobs[i];
+    if (gen->is_search || gen->slot != search->slot || !gen_loop(gen)) continue;
+    int ran = gen->reported ? gen->status == HPS_TOP_OK
+                            : gen->unit_cycle >= 0 && gen->unit_status == HPS_TOP_OK;
+    if (!ran) continue;
+    if (!gen_noise_off(gen) && gen_snr(gen) < 1000) continue;
+    ue_t gen_ue = ue_of_epoch(job_epoch(gen), gen->ue);
+    if (hps_m_c_init((uint16_t)gen_ue.nrnti, (uint16_t)gen_ue.nid) != c_init) continue;
+    int rnti_index = -1;
+    for (int r = 0; r < 4; r++)
+      if ((ue.rnti_valid & (1 << r)) && ue.rnti[r] == gen_rnti(gen)) {
+        rnti_index = r;
+        break;
+      }
+    if (rnti_index < 0) continue;
+
+    int listed = 0;
+    for (int index = 0; index < srch_count(search, gen_al_code(gen)); index++)
+      if (srch_start(search, gen_al_code(gen), index) == gen_cce(gen)) listed = 1;
+    int size_listed = ue.size[0] == gen_a(gen) || ue.size[1] == gen_a(gen);
+    if (!listed || !size_listed) continue;
+
+    /* overlapping loopback or stream data would spoil the codeword */
+    image_t *image = image_of(search->slot);
+    int clean = image != NULL;
+    int first_word = 27 * gen_cce(gen);
+    for (int w = first_word; clean && w < first_word + 27 * (1 << gen_al_code(gen)); w++)
+      clean = image->state[w] == WORD_LOOP;
+    if (!clean) continue;
+
+    int found = 0;
+    for (int h = 0; h < hit_count; h++) {
+      uint64_t beat = (uint64_t)beats[1 + 4 * h];
+      if ((int)(beat & 0xFFFF) != gen_rnti(gen) || (int)((beat >> 16) & 7) != gen_al_code(gen) ||
+          (int)((beat >> 19) & 0x7F) != gen_cce(gen) || (int)((beat >> 26) & 0xFF) != gen_a(gen))
+        continue;
+      int same = 1;
+      for (int w = 0; w < 5; w++) {
+        int width = gen_a(gen) - 32 * w;
+        if (width <= 0) break;
+        if (width > 32) width = 32;
+        uint32_t mask = width == 32 ? 0xFFFFFFFFu : ((1u << width) - 1u);
+        if (payload_field(beats, h, 32 * w, width) != (gen->desc[w] & mask)) same = 0;
+      }
+      found |= same;
+    }
+    total_loop_checks++;
+    check(found,
+          "loopback invariant: search seq %d of slot %d lacks the hit of gen seq %d (rnti 0x%04x "
+          "al %d cce %d a %d)",
+          search->seq, search->slot, gen->seq, gen_rnti(gen), 1 << gen_al_code(gen), gen_cce(gen),
+          gen_a(gen));
+  }
+}
+
+/* Path metrics never decrease: the metric trace of the reported path */
+static void metric_invariant(const job_t *search, int epoch, const long long *beats, int hit) {
+  uint64_t beat = (uint64_t)beats[1 + 4 * hit];
+  int rnti = (int)(beat & 0xFFFF);
+  int code = (int)((beat >> 16) & 7);
+  int cce = (int)((beat >> 19) & 0x7F);
+  int a = (int)((beat >> 26) & 0xFF);
+  int metric = (int)((beat >> 35) & 0xFFFF);
+  if (code > 4 || a < 12 || a > 140 || cce + (1 << code) > CCE_COUNT) return;
+  ue_t ue = ue_of_epoch(epoch, search->ue);
+  uint32_t c_init = hps_m_c_init((uint16_t)ue.nrnti, (uint16_t)ue.nid);
+  window_t *window = window_of(search->slot);
+  const decode_t *entry = NULL;
+  for (int i = 0; i < window->count; i++)
+    if (window->list[i].key_al == code && window->list[i].key_cce == cce &&
+        window->list[i].key_a == a && window->list[i].key_c_init == c_init)
+      entry = &window->list[i];
+  if (!entry) return;
+
+  uint32_t words[5];
+  for (int w = 0; w < 5; w++) words[w] = payload_field(beats, hit, 32 * w, 32);
+  uint8_t payload[HPS_M_A_MAX];
+  uint8_t c[HPS_M_K_MAX];
+  hps_m_payload_from_words(words, a, payload);
+  hps_m_crc_attach(payload, a, (uint16_t)rnti, c);
+  uint16_t trace[HPS_M_K_MAX + 1];
+  int saturations = hps_m_scl_trace(entry->llr, &entry->cons, a, c, trace, NULL);
+  if (saturations != 0) {
+    note("metric trace of slot %d al %d cce %d saturates; monotonicity only", search->slot,
+         1 << code, cce);
+  }
+  int monotonic = 1;
+  for (int j = 1; j <= a + 24; j++)
+    if (trace[j] < trace[j - 1]) monotonic = 0;
+  total_metric_checks++;
+  check(monotonic, "metric invariant: trace of the hit at al %d cce %d decreases", 1 << code, cce);
+  if (saturations == 0)
+    check(trace[a + 24] == metric,
+          "metric invariant: hit at al %d cce %d reports metric %d, its path sums to %d",
+          1 << code, cce, metric, trace[a + 24]);
+}
+
+static int compare_search_ok(job_t *job, int epoch, const long long *beats, int count) {
+  search_expect_t *expect = (search_expect_t *)malloc(sizeof(search_expect_t));
+  search_expect(job, epoch, expect);
+  uint64_t header = (uint64_t)beats[0];
+  int flags = (int)((header >> 48) & 0xF);
+  int hit_count = (int)((header >> 52) & 0x1FF);
+
+  if (expect->unsure)
+    fail("search seq %d of slot %d reads LLR words whose contents the model cannot tell "
+         "(case error)",
+         job->seq, job->slot);
+  window_t *window = window_of(job->slot);
+  int table_unsure = window->count > HPS_TOP_DECODE_TABLE;
+  if (table_unsure) note("slot %d window holds %d decodes, table capacity not predicted", job->slot,
+                          window->count);
+
+  check((flags & 1) == (expect->flags & 1), "search seq %d: SKIPPED %d, expected %d", job->seq,
+        flags & 1, expect->flags & 1);
+  if (!table_unsure)
+    check((flags & 2) == 0, "search seq %d: TABLE_FULL set with %d decodes in the window",
+          job->seq, window->count);
+  check((flags & 8) == 0, "search seq %d: TRUNCATED set", job->seq);
+  if (!(flags & 6)) {
+    check(hit_count == expect->hit_count, "search seq %d of slot %d: %d hits, expected %d",
+          job->seq, job->slot, hit_count, expect->hit_count);
+  }
+  int shown = hit_count < expect->hit_count ? hit_count : expect->hit_count;
+  for (int h = 0; h < shown && 1 + 4 * h + 3 < count; h++) {
+    const hit_t *hit = &expect->hits[h];
+    uint64_t beat1 = (uint64_t)beats[1 + 4 * h];
+    uint64_t beat2 = (uint64_t)beats[2 + 4 * h];
+    uint64_t beat4 = (uint64_t)beats[4 + 4 * h];
+    int rnti = (int)(beat1 & 0xFFFF);
+    int code = (int)((beat1 >> 16) & 7);
+    int cce = (int)((beat1 >> 19) & 0x7F);
+    int a = (int)((beat1 >> 26) & 0xFF);
+    int size_index = (int)((beat1 >> 34) & 1);
+    int metric = (int)((beat1 >> 35) & 0xFFFF);
+    int cycles = (int)(beat2 & 0xFFFF);
+    check(rnti == hit->rnti && code == hit->al_code && cce == hit->cce && a == hit->a &&
+              size_index == hit->size_index && metric == hit->metric,
+          "search seq %d hit %d: rnti 0x%04x al %d cce %d a %d size %d metric %d, expected "
+          "rnti 0x%04x al %d cce %d a %d size %d metric %d",
+          job->seq, h, rnti, 1 << code, cce, a, size_index, metric, hit->rnti, 1 << hit->al_code,
+          hit->cce, hit->a, hit->size_index, hit->metric);
+    int payload_ok = 1;
+    for (int w = 0; w < 5; w++) {
+      int width = hit->a - 32 * w;
+      uint32_t value = width <= 0 ? 0 : payload_field(beats, h, 32 * w, width > 32 ? 32 : width);
+      if (width > 0 && value != hit->payload[w]) payload_ok = 0;
+    }
+    int zero_above = 1;
+    for (int bit = hit->a; bit < 140; bit++)
+      if (payload_field(beats, h, bit, 1)) zero_above = 0;
+    check(payload_ok, "search seq %d hit %d (al %d cce %d): payload differs from the model",
+          job->seq, h, 1 << hit->al_code, hit->cce);
+    check(zero_above, "search seq %d hit %d: payload bits above A are not zero", job->seq, h);
+    check((beat1 >> 51) == 0 && (beat4 >> 28) == 0, "search seq %d hit %d: reserved bits set",
+          job->seq, h);
+    check(cycles > 0 && cycles <= HPS_TOP_CYCLES_MAX, "search seq %d hit %d: decode cycles %d",
+          job->seq, h, cycles);
+    decode_t *entry = &window->list[hit->decode];
+    if (entry->cycles < 0)
+      entry->cycles = cycles;
+    else
+      check(entry->cycles == cycles,
+            "search seq %d hit %d: decode cycles %d, another hit of the same decode gave %d",
+            job->seq, h, cycles, entry->cycles);
+    metric_invariant(job, epoch, beats, h);
+  }
+  loopback_invariant(job, epoch, beats, hit_count);
+  free(expect);
+  return 0;
+}
+
+/* A report can be judged once the data it depends on is settled */
+static int report_ready(const job_t *job) {
+  if (job->is_search) {
+    int epochs[2];
+    epoch_choices(job, epochs);
+    unsigned allowed = status_choices(job, epochs[0]);
+    if (job->status == HPS_TOP_OK && (allowed & 1u)) return slot_settled(job->slot);
+    return 1;
+  }
+  if (gen_sym(job) && job->sym_beats > 0 && !job->sym_closed) return 0;
+  return 1;
+}
+
+static void judge(job_t *job) {
+  const long long *beats = job->beats;
+  int count = job->beat_count;
+  uint64_t header = (uint64_t)beats[0];
+  int status = (int)(header & 7);
+  int epoch = (int)((header >> 32) & 0xFFFF);
+  int flags = (int)((header >> 48) & 0xF);
+  int hit_count = (int)((header >> 52) & 0x1FF);
+  const char *kind = job->is_search ? "search" : "gen";
+
+  int epochs[2];
+  int epoch_count = epoch_choices(job, epochs);
+  int epoch_ok = 0;
+  for (int e = 0; e < epoch_count; e++) epoch_ok |= epochs[e] == epoch;
+  check(epoch_ok, "%s seq %d of slot %d: epoch %d, expected %d%s", kind, job->seq, job->slot,
+        epoch, epochs[0], epoch_count > 1 ? " or the push epoch" : "");
+  if (!epoch_ok) epoch = epochs[0];
+
+  unsigned allowed = status_choices(job, epoch);
+  char text[64];
+  describe_allowed(allowed, text, (int)sizeof text);
+  check((allowed >> status) & 1u, "%s seq %d of slot %d: status %s, allowed %s", kind, job->seq,
+        job->slot, status_name(status), text);
+  job->status = status;
+  job->checked = 1;
+  total_status[job->is_search][status & 7]++;
+  if (job->is_search) total_hits += hit_count;
+  if ((flags >> 3) & 1) total_truncated++;
+
+  if (!job->is_search) {
+    uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
+    int symbols = (int)(beat & 0xFFFF);
+    int full = gen_descriptor_ok(job) ? LLRS_PER_CCE * (1 << gen_al_code(job)) / 2 : 0;
+    check(count == 2, "gen seq %d: report of %d beats, expected 2", job->seq, count);
+    check(hit_count == 0 && (flags & 7) == 0, "gen seq %d: search fields set in the header",
+          job->seq);
+    check((int)((beat >> 16) & 0xFFFF) == gen_rnti(job) &&
+              (int)((beat >> 32) & 0xFF) == gen_a(job) &&
+              (int)((beat >> 40) & 7) == gen_al_code(job) &&
+              (int)((beat >> 43) & 0x7F) == gen_cce(job) && (beat >> 50) == 0,
+          "gen seq %d: report beat 0x%016llx does not echo the descriptor", job->seq,
+          (unsigned long long)beat);
+    if (status == HPS_TOP_OK) {
+      check(symbols == full, "gen seq %d: %d symbols, expected %d", job->seq, symbols, full);
+      check(!(flags & 8), "gen seq %d: TRUNCATED on an OK job", job->seq);
+      if (gen_sym(job))
+        check(job->sym_beats == full && !job->sym_truncated,
+              "gen seq %d: OK but its packet carried %d of %d symbols", job->seq, job->sym_beats,
+              full);
+    } else if (status == HPS_TOP_LATE || status == HPS_TOP_INVALID) {
+      check(symbols == 0 && !(flags & 8) && job->sym_beats == 0,
+            "gen seq %d: %s job produced %d symbols", job->seq, status_name(status), symbols);
+    } else if (gen_sym(job)) {
+      check(symbols == job->sym_beats, "gen seq %d: %s with %d symbols, packet carried %d",
+            job->seq, status_name(status), symbols, job->sym_beats);
+      check(((flags >> 3) & 1) == job->sym_truncated,
+            "gen seq %d: TRUNCATED %d, packet truncated %d", job->seq, (flags >> 3) & 1,
+            job->sym_truncated);
+    } else {
+      check(symbols <= full && !(flags & 8), "gen seq %d: %s with %d symbols", job->seq,
+            status_name(status), symbols);
+    }
+    try_loopback(job, status);
+    return;
+  }
+
+  check(count == 1 + 4 * hit_count, "search seq %d: %d beats for %d hits", job->seq, count,
+        hit_count);
+  if (status == HPS_TOP_OK) {
+    compare_search_ok(job, epoch, beats, count);
+  } else if (status == HPS_TOP_LATE || status == HPS_TOP_INVALID) {
+    check(hit_count == 0 && flags == 0, "search seq %d: %s with hits %d flags 0x%x", job->seq,
+          status_name(status), hit_count, flags);
+  } else {
+    check(hit_count == 0 && (flags & 8) == 0, "search seq %d: %s with hits %d flags 0x%x",
+          job->seq, status_name(status), hit_count, flags);
+  }
+}
+
+static void judge_ready(void) {
+  for (int pass = 0; pass < 2; pass++)
+    for (int i = 0; i < top->job_count; i++) {
+      job_t *job = &top->jobs[i];
+      if (job->reported && !job->checked && report_ready(job)) judge(job);
+    }
+}
+
+static void take_report(void) {
+  uint64_t header = (uint64_t)top->rpt[0];
+  int is_search = (int)((header >> 3) & 1);
+  int seq = (int)((header >> 4) & 0xFF);
+  int slot = (int)((header >> 12) & 0xFFFF);
+  int ue = (int)((header >> 28) & 7);
+  check(((header >> 61) & 7) == 0 && ((header >> 31) & 1) == 0,
+        "report header 0x%016llx has reserved bits set", (unsigned long long)header);
+
+  int *next = is_search ? &top->srch_next : &top->gen_next;
+  job_t *job = NULL;
+  while (*next < top->job_count) {
+    job_t *candidate = &top->jobs[*next];
+    if (candidate->is_search == is_search && !candidate->reported) {
+      job = candidate;
+      break;
+    }
+    (*next)++;
+  }
+  if (!job) {
+    fail("%s report seq %d slot %d arrived with no job outstanding", is_search ? "search" : "gen",
+         seq, slot);
+    return;
+  }
+  check(job->seq == seq && job->slot == slot && job->ue == ue,
+        "%s report out of order: got seq %d slot %d ue %d, next job is seq %d slot %d ue %d",
+        is_search ? "search" : "gen", seq, slot, ue, job->seq, job->slot, job->ue);
+  if (job->seq != seq) {
+    job_t *match = find_job(is_search, seq, 1);
+    if (!match) return;
+    job = match;
+  }
+  job->reported = 1;
+  job->beats = (long long *)malloc(sizeof(long long) * (size_t)top->rpt_count);
+  memcpy(job->beats, top->rpt, sizeof(long long) * (size_t)top->rpt_count);
+  job->beat_count = top->rpt_count;
+  job->status = (int)(header & 7);
+  judge_ready();
+}
+
+int hps_top_rpt_beat(long long cycle, long long data, int last) {
+  (void)cycle;
+  int errors = top->errors;
+  if (top->rpt_count < RPT_BEATS_MAX) top->rpt[top->rpt_count++] = data;
+  if (last) {
+    take_report();
+    top->rpt_count = 0;
+  }
+  return top->errors - errors;
+}
+
+int hps_top_outstanding(void) {
+  int count = 0;
+  for (int i = 0; i < top->job_count; i++)
+    if (!top->jobs[i].reported) count++;
+  return count;
+}
+
+void hps_top_assert_fail(const char *text) { fail("assertion: %s", text); }
+
+int hps_top_finish(long long cycle) {
+  int errors = top->errors;
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *job = &top->jobs[i];
+    if (!job->reported)
+      note("outstanding %s seq %d slot %d: dispatched at %lld, unit report at %lld",
+           job->is_search ? "search" : "gen", job->seq, job->slot, job->dispatch_cycle,
+           job->unit_cycle);
+    if (job->reported && !job->checked) judge(job);
+    check(job->reported, "%s seq %d of slot %d never reported (cycle %lld)",
+          job->is_search ? "search" : "gen", job->seq, job->slot, cycle);
+  }
+  check(top->rpt_count == 0, "report stream stopped inside a packet");
+
+  /* what the run covered */
+  for (int q = 0; q < 2; q++)
+    note("%s reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID", q ? "search" : "generate",
+         total_status[q][0], total_status[q][1], total_status[q][2], total_status[q][3],
+         total_status[q][4]);
+  note("%d hits, %d truncated symbol packets", total_hits, total_truncated);
+  note("invariants: %d loopback candidates found again, %d hit metrics traced", total_loop_checks,
+       total_metric_checks);
+  return top->errors - errors;
+}
+
+/* STATE */
+
+int hps_top_gain(void) { return top->gain; }
+int hps_top_slot(void) { return top->slot; }
+int hps_top_slot_loaded(void) { return top->slot_loaded; }
+
+/* EQUALIZER AND DEMAPPER */
+
+static eq_packet_t *eq_of(int slot, int create) {
+  eq_packet_t *packet = &top->eq[slot & (IMAGES - 1)];
+  if (packet->used && packet->slot == slot) return packet;
+  if (!create) return NULL;
+  memset(packet, 0, sizeof(*packet));
+  packet->slot = slot;
+  packet->used = 1;
+  return packet;
+}
+
+int hps_top_eq_stage(void) {
+  const hps_cmd_t *cmd = hps_cmd_current();
+  int slot = (int)hps_cmd_int(cmd, "slot", 0) & 0xFFFF;
+  eq_packet_t *packet = eq_of(slot, 1);
+  if (!hps_cmd_has(cmd, "al")) return 0;
+
+  int ue_index = (int)hps_cmd_int(cmd, "ue", 0) & 7;
+  ue_t ue = ue_decode(top->shadow[ue_index]);
+  int nid = (int)hps_cmd_int(cmd, "nid", ue.nid);
+  int nrnti = (int)hps_cmd_int(cmd, "nrnti", ue.nrnti);
+  int a = (int)hps_cmd_int(cmd, "a", 0);
+  int al = (int)hps_cmd_int(cmd, "al", 1);
+  int cce = (int)hps_cmd_int(cmd, "cce", 0);
+  int rnti = (int)hps_cmd_int(cmd, "rnti", 0);
+  uint32_t words[5];
+  hps_cmd_payload(cmd, "dci", words);
+  uint8_t payload[HPS_M_A_MAX];
+  hps_m_payload_from_words(words, a, payload);
+
+  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
+  if (cce + al > CCE_COUNT || hps_m_encode_dci(payload, a, (uint16_t)rnti, (uint16_t)nrnti,
+                                               (uint16_t)nid, al, dci) != 0) {
+    free(dci);
+    fail("llr line %d: candidate al %d cce %d a %d cannot be encoded", hps_cmd_line(), al, cce, a);
+    return -1;
+  }
+  int snr = hps_cmd_centi(cmd, "snr_db", 100000);
+  double sigma = snr >= 100000 ? 0.0 : 8192.0 * pow(10.0, -snr / 2000.0);
+  int E = dci->E;
+  for (int k = 0; k < E; k++) {
+    double x = dci->iq[k] + sigma * gaussian();
+    if (x > 32767.0) x = 32767.0;
+    if (x < -32768.0) x = -32768.0;
+    packet->llr[LLRS_PER_CCE * cce + k] = hps_m_quantize((int16_t)lrint(x), (uint16_t)top->gain);
+  }
+  int words_needed = (LLRS_PER_CCE * (cce + al) + 3) / 4;
+  if (words_needed > packet->words) packet->words = words_needed;
+  free(dci);
+  return 0;
+}
+
+int hps_top_eq_words(int slot) {
+  eq_packet_t *packet = eq_of(slot & 0xFFFF, 0);
+  return packet ? packet->words : 0;
+}
+
+int hps_top_eq_word(int slot, int index) {
+  eq_packet_t *packet = eq_of(slot & 0xFFFF, 0);
+  if (!packet || index < 0 || 4 * index + 3 >= BANK_LLRS) return 0;
+  uint32_t word = 0;
+  for (int j = 0; j < 4; j++) word |= ((uint32_t)packet->llr[4 * index + j] & 0x3Fu) << (8 * j);
+  return (int)word;
+}
+
+void hps_top_eq_clear(int slot) {
+  eq_packet_t *packet = eq_of(slot & 0xFFFF, 0);
+  if (packet) packet->used = 0;
+}
+
+/* NOISE SAMPLES */
+
+int hps_top_noise_open(const char *path) {
+  if (top->noise_file) fclose(top->noise_file);
+  top->noise_file = fopen(path, "w");
+  return top->noise_file ? 0 : -1;
+}
+
+void hps_top_noise_close(void) {
+  if (top->noise_file) fclose(top->noise_file);
+  top->noise_file = NULL;
+}
+
+/* UNIT CHECKS FOR THE MONITORS: arguments and results pass through two word buffers */
+
+#define MON_WORDS 4096
+
+static uint32_t mon_in[MON_WORDS];
+static uint32_t mon_out[MON_WORDS];
+
+void hps_mon_clear(void) {
+  memset(mon_in, 0, sizeof mon_in);
+  memset(mon_out, 0, sizeof mon_out);
+}
+
+void hps_mon_put(int index, int word) {
+  if (index >= 0 && index < MON_WORDS) mon_in[index] = (uint32_t)word;
+}
+
+int hps_mon_get(int index) { return index >= 0 && index < MON_WORDS ? (int)mon_out[index] : 0; }
+
+const char *hps_mon_message(void) { return ""; }
+
+static int in_bit(int base, int bit) { return (int)((mon_in[base + bit / 32] >> (bit % 32)) & 1u); }
+
+static void out_bit(int base, int bit, int value) {
+  if (value) mon_out[base + bit / 32] |= 1u << (bit % 32);
+}
+
+int hps_mon_cbits(int a, int rnti) {
+  memset(mon_out, 0, sizeof mon_out);
+  if (a < HPS_M_A_MIN || a > HPS_M_A_MAX) return -1;
+  uint8_t payload[HPS_M_A_MAX];
+  uint8_t c[HPS_M_K_MAX];
+  uint8_t c_il[HPS_M_K_MAX];
+  hps_m_payload_from_words(mon_in, a, payload);
+  hps_m_crc_attach(payload, a, (uint16_t)rnti, c);
+  hps_m_crc_interleave(c, a + 24, c_il);
+  for (int k = 0; k < a + 24; k++) out_bit(0, k, c_il[k]);
+  return a + 24;
+}
+
+int hps_mon_cons(int k, int e) {
+  memset(mon_out, 0, sizeof mon_out);
+  hps_m_cons_t cons;
+  if (hps_m_cons(k, e, &cons) != 0) return -1;
+  for (int p = 0; p < cons.N; p++) out_bit(0, p, cons.info[p]);
+  return (cons.n << 8) | cons.mode;
+}
+
+/* Construction record rebuilt from an information bitmap at mon_in[base] */
+static int cons_from_bitmap(int base, int n_log2, int mode, int e, hps_m_cons_t *cons) {
+  memset(cons, 0, sizeof(*cons));
+  if (n_log2 < HPS_M_N_MIN_LOG || n_log2 > HPS_M_N_MAX_LOG) return -1;
+  cons->n = n_log2;
+  cons->N = 1 << n_log2;
+  cons->mode = mode;
+  cons->E = e;
+  for (int p = 0; p < cons->N; p++)
+    if (in_bit(base, p)) {
+      if (cons->K == HPS_M_K_MAX) return -1;
+      cons->info[p] = 1;
+      cons->info_pos[cons->K++] = (uint16_t)p;
+    }
+  return 0;
+}
+
+int hps_mon_encode(int n_log2) {
+  memset(mon_out, 0, sizeof mon_out);
+  hps_m_cons_t cons;
+  if (cons_from_bitmap(0, n_log2, 0, 0, &cons) != 0) return -1;
+  uint8_t c_il[HPS_M_K_MAX];
+  uint8_t d[HPS_M_N_MAX];
+  for (int k = 0; k < cons.K; k++) c_il[k] = (uint8_t)in_bit(16, k);
+  hps_m_polar_encode(c_il, &cons, d);
+  for (int p = 0; p < cons.N; p++) out_bit(0, p, d[p]);
+  return cons.K;
+}
+
+int hps_mon_rate_match(int n_log2, int mode, int al_code, int c_init) {
+  memset(mon_out, 0, sizeof mon_out);
+  if (al_code < 0 || al_code > 4) return -1;
+  int E = LLRS_PER_CCE << al_code;
+  hps_m_cons_t cons;
+  memset(&cons, 0, sizeof cons);
+  cons.n = n_log2;
+  cons.N = 1 << n_log2;
+  cons.mode = mode;
+  cons.E = E;
+  uint8_t d[HPS_M_N_MAX];
+  uint8_t e[HPS_M_E_MAX];
+  uint8_t f[HPS_M_E_MAX];
+  for (int p = 0; p < cons.N; p++) d[p] = (uint8_t)in_bit(0, p);
+  if (hps_m_rate_match(d, &cons, E, e) != 0) return -1;
+  hps_m_scramble(e, E, (uint32_t)c_init, f);
+  for (int k = 0; k < E; k++) out_bit(0, k, f[k]);
+  return E;
+}
+
+int hps_mon_quantize(int x, int gain) { return hps_m_quantize((int16_t)x, (uint16_t)gain); }
+
+int hps_mon_bank_word(int bank, int word, int slot) {
+  (void)bank;
+  image_t *image = image_of(slot & 0xFFFF);
+  if (!image || word < 0 || word >= BANK_WORDS) return -1;
+  if (image->state[word] == WORD_UNSURE) return -1;
+  if (image->state[word] == WORD_EMPTY) return 0;
+  uint32_t value = 0;
+  for (int j = 0; j < 4; j++) value |= ((uint32_t)image->llr[4 * word + j] & 0x3Fu) << (6 * j);
+  return (int)value;
+}
+
+int hps_mon_rate_recover(int slot, int al_code, int cce, int a, int c_init) {
+  memset(mon_out, 0, sizeof mon_out);
+  image_t *image = image_of(slot & 0xFFFF);
+  if (!image || al_code < 0 || al_code > 4) return -1;
+  int al = 1 << al_code;
+  if (cce + al > CCE_COUNT) return -1;
+  int8_t bank[BANK_LLRS];
+  memset(bank, 0, sizeof bank);
+  for (int w = 0; w < BANK_WORDS; w++)
+    if (image->state[w] != WORD_EMPTY) memcpy(&bank[4 * w], &image->llr[4 * w], 4);
+  for (int w = 27 * cce; w < 27 * (cce + al); w++)
+    if (image->state[w] == WORD_UNSURE) return -1;
+  hps_m_cons_t cons;
+  if (hps_m_cons(a + 24, LLRS_PER_CCE * al, &cons) != 0) return -1;
+  int8_t llr[HPS_M_N_MAX];
+  if (hps_m_rate_recover(bank, cce, al, a + 24, a, (uint32_t)c_init, &cons, llr) != 0) return -1;
+  for (int p = 0; p < cons.N; p++) mon_out[p / 4] |= ((uint32_t)(uint8_t)llr[p]) << (8 * (p % 4));
+  return cons.N;
+}
+
+int hps_mon_decode(int a, int n_log2) {
+  memset(mon_out, 0, sizeof mon_out);
+  hps_m_cons_t cons;
+  if (cons_from_bitmap(128, n_log2, 0, 0, &cons) != 0 || cons.K != a + 24) return -1;
+  int8_t llr[HPS_M_N_MAX];
+  for (int p = 0; p < cons.N; p++) llr[p] = (int8_t)((mon_in[p / 4] >> (8 * (p % 4))) & 0xFFu);
+  hps_m_scl_result_t *result = (hps_m_scl_result_t *)malloc(sizeof(hps_m_scl_result_t));
+  if (hps_m_scl_decode(llr, &cons, a, result) < 0) {
+    free(result);
+    return -1;
+  }
+  for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+    const hps_m_scl_path_t *path = &result->path[l];
+    mon_out[9 * l] = path->failed;
+    mon_out[9 * l + 1] = path->metric;
+    mon_out[9 * l + 2] = path->syndrome;
+    for (int k = 0; k < cons.K; k++) out_bit(9 * l + 3, k, path->bits[k]);
+  }
+  free(result);
+  return 0;
+}
+
+int hps_mon_cfg(int epoch, int ue) {
+  memset(mon_out, 0, sizeof mon_out);
+  int index = history_index(epoch & 0xFFFF);
+  if (index < 0 || ue < 0 || ue >= UE_COUNT) return -1;
+  for (int w = 0; w < UE_WORDS; w++) mon_out[w] = top->history[index][ue][w];
+  return 0;
+}

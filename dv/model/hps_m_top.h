@@ -1,0 +1,80 @@
+#ifndef HPS_M_TOP_H
+#define HPS_M_TOP_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* TIMING OF THE BLOCK AS SEEN AT ITS PORTS */
+#define HPS_TOP_STROBE_HOLD 4   /* cycles of strobe processing, the strobe cycle included */
+#define HPS_TOP_KILL_SLACK 2    /* cycles after an ABORT write completes in which a report may still escape */
+#define HPS_TOP_QUEUE_DEPTH 64
+#define HPS_TOP_DECODE_TABLE 128
+#define HPS_TOP_HIT_RECORDS 256
+#define HPS_TOP_CYCLES_MAX 20000 /* plausible bound of one decode */
+
+/* STATUS CODES */
+#define HPS_TOP_OK 0
+#define HPS_TOP_ABORTED 1
+#define HPS_TOP_OVERRUN 2
+#define HPS_TOP_LATE 3
+#define HPS_TOP_INVALID 4
+
+/* SETUP AND EVENTS, each with the cycle it happened in */
+void hps_top_init(int seed);
+void hps_top_reset(long long cycle);
+int hps_top_apb(long long start, long long end, int write, int addr, int data, int strb,
+                int pslverr, int prdata);
+void hps_top_strobe(long long cycle);
+int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast);
+void hps_top_dispatch(int is_search, int seq, long long cycle);
+void hps_top_unit_report(int is_search, int seq, int status, long long cycle);
+void hps_top_chan_beat(int seq, int index, long long cycle);
+int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast);
+int hps_top_rpt_beat(long long cycle, long long data, int last);
+int hps_top_finish(long long cycle);
+void hps_top_assert_fail(const char *text);
+
+/* STATE FOR THE TESTBENCH */
+int hps_top_outstanding(void);
+int hps_top_gain(void);
+int hps_top_slot(void);
+int hps_top_slot_loaded(void);
+int hps_top_errors(void);
+int hps_top_checks(void);
+const char *hps_top_message(void);
+int hps_top_note_count(void);
+const char *hps_top_note(int index);
+
+/* EQUALIZER AND DEMAPPER MODEL: the current llr command stages a candidate */
+int hps_top_eq_stage(void);
+int hps_top_eq_words(int slot);
+int hps_top_eq_word(int slot, int index);
+void hps_top_eq_clear(int slot);
+
+/* NOISE SAMPLES OF THE SYMBOL STREAM */
+int hps_top_noise_open(const char *path);
+void hps_top_noise_close(void);
+
+/* UNIT CHECKS FOR THE MONITORS */
+void hps_mon_clear(void);
+void hps_mon_put(int index, int word);
+int hps_mon_get(int index);
+const char *hps_mon_message(void);
+int hps_mon_cbits(int a, int rnti);
+int hps_mon_cons(int k, int e);
+int hps_mon_encode(int n_log2);
+int hps_mon_rate_match(int n_log2, int mode, int al_code, int c_init);
+int hps_mon_quantize(int x, int gain);
+int hps_mon_bank_word(int bank, int word, int slot);
+int hps_mon_rate_recover(int slot, int al_code, int cce, int a, int c_init);
+int hps_mon_decode(int a, int n_log2);
+int hps_mon_cfg(int epoch, int ue);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
