@@ -1,0 +1,476 @@
+Verification
+============
+
+The block is verified at the top level by one testbench, ``hps_tb``, that
+drives ``hps_top`` from a case file and checks every report, every symbol and
+every LLR read against a transaction-level reference model in C. The model is
+written from *Interface* and *Coding conventions* and composed from the
+bit-exact unit functions of ``dv/model`` (``hps_m_gen`` for CRC, construction,
+encoding, rate matching, scrambling, quantizing and rate recovery,
+``hps_m_scl`` for the list decoder). It never reads the RTL. Monitors on the
+interfaces between units check each unit's output transactions against the
+same functions, so a failure names the unit that produced it.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - part
+     - function
+   * - ``hps_tb``
+     - clock, reset, strobe, the case file sequencer, the APB4 driver (offsets
+       from ``hps_pkg``), the equalizer and demapper source on
+       ``s_axis_llr``, sinks on ``m_axis_sym`` and ``m_axis_rpt`` with random
+       backpressure, and the cycle watchdog
+   * - ``hps_m_cmd``
+     - parser of the command text, called over DPI; expands the ``random``
+       directive into plain commands
+   * - ``hps_m_top``
+     - reference model and scoreboard: register file, queues, windows,
+       epochs, statuses, LLR banks, search with deduplication, report
+       contents and order per queue; also the equalizer model and the unit
+       checks the monitors call
+   * - ``hps_tb_mon_gen``
+     - monitors of hps_dci, hps_cons, hps_enc, hps_rm and hps_chan
+   * - ``hps_tb_mon_rx``
+     - monitors of hps_slot, hps_regs, hps_llrbuf, hps_srch, hps_rr and both
+       hps_scl cores
+   * - ``hps_tb_axis_chk``, ``hps_tb_apb_chk``, ``hps_tb_inv_chk``
+     - checkers bound into ``hps_top``: stream and APB rules and the job
+       invariants
+
+Inputs change at the falling edge of ``clk`` and outputs are sampled at the
+rising edge. Every event the model needs (a completed APB access, an accepted
+LLR beat, a strobe, a transferred symbol or report beat, a dispatch or a unit
+report seen by a monitor) reaches it with the number of the rising edge that
+sampled it, so the model can place it against strobe processing and abort
+timing. The seed comes from ``+seed=N`` and sets the backpressure of both
+sinks (0 to 40 percent of cycles), the gaps of the LLR source (0 to 30
+percent) and the equalizer's noise. The block starts from a random state in
+both simulators (``+verilator+rand+reset+2`` with ``--x-initial unique`` in
+Verilator, a random two-state start of ``hps_top`` in the team's simulator).
+
+A run prints ``test NAME seed N: C cycles, K checks`` and then
+``1 passed, 0 failed`` or ``0 passed, 1 failed``. Any failed check, bound
+assertion or watchdog fails the run, and a failing run ends with ``$fatal``
+so that both simulators exit non-zero.
+
+Reference model
+---------------
+
+The model follows the block at transaction level. It does not model pipeline
+timing. Where *Interface* lets the outcome depend on when two requests meet,
+the model works out the set of outcomes the specification allows from the
+cycles it was given, and the scoreboard accepts exactly that set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - race
+     - accepted outcome
+   * - ``ABORT`` and a job of that slot in flight
+     - OK if the job's report was offered by its unit (hps_chan or hps_srch)
+       before the access began, ABORTED if it was offered more than 2 cycles
+       after the access completed, either in between
+   * - strobe and a job whose window closes
+     - the same rule, with strobe processing (the strobe cycle and the 3
+       after it) as the window, giving OVERRUN
+   * - epoch of a job aborted before its slot began
+     - the push epoch if it was dispatched as a token before the strobe of its
+       slot, the slot's epoch if after, either within strobe processing
+   * - ``STATUS`` counts and a push to a full queue
+     - one job may sit in the dispatch register once its window is open, so
+       counts are checked within a range of one and ``pslverr`` is enforced
+       only where the queue is certainly full or certainly not
+   * - LLR beat accepted during strobe processing
+     - written to the old slot (*Interface*, section When requests meet); the
+       word is held as uncertain, and a search that reads an uncertain word
+       is reported as a case error, never judged
+   * - loopback job killed
+     - an aborted job's CCE range reads as zero; an overrun job's range is
+       held as uncertain
+   * - ``SKIPPED``, ``TABLE_FULL`` and ``HITS_DROPPED`` of an aborted or
+       overrun search job
+     - any; no hits and no ``TRUNCATED``
+   * - symbol count of a killed job without ``SYM_OUT``
+     - 0 to E/2
+   * - decode cycles in a hit
+     - not predicted; 1 to 20,000, and equal for every hit of one decode
+   * - ``TABLE_FULL`` and ``HITS_DROPPED``
+     - required clear while the window holds at most 128 decodes and 256
+       hits, not predicted beyond
+   * - undefined bits of the descriptor staging registers
+     - read back as written or as zero
+
+Symbols are checked exactly, noise included. The hps_chan monitor tells the
+model every symbol beat that hps_chan accepts, and the model draws one sample
+of the bit-exact noise source (``hps_m_chan``) for each, in the order the
+block draws them. Loopback LLRs of every job, with or without ``SYM_OUT``,
+are predicted from those noisy symbols. If a beat cannot be placed, the model
+stops predicting noise until the next reset, and noisy symbols are then only
+required to lie within 7 sigma of their QPSK value. The deviations of noisy
+symbols from their QPSK values can be written to a file
+(``+noise_file=PATH``, lines of SNR in 0.01 dB, I noise, Q noise) for the
+statistics check.
+
+Case files
+----------
+
+A case file in ``dv/tests/cases`` holds the commands of *Interface*, section
+Commands, plus the directives below, one statement per line (or separated by
+``;``), with ``#`` comments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - directive
+     - action
+   * - ``slot_load slot=S``
+     - writes ``SLOT_LOAD`` with ARM
+   * - ``strobe [count=N every=C]``
+     - N strobes C cycles apart (1, 64)
+   * - ``strobe after=N``, ``strobe on=ADDR``
+     - a strobe N cycles later while the case goes on, or in the first access
+       cycle of the next APB access to ADDR
+   * - ``run cycles=N``, ``run idle [cycles=MAX]``
+     - waits N cycles, or until every pushed job has reported and the
+       streams are quiet (2,000,000 cycles at most); ``sym_stall=P``,
+       ``rpt_stall=P`` and ``llr_gap=P`` set the percentages from then on
+   * - ``llr slot=S ue= rnti= a= al= cce= dci= [snr_db=] [nid=] [nrnti=]``
+     - encodes a candidate with the model, adds noise and quantizes it with
+       the current ``GAIN`` into the packet of slot S (scrambling from the
+       UE's shadow record unless given)
+   * - ``llr slot=S send [words=N tag=T first=0 last=0]``
+     - sends that packet on ``s_axis_llr`` with random gaps while the case
+       goes on
+   * - ``reset [cycles=N]``
+     - holds ``rst_n`` low for N cycles (4) while the case goes on, so an
+       access or beat issued next is offered during reset
+   * - ``apb read addr=A [expect=V mask=M err=E]``, ``apb write addr=A data=D [strb=S err=E]``
+     - one access; the model predicts data and ``pslverr``, and the case may
+       add its own expected value
+   * - ``expect decodes=N``
+     - decode commands accepted by the two cores since the last ``expect``
+   * - ``random slots=N first=S [ues gen search period commit abort]``
+     - random traffic: per slot new records for some UEs and a commit, then
+       loopback jobs and searches over their candidates and others
+   * - ``count=N`` on ``gen`` and ``search``
+     - pushes the staged descriptor N times
+
+Monitors
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 55
+
+   * - unit
+     - observed at
+     - check
+   * - hps_slot
+     - ``gen_job``, ``srch_job``, ``gen_rpt``, ``srch_rpt``, ``rpt_out``
+     - dispatch in sequence order; the snapshot of a running job equals the
+       active record of its epoch; report packets pass the merge unchanged
+   * - hps_regs
+     - ``csr``
+     - ``GAIN`` seen by the generate chain equals the register
+   * - hps_dci
+     - ``gen_job`` to ``cbits``
+     - job order; INVALID exactly for a bad descriptor; c' and the
+       construction record against the model
+   * - hps_cons
+     - ``cons_gen``, ``cons_srch``
+     - every response against the construction of its request, per client
+   * - hps_enc
+     - ``cbits`` to ``codeword``
+     - codeword against the encoding of the c' and information set seen at
+       the input
+   * - hps_rm
+     - ``codeword`` to ``sym``
+     - every bit pair against rate matching and scrambling of the input
+       codeword with the job's c_init; ``last`` on the last symbol
+   * - hps_chan
+     - ``sym`` to ``loop_wr``
+     - loopback words of jobs without noise; cleared ranges are whole CCE
+       ranges
+   * - hps_llrbuf
+     - ``llr_rd0`` to ``llr_rd3``
+     - read latency of 2 cycles; data against the sealed bank of the model;
+       no read of the fill bank
+   * - hps_srch
+     - ``dec_cmd``
+     - bank of the slot; construction record of (A, AL)
+   * - hps_rr
+     - ``chbuf0``, ``chbuf1``, ``core_cmd0``, ``core_cmd1``
+     - all N channel LLRs of a decode against rate recovery from the model's
+       bank
+   * - hps_scl
+     - ``core_cmd0/1`` to ``result0/1``
+     - per path the failed flag, and for live paths metric, syndrome and the K
+       decided bits, against a decode of the same channel LLRs
+
+Invariants
+----------
+
+- Every job yields exactly one report, in push order, carrying its push
+  epoch or its slot's epoch (``hps_tb_inv_chk``, independent of the model).
+  The scoreboard narrows the epoch to the exact rule and fails a job that
+  never reports.
+- Path metrics never decrease. For every hit, the scoreboard rebuilds the
+  reported path from its payload and RNTI, traces its metric along the
+  decode (``hps_m_scl_trace``) and requires the trace to be non-decreasing and
+  to end at the reported metric.
+- Encode then decode at high SNR returns payload and RNTI. For every loopback
+  job that ran with noise off or at 10 dB or more, every search of its slot
+  that lists its candidate, size and an RNTI equal to its own must report a
+  hit with its payload. This does not use the model's decoder.
+- Stream rules on all three streams (``tvalid`` held, payload stable while
+  stalled, nothing offered or accepted in reset after the first edge) and APB
+  rules (``pready`` low in reset, ``pslverr`` only with a completing access,
+  no access completing in strobe processing).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 6 82
+
+   * - test
+     - seed
+     - what it checks
+   * - loopback
+     - 7
+     - configuration and commit, one loopback job at 20 dB and its search;
+       then 14 candidates in one slot: AL 1 (A 12, 23 puncturing, 24
+       shortening, 84 with K = E), AL 2 (39, 70 puncturing, 71 shortening,
+       140), AL 4 (57, 140), AL 8 and 16 (repetition, A 12 to 140), each
+       searched with both sizes of its UE
+   * - shared
+     - 3
+     - two UEs on a common search space: three candidates, two decodes, both
+       reports hit; then the second job pushed after the first one's decodes
+       were dispatched still shares them
+   * - rnti
+     - 5
+     - a CRC valid under an RNTI the UE does not have gives no hit while the
+       UE that has it hits, through loopback and through the LLR stream; a
+       size with K > E at AL 1 is skipped and flagged while the other decodes
+   * - regs
+     - 11
+     - reset value of every register, read-write with byte enables,
+       read-only, write-one-to-clear, write-only, unmapped addresses, both
+       queues full, reset in mid-traffic with an access in the first cycle
+       after it, and a full loop after that
+   * - stream
+     - 13
+     - a future packet waits, a past packet is dropped and counted, beats past
+       word 2,047 are dropped and counted, the rest
+       of a packet open at the strobe is dropped, reset in mid-packet with the
+       source still sending, a first beat offered during reset, then normal
+       operation
+   * - abort
+     - 13
+     - abort of in-flight and queued generate jobs (ABORTED, in order, once),
+       a job pushed after the abort runs, an aborted loopback range decodes as
+       zeros, abort while both cores decode overlapping candidates of two UEs,
+       and a search pushed after it
+   * - overrun
+     - 17
+     - generate and search jobs overrun, late jobs of both queues, INVALID
+       generate jobs for each descriptor rule and jobs of a UE that is not
+       valid, a commit in
+       the strobe cycle (armed after it, applied late), pushes in the strobe
+       cycle judged against the new slot and epoch, reports held by the sink
+       across a strobe
+   * - symbols
+     - 17
+     - symbol packets at 60 percent backpressure with and without noise; an
+       abort and an overrun at 95 percent backpressure, each leaving the held
+       beat and one truncating beat, with the symbol count in the report
+   * - reconfig
+     - 3
+     - 8 slots of 20,000 cycles with new records and a commit every slot, two
+       loopback jobs and two searches per slot, no overrun
+   * - abort_random
+     - 1
+     - random traffic of 8 slots with an abort of the slot whose searches run
+       at a random cycle of most slots; every report is checked against the
+       statuses the abort timing allows
+   * - noise
+     - 5
+     - 174 jobs of 864 symbols at 3, 10 and 20 dB with ``+noise_file``;
+       ``dv/py/test_noise.py`` then checks the variance of each level within 2
+       percent and normality over 100,224 samples per level
+   * - reconfig_long
+     - 1
+     - 200 slots of 75,000 cycles at full load with a commit every slot; its
+       own target, outside the CI set
+
+The CI set with its seeds is ``dv/tests/ci.txt``, together with the unit
+tests, the model checks, the quick decoder study and the mutants. A test runs
+with ``make test TEST=name SEED=n``, which builds the testbench once into
+``build/ci/vl_top/`` and runs it in Verilator and then in the team's
+simulator. ``make reconfig-long`` runs the 200-slot test.
+
+Results
+-------
+
+Measured on the RTL as it stands, in both simulators from a random start
+state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cycles
+     - Verilator
+     - event simulator
+   * - loopback
+     - 36,460
+     - pass
+     - pass
+   * - shared
+     - 9,890
+     - pass
+     - pass
+   * - rnti
+     - 19,674
+     - pass
+     - pass
+   * - regs
+     - 5,503
+     - fail
+     - fail
+   * - stream
+     - 19,426
+     - pass
+     - pass
+   * - abort
+     - 14,368
+     - pass
+     - pass
+   * - overrun
+     - 9,793
+     - pass
+     - pass
+   * - symbols
+     - 15,556
+     - pass
+     - pass
+   * - reconfig
+     - 184,199
+     - pass
+     - pass
+   * - abort_random
+     - 151,983
+     - pass
+     - pass
+   * - noise
+     - 165,438
+     - pass
+     - pass
+
+regs fails because ``m_axis_sym_tvalid`` is still high in the first cycle of a
+reset in mid-traffic, so a symbol transfers while ``rst_n`` is low, which
+*Interface*, section Reset, rules out. loopback, shared, rnti, stream,
+abort, overrun and symbols also pass with seeds 1, 2 and 99 in Verilator.
+
+reconfig_long (seed 1) passes in the event simulator: 15,181,539 cycles over
+200 slots with slot numbers wrapping past 65,535, 1,516 generate and 1,600
+search jobs all OK, 2,185 hits, a commit every slot and no overrun. It took
+44 minutes on a loaded machine (23 minutes of processor time). It has not
+been run in Verilator.
+
+Simulation speed of the whole block with the full testbench and its
+monitors, in processor time of one core: about 3,800 cycles a second in
+Verilator (reconfig, 184,198 cycles in 48 s) and about 5,000 cycles a second
+in the event simulator (184,199 cycles in 37 s after a compile of about 4 s).
+Idle cycles cost less, so the 200-slot run, whose slots are mostly idle,
+reached about 10,800 cycles a second in the event simulator. The Verilator
+build takes about 5 minutes.
+
+Cover points
+------------
+
+Each run ends with a summary line per queue (reports by status), the number
+of hits and the number of truncated symbol packets. Across the CI set these
+reach:
+
+- reports of every status on both queues;
+- hits at every aggregation level, every rate-matching mode and both sides
+  of both puncturing and shortening boundaries;
+- a shared decode, a skipped candidate, an RNTI that is valid but not
+  configured;
+- truncated symbol packets from an abort and from an overrun;
+- a commit and a push in the strobe cycle, a late commit, a push to each
+  full queue, an unmapped access;
+- LLR beats dropped for each reason in *Interface*, section Receive LLR
+  stream;
+- ``cover property`` points in the bound checkers: a stalled beat and a
+  packet end on each stream, an APB wait state and an APB error.
+
+The counts are printed, not yet collected into a coverage report.
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - case
+     - covered by
+   * - R1
+     - not at the top level; the metric stop is not built
+   * - R2
+     - rnti (AL 1 with sizes 39 and 100)
+   * - R3
+     - loopback and reconfig run both cores with their results checked by
+       the hps_scl monitor; no test forces both to finish together
+   * - R4
+     - shared (second half)
+   * - R5
+     - abort (first part), overrun
+   * - R6
+     - abort (both cores busy with overlapping candidates), abort_random
+       (aborts at random cycles of random traffic)
+   * - R7
+     - reconfig, overrun
+   * - R8
+     - symbols
+   * - R9
+     - abort (first part)
+   * - R10
+     - stream
+   * - R11
+     - reconfig_long as its own target; speed measured above
+   * - R12
+     - not covered; no FER run on the RTL
+   * - R13
+     - not covered by simulation
+   * - S1, S2, S6
+     - not at the top level (decoder study)
+   * - S3
+     - overrun
+   * - S4
+     - stream, regs
+   * - S5
+     - overrun (reports held across a strobe); not yet across an abort
+
+Not yet covered
+---------------
+
+- The decode table and the hit memory are never filled; ``TABLE_FULL`` and
+  ``HITS_DROPPED`` are only checked to stay clear.
+- Both cores finishing in the same cycle and an abort during a stalled
+  report are exercised at most by chance.
+- ``irq`` is not checked against ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+- No FER, decode-latency or early-termination figure is measured at the top
+  level.
+- reconfig_long has not been run in Verilator.

@@ -1,0 +1,487 @@
+// Top-level testbench: runs one case file against the block and its reference model.
+// Testbench processes update shared counters and scoreboard state with blocking assignments
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVENPROC */
+// Variables start from their declared values; only the block is reset
+/* verilator lint_off PROCASSINIT */
+// Drivers and the model read only the fields they need
+/* verilator lint_off UNUSEDSIGNAL */
+module hps_tb;
+  import hps_pkg::*;
+  import hps_tb_pkg::*;
+
+  localparam int ResetCycles = 8;
+  localparam int IdleLimit = 2_000_000;
+
+  // CLOCK, RESET, STROBE
+  logic clk = 1'b0;
+  logic rst_n;
+  logic slot_strobe;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // PORTS
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata;
+  logic [ApbDataW/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [ApbDataW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic s_axis_llr_tvalid;
+  logic s_axis_llr_tready;
+  logic [LlrTdataW-1:0] s_axis_llr_tdata;
+  logic [LlrTuserW-1:0] s_axis_llr_tuser;
+  logic s_axis_llr_tlast;
+
+  logic m_axis_sym_tvalid;
+  logic m_axis_sym_tready;
+  logic [SymTdataW-1:0] m_axis_sym_tdata;
+  logic [SymTuserW-1:0] m_axis_sym_tuser;
+  logic m_axis_sym_tlast;
+
+  logic m_axis_rpt_tvalid;
+  logic m_axis_rpt_tready;
+  logic [RptW-1:0] m_axis_rpt_tdata;
+  logic m_axis_rpt_tlast;
+
+  logic irq;
+
+  hps_top u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot_strobe      (slot_strobe),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .s_axis_llr_tvalid(s_axis_llr_tvalid),
+      .s_axis_llr_tready(s_axis_llr_tready),
+      .s_axis_llr_tdata (s_axis_llr_tdata),
+      .s_axis_llr_tuser (s_axis_llr_tuser),
+      .s_axis_llr_tlast (s_axis_llr_tlast),
+      .m_axis_sym_tvalid(m_axis_sym_tvalid),
+      .m_axis_sym_tready(m_axis_sym_tready),
+      .m_axis_sym_tdata (m_axis_sym_tdata),
+      .m_axis_sym_tuser (m_axis_sym_tuser),
+      .m_axis_sym_tlast (m_axis_sym_tlast),
+      .m_axis_rpt_tvalid(m_axis_rpt_tvalid),
+      .m_axis_rpt_tready(m_axis_rpt_tready),
+      .m_axis_rpt_tdata (m_axis_rpt_tdata),
+      .m_axis_rpt_tlast (m_axis_rpt_tlast),
+      .irq              (irq)
+  );
+
+  // UNIT MONITORS
+  hps_tb_mon_gen u_mon_gen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
+  hps_tb_mon_rx u_mon_rx (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
+  );
+
+  // RUN SETTINGS
+  int seed = 1;
+  string test_name;
+  int sym_stall = 20;  // percent of cycles with tready low
+  int rpt_stall = 20;
+  int llr_gap = 10;  // percent of cycles without a beat offered
+  int tb_errors = 0;
+  int decodes = 0;
+  longint max_cycles = 50_000_000;
+  int strobe_on_addr = -1;  // strobe in the first access cycle of the next access there
+  bit trace_llr = 1'b0;
+  bit trace_cmd = 1'b0;
+
+  // MODEL EVENTS AT EVERY EDGE
+  logic rst_n_before = 1'b0;
+  int drained_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && rst_n_before) hps_top_reset(cycle);
+    rst_n_before <= rst_n;
+    if (rst_n && slot_strobe) hps_top_strobe(cycle);
+    if (trace_llr && (s_axis_llr_tvalid || !rst_n))
+      $display("llr cycle %0d rst_n %0d tvalid %0d tready %0d tuser 0x%05x", cycle, rst_n,
+               s_axis_llr_tvalid, s_axis_llr_tready, s_axis_llr_tuser);
+    if (s_axis_llr_tvalid && s_axis_llr_tready)
+      void'(hps_top_llr_beat(
+          cycle, int'(s_axis_llr_tdata), int'(s_axis_llr_tuser), int'(s_axis_llr_tlast)
+      ));
+    if (m_axis_sym_tvalid && m_axis_sym_tready)
+      void'(hps_top_sym_beat(
+          cycle, int'(m_axis_sym_tdata), int'(m_axis_sym_tuser), int'(m_axis_sym_tlast)
+      ));
+    if (m_axis_rpt_tvalid && m_axis_rpt_tready)
+      void'(hps_top_rpt_beat(cycle, longint'(m_axis_rpt_tdata), int'(m_axis_rpt_tlast)));
+    if (u_dut.core_cmd0.valid && u_dut.core_cmd0.ready) decodes++;
+    if (u_dut.core_cmd1.valid && u_dut.core_cmd1.ready) decodes++;
+    if (hps_top_errors() != drained_errors) begin
+      void'(drain_messages($sformatf("cycle %0d", cycle)));
+      drained_errors = hps_top_errors();
+    end
+  end
+
+  // SINKS WITH RANDOM BACKPRESSURE
+  always @(posedge clk) begin
+    m_axis_sym_tready <= ($urandom_range(99) >= sym_stall);
+    m_axis_rpt_tready <= ($urandom_range(99) >= rpt_stall);
+  end
+
+  // WATCHDOG
+  always @(posedge clk)
+    if (cycle > max_cycles) begin
+      $error("watchdog: %0d cycles without finishing the case", cycle);
+      tb_errors++;
+      finish_run();
+    end
+
+  function automatic bit has_key(string key);
+    return hps_cmd_has_key(key) != 0;
+  endfunction
+
+  // APB DRIVER: inputs change at the falling edge, outputs are sampled at the rising edge
+  task automatic apb(input bit write, input int addr, input int data, input int strb,
+                     output int rdata, output bit error);
+    longint start;
+    longint finish;
+    bit strobed = 1'b0;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = ApbAddrW'(addr);
+    pwdata = write ? ApbDataW'(data) : '0;
+    pstrb = write ? 4'(strb) : 4'b0;
+    pprot = 3'b000;
+    @(posedge clk);
+    start = cycle;
+    @(negedge clk);
+    penable = 1'b1;
+    if (strobe_on_addr == addr) begin
+      slot_strobe = 1'b1;
+      strobe_on_addr = -1;
+      strobed = 1'b1;
+    end
+    @(posedge clk);
+    if (strobed) slot_strobe <= 1'b0;
+    while (pready !== 1'b1) @(posedge clk);
+    finish = cycle;
+    if (trace_cmd)
+      $display("cycle %0d apb %s 0x%03x data 0x%08x: 0x%08x%s", cycle, write ? "write" : "read",
+               addr, data, prdata, pslverr ? " pslverr" : "");
+    rdata = int'(prdata);
+    error = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    void'(hps_top_apb(start, finish, int'(write), addr, data, strb, int'(error), rdata));
+  endtask
+
+  task automatic apb_write(input int addr, input int data);
+    int rdata;
+    bit error;
+    apb(1'b1, addr, data, 15, rdata, error);
+  endtask
+
+  // COMMANDS TO REGISTER WRITES
+  task automatic do_cfg();
+    int ue = hps_cmd_get("ue", 0);
+    int base = int'(RegShadowUe) + ue * int'(UeStride);
+    int rnti_count = hps_cmd_count("rnti");
+    int rnti[4] = '{0, 0, 0, 0};
+    int rnti_valid = 0;
+    int ctrl;
+    for (int r = 0; r < rnti_count && r < 4; r++) begin
+      rnti[r] = hps_cmd_item("rnti", r) & 'hFFFF;
+      rnti_valid |= 1 << r;
+    end
+    ctrl = (hps_cmd_get("valid", 1) & 1) | (rnti_valid << 4) | ((hps_cmd_get("nid", 0) & 'h3FF) << 16);
+    apb_write(base + int'(UeCtrl), ctrl);
+    apb_write(base + int'(UeNrnti), hps_cmd_get("nrnti", 0) & 'hFFFF);
+    apb_write(base + int'(UeRnti01), rnti[0] | (rnti[1] << 16));
+    apb_write(base + int'(UeRnti23), rnti[2] | (rnti[3] << 16));
+    apb_write(base + int'(UeSizes),
+              (hps_cmd_item("sizes", 0) & 'hFF) | ((hps_cmd_item("sizes", 1) & 'hFF) << 8));
+  endtask
+
+  task automatic do_gen();
+    int words[GenDescWords];
+    int al = hps_cmd_get("al", 1);
+    int code = 7;
+    int snr;
+    int flags;
+    for (int c = 0; c < 5; c++) if (al == (1 << c)) code = c;
+    for (int w = 0; w < 5; w++) words[w] = hps_cmd_word("dci", w);
+    words[5] = (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("a", 0) & 'hFF) << 16);
+    words[6] = (hps_cmd_get("rnti", 0) & 'hFFFF) | ((hps_cmd_get("ue", 0) & 7) << 16) |
+        ((code & 7) << 19) | ((hps_cmd_get("cce", 0) & 'h7F) << 22);
+    snr = hps_cmd_snr("snr_db", 0) & 'hFFFF;
+    flags = (has_key("snr_db") ? 0 : 1) | ((hps_cmd_get("loop", 1) & 1) << 1) |
+        ((hps_cmd_get("sym", 1) & 1) << 2);
+    words[7] = snr | (flags << 16);
+    for (int w = 0; w < GenDescWords; w++) apb_write(int'(RegGenDesc) + 4 * w, words[w]);
+    repeat (hps_cmd_get("count", 1)) apb_write(int'(RegGenPush), 0);
+  endtask
+
+  task automatic do_search();
+    int words[SrchDescWords];
+    string names[5] = '{"al1", "al2", "al4", "al8", "al16"};
+    for (int w = 0; w < SrchDescWords; w++) words[w] = 0;
+    words[0] = (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("ue", 0) & 7) << 16);
+    for (int c = 0; c < 5; c++) begin
+      int count = hps_cmd_count(names[c]);
+      words[1] |= (count & 'hF) << (4 * c);
+      for (int i = 0; i < count; i++)
+        words[2+2*c+i/4] |= (hps_cmd_item(names[c], i) & 'h7F) << (8 * (i % 4));
+    end
+    for (int w = 0; w < SrchDescWords; w++) apb_write(int'(RegSrchDesc) + 4 * w, words[w]);
+    repeat (hps_cmd_get("count", 1)) apb_write(int'(RegSrchPush), 0);
+  endtask
+
+  task automatic do_apb();
+    int rdata;
+    bit error;
+    int addr = hps_cmd_get("addr", 0);
+    if (has_key("write")) begin
+      apb(1'b1, addr, hps_cmd_get("data", 0), hps_cmd_get("strb", 15), rdata, error);
+    end else begin
+      apb(1'b0, addr, 0, 0, rdata, error);
+      if (has_key("expect") &&
+          ((rdata ^ hps_cmd_get("expect", 0)) & hps_cmd_get("mask", -1)) != 0) begin
+        $error("line %0d: read of 0x%03x gave 0x%08x, the case expects 0x%08x", hps_cmd_line(),
+               addr, rdata, hps_cmd_get("expect", 0));
+        tb_errors++;
+      end
+    end
+    if (has_key("err") && int'(error) != hps_cmd_get("err", 0)) begin
+      $error("line %0d: access to 0x%03x gave pslverr %0d, the case expects %0d", hps_cmd_line(),
+             addr, error, hps_cmd_get("err", 0));
+      tb_errors++;
+    end
+  endtask
+
+  // STROBES AND RESET
+  task automatic strobe_pulse();
+    slot_strobe <= 1'b1;
+    @(posedge clk);
+    slot_strobe <= 1'b0;
+  endtask
+
+  task automatic strobe_later(int cycles);
+    repeat (cycles) @(posedge clk);
+    strobe_pulse();
+  endtask
+
+  task automatic do_strobe();
+    int count = hps_cmd_get("count", 1);
+    int every = hps_cmd_get("every", 64);
+    if (has_key("on")) begin
+      strobe_on_addr = hps_cmd_get("on", 0);
+      return;
+    end
+    if (has_key("after")) begin
+      automatic int after = hps_cmd_get("after", 1);
+      fork
+        strobe_later(after);
+      join_none
+      return;
+    end
+    for (int i = 0; i < count; i++) begin
+      strobe_pulse();
+      if (i + 1 < count) repeat (every - 1) @(posedge clk);
+    end
+  endtask
+
+  task automatic reset_pulse(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // LLR SOURCE: the equalizer and demapper model, not reset with the block
+  int llr_busy = 0;
+
+  task automatic llr_send(int slot, int words, int tag, bit first, bit last);
+    for (int b = 0; b < words; b++) begin
+      @(negedge clk);
+      while ($urandom_range(99) < llr_gap) @(negedge clk);
+      s_axis_llr_tvalid = 1'b1;
+      s_axis_llr_tdata = LlrTdataW'(hps_top_eq_word(slot, b));
+      s_axis_llr_tuser = {first && b == 0, 16'(tag)};
+      s_axis_llr_tlast = last && b == words - 1;
+      @(posedge clk);
+      while (s_axis_llr_tready !== 1'b1) @(posedge clk);
+      s_axis_llr_tvalid <= 1'b0;
+    end
+    llr_busy--;
+  endtask
+
+  task automatic do_llr();
+    int slot = hps_cmd_get("slot", 0) & 'hFFFF;
+    if (has_key("send")) begin
+      int words = has_key("words") ? hps_cmd_get("words", 0) : hps_top_eq_words(slot);
+      int tag = hps_cmd_get("tag", slot) & 'hFFFF;
+      bit first = hps_cmd_get("first", 1) != 0;
+      bit last = hps_cmd_get("last", 1) != 0;
+      wait (llr_busy == 0);
+      llr_busy++;
+      fork
+        llr_send(slot, words, tag, first, last);
+      join_none
+    end else begin
+      void'(hps_top_eq_stage());
+    end
+  endtask
+
+  // RUN
+  task automatic do_run();
+    if (has_key("sym_stall")) sym_stall = hps_cmd_get("sym_stall", 0);
+    if (has_key("rpt_stall")) rpt_stall = hps_cmd_get("rpt_stall", 0);
+    if (has_key("llr_gap")) llr_gap = hps_cmd_get("llr_gap", 0);
+    if (has_key("idle")) begin
+      wait_idle(hps_cmd_get("cycles", IdleLimit));
+    end else begin
+      repeat (hps_cmd_get("cycles", 1)) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited = 0;
+    while ((hps_top_outstanding() != 0 || llr_busy != 0 || m_axis_sym_tvalid === 1'b1 ||
+            m_axis_rpt_tvalid === 1'b1) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      $error("watchdog: %0d reports still outstanding after %0d cycles", hps_top_outstanding(),
+             limit);
+      tb_errors++;
+    end
+  endtask
+
+  // END OF RUN
+  task automatic finish_run();
+    int errors;
+    int checks;
+    void'(hps_top_finish(cycle));
+    void'(drain_messages("finish"));
+    for (int i = 0; i < hps_top_note_count(); i++) $display("note: %s", hps_top_note(i));
+    hps_top_noise_close();
+    errors = hps_top_errors() + tb_errors + int'($root.hps_tb.u_mon_gen.errors) +
+        int'($root.hps_tb.u_mon_rx.errors);
+    checks = hps_top_checks() + int'($root.hps_tb.u_mon_gen.checks) +
+        int'($root.hps_tb.u_mon_rx.checks);
+    $display("test %s seed %0d: %0d cycles, %0d checks", test_name, seed, cycle, checks);
+    $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
+    if (errors != 0) $fatal(1, "test %s failed with %0d errors", test_name, errors);
+    $finish;
+  endtask
+
+  // CASE FILE
+  initial begin
+    automatic string cases = "dv/tests/cases";
+    string noise_file;
+    int kind;
+
+    rst_n = 1'b0;
+    slot_strobe = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    s_axis_llr_tvalid = 1'b0;
+    s_axis_llr_tdata = '0;
+    s_axis_llr_tuser = '0;
+    s_axis_llr_tlast = 1'b0;
+    m_axis_sym_tready = 1'b0;
+    m_axis_rpt_tready = 1'b0;
+
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("cases=%s", cases));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    trace_llr = $test$plusargs("trace_llr");
+    trace_cmd = $test$plusargs("trace_cmd");
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
+    void'($urandom(seed));
+    sym_stall = $urandom_range(40);
+    rpt_stall = $urandom_range(40);
+    llr_gap = $urandom_range(30);
+    hps_top_init(seed);
+    if ($value$plusargs("noise_file=%s", noise_file))
+      if (hps_top_noise_open(noise_file) != 0) $fatal(1, "cannot write %s", noise_file);
+    if (hps_cmd_open({cases, "/", test_name, ".txt"}, seed) != 0)
+      $fatal(1, "%s", hps_cmd_error());
+
+    repeat (ResetCycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    forever begin
+      kind = hps_cmd_next();
+      if (kind == CmdEnd) break;
+      if (trace_cmd) $display("cycle %0d line %0d: %s", cycle, hps_cmd_line(), hps_cmd_text());
+      case (kind)
+        CmdError: begin
+          $error("%s", hps_cmd_error());
+          tb_errors++;
+          break;
+        end
+        CmdCfg: do_cfg();
+        CmdCommit: apb_write(int'(RegCommit), hps_cmd_get("slot", 0) & 'hFFFF);
+        CmdGen: do_gen();
+        CmdSearch: do_search();
+        CmdAbort: apb_write(int'(RegAbort), hps_cmd_get("slot", 0) & 'hFFFF);
+        CmdSlotLoad:
+        apb_write(int'(RegSlotLoad),
+                  (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("arm", 1) & 1) << 31));
+        CmdStrobe: do_strobe();
+        CmdRun: do_run();
+        CmdLlr: do_llr();
+        CmdReset: begin
+          automatic int cycles = hps_cmd_get("cycles", 4);
+          fork
+            reset_pulse(cycles);
+          join_none
+        end
+        CmdApb: do_apb();
+        CmdExpect: begin
+          if (decodes != hps_cmd_get("decodes", 0)) begin
+            $error("line %0d: %0d decodes ran, the case expects %0d", hps_cmd_line(), decodes,
+                   hps_cmd_get("decodes", 0));
+            tb_errors++;
+          end
+          decodes = 0;
+        end
+        default: begin
+          $error("line %0d: command kind %0d not handled", hps_cmd_line(), kind);
+          tb_errors++;
+        end
+      endcase
+    end
+
+    wait_idle(IdleLimit);
+    finish_run();
+  end
+
+endmodule

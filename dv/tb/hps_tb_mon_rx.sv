@@ -1,0 +1,365 @@
+// Monitors of the control and search units, each checked against its own model function.
+// Testbench processes update shared counters and scoreboard state with blocking assignments
+/* verilator lint_off BLKSEQ */
+// Variables start from their declared values; only the block is reset
+/* verilator lint_off PROCASSINIT */
+// Monitors read only the fields they check
+/* verilator lint_off UNUSEDSIGNAL */
+module hps_tb_mon_rx
+  import hps_pkg::*;
+  import hps_tb_pkg::*;
+(
+    input logic   clk,
+    input logic   rst_n,
+    input longint cycle
+);
+
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void expect_true(bit condition, string unit, string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s: %s (cycle %0d)", unit, text, cycle);
+    end
+  endfunction
+
+  function automatic logic mon_bit(int word, int bit_index);
+    int value = hps_mon_get(word);
+    return value[bit_index];
+  endfunction
+
+  function automatic ue_cfg_t cfg_of_words(int ctrl, int nrnti, int rnti01, int rnti23,
+                                           int sizes);
+    ue_cfg_t cfg;
+    cfg.valid = ctrl[0];
+    cfg.rnti_valid = ctrl[7:4];
+    cfg.n_id = ctrl[25:16];
+    cfg.n_rnti = nrnti[15:0];
+    cfg.rnti[0] = rnti01[15:0];
+    cfg.rnti[1] = rnti01[31:16];
+    cfg.rnti[2] = rnti23[15:0];
+    cfg.rnti[3] = rnti23[31:16];
+    cfg.size[0] = sizes[7:0];
+    cfg.size[1] = sizes[15:8];
+    return cfg;
+  endfunction
+
+  // HPS_SLOT: dispatch order, configuration snapshot, report merge
+  logic [SeqW-1:0] next_seq[2];
+  bit seq_known[2];
+
+  task automatic check_dispatch(int queue, job_meta_t meta);
+    ue_cfg_t cfg;
+    string name = queue == 0 ? "generate" : "search";
+    if (seq_known[queue])
+      expect_true(meta.seq == next_seq[queue], "hps_slot",
+                  $sformatf("%s dispatch of seq %0d, seq %0d expected", name, meta.seq,
+                            next_seq[queue]));
+    next_seq[queue] = meta.seq + 1'b1;
+    seq_known[queue] = 1'b1;
+    if (meta.status != StOk) return;
+    if (hps_mon_cfg(int'(meta.epoch), queue == 0 ? int'(hps_tb.u_dut.gen_job.job.desc.ue) :
+                                                  int'(hps_tb.u_dut.srch_job.job.desc.ue)) != 0)
+    begin
+      expect_true(0, "hps_slot", $sformatf("%s seq %0d carries epoch %0d, unknown to the model",
+                                           name, meta.seq, meta.epoch));
+      return;
+    end
+    cfg = cfg_of_words(hps_mon_get(0), hps_mon_get(1), hps_mon_get(2), hps_mon_get(3),
+                       hps_mon_get(4));
+    expect_true(cfg.valid && meta.cfg == cfg, "hps_slot",
+                $sformatf("%s seq %0d: snapshot 0x%0h, epoch %0d holds 0x%0h", name, meta.seq,
+                          meta.cfg, meta.epoch, cfg));
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_known = '{1'b0, 1'b0};
+    end else begin
+      if (hps_tb.u_dut.gen_job.valid && hps_tb.u_dut.gen_job.ready)
+        check_dispatch(0, hps_tb.u_dut.gen_job.job.meta);
+      if (hps_tb.u_dut.srch_job.valid && hps_tb.u_dut.srch_job.ready) begin
+        hps_top_dispatch(1, int'(hps_tb.u_dut.srch_job.job.meta.seq), cycle);
+        check_dispatch(1, hps_tb.u_dut.srch_job.job.meta);
+      end
+    end
+  end
+
+  // Unit reports: a search report is past an abort once its header is offered
+  bit srch_rpt_open = 1'b0;
+  bit srch_rpt_told = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srch_rpt_open <= 1'b0;
+      srch_rpt_told <= 1'b0;
+    end else begin
+      if (hps_tb.u_dut.srch_rpt.valid && !srch_rpt_open && !srch_rpt_told) begin
+        hps_top_unit_report(1, int'(hps_tb.u_dut.srch_rpt.data[11:4]),
+                            int'(hps_tb.u_dut.srch_rpt.data[2:0]), cycle);
+        srch_rpt_told <= 1'b1;
+      end
+      if (hps_tb.u_dut.srch_rpt.valid && hps_tb.u_dut.srch_rpt.ready) begin
+        srch_rpt_open <= !hps_tb.u_dut.srch_rpt.last;
+        if (!srch_rpt_open) srch_rpt_told <= 1'b0;
+      end
+    end
+  end
+
+  // The merge passes whole packets of both sources unchanged
+  typedef struct packed {
+    logic [RptW-1:0] data;
+    logic last;
+  } rpt_beat_t;
+  rpt_beat_t merge_in[2][$];
+  int merge_source = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_in[0].delete();
+      merge_in[1].delete();
+      merge_source = -1;
+    end else begin
+      if (hps_tb.u_dut.gen_rpt.valid && hps_tb.u_dut.gen_rpt.ready)
+        merge_in[0].push_back('{data: hps_tb.u_dut.gen_rpt.data, last: hps_tb.u_dut.gen_rpt.last});
+      if (hps_tb.u_dut.srch_rpt.valid && hps_tb.u_dut.srch_rpt.ready)
+        merge_in[1].push_back('{data: hps_tb.u_dut.srch_rpt.data, last: hps_tb.u_dut.srch_rpt.last}
+        );
+      if (hps_tb.u_dut.rpt_out.valid && hps_tb.u_dut.rpt_out.ready) check_merge();
+    end
+  end
+
+  task automatic check_merge();
+    rpt_beat_t beat;
+    int source = merge_source;
+    if (source < 0) source = int'(hps_tb.u_dut.rpt_out.data[3]);
+    if (merge_in[source].size() == 0) begin
+      expect_true(0, "hps_slot", $sformatf("report beat 0x%016h sent before its unit offered it",
+                                           hps_tb.u_dut.rpt_out.data));
+      return;
+    end
+    beat = merge_in[source].pop_front();
+    expect_true(beat.data == hps_tb.u_dut.rpt_out.data && beat.last == hps_tb.u_dut.rpt_out.last,
+                "hps_slot", $sformatf("report beat 0x%016h last %0d, the %s unit sent 0x%016h last %0d",
+                                      hps_tb.u_dut.rpt_out.data, hps_tb.u_dut.rpt_out.last,
+                                      source != 0 ? "search" : "generate", beat.data, beat.last));
+    merge_source = hps_tb.u_dut.rpt_out.last ? -1 : source;
+  endtask
+
+  // HPS_REGS: gain setting seen by the generate chain
+  int apb_quiet = 0;
+
+  always @(posedge clk) begin
+    apb_quiet <= hps_tb.psel ? 0 : apb_quiet + 1;
+    if (rst_n && apb_quiet > 2 && hps_tb.u_dut.csr.gain !== GainW'(hps_top_gain()))
+      expect_true(0, "hps_regs", $sformatf("GAIN output 0x%04x, register holds 0x%04x",
+                                           hps_tb.u_dut.csr.gain, hps_top_gain()));
+  end
+
+  // HPS_LLRBUF: read data against the sealed bank of the model
+  typedef struct packed {
+    logic en;
+    logic bank;
+    logic [WordAddrW-1:0] addr;
+    logic [SlotW-1:0] slot;
+  } read_t;
+  read_t reads[LlrReadPorts][LlrReadLatency];
+
+  function automatic read_t read_request(int port);
+    read_t request;
+    logic [SlotW-1:0] current = hps_tb.u_dut.slot_bus.slot;
+    case (port)
+      0: request = '{hps_tb.u_dut.llr_rd0.en, hps_tb.u_dut.llr_rd0.bank, hps_tb.u_dut.llr_rd0.addr, 0};
+      1: request = '{hps_tb.u_dut.llr_rd1.en, hps_tb.u_dut.llr_rd1.bank, hps_tb.u_dut.llr_rd1.addr, 0};
+      2: request = '{hps_tb.u_dut.llr_rd2.en, hps_tb.u_dut.llr_rd2.bank, hps_tb.u_dut.llr_rd2.addr, 0};
+      default:
+      request = '{hps_tb.u_dut.llr_rd3.en, hps_tb.u_dut.llr_rd3.bank, hps_tb.u_dut.llr_rd3.addr, 0};
+    endcase
+    request.slot = request.bank == current[0] ? current : current - 1'b1;
+    return request;
+  endfunction
+
+  function automatic void check_read(int port, read_t request, logic valid, logic [WordW-1:0] data);
+    int expected;
+    expect_true(valid == request.en, "hps_llrbuf",
+                $sformatf("port %0d data_valid %0d, %0d cycles after en %0d", port, valid,
+                          LlrReadLatency, request.en));
+    if (!request.en) return;
+    expect_true(request.slot != hps_tb.u_dut.slot_bus.slot || !hps_tb.u_dut.slot_bus.slot_loaded,
+                "hps_llrbuf", $sformatf("port %0d reads the fill bank", port));
+    expected = hps_mon_bank_word(int'(request.bank), int'(request.addr), int'(request.slot));
+    if (expected < 0) return;
+    expect_true(data == WordW'(expected), "hps_llrbuf",
+                $sformatf("port %0d word %0d of slot %0d: 0x%06x, model 0x%06x", port,
+                          request.addr, request.slot, data, expected));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < LlrReadPorts; p++)
+        for (int d = 0; d < LlrReadLatency; d++) reads[p][d] = '0;
+    end else begin
+      check_read(0, reads[0][LlrReadLatency-1], hps_tb.u_dut.llr_rd0.data_valid,
+                 hps_tb.u_dut.llr_rd0.data);
+      check_read(1, reads[1][LlrReadLatency-1], hps_tb.u_dut.llr_rd1.data_valid,
+                 hps_tb.u_dut.llr_rd1.data);
+      check_read(2, reads[2][LlrReadLatency-1], hps_tb.u_dut.llr_rd2.data_valid,
+                 hps_tb.u_dut.llr_rd2.data);
+      check_read(3, reads[3][LlrReadLatency-1], hps_tb.u_dut.llr_rd3.data_valid,
+                 hps_tb.u_dut.llr_rd3.data);
+      for (int p = 0; p < LlrReadPorts; p++) begin
+        for (int d = LlrReadLatency - 1; d > 0; d--) reads[p][d] = reads[p][d-1];
+        reads[p][0] = read_request(p);
+      end
+    end
+  end
+
+  // HPS_SRCH: decode commands carry a correct construction and bank
+  always @(posedge clk)
+    if (rst_n && hps_tb.u_dut.dec_cmd.valid && hps_tb.u_dut.dec_cmd.ready) check_dec_cmd();
+
+  task automatic check_dec_cmd();
+    dec_cmd_t cmd = hps_tb.u_dut.dec_cmd.cmd;
+    int code = hps_mon_cons(int'(cmd.a) + CrcW, LlrPerCce << cmd.al);
+    expect_true(cmd.bank == cmd.slot[0], "hps_srch",
+                $sformatf("entry %0d of slot %0d reads bank %0d", cmd.entry, cmd.slot, cmd.bank));
+    expect_true(code >= 0 && int'(cmd.cons.n_log2) == (code >> 8) && int'(cmd.cons.mode) == (code & 3),
+                "hps_srch", $sformatf("entry %0d: construction n %0d mode %0d for A %0d AL code %0d",
+                                      cmd.entry, cmd.cons.n_log2, cmd.cons.mode, cmd.a, cmd.al));
+    for (int p = 0; p < (1 << cmd.cons.n_log2) && p < NMax; p++)
+      if (cmd.cons.info[p] != mon_bit(p / 32, p%32)) begin
+        expect_true(0, "hps_srch", $sformatf("entry %0d: information set differs at u_%0d",
+                                             cmd.entry, p));
+        break;
+      end
+  endtask
+
+  // HPS_RR: the channel LLRs written for each decode
+  logic [LlrW-1:0] chbuf[CoreNum][NMax];
+  logic [NMax-1:0] chbuf_written[CoreNum];
+
+  task automatic collect_chbuf(int core, logic en, logic [LlrReadPorts-1:0] mask,
+                               logic [LlrReadPorts-1:0][NAddrW-1:0] addr,
+                               logic [LlrReadPorts-1:0][LlrW-1:0] data);
+    if (!en) return;
+    for (int i = 0; i < LlrReadPorts; i++)
+      if (mask[i]) begin
+        chbuf[core][addr[i]] = data[i];
+        chbuf_written[core][addr[i]] = 1'b1;
+      end
+  endtask
+
+  task automatic check_rr(int core, dec_cmd_t cmd);
+    int n = hps_mon_rate_recover(int'(cmd.slot), int'(cmd.al), int'(cmd.cce), int'(cmd.a),
+                                 int'(cmd.c_init));
+    int value;
+    if (n < 0) return;
+    expect_true(n == (1 << cmd.cons.n_log2), "hps_rr",
+                $sformatf("core %0d entry %0d: N %0d, model %0d", core, cmd.entry,
+                          1 << cmd.cons.n_log2, n));
+    for (int p = 0; p < n; p++) begin
+      value = hps_mon_get(p / 4);
+      if (!chbuf_written[core][p] || chbuf[core][p] != value[8*(p%4)+:8]) begin
+        expect_true(0, "hps_rr", $sformatf(
+                    "core %0d entry %0d (al %0d cce %0d a %0d): LLR at %0d is %0d%s, model %0d",
+                    core, cmd.entry, 1 << cmd.al, cmd.cce, cmd.a, p, $signed(chbuf[core][p]),
+                    chbuf_written[core][p] ? "" : " (not written)", $signed(value[8*(p%4)+:8])));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  // HPS_SCL: every result against a decode of the same channel LLRs
+  typedef struct packed {
+    logic [DecIdxW-1:0] entry;
+    logic generation;
+    logic [AW-1:0] a;
+    logic [NLog2W-1:0] n_log2;
+    logic [NMax-1:0] info;
+    logic [NMax-1:0][LlrW-1:0] llr;
+    logic [SlotW-1:0] slot;
+  } decode_t;
+  decode_t pending[CoreNum][$];
+
+  task automatic start_decode(int core, dec_cmd_t cmd);
+    decode_t decode;
+    check_rr(core, cmd);
+    decode.entry = cmd.entry;
+    decode.generation = cmd.generation;
+    decode.a = cmd.a;
+    decode.n_log2 = cmd.cons.n_log2;
+    decode.info = cmd.cons.info;
+    decode.slot = cmd.slot;
+    for (int p = 0; p < NMax; p++) decode.llr[p] = chbuf[core][p];
+    pending[core].push_back(decode);
+    chbuf_written[core] = '0;
+  endtask
+
+  task automatic check_result(int core, core_result_t result);
+    decode_t decode;
+    int k;
+    int failed;
+    forever begin
+      if (pending[core].size() == 0) begin
+        expect_true(0, "hps_scl", $sformatf("core %0d result for entry %0d without a command",
+                                            core, result.entry));
+        return;
+      end
+      decode = pending[core].pop_front();
+      if (decode.entry == result.entry && decode.generation == result.generation) break;
+    end
+    k = int'(decode.a) + CrcW;
+    hps_mon_clear();
+    for (int w = 0; w < NMax / 4; w++)
+      hps_mon_put(w, int'({decode.llr[4*w+3], decode.llr[4*w+2], decode.llr[4*w+1], decode.llr[4*w]}));
+    for (int w = 0; w < 16; w++) hps_mon_put(128 + w, int'(decode.info[32*w+:32]));
+    if (hps_mon_decode(int'(decode.a), int'(decode.n_log2)) != 0) begin
+      expect_true(0, "hps_scl", $sformatf("core %0d entry %0d: command the model cannot decode",
+                                          core, decode.entry));
+      return;
+    end
+    for (int l = 0; l < ListSize; l++) begin
+      failed = hps_mon_get(9 * l);
+      expect_true(result.failed[l] == failed[0], "hps_scl",
+                  $sformatf("core %0d entry %0d path %0d: failed %0d, model %0d", core,
+                            decode.entry, l, result.failed[l], failed));
+      if (failed != 0 || result.failed[l]) continue;
+      expect_true(int'(result.metric[l]) == hps_mon_get(9 * l + 1) &&
+                      int'(result.syndrome[l]) == hps_mon_get(9 * l + 2), "hps_scl",
+                  $sformatf("core %0d entry %0d path %0d: metric %0d syndrome 0x%06x, model %0d 0x%06x",
+                            core, decode.entry, l, result.metric[l], result.syndrome[l],
+                            hps_mon_get(9 * l + 1), hps_mon_get(9 * l + 2)));
+      for (int i = 0; i < k; i++)
+        if (result.bits[l][i] != mon_bit(9 * l + 3 + i / 32, i % 32)) begin
+          expect_true(0, "hps_scl", $sformatf("core %0d entry %0d path %0d: bit %0d differs",
+                                              core, decode.entry, l, i));
+          break;
+        end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chbuf_written = '{default: '0};
+      pending[0].delete();
+      pending[1].delete();
+    end else begin
+      if (hps_tb.u_dut.result0.valid && hps_tb.u_dut.result0.ready)
+        check_result(0, hps_tb.u_dut.result0.result);
+      if (hps_tb.u_dut.result1.valid && hps_tb.u_dut.result1.ready)
+        check_result(1, hps_tb.u_dut.result1.result);
+      if (hps_tb.u_dut.core_cmd0.valid && hps_tb.u_dut.core_cmd0.ready)
+        start_decode(0, hps_tb.u_dut.core_cmd0.cmd);
+      if (hps_tb.u_dut.core_cmd1.valid && hps_tb.u_dut.core_cmd1.ready)
+        start_decode(1, hps_tb.u_dut.core_cmd1.cmd);
+      collect_chbuf(0, hps_tb.u_dut.chbuf0.wr_en, hps_tb.u_dut.chbuf0.wr_mask,
+                    hps_tb.u_dut.chbuf0.wr_addr, hps_tb.u_dut.chbuf0.wr_data);
+      collect_chbuf(1, hps_tb.u_dut.chbuf1.wr_en, hps_tb.u_dut.chbuf1.wr_mask,
+                    hps_tb.u_dut.chbuf1.wr_addr, hps_tb.u_dut.chbuf1.wr_data);
+    end
+  end
+
+endmodule
