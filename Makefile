@@ -4,12 +4,14 @@ BUILD ?= build
 TEST ?=
 SEED ?= 1
 VENV := $(BUILD)/venv
+TOP_C_SOURCES := dv/model/hps_m_gen.c dv/model/hps_m_chan.c dv/model/hps_m_scl.c \
+  dv/model/hps_m_top.c dv/model/hps_m_cmd.c
 PY := $(VENV)/bin/python
 export BUILD PY
 
 include tools/tools.mk
 
-.PHONY: all lint test elab venv clean study study-quick cycles mutants mutants-draw
+.PHONY: all lint test elab venv clean study study-quick cycles mutants mutants-draw reconfig-long
 
 all: lint test elab
 
@@ -33,9 +35,14 @@ test: venv
 ifeq ($(TEST),)
 	dv/run_tests.sh dv/tests/ci.txt $(UNIT)
 else
+	mkdir -p $(BUILD)
 	printf 'top %s %s hps_tb hps_top dv/tests/top.f %s\n' $(TEST) $(SEED) "$(TOP_C_SOURCES)" > $(BUILD)/one_test.txt
 	dv/run_tests.sh $(BUILD)/one_test.txt
 endif
+
+# 200 slots of 75,000 cycles with a commit every slot, outside the CI set
+reconfig-long:
+	$(MAKE) test TEST=reconfig_long SEED=1
 
 # DECODER STUDY
 STUDY_SOURCES := dv/model/hps_study.c dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/model/hps_m_fscl.c
