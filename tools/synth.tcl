@@ -46,7 +46,8 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 read_sdc $sdc_file
 
 # SYNTHESIS
-synthesize -effort high
+# The inner stages guide the equivalence check of the routed netlist.
+synthesize -effort high -stages $out_dir/stages
 
 report_results > $out_dir/results.txt
 report_checks -path_count 20 -digits 1 > $out_dir/paths.txt

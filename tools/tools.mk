@@ -60,26 +60,32 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-eq
 
 # The routed netlist against the RTL. The checker refuses inputs in its own
-# folder, so they sit one folder below it.
+# folder, so they sit one folder below it. Where the reference holds an x (a
+# read past the end of an array, say), the check lets any value stand for it.
 EQCHECK ?= eqcheck
 EQ_DIR = $(SYN_DIR)/eq/$(PNR_TOP)
 EQ_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 EQ_LIBS = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
             OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz,\
-            '$(EQ_LIB_DIR)/asap7sc7p5t_$(group)')
+            '$(EQ_LIB_DIR)/asap7sc7p5t_$(group)') \
+          $(foreach macro,$(EQ_MACROS),'$(EQ_LIB_DIR)/$(macro).lib')
+EQ_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
 comma = ,
 
 .PHONY: pnr-eq
 pnr-eq:
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	$(GATESYN) ref --top $(PNR_TOP) -D HPS_RAM_MACROS -f $(HPS_F) -o $(EQ_DIR)/in/ref.v \
+	  $(foreach macro,$(EQ_MACROS),--lib $(EQ_LIB_DIR)/$(macro).lib) \
 	  --findings $(EQ_DIR)/in/ref.found > $(EQ_DIR)/ref.log 2>&1 || { tail -5 $(EQ_DIR)/ref.log; exit 1; }
 	cp $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v $(EQ_DIR)/in/net.v
+	cp -r $(SYN_DIR)/$(PNR_TOP)/stages $(EQ_DIR)/in/stages
+	golden_x=free; grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/ref.found && golden_x=dont_care; \
 	printf '%s\n' "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
 	  "verilog_design1_top: '$(PNR_TOP)'" "verilog_design2_top: '$(PNR_TOP)'" \
 	  "liberty_files: [$(subst ' ','$(comma) ',$(strip $(EQ_LIBS)))]" \
-	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk']" \
+	  "mode: replace" "golden_x: $$golden_x" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
 	  "report_json: 'report.json'" "budget_wall_s: 1800" > $(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > check.log 2>&1; status=$$?; \
 	  grep -o 'Verdict: [A-Z ]*([a-z 0-9]*)' check.log || tail -5 check.log; exit $$status
