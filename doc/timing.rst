@@ -1,0 +1,224 @@
+Timing
+======
+
+The block runs on one clock of 1,667 ps (600 MHz) and must meet it at the
+slow corner of ASAP7 (SS, 0.63 V, 100 C) with the RVT cells. Hold is checked
+at the slow and the fast corner (FF, 0.77 V, 25 C). The RAM wrappers map
+every array over 4,096 bits to the kit's fakeram and fakeregfile macros when
+``HPS_RAM_MACROS`` is defined, which synthesis and layout always do.
+
+We synthesize each unit on its own and the whole design as ``hps_top``, all
+from one file list (``rtl/hps.f``) and one constraint file
+(``syn/hps.sdc``). A unit keeps its interface ports at the top, and synthesis
+splits each one into a port per modport member (``cbits.valid``,
+``codeword.codeword[370]``), so no wrapper is needed. The router runs the
+stock flow on the synthesized netlist with ``syn/config.mk``. The whole
+design is far beyond 40,000 cells, so layout is done unit by unit from that
+config and constraint file.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk``
+     - 1,667 ps
+   * - input delay, maximum and minimum
+     - 417 ps and 20 ps
+   * - output delay, maximum and minimum
+     - 417 ps and -20 ps
+   * - input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 2 fF
+   * - timing exceptions
+     - none
+
+Port delays count from the clock at one register of the design (its clock
+pin is the reference pin), not from the clock port. The logic across a port
+sits on the same clock tree, so a neighbour launches and captures with about
+the same latency. With delays counted from the port, the router padded most
+inputs for hold against the tree latency and still left output hold
+violations at the fast corner. Each side of a port gets a quarter of the
+period, so a path that runs through a unit from port to port keeps 833 ps.
+
+Hold is last repaired at global route, and the routed wires move early
+arrivals by a few ps, so the repair aims 10 ps above zero
+(``HOLD_SLACK_MARGIN``).
+
+Running it
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it does
+   * - ``make elab``
+     - reads the whole design and refuses latches, loops, undriven and
+       multiply driven nets
+   * - ``make synth-UNIT``, ``make synth-units``
+     - synthesizes one unit or all of them into ``build/syn/UNIT``
+   * - ``make synth``
+     - synthesizes ``hps_top``
+   * - ``make pnr PNR_TOP=UNIT``
+     - synthesizes and lays out one unit (``hps_top`` by default) in
+       ``build/syn/pnr/UNIT``
+
+A synthesis run fails when its estimate of the layout misses the clock. A
+layout run fails on negative setup or hold slack at either corner or on any
+violation that the router leaves. Each run writes ``summary.txt``,
+``estimate.txt`` (the latest paths by kind with their cells) and
+``paths.txt`` (the 20 worst endpoints by ideal clocks, before repair) beside
+the netlist.
+
+Results
+-------
+
+Synthesis trades spare time for area until its estimate of the layout just
+meets the clock, so the synthesis figure sits close to zero on a unit that
+meets timing and says little about the margin. The layout figures are the
+ones that count. Setup slack is the worst over both corners, which is always
+the slow one, and hold slack is the worst over both corners. Every layout
+below routed with no violation left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 9 9 9 9 9 44
+
+   * - unit
+     - cells, synthesis
+     - setup slack, synthesis (ps)
+     - cells, layout
+     - setup slack, layout (ps)
+     - hold slack, layout (ps)
+     - worst setup path after layout
+   * - hps_regs
+     - 15,406
+     - 3
+     - 18,143
+     - 172
+     - 26
+     - ``paddr`` through the write decode into the status counter
+       ``llr_drop_count``
+   * - hps_slot
+     - 31,360
+     - 5
+     - 40,034
+     - 177
+     - 18
+     - port to port, ``host.gen_push_desc`` through the late test of a
+       pushed job into ``host.late_event``
+   * - hps_dci
+     - 9,601
+     - 2
+     - 12,530
+     - 344
+     - 15
+     - ``pick_keep_q`` to ``packed_bits_q``, the compaction of the kept
+       interleaver bits of one chunk
+   * - hps_cons
+     - 7,093
+     - 88
+     - 8,471
+     - 556
+     - 16
+     - ``shift_q`` through the sub-block interleaver inverse and the
+       rate-matching exclusion compares into ``keep_q``
+   * - hps_enc
+     - 16,459
+     - 24
+     - 20,630
+     - 379
+     - 15
+     - ``group_total_q`` to ``rank_total_q``, the prefix sum of the group
+       counts of information positions
+   * - hps_rm
+     - 4,286
+     - 180
+     - 6,055
+     - 719
+     - 23
+     - port to port, ``rst_n`` to ``codeword.ready``
+   * - hps_chan
+     - 18,288
+     - 3
+     - 20,150
+     - 99
+     - 14
+     - ``u_noise.gauss_i_s14`` to ``product_i_s15``, the noise scaling
+       multiply stage
+   * - hps_llrbuf
+     - 28,196
+     - 23
+     - 42,139
+     - 256
+     - 22
+     - ``rd3.bank`` through the valid-bit lookup of a read port into
+       ``word_valid_q``
+   * - hps_rr
+     - 5,154
+     - 139
+     - 7,113
+     - 333
+     - 18
+     - ``rd0.data_valid`` through the repetition-combining adder into
+       ``write_data``
+   * - hps_sort
+     - 4,814
+     - 520
+     - 5,598
+     - 726
+     - 26
+     - ``in_metric`` into the first compare stage (``ahead``)
+   * - hps_srch
+     - 89,572
+     - 4
+     - 107,690
+     - 196
+     - 15
+     - ``u_table.order_read`` through the decode-table order read into the
+       dispatch state ``u_disp.state``
+   * - hps_scl
+     - refused
+     - none
+     - not run
+     - none
+     - none
+     - see below
+   * - hps_top
+     - refused
+     - none
+     - not run
+     - none
+     - none
+     - see below
+
+The synthesis figures come from ``make synth-UNIT`` and the layout figures
+from ``make pnr PNR_TOP=UNIT``.
+
+Open problems
+-------------
+
+- hps_scl does not synthesize. Three arrays of flops exceed the 4,096-bit
+  limit of the RAM wrapper rule: the channel memory (``hps_scl_chmem``, two
+  halves of 16 rows of 256 bits, 8,192 bits) and the stage-7 and stage-8
+  arrays of ``hps_scl_llr`` (8 paths of 4 and 8 rows of 256 bits, 8,192 and
+  16,384 bits). ``make synth`` stops on the same arrays, so the whole design
+  has no netlist yet.
+- With the limit raised to 16,384 bits for a trial run, hps_scl comes to
+  about 348,000 cells and 65,000 registers and meets the clock by the
+  synthesis estimate with 7 ps to spare. Its latest path is the Rate-0
+  penalty of ``hps_scl_pe``, which adds up to 32 negated and masked LLRs in
+  one cycle. The same trial of the whole design comes to about 925,000 cells
+  and misses the clock by about 420 ps by the estimate. Timed by ideal clocks
+  without wires, its netlist fails at 34 endpoints by up to 102 ps: the
+  free-record search of ``hps_srch_hits`` (``used`` into ``free_low`` and
+  ``free_high``) and the generator sums and multiply stages of
+  ``hps_chan_noise`` and ``hps_chan_amp``. These figures come from no make
+  target.
+- Layout of the whole design and the run of a synthesized netlist from
+  unknown values have not been done.

@@ -1,0 +1,39 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= hps_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# SOURCES
+HPS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+HPS_FILE_LIST ?= $(HPS_ROOT)/rtl/hps.f
+export VERILOG_FILES = $(addprefix $(HPS_ROOT)/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*\#' -e '^[[:space:]]*//' $(HPS_FILE_LIST)))
+export VERILOG_DEFINES = -DHPS_RAM_MACROS
+export SYNTH_HDL_FRONTEND = slang
+export SDC_FILE = $(HPS_ROOT)/syn/hps.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Every shape that the RAM wrappers can pick is listed, so one config serves
+# the whole design and each unit.
+HPS_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+             fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(HPS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HPS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# HOLD
+# Hold is last repaired at global route, and routed wires move early arrivals
+# by a few ps, so the repair leaves 10 ps of margin.
+export HOLD_SLACK_MARGIN = 10
+
+# FLOORPLAN
+# A unit carries its interface buses as pins, so pins take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.60
