@@ -1,0 +1,67 @@
+Known issues
+============
+
+Every missed target, failing test, weakness and feature not yet built is
+listed here, one line and a reason each. Figures name the make target that
+measured them.
+
+Features not yet built
+----------------------
+
+- Rate-1, REP and SPC nodes in the decoder core. The core decodes with Rate-0
+  nodes and single bits. Its node sequencer takes new node kinds as new
+  classifier trees.
+- The metric stop at checkpoints and its host-writable threshold table. The
+  reset values are derived (Decoder study, ``make study``) and held in the
+  model, but the register range 0x800 to 0xBFF is reserved and answers with
+  ``pslverr``. Without the stop, early termination cannot occur in the RTL,
+  because the CRC rule never empties the list.
+- Partial CRC checks beyond the eight unmasked CRC bits.
+- Coverage collection (line and branch coverage in Verilator) is not set up.
+  The testbench prints its cover counts but no coverage report is made.
+- The FER run of the RTL (2,000 frames per pair), the 96-decode slot budget
+  run and the 200-slot reconfiguration run (``reconfig_long``) have not been
+  run.
+- Formal proofs of hps_srch have not been written.
+
+Missed targets
+--------------
+
+- Decode latency at N = 512 (``make cycles``): 410, 796 and 1,373 cycles for
+  K = 36, 81 and 164 (1,400 at AL 8 and 16), against 1,000. Rate-1 and SPC
+  nodes are needed for large K. The study's cost model puts K = 164 at 551
+  cycles with them.
+- Noise-only mean decode time (``make study``): 0.961 of a full decode in the
+  bit-exact model with the metric stop, against 0.45. At the accuracy SNR the
+  best metric on noise cannot be told from the correct path's metric before
+  the first unmasked CRC bit, which comes at 26% to 57% of a decode, and the
+  CRC rule never fails a path. With the table set 3 dB above the accuracy
+  point the time falls to 0.35 and 0.37.
+- Timing of the whole design: not synthesized as one netlist. Each unit but
+  hps_scl was laid out at 600 MHz with positive slack (Timing note). hps_chan
+  was laid out before its quantizer gained a split multiply stage and has not
+  been laid out again. hps_scl synthesizes with +3.9 ps by the synthesis
+  estimate (``make synth-hps_scl``) and has not been laid out.
+
+Weaknesses
+----------
+
+- False hits: because every survivor satisfies the eight unmasked CRC bits,
+  only the sixteen masked bits reject a wrong path. The study measured
+  0.86e-4 false hits per noise-only candidate and RNTI (``make study``),
+  about one false hit in 30 slots of 96 noise-only decodes checked against
+  four RNTIs.
+- N = 32 is never decoded by any test, because K >= 36 forces N >= 64. A
+  mutant on the N = 32 read row of the core survives for that reason.
+- The decode table and the hit memory are never filled at the top level, so
+  ``TABLE_FULL`` and ``HITS_DROPPED`` are checked only in the hps_srch unit
+  test.
+- Both cores finishing in the same cycle, and an abort during a stalled
+  search report, are reached at the top level only by chance.
+- ``irq`` is not checked against ``IRQ_STATUS`` and ``IRQ_ENABLE`` at the top
+  level.
+- ``pready`` depends combinationally on ``slot_strobe``, so that no access
+  completes in the strobe cycle. The port constraints must allow for this
+  path.
+- ``s_axis_llr_tready`` depends combinationally on ``s_axis_llr_tuser``,
+  because a beat of a later slot is held at the port.
