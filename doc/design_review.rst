@@ -22,8 +22,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - high
      - CRC rule at unmasked CRC bits, plus a metric stop at checkpoints with a
        threshold table set from the floating-point model.
-     - ``make study`` (early-termination figure); the metric stop is not yet
-       built in the RTL
+     - ``make study`` (noise-only decode time 0.961 against 0.45, missed);
+       the metric stop is not built in the RTL
    * - R2
      - ``sizes=39,100`` with ``al1=0,1``: (AL 1, A 100) gives K = 124 > E = 108
        and construction stalls both pipelines.
@@ -31,7 +31,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - hps_srch skips and flags every (AL, size) pair with A + 24 > 108 AL;
        INVALID for K > E applies to generate jobs only; hps_cons asserts
        K <= E.
-     - not yet covered
+     - top test ``rnti`` (AL 1 with sizes 39 and 100), hps_srch unit test
+       (every skip rule)
    * - R3
      - Both cores finish two cycles apart; while core 0's consumers are
        walked, core 1 starts its next decode and its path registers no longer
@@ -39,19 +40,20 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - medium
      - Each core latches its result in a result register that hps_srch
        releases.
-     - not yet covered
+     - hps_scl unit test (back-to-back decodes with the result register
+       held); at the top level both cores finish together only by chance
    * - R4
      - Two UEs on a common search space push jobs ten cycles apart; the first
        job's entry is already dispatched and the second decodes it again.
      - medium
      - A lookup matches any entry whose result walk has not begun.
-     - not yet covered
+     - top test ``shared``, hps_srch unit test
    * - R5
      - Abort while one generate job sends symbols and another is queued: the
        queued job's ABORTED report overtakes the first job's report.
      - medium
      - Every job goes down its pipeline as a token and reports from its end.
-     - not yet covered
+     - top tests ``abort`` and ``overrun``
    * - R6
      - Abort during enumeration: the enumerator keeps allocating, the job
        reports twice or a stale entry feeds a reused index; a job in the
@@ -62,7 +64,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
        register, enumerator, walk and report assembly; hps_cons flushes per
        client; results carry a generation bit; a job index is reused only when
        its last entry is freed.
-     - not yet covered
+     - top tests ``abort`` (both cores holding overlapping candidates) and
+       ``abort_random``, hps_srch unit test (kill during enumeration)
    * - R7
      - Commit every slot: a search job still queued two strobes later needs
        an epoch no longer held; a job aborted before its slot has no epoch;
@@ -71,7 +74,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - Epoch and status in the tag flops of every entry; LATE means pushed
        after the window closed, OVERRUN means the window closed while queued
        or in flight.
-     - not yet covered
+     - top tests ``reconfig`` and ``overrun``, hps_slot unit test, formal
+       proof of hps_slot (``make formal``)
    * - R8
      - Overrun while the symbol stream is stalled: dropping ``tvalid`` breaks
        AXI4-Stream, and the next job's symbols join the open packet.
@@ -79,28 +83,30 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - The held beat is delivered, then one beat with ``tlast`` and the
        truncated bit; ``tuser`` carries the sequence number; the report gives
        the symbol count.
-     - not yet covered
+     - top test ``symbols``, hps_chan unit test
    * - R9
      - A loopback job at AL 16 is aborted after 400 symbols and a search of
        that slot decodes the partial codeword.
      - medium
      - An aborted or overrun loopback job clears the valid bits of its CCE
        range in one cycle.
-     - not yet covered
+     - top test ``abort`` (loopback job aborted, then a search of the same
+       candidate)
    * - R10
      - Reset in mid-packet with the source not reset: every later LLR lands
        shifted.
      - medium
      - The slot number on every beat and a first-beat bit; after reset beats
        are dropped until a first beat.
-     - not yet covered
+     - top test ``stream``, hps_llrbuf unit test
    * - R11
      - The 200-slot reconfiguration run and the FER runs cannot fit a
        ten-minute CI test.
      - high
      - Long runs are their own make targets; CI runs short versions;
        simulator speed is measured at the first top-level test.
-     - not yet covered
+     - ``make reconfig-long`` (not yet run); simulation speed in the
+       Verification note
    * - R12
      - At FER 1e-2 over 2,000 frames a 30-error limit fails by chance 1.3% of
        the time for an exact match.
@@ -108,13 +114,16 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - SNR point from 10^5 floating-point frames; the bit-exact model at
        1.1e-2 or less over 10^5 frames; RTL frames match the model bit for
        bit.
-     - ``make study``; the RTL FER run is not yet covered
+     - ``make study`` (10^5 frames of each model); the RTL FER run is not
+       yet covered
    * - R13
      - A 16x16 multiply followed by an add does not fit 1.667 ns at the slow
        corner.
      - medium
      - Every multiply in hps_chan has its own stage.
-     - not yet covered (no synthesis run)
+     - layout of hps_chan at 600 MHz with positive slack (``make pnr
+       PNR_TOP=hps_chan``), run before the quantizer's split multiply was
+       added
    * - S1
      - At an unmasked CRC bit the hard-decision rule drops the correct path
        whenever that LLR has the wrong sign, and a floating-point reference
@@ -123,14 +132,16 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - Each path offers only the candidate that agrees with its CRC value,
        with the usual penalty; the reference SNR comes from a plain
        floating-point CRC-aided list decoder.
-     - ``make study``
+     - ``make study``; hps_scl unit test (bit-exact against the model with
+       the rule)
    * - S2
      - Metric-stop thresholds indexed by N and K serve AL 4, 8 and 16 with one
        value although repetition combining scales the metrics.
      - high
      - The table is indexed by aggregation level and K bin; thresholds are
        derived for every level.
-     - ``make study``; the metric stop is not yet built in the RTL
+     - ``make study`` (thresholds for every level); the metric stop is not
+       yet built in the RTL
    * - S3
      - A push that completes in the strobe cycle is stamped with the old
        epoch, or escapes the late check.
@@ -138,14 +149,14 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - No APB access completes during strobe processing, so the push is
        judged against the new slot and epoch; pushes and dispatch wait for
        the tag compares.
-     - not yet covered
+     - top test ``overrun`` (push in the strobe cycle), hps_slot unit test
    * - S4
      - After a reset the slot counter restarts at 0 and LLR packets tagged
        with system slot numbers wait for about 150 ms.
      - high
      - ``SLOT_LOAD`` loads the counter at a strobe; until then strobes are
        ignored and LLR beats are accepted and dropped.
-     - not yet covered
+     - top tests ``stream`` and ``regs``
    * - S5
      - A search report stalled across the strobe that closes its window, or
        across an abort, has no defined outcome: its status is already sent
@@ -153,11 +164,13 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - medium
      - The status is fixed when the header is offered; hit records are freed
        after ``tlast``.
-     - not yet covered
+     - top test ``overrun`` (report held across a strobe); an abort during
+       a stalled report is not yet covered
    * - S6
      - AL 16 frames near the accuracy point reach path metrics above 1,023,
        every candidate saturates and the list chooses by index.
      - medium
      - Metrics are 10-bit differences above a 16-bit common base that takes
        the smallest live metric after every selection.
-     - ``make study`` (saturation count)
+     - ``make study`` (saturation count), hps_scl unit test (normalisation
+       bit-exact against the model)
