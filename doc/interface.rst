@@ -465,6 +465,8 @@ to 108 cce + 108 AL - 1.
      - accepted, dropped, counted
    * - first beat in the middle of a packet
      - starts a new packet at word 0
+   * - beat without the first bit after a packet's ``tlast``
+     - accepted, dropped, counted
    * - loopback write in the same cycle
      - the loopback write goes first, the beat waits one cycle
 
@@ -578,7 +580,14 @@ Status
        field checks in the first stage of the generate chain)
 
 A job keeps the first status other than OK that it receives, so a kill in
-the same cycle as the descriptor check wins over INVALID. A job that will
+the same cycle as the descriptor check wins over INVALID. An ``ABORT`` access
+that completes in cycle T reaches every stage by cycle T + 2, so a report
+offered at its unit's output (hps_chan for generate jobs, hps_srch for search
+jobs) up to that cycle can still carry OK. A report that is not OK carries no
+hits and no flags other than TRUNCATED, and a generate report gives the
+number of symbols produced before the job ended. An aborted or overrun
+loopback job clears the valid bits of its CCE range in the bank it wrote,
+so a later search of that candidate reads zero LLRs there. A job that will
 not run still passes through its pipeline and reports behind every earlier job
 of its queue. A search report whose header beat has been offered on the
 report stream keeps its status, and its hits stay in the hit memory until its
