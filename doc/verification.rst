@@ -345,8 +345,8 @@ state:
      - pass
    * - regs
      - 5,503
-     - fail
-     - fail
+     - pass
+     - pass
    * - stream
      - 19,426
      - pass
@@ -376,10 +376,9 @@ state:
      - pass
      - pass
 
-regs fails because ``m_axis_sym_tvalid`` is still high in the first cycle of a
-reset in mid-traffic, so a symbol transfers while ``rst_n`` is low, which
-*Interface*, section Reset, rules out. loopback, shared, rnti, stream,
-abort, overrun and symbols also pass with seeds 1, 2 and 99 in Verilator.
+Every test of the CI set passes in both simulators. loopback, shared, rnti,
+stream, abort, overrun and symbols also pass with seeds 1, 2 and 99 in
+Verilator.
 
 reconfig_long (seed 1) passes in the event simulator: 15,181,539 cycles over
 200 slots with slot numbers wrapping past 65,535, 1,516 generate and 1,600
@@ -388,12 +387,12 @@ search jobs all OK, 2,185 hits, a commit every slot and no overrun. It took
 been run in Verilator.
 
 Simulation speed of the whole block with the full testbench and its
-monitors, in processor time of one core: about 3,800 cycles a second in
-Verilator (reconfig, 184,198 cycles in 48 s) and about 5,000 cycles a second
-in the event simulator (184,199 cycles in 37 s after a compile of about 4 s).
-Idle cycles cost less, so the 200-slot run, whose slots are mostly idle,
-reached about 10,800 cycles a second in the event simulator. The Verilator
-build takes about 5 minutes.
+monitors, for reconfig (184,199 cycles): 37 s in Verilator on one thread,
+about 5,000 cycles a second, and 21 s in the event simulator after a compile
+of about 5 s, about 8,800 cycles a second, with its processor time about
+twice its elapsed time. Idle cycles cost less, so the 200-slot run, whose
+slots are mostly idle, reached about 10,800 cycles a second of processor
+time. The Verilator build takes about 5 minutes.
 
 Cover points
 ------------
