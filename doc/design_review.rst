@@ -105,8 +105,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - high
      - Long runs are their own make targets; CI runs short versions;
        simulator speed is measured at the first top-level test.
-     - ``make reconfig-long`` (not yet run); simulation speed in the
-       Verification note
+     - ``make reconfig-long`` (passed in the event simulator, not yet run
+       in Verilator); simulation speed in the Verification note
    * - R12
      - At FER 1e-2 over 2,000 frames a 30-error limit fails by chance 1.3% of
        the time for an exact match.

@@ -19,9 +19,10 @@ Features not yet built
 - Partial CRC checks beyond the eight unmasked CRC bits.
 - Coverage collection (line and branch coverage in Verilator) is not set up.
   The testbench prints its cover counts but no coverage report is made.
-- The FER run of the RTL (2,000 frames per pair), the 96-decode slot budget
-  run and the 200-slot reconfiguration run (``reconfig_long``) have not been
-  run.
+- The FER run of the RTL (2,000 frames per pair) and the 96-decode slot
+  budget run have not been written. The 200-slot reconfiguration run
+  (``make reconfig-long``) has passed in the event simulator only; it has not
+  been run in Verilator.
 - Formal proofs of hps_srch have not been written.
 
 Missed targets

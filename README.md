@@ -79,8 +79,10 @@ produced it.
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | mutants killed | 30, at most 2 waived | 26 killed, 4 shown equivalent, 0 waived | `make mutants` |
 | unit layouts at 600 MHz, slow corner | no negative slack | met for 11 units; hps_scl and the whole design not synthesized | `make pnr PNR_TOP=unit` |
-| simulation speed of the whole block | | about 3,800 cycles/s (Verilator), 5,000 cycles/s (event simulator) | `make test TEST=reconfig` |
+| simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
-RTL FER over 2,000 frames, the 96-decode slot budget, the 200-slot
-reconfiguration run and the early-termination figure of the RTL have not been
-measured yet. `doc/known_issues.rst` lists every open item.
+The 200-slot reconfiguration run (15.2 million cycles, a commit every slot)
+passed in the event simulator with no job lost, duplicated or mixed and no
+overrun (`make reconfig-long`); it has not been run in Verilator. RTL FER over
+2,000 frames, the 96-decode slot budget and the early-termination figure of
+the RTL have not been measured yet. `doc/known_issues.rst` lists every open item.
