@@ -41,7 +41,7 @@ module hps_srch_disp
 
   assign cons.req_valid = rst_n && state == Request;
   assign cons.req = '{k: KW'(key.a) + KW'(CrcW), e: e_of_al(key.al)};
-  assign cons.rsp_ready = rst_n && (state == Flush || (state == Wait && (!cmd_valid || dec_cmd.ready)));
+  assign cons.rsp_ready = rst_n && state == Wait && (!cmd_valid || dec_cmd.ready);
   assign cons.flush = rst_n && state == Flush;
   assign handoff = state == Wait && cons.rsp_valid && cons.rsp_ready;
 
