@@ -18,11 +18,17 @@ known=0
 declare -a failures=()
 
 # VERDICT
-# A log passes when the run exited 0, printed a pass line and printed no failure
+# A log passes when the run exited 0, printed a pass line and printed no
+# failure. A make line reports the failures of its own runs (a killed mutant
+# prints its test's FAIL), so only its summary line counts.
 verdict() {
-  local code=$1 log=$2
+  local code=$1 log=$2 kind=${3:-}
   [ "$code" -eq 0 ] || return 1
   grep -Eq '^\s*[0-9]+ passed, [1-9][0-9]* failed' "$log" && return 1
+  if [ "$kind" = make ]; then
+    grep -Eq '^\s*[1-9][0-9]* passed, 0 failed' "$log"
+    return
+  fi
   grep -Eq '%Error|Assertion failed|\bFAIL(ED)?\b' "$log" && return 1
   grep -Eq 'PASS|^\s*[1-9][0-9]* passed, 0 failed' "$log"
 }
@@ -135,7 +141,7 @@ while read -r line; do
       continue
       ;;
   esac
-  if ! verdict "$code" "$log"; then ok=no; else ok=yes; fi
+  if ! verdict "$code" "$log" "$kind"; then ok=no; else ok=yes; fi
   record "$label" "$ok" "$reason"
 done <"$list"
 
