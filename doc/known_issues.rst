@@ -44,6 +44,15 @@ Missed targets
   been laid out again. hps_scl synthesizes with +3.9 ps by the synthesis
   estimate (``make synth-hps_scl``) and has not been laid out.
 
+Failing tests
+-------------
+
+- ``abort`` (seed 13) fails in the event simulator: the bound hps_sort
+  latency assertion fires at an abort flush in cycle 23,913. The same run
+  passes in Verilator, and the scoreboard sees no wrong report. Whether the
+  design or the assertion's reset and flush handling is at fault has not been
+  analysed.
+
 Weaknesses
 ----------
 
