@@ -144,11 +144,11 @@ below routed with no violation left.
      - 23
      - port to port, ``rst_n`` to ``codeword.ready``
    * - hps_chan
-     - 18,288
-     - 3
-     - 20,150
-     - 99
-     - 14
+     - 18,911
+     - 2
+     - 20,791
+     - 109
+     - 17
      - ``u_noise.gauss_i_s14`` to ``product_i_s15``, the noise scaling
        multiply stage
    * - hps_llrbuf
@@ -183,42 +183,38 @@ below routed with no violation left.
      - ``u_table.order_read`` through the decode-table order read into the
        dispatch state ``u_disp.state``
    * - hps_scl
-     - refused
-     - none
+     - 347,088
+     - 4
      - not run
      - none
      - none
-     - see below
+     - ``step_output`` through the Rate-0 penalty sum into ``penalty_q`` (synthesis estimate)
    * - hps_top
-     - refused
-     - none
+     - 925,379
+     - -577
      - not run
      - none
      - none
-     - see below
+     - ``u_scl0.step_output`` through the Rate-0 penalty sum into
+       ``g_pe[7].u_pe.penalty_q``
 
-The synthesis figures come from ``make synth-UNIT`` and the layout figures
-from ``make pnr PNR_TOP=UNIT``.
+The synthesis figures come from ``make synth-UNIT`` and ``make synth``, and
+the layout figures from ``make pnr PNR_TOP=UNIT``. The same target proves
+the routed netlist of each unit equal to its RTL, and every unit in the
+table passed. Where the RTL yields an unknown value (a read past the end of
+an array), the proof lets any value stand for it.
 
 Open problems
 -------------
 
-- hps_scl does not synthesize. Three arrays of flops exceed the 4,096-bit
-  limit of the RAM wrapper rule: the channel memory (``hps_scl_chmem``, two
-  halves of 16 rows of 256 bits, 8,192 bits) and the stage-7 and stage-8
-  arrays of ``hps_scl_llr`` (8 paths of 4 and 8 rows of 256 bits, 8,192 and
-  16,384 bits). ``make synth`` stops on the same arrays, so the whole design
-  has no netlist yet.
-- With the limit raised to 16,384 bits for a trial run, hps_scl comes to
-  about 348,000 cells and 65,000 registers and meets the clock by the
-  synthesis estimate with 7 ps to spare. Its latest path is the Rate-0
+- The whole design misses the clock. Its synthesis estimate puts the worst
+  path at -577 ps and the whole-design note at -685 ps, both on the Rate-0
   penalty of ``hps_scl_pe``, which adds up to 32 negated and masked LLRs in
-  one cycle. The same trial of the whole design comes to about 925,000 cells
-  and misses the clock by about 420 ps by the estimate. Timed by ideal clocks
-  without wires, its netlist fails at 34 endpoints by up to 102 ps: the
-  free-record search of ``hps_srch_hits`` (``used`` into ``free_low`` and
-  ``free_high``) and the generator sums and multiply stages of
-  ``hps_chan_noise`` and ``hps_chan_amp``. These figures come from no make
-  target.
-- Layout of the whole design and the run of a synthesized netlist from
-  unknown values have not been done.
+  one cycle. The same path has 4 ps to spare when hps_scl is synthesized on
+  its own, so it must get a pipeline stage. Once a path is out of reach,
+  synthesis gives up time on others as well, so the next paths of the whole
+  design (``paddr`` into ``prdata`` of hps_regs at -355 ps, and ``rst_n``
+  into the counters of hps_regs at -292 ps) are to be judged again after
+  that fix.
+- Layout of the whole design (about 925,000 cells) and the run of a
+  synthesized netlist from unknown values have not been done.
