@@ -38,11 +38,14 @@ Missed targets
   the first unmasked CRC bit, which comes at 26% to 57% of a decode, and the
   CRC rule never fails a path. With the table set 3 dB above the accuracy
   point the time falls to 0.35 and 0.37.
-- Timing of the whole design: not synthesized as one netlist. Each unit but
-  hps_scl was laid out at 600 MHz with positive slack (Timing note). hps_chan
-  was laid out before its quantizer gained a split multiply stage and has not
-  been laid out again. hps_scl synthesizes with +3.9 ps by the synthesis
-  estimate (``make synth-hps_scl``) and has not been laid out.
+- Timing of the whole design (``make synth``): 925,379 cells, -577 ps by the
+  synthesis estimate, on the Rate-0 penalty sum of ``hps_scl_pe`` (32 LLRs
+  added in one cycle), which needs a pipeline stage; the next paths, in
+  hps_regs, are to be judged again after that fix. hps_scl alone synthesizes
+  with 4 ps to spare (``make synth-hps_scl``) and has not been laid out. Every
+  other unit was laid out at 600 MHz with positive setup and hold slack
+  (``make pnr PNR_TOP=unit``, Timing note). The whole design has not been laid
+  out.
 
 Failing tests
 -------------

@@ -78,7 +78,8 @@ produced it.
 | noise-only mean decode time (model, with the metric stop) | 45% | 96% (missed; stop not in the RTL) | `make study` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | mutants killed | 30, at most 2 waived | 26 killed, 4 shown equivalent, 0 waived | `make mutants` |
-| unit layouts at 600 MHz, slow corner | no negative slack | met for 11 units; hps_scl and the whole design not synthesized | `make pnr PNR_TOP=unit` |
+| unit layouts at 600 MHz, slow corner | no negative slack | met for 11 units; hps_scl not laid out | `make pnr PNR_TOP=unit` |
+| whole design, synthesis estimate at 600 MHz | no negative slack | -577 ps (Rate-0 penalty sum of the core, missed) | `make synth` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
 The 200-slot reconfiguration run (15.2 million cycles, a commit every slot)
