@@ -72,6 +72,22 @@ mutants-draw:
 	rm -f $(BUILD)/mutants/draw.tsv
 	dv/mutants/draw.sh $(BUILD)/mutants/draw.tsv
 
+# FORMAL
+# Both proof files share the make job slots; each task leaves its work folder
+# in $(BUILD)/formal
+FORMAL_SETS := hps_slot hps_srch
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_SETS))
+
+formal:
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -j$$(nproc) $(addprefix formal-,$(FORMAL_SETS))
+
+$(addprefix formal-,$(FORMAL_SETS)): formal-%:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
+	  > $(abspath $(BUILD))/formal/$*.log 2>&1; status=$$?; \
+	  grep -h 'DONE' $(abspath $(BUILD))/formal/$*.log; exit $$status
+
 # STRUCTURAL CHECK
 elab:
 	mkdir -p $(BUILD)/elab

@@ -23,7 +23,10 @@ Features not yet built
   budget run have not been written. The 200-slot reconfiguration run
   (``make reconfig-long``) has passed in the event simulator only; it has not
   been run in Verilator.
-- Formal proofs of hps_srch have not been written.
+- hps_srch is checked by formal only to a bound of 20 cycles at two jobs
+  and two entries; a full proof is not done. ``make formal`` is not yet in
+  the CI set, and the formal checkers are not yet bound in the unit
+  testbenches.
 
 Missed targets
 --------------
@@ -55,6 +58,15 @@ Failing tests
   passes in Verilator, and the scoreboard sees no wrong report. Whether the
   design or the assertion's reset and flush handling is at fault has not been
   analysed.
+
+- ``make formal``: the hps_srch property ``p_reuse_entry`` fails at cycle 19.
+  A job index is reused once all its consumer records are walked, while the
+  decode entry that held its last record is still walking a later job's
+  record and its list head still names the old index. The specification says
+  the index is reused only after the last entry that names it is freed.
+  Whether the rule or the RTL changes has not been decided. The same
+  property fails in the hps_srch unit test on seeds 3, 4 and 8 when its
+  checker is bound, so that checker is not yet bound.
 
 Weaknesses
 ----------

@@ -1,0 +1,264 @@
+Formal verification
+===================
+
+We prove the job-tracking and epoch rules of hps_slot, and check those of
+hps_srch to a stated depth, with SymbiYosys. Yosys reads the RTL and the
+harnesses through its built-in slang front end, which takes immediate
+assertions only, so the harnesses in ``dv/formal`` write every property as an
+immediate ``assert`` of one expression. The same properties are written again
+as concurrent SVA in two checkers, ``hps_slot_formal_chk`` and
+``hps_srch_formal_chk`` in ``dv/checkers``, which are bound into the unit
+testbenches and run in both simulators.
+
+Each harness wraps one unit, drives all of its inputs freely and constrains
+them only by what the Interface note and the unit notes guarantee. Small
+models written from those notes (``hps_slot_formal_timeline``,
+``hps_slot_formal_queue``, ``hps_slot_formal_reports`` and
+``hps_srch_formal_model``) keep the expected slot, epochs and job records. The
+simulation checkers use the same model modules.
+
+Slot sequencer
+--------------
+
+``hps_slot_formal`` instantiates hps_slot at a queue depth of 2, or 4 for one
+task. The environment it allows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - input
+     - rule
+   * - ``slot_strobe``
+     - at least 8 cycles apart (the Interface note asks for 64, so the proof
+       covers more than the block will see)
+   * - pushes and aborts
+     - at most one request a cycle and none in reset, because they all come
+       from one APB access; a push only while its queue has room
+   * - slot load
+     - free before the first load; later only a strobe with no job queued or
+       in the dispatch stages may take an armed load
+   * - epoch
+     - reset to 0; moves by one at the end of a cycle with ``begin_valid``,
+       and at no other time
+   * - UE snapshot
+     - free in every cycle
+   * - pipelines
+     - ``ready`` free; report streams keep AXI4-Stream rules, every header
+       carries the source bit and the sequence number of the next job of its
+       queue, and no report arrives for a job not yet handed over
+   * - reset
+     - forced in the first cycle, free afterwards
+
+The models follow strobe processing as the Interface note gives it: the
+kill in cycle 1, the new slot and its epoch visible from cycle 3, queued jobs
+of tag s restamped at the start of slot s, and the window of tag t open during
+slot t (generate) or t + 1 (search). A job is queued, rather than in a
+dispatch stage, while it is among the last ``gen_count`` (or ``srch_count``)
+jobs pushed. The queue model follows one job, whose number is a free constant
+of the proof, from push to hand-over, so every job is covered.
+
+.. list-table:: Properties (generate and search queue alike)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``p_pushed``, ``p_desc``, ``p_seq``, ``p_outstanding``
+     - the k-th job handed over is the k-th job pushed, with its descriptor
+       unchanged and sequence number k mod 256, so no job is lost, duplicated
+       or reordered; at most Depth + 2 jobs are in the unit
+   * - ``p_count``, ``p_next_seq``
+     - the queue count excludes exactly the two dispatch stages, and the next
+       sequence number counts pushes
+   * - ``p_epoch``
+     - a job carries the epoch it was last stamped with while queued
+   * - ``p_ok``
+     - an OK job is handed over inside its window, with the epoch of its slot
+       (generate) or of the slot before (search), no kill for it has gone out,
+       and its UE record is valid
+   * - ``p_late``, ``p_overrun``, ``p_aborted``, ``p_invalid``
+     - LATE exactly for a job pushed after its window closed; OVERRUN only
+       for a job whose window closed while it was held; ABORTED only after an
+       abort of its slot; INVALID only for a job that reached its window with
+       an invalid UE record
+   * - ``p_status_code``, ``p_held``
+     - the status is one of the five codes; a job waiting for ``ready`` stays
+       unchanged except OK turning into ABORTED or OVERRUN
+   * - ``p_snapshot``
+     - the UE record of an OK or INVALID job is the one read in the cycle
+       before it appeared, at its UE and epoch parity
+   * - ``p_no_push_in_strobe``, ``p_no_issue_in_strobe``
+     - no push is taken and no entry leaves the ring in cycles 0 to 3 of
+       strobe processing, so a push raised in the strobe cycle is judged
+       against the new slot and epoch
+   * - ``p_progress``
+     - a head job whose window is open leaves by the third cycle in which the
+       pipeline is ready and neither a strobe nor an abort holds the queue
+
+.. list-table:: Properties (slot timeline and report merge)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``p_begin_*``, ``p_slot_*``, ``p_load_taken``, ``p_fill_bank``
+     - begin cycle, slot start, slot number, loaded flag and fill bank follow
+       strobe processing
+   * - ``p_push_ready``, ``p_abort_ready``
+     - pushes and aborts wait exactly during strobe processing
+   * - ``p_kill_*``
+     - the kill goes out in cycle 1 of every starting strobe (OVERRUN,
+       generate slot s - 1, search slot s - 2) and in the cycle after every
+       abort (ABORTED, the aborted slot), and at no other time
+   * - ``p_late_event``
+     - ``late_event`` pulses exactly with a push judged LATE
+   * - ``p_rpt_gen_beat``, ``p_rpt_srch_beat``, ``p_rpt_held_beats``
+     - every report beat leaves once, unchanged and in order within its
+       source, and packets of the two sources are never mixed
+   * - ``p_merge_*``
+     - one source is taken at a time, only at packet boundaries; when both
+       offer a first beat the source not served last goes first; a beat is
+       taken in every cycle after one with ``rpt_out.ready`` high
+   * - ``p_rpt_held``, ``p_rpt_reset``, ``p_overrun_event``
+     - the merged stream keeps AXI4-Stream rules and is silent in reset;
+       ``overrun_event`` marks exactly the OVERRUN headers that leave
+
+All of these are full proofs by k-induction (depth 6, Yices). The harness
+carries lemmas (``l_*``) that tie the ring, the dispatch stages, the merge
+buffer and the followed job to the models. They are white-box facts that the
+solver proves together with the properties, and they are not repeated in the
+simulation checker.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - task
+     - depth of queue
+     - method
+     - result
+   * - ``timeline``
+     - 2
+     - k-induction
+     - proved
+   * - ``gen``, ``srch``
+     - 2
+     - k-induction
+     - proved
+   * - ``gen4``
+     - 4
+     - k-induction
+     - proved
+   * - ``merge``
+     - 2
+     - k-induction
+     - proved
+   * - ``cover``
+     - 2
+     - 24 cycles
+     - every cover reached
+
+The cover task reaches a hand-over of each of the five statuses on each
+queue, a full queue with both dispatch stages loaded, the progress bound
+reached exactly, a merge turn, an OVERRUN report, a reload and a hand-over
+during strobe processing. The last one is allowed, because the pipeline that
+takes the job applies the kill of cycle 1 to it.
+
+Five one-line faults were put into copies of the RTL to see the properties
+fail: a search job pushed in its window taking the current epoch instead of
+the previous one, issue not held during strobe processing, the merge always
+preferring the generate stream, restamping only OK entries, and a kill
+ignoring the slot tag. Each was found by a property (``p_epoch``,
+``p_no_issue_in_strobe``, ``p_merge_turn``, ``p_epoch`` and ``p_aborted``)
+with a trace of 5 to 11 cycles.
+
+Not proved:
+
+- queue depths other than 2 and 4, and the search queue at depth 4 (same
+  module as the generate queue, left out to keep the run short);
+- a slot load taken with jobs queued or in flight, which host software must
+  not do;
+- anything about the descriptor RAM beyond its contents moving unchanged.
+
+Search controller
+-----------------
+
+``hps_srch_formal`` instantiates hps_srch with 2 jobs, 2 decode entries and 2
+hit records. Kills, jobs, construction, decode commands, core results and the
+report stream are free within these rules:
+
+- a job is held until it is taken and changes only its status, from OK to
+  ABORTED or OVERRUN;
+- construction accepts one request at a time, answers only an accepted
+  request and drops it on ``flush``;
+- a core answers each decode command at most once, with its entry and
+  generation, and keeps the result until it is released;
+- path metrics, decided bits and the information set are held at zero. They
+  only rank paths and fill hit records, which no property here reads, and
+  leaving them free made each step several times slower.
+
+.. list-table:: Properties
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``p_rpt_pending``, ``p_rpt_fields``, ``p_rpt_jobs``
+     - the k-th report belongs to the k-th job taken in, with its sequence
+       number, slot, UE and epoch; no job reports twice or before it is taken
+   * - ``p_rpt_status``, ``p_rpt_token``
+     - a job that arrives with a status other than OK reports that status; an
+       OK job reports OK, or ABORTED or OVERRUN after a kill of that status
+       named its slot; a report that is not OK carries no hits and no flags
+   * - ``p_rpt_length``, ``p_rpt_header_last``, ``p_rpt_held``,
+       ``p_rpt_reset``
+     - a report is one header and four beats per hit, ``last`` on the final
+       beat, under AXI4-Stream rules
+   * - ``p_generation``, ``p_command``, ``p_walk``, ``p_freed``
+     - each allocation of an entry flips its generation, sends at most one
+       decode command (with that generation and the entry's slot), is walked
+       at most once and only after its command, and is freed exactly once, by
+       the end of its walk or by a kill of its slot
+   * - ``p_reuse_lookups``, ``p_reuse_walk``, ``p_reuse_open``,
+       ``p_reuse_record``
+     - when a job index is taken in again, no lookup or end marker in flight,
+       no walk position, no Pending or Issued entry and no hit record still
+       names the job that held it
+   * - ``p_reuse_entry``
+     - when a job index is taken in again, no entry that is not yet free
+       names it as the head or tail of its consumer list
+
+These are bounded proofs of 20 cycles with Bitwuzla, because a full proof of
+the walk and the consumer lists needs lemmas we have not written. Every
+property holds to that depth except ``p_reuse_entry``, which fails at cycle
+19 (see Known issues). The unit frees a job index once every consumer record
+of the job has been walked, while the entry that held the record can still be
+walking records of later jobs, so its list head still names the old index.
+``p_reuse_open`` and ``p_reuse_walk`` hold, so no record of the old job is
+left unwalked. The cover task (24 cycles) reaches an OK report, a
+report with a hit, a report of a job killed after intake, two jobs sharing one
+decode, a job index taken in again and an entry freed by a kill. A job whose
+decode finds a hit reports after 21 cycles, so the bounded tasks see hits
+being stored but not every report that carries one.
+
+Running
+-------
+
+``make formal`` runs both SymbiYosys files from ``dv/formal``, which share
+the make job slots, and leaves the work folders in ``build/formal``
+(``hps_slot_TASK`` and ``hps_srch_TASK``, each with its log and any trace).
+The target fails when a task fails or ends undecided. On a shared 8-core
+machine it took 5.6 minutes, the longest tasks being the search controller's
+bounded runs. A single task runs as shown below.
+
+.. code-block:: none
+
+   make formal
+   cd dv/formal && sby -f --prefix ../../build/formal/hps_slot hps_slot.sby gen
+
+In simulation, ``hps_slot_formal_chk`` follows every job in flight instead of
+one (128 records at the full queue depth) and ``hps_srch_formal_chk`` every
+job held. ``hps_slot_formal_chk`` also states the environment rules that its
+models rely on (strobes not closer than strobe processing, one request a
+cycle, reload only when idle, report headers in order) as assumptions, so a
+testbench that breaks them is reported.

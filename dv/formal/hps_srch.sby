@@ -1,0 +1,61 @@
+[tasks]
+reports bmc
+status bmc
+framing bmc
+entries bmc
+reuse bmc
+cover
+
+[options]
+vcd_sim on
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 24
+
+[engines]
+reports: smtbmc bitwuzla
+status: smtbmc bitwuzla
+framing: smtbmc bitwuzla
+entries: smtbmc bitwuzla
+reuse: smtbmc --keep-going bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --top hps_srch_formal -f hps_srch_formal.f
+prep -top hps_srch_formal
+flatten
+
+# Each bounded task keeps one group of assertions
+reports: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_pending hps_srch_formal/p_rpt_fields %u hps_srch_formal/p_rpt_jobs %u %d
+status: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_status hps_srch_formal/p_rpt_token %u %d
+framing: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_length hps_srch_formal/p_rpt_header_last %u hps_srch_formal/p_rpt_held %u hps_srch_formal/p_rpt_reset %u %d
+entries: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/g_entry* %d
+reuse: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_* %u %d
+bmc: chformal -cover -remove
+cover: chformal -assert -remove
+
+memory_map
+opt -full
+
+[files]
+hps_srch_formal.f
+../../rtl/pkg/hps_pkg.sv
+../../rtl/if/hps_slot_if.sv
+../../rtl/if/hps_srch_job_if.sv
+../../rtl/if/hps_cons_if.sv
+../../rtl/if/hps_dec_cmd_if.sv
+../../rtl/if/hps_core_result_if.sv
+../../rtl/if/hps_rpt_if.sv
+../../rtl/common/hps_ram_sp.sv
+../../rtl/ctl/hps_srch_pkg.sv
+../../rtl/ctl/hps_srch_jobs.sv
+../../rtl/ctl/hps_srch_enum.sv
+../../rtl/ctl/hps_srch_table.sv
+../../rtl/ctl/hps_srch_disp.sv
+../../rtl/ctl/hps_srch_walk.sv
+../../rtl/ctl/hps_srch_hits.sv
+../../rtl/ctl/hps_srch_rpt.sv
+../../rtl/ctl/hps_srch.sv
+hps_srch_formal_model.sv
+hps_srch_formal.sv
