@@ -1,4 +1,3 @@
-# Usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR [THREADS]
 lassign $argv top file_list sdc_file out_dir threads
 if {$threads eq ""} {
   set threads 4

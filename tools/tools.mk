@@ -59,6 +59,11 @@ pnr:
 	@$(pnr_check) $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base $(PNR_TOP)
 	@$(MAKE) --no-print-directory pnr-eq
 
+# The whole design is far over 40,000 cells, so release layout goes unit by unit.
+.PHONY: pnr-units
+pnr-units:
+	@for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || exit 1; done
+
 # The routed netlist against the RTL. The checker refuses inputs in its own
 # folder, so they sit one folder below it. Where the reference holds an x (a
 # read past the end of an array, say), the check lets any value stand for it.
