@@ -44,10 +44,10 @@ Missed targets
 - Timing of the whole design (``make synth``): 925,379 cells, -577 ps by the
   synthesis estimate, on the Rate-0 penalty sum of ``hps_scl_pe`` (32 LLRs
   added in one cycle), which needs a pipeline stage; the next paths, in
-  hps_regs, are to be judged again after that fix. hps_scl alone synthesizes
-  with 4 ps to spare (``make synth-hps_scl``) and has not been laid out. Every
-  other unit was laid out at 600 MHz with positive setup and hold slack
-  (``make pnr PNR_TOP=unit``, Timing note). The whole design has not been laid
+  hps_regs, are to be judged again after that fix. Every unit, hps_scl
+  included (+77 ps setup), was laid out at 600 MHz with positive setup and
+  hold slack and proved equal to its RTL (``make pnr PNR_TOP=unit``, Timing
+  note). The whole design has not been laid
   out.
 
 Failing tests

@@ -14,7 +14,8 @@ splits each one into a port per modport member (``cbits.valid``,
 ``codeword.codeword[370]``), so no wrapper is needed. The router runs the
 stock flow on the synthesized netlist with ``syn/config.mk``. The whole
 design is far beyond 40,000 cells, so layout is done unit by unit from that
-config and constraint file.
+config and constraint file. The two decoder cores are identical, so hps_scl
+is laid out once.
 
 Constraints
 -----------
@@ -40,9 +41,8 @@ Constraints
 Port delays count from the clock at one register of the design (its clock
 pin is the reference pin), not from the clock port. The logic across a port
 sits on the same clock tree, so a neighbour launches and captures with about
-the same latency. With delays counted from the port, the router padded most
-inputs for hold against the tree latency and still left output hold
-violations at the fast corner. Each side of a port gets a quarter of the
+the same latency. With delays counted from the clock port, the router
+padded most inputs for hold against the latency of the tree. Each side of a port gets a quarter of the
 period, so a path that runs through a unit from port to port keeps 833 ps.
 
 Hold is last repaired at global route, and the routed wires move early
@@ -66,7 +66,11 @@ Running it
      - synthesizes ``hps_top``
    * - ``make pnr PNR_TOP=UNIT``
      - synthesizes and lays out one unit (``hps_top`` by default) in
-       ``build/syn/pnr/UNIT``
+       ``build/syn/pnr/UNIT``, then runs ``make pnr-eq``
+   * - ``make pnr-units``
+     - runs ``make pnr`` for every unit in turn
+   * - ``make pnr-eq PNR_TOP=UNIT``
+     - proves the routed netlist equal to the RTL in ``build/syn/eq/UNIT``
 
 A synthesis run fails when its estimate of the layout misses the clock. A
 layout run fails on negative setup or hold slack at either corner or on any
@@ -81,9 +85,9 @@ Results
 Synthesis trades spare time for area until its estimate of the layout just
 meets the clock, so the synthesis figure sits close to zero on a unit that
 meets timing and says little about the margin. The layout figures are the
-ones that count. Setup slack is the worst over both corners, which is always
-the slow one, and hold slack is the worst over both corners. Every layout
-below routed with no violation left.
+ones that count. Setup slack is the worst over both corners, which was the
+slow one in every run, and hold slack is the worst over both corners. Every
+layout below routed with no violation left.
 
 .. list-table::
    :header-rows: 1
@@ -175,33 +179,34 @@ below routed with no violation left.
      - 26
      - ``in_metric`` into the first compare stage (``ahead``)
    * - hps_srch
-     - 89,572
-     - 4
-     - 107,690
-     - 196
+     - 89,528
+     - 5
+     - 107,715
+     - 186
      - 15
-     - ``u_table.order_read`` through the decode-table order read into the
-       dispatch state ``u_disp.state``
+     - ``u_table.order_read`` through the order queue read and the state
+       test of its decode-table entry into ``u_table.order_count``
    * - hps_scl
      - 347,088
      - 4
-     - not run
-     - none
-     - none
-     - ``step_output`` through the Rate-0 penalty sum into ``penalty_q`` (synthesis estimate)
+     - 398,694
+     - 77
+     - 17
+     - ``u_crc.cursor`` through the search for the next kept pattern entry
+       back into ``u_crc.cursor``
    * - hps_top
      - 925,379
      - -577
      - not run
      - none
      - none
-     - ``u_scl0.step_output`` through the Rate-0 penalty sum into
-       ``g_pe[7].u_pe.penalty_q``
+     - by the synthesis estimate, ``u_scl0.step_output`` through the Rate-0
+       penalty sum into ``g_pe[7].u_pe.penalty_q``
 
 The synthesis figures come from ``make synth-UNIT`` and ``make synth``, and
 the layout figures from ``make pnr PNR_TOP=UNIT``. The same target proves
-the routed netlist of each unit equal to its RTL, and every unit in the
-table passed. Where the RTL yields an unknown value (a read past the end of
+the routed netlist of each unit equal to its RTL, and every unit that was
+laid out passed. Where the RTL yields an unknown value (a read past the end of
 an array), the proof lets any value stand for it.
 
 Open problems

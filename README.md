@@ -78,7 +78,7 @@ produced it.
 | noise-only mean decode time (model, with the metric stop) | 45% | 96% (missed; stop not in the RTL) | `make study` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | mutants killed | 30, at most 2 waived | 26 killed, 4 shown equivalent, 0 waived | `make mutants` |
-| unit layouts at 600 MHz, slow corner | no negative slack | met for 11 units; hps_scl not laid out | `make pnr PNR_TOP=unit` |
+| unit layouts at 600 MHz, slow and fast corners | no negative slack | met for all 12 units (worst: hps_scl +77 ps setup), each routed netlist equal to its RTL | `make pnr PNR_TOP=unit` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | -577 ps (Rate-0 penalty sum of the core, missed) | `make synth` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
