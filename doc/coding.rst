@@ -91,6 +91,9 @@ Rate recovery
 List decoder
 ------------
 
+Arithmetic
+~~~~~~~~~~
+
 - Min-sum SC list decoding with L = 8 over 8-bit LLRs.
   f(a, b) = sign(a) sign(b) min(|a|, |b|) with sign(0) = +1, and
   g(a, b, u) = clamp(b + (1 - 2u) a, -127, 127). The hard decision is 0 for
@@ -99,33 +102,115 @@ List decoder
   u_0 to u_(N-1) at stage 0 in natural order. The left child gets f, the right
   child g with the left child's partial sums, and partial sums combine as
   (beta_left XOR beta_right, beta_right).
-- A Rate-0 node is a maximal subtree whose leaves are all frozen, of any size
-  from 1 to N. It decides all zeros and adds the sum of |alpha_i| over its
-  inputs with alpha_i < 0 to the path metric, without a split. Every other
-  leaf is decoded as a single bit. Rate-1, REP and SPC nodes are not in this
-  build.
-- At an information bit every live path l offers candidate 2l (bit 0) and
-  2l + 1 (bit 1), with metric m_l plus |alpha| when the bit differs from the
-  hard decision. Failed paths offer nothing.
-- Live candidates are ranked by (metric, candidate index). Survivor r, for r
-  from 0 to 7, is the r-th of them, and path r takes its parent's state and the
-  new bit. With fewer than 8 live candidates the remaining paths fail.
-- After every selection the smallest live metric is subtracted from every
-  live path and added to a common 16-bit base, which saturates at 65535. Path
-  metrics are 10 bits and saturate at 1023 when a penalty is added. The full
-  metric of a path is the base plus its metric. It is the value reported, and
-  it never decreases along a decode.
+- Path metrics are 10 bits. A penalty is added to a path metric with
+  saturation at 1023. After every selection the smallest live metric is
+  subtracted from every live path and added to a common 16-bit base, which
+  saturates at 65535. The full metric of a path is the base plus its metric,
+  saturated at 65535. It is the value reported, and it never decreases along a
+  decode.
 - At the start only path 0 is live, with metric 0 and base 0.
-- Each path keeps its information bits in CRC order: the bit decided at
-  information position j, in ascending u order, is c'_j and is stored as
-  c_Pi(j).
-- At an unmasked CRC bit p_i (i < 8), whose value the path's payload bits
-  already fix, each live path offers only the candidate whose bit equals its
-  CRC value, with the usual penalty when that bit differs from the hard
-  decision. The contradicting candidate fails and is never offered. The
-  correct path thus survives a wrong-sign LLR with a penalty. The interleaver
-  places every CRC bit after all payload bits it covers, so the value is known
-  when the bit is decided.
-- When all 8 paths have failed, the decode stops with no survivor.
-- The result gives per path the failed flag, the full metric, the syndrome and
-  the K decided bits in CRC order, and the decode cycle count.
+
+Nodes
+~~~~~
+
+The tree is cut into nodes, visited in leaf order. At leaf i the node is the
+largest subtree that starts at i (size 2^s, i a multiple of 2^s) of one of
+these kinds, tried from the largest size down:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - kind
+     - leaves
+     - sizes
+   * - Rate-0
+     - all frozen
+     - 1 to N
+   * - REP
+     - all frozen but the last
+     - 2 to 32
+   * - Rate-1
+     - all information
+     - 2 to 32
+   * - SPC
+     - all information but the first
+     - 4 to 32
+
+A leaf that starts no such subtree is a single bit. The node's inputs
+alpha_0 to alpha_(2^s - 1) are the LLRs of its stage for the path, and its
+output is the path's partial sums beta_0 to beta_(2^s - 1) at that stage. The
+information bits of a node are its information leaves u = beta G in
+ascending leaf order, G being the polar transform of the node's size.
+
+- Rate-0. beta is all zeros. Every live path adds the sum of -alpha_i over
+  alpha_i < 0 to its metric, without a selection.
+- Single bit. Every live path l offers candidate 2l (bit 0) and 2l + 1
+  (bit 1), the one that differs from the hard decision with metric
+  m_l + |alpha|, the other with m_l. One selection.
+- REP. Candidate 2l is all zeros with m_l plus the sum of -alpha_i over
+  alpha_i < 0; candidate 2l + 1 is all ones with m_l plus the sum of alpha_i
+  over alpha_i > 0. One selection.
+- Rate-1. Each path takes the hard decisions of its own inputs and orders its
+  positions by (|alpha_i|, i) ascending: position r_0 is the least reliable.
+  Then T = min(7, 2^s) forks follow, for t = 0 to T - 1. In fork t every live
+  path l offers candidate 2l, which keeps its bits, with m_l, and candidate
+  2l + 1, which flips bit r_t, with m_l + |alpha_(r_t)|. One selection per
+  fork. A survivor takes its parent's order, bits and flips.
+- SPC. Each path takes the hard decisions and orders its positions as for
+  Rate-1. When the parity of the hard decisions is odd, bit r_0 is flipped and
+  |alpha_(r_0)| is added to the metric, without a selection. Then
+  T = min(8, 2^s) - 1 forks follow, for t = 1 to T. Candidate 2l keeps the
+  bits with m_l. Candidate 2l + 1 flips bits r_t and r_0, with
+  m_l + |alpha_(r_t)| + |alpha_(r_0)| when bit r_0 currently equals its hard
+  decision and m_l + |alpha_(r_t)| - |alpha_(r_0)| when it does not. The
+  added term is never negative, because r_0 is the least reliable position.
+  One selection per fork.
+
+Selection
+~~~~~~~~~
+
+- Failed paths offer nothing. Live candidates are ranked by (metric,
+  candidate index). Survivor r, for r from 0 to 7, is the r-th of them, and
+  path r takes its parent's state and the candidate's choice. With fewer than
+  8 live candidates the remaining paths fail.
+- When no path is live, the decode ends at once with every path failed.
+
+CRC checks during the decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Each path keeps its information bits in CRC order: the information bit
+  with index j, counting information leaves in ascending u order from 0, is
+  c'_j and is stored as c_Pi(j).
+- The unmasked CRC bits p_0 to p_7 are checked as soon as they are decided.
+  The interleaver places every CRC bit after all payload bits it covers, so
+  the check value of p_i is fixed by bits decided earlier or in the same node.
+- A single bit or a REP node whose information bit is an unmasked CRC bit
+  p_i: each live path offers only the candidate whose bit equals the path's
+  check value, with the usual metric. The other candidate fails and is never
+  offered. The correct path thus survives a wrong-sign LLR with a penalty.
+- A Rate-1 or SPC node that holds unmasked CRC bits: the forks run as above.
+  After the node's last selection, every live path whose bits contradict the
+  check of any unmasked CRC bit of the node fails. No normalisation follows
+  this step.
+
+Metric stop
+~~~~~~~~~~~
+
+- A decode carries three checkpoints, each an information bit index j_c and a
+  threshold on the full metric. The search controller sets
+  j_c = (K m_c) >> 4 with m_c = 7, 12 and 14, and takes the thresholds from
+  the threshold table of the job's epoch by aggregation level and K bin
+  (36 to 63, 64 to 95, 96 to 127, 128 to 164).
+- Checkpoint c is taken at the start of the node that decides information
+  bit j_c, after every earlier node and its selections and checks. Every live
+  path whose full metric exceeds the threshold fails there. Checkpoints that
+  meet at one node are taken together. A threshold of 0xFFFF never fires.
+
+Result
+~~~~~~
+
+The result gives per path the failed flag, the full metric, the syndrome and
+the K decided bits in CRC order, and the decode cycle count. A decode that
+ends early reports every path failed. The syndrome recomputes the CRC of the
+path's bits as in the Payload and CRC section.

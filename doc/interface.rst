@@ -325,12 +325,17 @@ read-only registers are ignored without error.
      - RO
      - 0
      - the active bank of the epoch in force
-   * - 0x800 to 0xBFF
-     - metric-stop threshold table
-     - 
-     - 
-     - reserved for the decoder's threshold table; not built, accesses
-       complete with ``pslverr`` and set ``ADDR_ERROR``
+   * - 0x800 + 0x40 a + 0x10 b + 4 c
+     - shadow metric-stop threshold
+     - RW
+     - see below
+     - 15:0 threshold on the full metric for AL code a (0..4), K bin b
+       (0..3) and checkpoint c (0..2); 0xFFFF never fires
+   * - 0xA00 + 0x40 a + 0x10 b + 4 c
+     - active metric-stop threshold
+     - RO
+     - see below
+     - the active bank of the epoch in force
 
 UE record, at offsets 0x00 to 0x10 of a record:
 
@@ -355,6 +360,55 @@ UE record, at offsets 0x00 to 0x10 of a record:
    * - 0x10
      - ``UE_SIZES``
      - 7:0 SIZE0, 15:8 SIZE1 (payload bits A; zero means unused)
+
+The metric-stop thresholds are part of the committed configuration and
+follow the same rules as the UE records: the host writes the shadow table, a
+commit copies it into the active bank of the next epoch together with the UE
+records, and a write in the cycle of the copy belongs to the next epoch. Word
+3 of each K bin group and the addresses from 0x940 to 0x9FF and from 0xB40 to
+0xBFF are not listed and answer with ``pslverr``. K bins are K = 36 to 63, 64
+to 95, 96 to 127 and 128 to 164. The reset values, in both the shadow table
+and the active banks, are set for the accuracy point with ``GAIN`` =
+round(4 x 65536 / sigma) (List decoder study, Metric stop):
+
+.. list-table:: Reset thresholds, checkpoints 0, 1, 2
+   :header-rows: 1
+
+   * - AL code
+     - bin 0
+     - bin 1
+     - bin 2
+     - bin 3
+   * - 0 (AL 1)
+     - 77, 80, 80
+     - 38, 41, 41
+     - 13, 14, 14
+     - 0xFFFF, 0xFFFF, 0xFFFF
+   * - 1 (AL 2)
+     - 203, 206, 206
+     - 142, 146, 147
+     - 92, 96, 96
+     - 58, 65, 66
+   * - 2 (AL 4)
+     - 497, 500, 500
+     - 384, 393, 393
+     - 297, 309, 309
+     - 256, 263, 263
+   * - 3 (AL 8)
+     - 742, 748, 748
+     - 619, 630, 631
+     - 495, 515, 516
+     - 429, 439, 441
+   * - 4 (AL 16)
+     - 1040, 1048, 1048
+     - 901, 916, 916
+     - 715, 742, 743
+     - 608, 622, 624
+
+A decode takes the thresholds of its epoch's active bank when the search
+controller hands it to code construction. Every consumer of a decode belongs
+to the same search window and so to the same slot and epoch, and a decode
+never mixes two tables.
 
 Generate descriptor
 -------------------

@@ -6,6 +6,7 @@ rtl/ctl/hps_srch_pkg.sv
 rtl/if/hps_slot_if.sv
 rtl/if/hps_host_if.sv
 rtl/if/hps_cfg_if.sv
+rtl/if/hps_stop_if.sv
 rtl/if/hps_csr_if.sv
 rtl/if/hps_gen_job_if.sv
 rtl/if/hps_srch_job_if.sv

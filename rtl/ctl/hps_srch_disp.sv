@@ -108,6 +108,7 @@ module hps_srch_disp
           cce: key.cce,
           a: key.a,
           c_init: key.c_init,
+          stop: '{index: '0, threshold: {StopPoints{StopOff}}},
           cons: cons.rsp
       };
     end

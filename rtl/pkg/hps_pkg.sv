@@ -214,6 +214,37 @@ package hps_pkg;
     logic [NMax-1:0] info;  // information set over u positions
   } cons_rsp_t;
 
+  // METRIC STOP
+  localparam int unsigned StopPoints = 3;
+  localparam int unsigned StopKBins = 4;  // K 36..63, 64..95, 96..127, 128..164
+  localparam int unsigned StopKBinW = 2;
+  localparam int unsigned StopMultW = 4;
+  localparam logic [PmBaseW-1:0] StopOff = 16'hFFFF;  // never fires
+  localparam logic [StopPoints-1:0][StopMultW-1:0] StopSixteenths = {4'd14, 4'd12, 4'd7};
+  localparam logic [ApbAddrW-1:0] RegShadowStop = 12'h800;  // 0x40 per AL code
+  localparam logic [ApbAddrW-1:0] RegActiveStop = 12'hA00;
+  localparam int unsigned StopAlStride = 64;
+  localparam int unsigned StopBinStride = 16;  // point c at word c
+
+  // Reset thresholds by AL code, K bin and checkpoint
+  localparam logic [PmBaseW-1:0] StopReset[AlNum][StopKBins][StopPoints] = '{
+      '{'{16'd77, 16'd80, 16'd80}, '{16'd38, 16'd41, 16'd41},
+        '{16'd13, 16'd14, 16'd14}, '{StopOff, StopOff, StopOff}},
+      '{'{16'd203, 16'd206, 16'd206}, '{16'd142, 16'd146, 16'd147},
+        '{16'd92, 16'd96, 16'd96}, '{16'd58, 16'd65, 16'd66}},
+      '{'{16'd497, 16'd500, 16'd500}, '{16'd384, 16'd393, 16'd393},
+        '{16'd297, 16'd309, 16'd309}, '{16'd256, 16'd263, 16'd263}},
+      '{'{16'd742, 16'd748, 16'd748}, '{16'd619, 16'd630, 16'd631},
+        '{16'd495, 16'd515, 16'd516}, '{16'd429, 16'd439, 16'd441}},
+      '{'{16'd1040, 16'd1048, 16'd1048}, '{16'd901, 16'd916, 16'd916},
+        '{16'd715, 16'd742, 16'd743}, '{16'd608, 16'd622, 16'd624}}
+  };
+
+  typedef struct packed {
+    logic [StopPoints-1:0][KW-1:0] index;  // information bit index j_c
+    logic [StopPoints-1:0][PmBaseW-1:0] threshold;  // on the full metric
+  } stop_cfg_t;
+
   // DECODE COMMAND AND RESULT
   typedef struct packed {
     logic [DecIdxW-1:0] entry;
@@ -224,6 +255,7 @@ package hps_pkg;
     logic [CceW-1:0] cce;
     logic [AW-1:0] a;
     logic [CinitW-1:0] c_init;
+    stop_cfg_t stop;
     cons_rsp_t cons;
   } dec_cmd_t;
 
@@ -302,6 +334,13 @@ package hps_pkg;
   function automatic logic [CinitW-1:0] c_init_of(input logic [RntiW-1:0] n_rnti,
                                                     input logic [NidW-1:0] n_id);
     return {n_rnti[14:0], 6'd0, n_id};
+  endfunction
+
+  function automatic logic [StopKBinW-1:0] stop_k_bin(input logic [KW-1:0] k);
+    if (k < KW'(64)) return StopKBinW'(0);
+    if (k < KW'(96)) return StopKBinW'(1);
+    if (k < KW'(128)) return StopKBinW'(2);
+    return StopKBinW'(3);
   endfunction
 
   // Signed distance of slot a after slot b, modulo 2^16

@@ -2,6 +2,7 @@ rtl/pkg/hps_pkg.sv
 rtl/if/hps_slot_if.sv
 rtl/if/hps_host_if.sv
 rtl/if/hps_cfg_if.sv
+rtl/if/hps_stop_if.sv
 rtl/if/hps_csr_if.sv
 rtl/ctl/hps_regs_bank.sv
 rtl/ctl/hps_regs_stage.sv
