@@ -22,12 +22,17 @@
 #define HPS_SRCH_PUSH         0x170u
 #define HPS_SHADOW_UE(ue)     (0x400u + 0x20u * (ue))
 #define HPS_ACTIVE_UE(ue)     (0x600u + 0x20u * (ue))
+#define HPS_SHADOW_STOP(al, bin, point) (0x800u + 0x40u * (al) + 0x10u * (bin) + 4u * (point))
+#define HPS_ACTIVE_STOP(al, bin, point) (0xA00u + 0x40u * (al) + 0x10u * (bin) + 4u * (point))
 
 #define HPS_GEN_DESC_WORDS    8u
 #define HPS_SRCH_DESC_WORDS   12u
 #define HPS_UE_COUNT          8u
 #define HPS_UE_WORDS          5u
 #define HPS_QUEUE_DEPTH       64u
+#define HPS_STOP_AL_CODES     5u
+#define HPS_STOP_K_BINS       4u
+#define HPS_STOP_POINTS       3u
 
 /* RESET AND FIXED VALUES */
 #define HPS_ID_VALUE          0x48505301u
@@ -87,6 +92,11 @@
 #define HPS_UE_SIZE0_MASK                 0x000000FFu
 #define HPS_UE_SIZE1_SHIFT                8u
 #define HPS_UE_SIZE1_MASK                 0x0000FF00u
+
+/* METRIC-STOP THRESHOLDS: al is the AL code, point the checkpoint */
+#define HPS_STOP_THRESHOLD_MASK           0x0000FFFFu
+#define HPS_STOP_OFF                      0xFFFFu
+#define HPS_STOP_K_BIN(k)                 (((k) >= 64u) + ((k) >= 96u) + ((k) >= 128u))
 
 /* GENERATE DESCRIPTOR: words 0 to 4 hold the payload, a_0 at bit A - 1 */
 #define HPS_GEN_PAYLOAD_WORDS             5u

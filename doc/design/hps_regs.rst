@@ -2,55 +2,68 @@ hps_regs
 ========
 
 hps_regs is the APB4 slave of the block. It holds the control registers, the
-shadow bank and the two active banks of UE records, the epoch counter, the
-commit and slot-load arming, the staging words of the two descriptors, the
-counters and the interrupt. Job pushes and aborts are passed to hps_slot over
-``hps_host_if``, and hps_slot reads UE records from the active banks over
-``cfg_gen`` and ``cfg_srch``. All storage is flops.
+shadow bank and the two active banks of UE records, the shadow table and the
+two active tables of metric-stop thresholds, the epoch counter, the commit and
+slot-load arming, the staging words of the two descriptors, the counters and
+the interrupt. Job pushes and aborts are passed to hps_slot over
+``hps_host_if``. hps_slot reads UE records from the active banks over
+``cfg_gen`` and ``cfg_srch``, and hps_srch reads thresholds over
+``stop_bank``. All storage is flops.
 
-The register map, the field layout and the outcome of colliding requests are
-given in the Interface note. This note covers how the unit meets them.
+The register map, the field layout, the cycle behaviour at the port and the
+outcome of colliding requests are given in the Interface note. This note
+covers how the unit meets them.
 
 Access and wait states
 ----------------------
 
-An access completes in its access phase (``psel`` and ``penable`` high) when
-``pready`` is high. ``pready`` is combinational:
+We copy ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` into request flops in
+the setup phase (``psel`` high, ``penable`` low), together with the decoded
+area of the address. APB4 holds them stable until the access completes, so
+every cycle of the access phase sees the same request from flops. The request
+flops have no reset: a setup phase in the last reset cycle must still be
+captured for an access phase in the first cycle after it.
+
+An access is taken in one cycle of its access phase and completes in the next:
 
 .. code-block:: none
 
-   pready = rst_n & psel & penable & !hold & !push_wait & !abort_wait
-   hold   = slot_strobe | (hold_count != 0)
+   take    = psel & penable & !ready_q & !hold & !push_wait & !abort_wait
+   hold    = slot_strobe | (hold_count != 0)
+   ready_q <= take             (reset to 0)
+   pready  = rst_n & ready_q
+   pslverr = rst_n & error_q
 
 ``hold_count`` is loaded with ``StrobeHoldCycles`` - 1 = 3 by every strobe,
-whether or not the strobe starts a slot, so no access completes in the strobe
+whether or not the strobe starts a slot, so no access is taken in the strobe
 cycle or in the three cycles after it. ``push_wait`` and ``abort_wait`` are
 high while a push or abort request is raised and hps_slot has not taken it.
 hps_slot lowers its ready signals in exactly the same four cycles, so in
 practice every request is taken in the cycle it is raised, and the bound
-checker asserts that. Reads return data in the completing cycle from a
-combinational multiplexer of the flops. ``prdata`` is meaningful only with
-``pready``.
+checker asserts that.
 
-Note that ``slot_strobe``, ``rst_n``, ``psel`` and ``penable`` reach
-``pready`` through a few gates with no flop. The input and output delays of
-the APB port and of ``slot_strobe`` must leave room for that path.
+In the take cycle the writes act at the closing edge, the push or abort
+request is raised towards hps_slot, and the read data are loaded into
+``rdata_q``, which drives ``prdata``. ``prdata`` holds its value between
+reads and is meaningful only when a read completes. The gate with ``rst_n``
+keeps ``pready`` and ``pslverr`` low in every reset cycle, including the first,
+in the same way as the valid outputs of the other units.
 
-Writes take effect at the edge that ends the completing cycle. Read-write
-registers merge ``pwdata`` under the byte enables of ``pstrb``. The write-only
-registers (``ABORT``, ``GEN_PUSH``, ``SRCH_PUSH``) and the W1C register
-``IRQ_STATUS`` are written as described below.
+An access therefore costs three cycles (setup, take, completion) with no
+strobe nearby. Back-to-back accesses with ``psel`` held high are allowed, and
+the next take can only follow a new setup phase.
 
 Errors
 ~~~~~~
 
-An address outside the map, including the reserved threshold table at
-0x800 to 0xBFF, completes with ``pslverr`` and sets ``ADDR_ERROR``. Unused
-words inside a UE record (offsets 0x14 to 0x1C), the words 0x124 to 0x13C and
-0x174 to 0x17C are outside the map. A push to a queue whose count (as reported
-by hps_slot) is ``QueueDepth`` completes with ``pslverr``, queues nothing and
-sets ``PUSH_FULL``. Writes to read-only registers complete without error and
-change nothing.
+An address outside the map completes with ``pslverr`` and sets
+``ADDR_ERROR``. Unused words inside a UE record (offsets 0x14 to 0x1C), the
+words 0x124 to 0x13C and 0x174 to 0x17C, word 3 of each K bin group of the
+threshold tables and the threshold addresses with an AL code above 4 (0x940
+to 0x9FF and 0xB40 to 0xBFF) are outside the map. A push to a queue whose
+count (as reported by hps_slot) is ``QueueDepth`` completes with ``pslverr``,
+queues nothing and sets ``PUSH_FULL``. Writes to read-only registers complete
+without error and change nothing.
 
 Configuration banks and commit
 ------------------------------
@@ -61,6 +74,15 @@ The host reads the active bank of the epoch in force at 0x600. hps_slot reads
 any record of either bank through ``cfg_gen`` and ``cfg_srch``, combinationally
 in the same cycle.
 
+The threshold tables sit beside the banks in ``hps_regs_stop``. Each holds one
+16-bit threshold per AL code (0 to 4), K bin (0 to 3) and checkpoint (0 to 2),
+60 in all. The shadow table is written at 0x800 and the active table of the
+epoch in force is read at 0xA00. Both the shadow table and the two active
+tables reset to ``StopReset``. hps_srch presents ``parity``, ``al`` and
+``k_bin`` on ``stop_bank`` and gets the three thresholds of that row of the
+active table of that parity one cycle later, from flops. AL codes 5 to 7 read
+as ``StopOff`` (0xFFFF), which never fires.
+
 A write to ``COMMIT`` loads ``TARGET`` (under ``pstrb``) and arms the commit,
 whatever the byte enables. A second write replaces the target. The commit
 applies in the begin cycle of a slot (``host.begin_valid``, the cycle after
@@ -70,12 +92,14 @@ the strobe, see the hps_slot note) when
 
    armed & (signed 16-bit (begin_slot - TARGET) >= 0)
 
-In that cycle the shadow bank is copied into the active bank of parity
-epoch + 1, the epoch counter increments and the arming clears. A commit whose
-``begin_slot`` differs from ``TARGET`` is late and sets ``LATE_COMMIT``.
-Because the copy falls inside the strobe hold, no host write can meet it: a
-shadow or ``COMMIT`` write that arrives with the strobe completes after the
-copy and belongs to the next epoch.
+In that cycle the shadow bank and the shadow table are copied into the active
+bank and table of parity epoch + 1, the epoch counter increments and the
+arming clears. A commit whose ``begin_slot`` differs from ``TARGET`` is late
+and sets ``LATE_COMMIT``. Because the copy falls inside the strobe hold, no
+access is taken in the copy cycle: a shadow or ``COMMIT`` write whose access
+phase starts with the strobe is taken after the copy and belongs to the next
+epoch. Note that the copy reads the shadow flops before the closing edge, so a
+write in the copy cycle would land after it in any case.
 
 ``SLOT_LOAD`` holds ``VALUE`` and ``ARM``. hps_slot takes the armed value at
 the next strobe and pulses ``slot_load_taken`` in the strobe cycle, which
@@ -90,10 +114,10 @@ The descriptors on ``host.gen_push_desc`` and ``host.srch_push_desc`` are
 unpacked from them combinationally, with the layouts of the Interface note.
 Payload bits above bit 139 are dropped, and an AL count above 8 is passed as 8.
 
-A write to ``GEN_PUSH`` or ``SRCH_PUSH`` raises the matching push request when
-the queue is not full. The data written is ignored. hps_slot stamps the job
-and gives it its sequence number, and ``SEQUENCE`` shows the next sequence
-number of each queue.
+A write to ``GEN_PUSH`` or ``SRCH_PUSH`` raises the matching push request in
+its take cycle when the queue is not full. The data written is ignored.
+hps_slot stamps the job and gives it its sequence number, and ``SEQUENCE``
+shows the next sequence number of each queue.
 
 Status, counters and interrupt
 ------------------------------
@@ -122,13 +146,39 @@ event in the same cycle is counted on top of it. A sticky bit set in the cycle
 of a W1C write that clears it stays set, so no event is lost. ``irq`` is the OR
 of ``IRQ_STATUS`` and ``IRQ_ENABLE``, from flops through two gate levels.
 
+Each counter computes its increment and the increment of the merged write
+value from flops, with their saturation tests. The write enable and the event
+input then only pick one of four values, and ``rst_n`` gates the result last.
+
+Timing
+------
+
+Every path from ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` ends at the
+request flops, and ``prdata`` comes straight from ``rdata_q``. The read
+multiplexer runs from the request flops to ``rdata_q`` within the unit.
+``slot_strobe`` reaches the take logic, the request outputs and the write
+enables, but no longer ``pready``.
+
+A few paths still cross the unit from port to port, each for a reason:
+
+- ``psel``, ``penable``, ``slot_strobe``, the queue counts and the ready
+  inputs reach the push and abort requests, because hps_slot must see a
+  request in its take cycle.
+- ``cfg_gen.ue`` and ``cfg_srch.ue`` with their parity reach ``cfg``, because
+  the snapshot read is defined as same-cycle.
+- ``rst_n`` gates ``pready`` and ``pslverr`` through one AND gate.
+
 Reset
 -----
 
-Every register, both banks, the shadow bank, the staging words, the counters
-and the arming flags are reset. ``pready`` is low while ``rst_n`` is low, and
-an access whose access phase is in the first cycle after reset completes in
-that cycle with reset values. An access interrupted by the reset is lost.
+Every register, both UE banks, the shadow bank, the three threshold tables,
+the staging words, the counters, the arming flags, ``ready_q``, ``error_q``
+and ``rdata_q`` are reset. The request flops and the threshold output flops
+of ``stop_bank`` are not, because they are reloaded before they are used.
+``pready`` is low while ``rst_n`` is low. An access whose access phase starts
+in the first cycle after reset is taken there with reset values and completes
+in the second cycle. An access interrupted by the reset is lost, and whatever
+it did in its take cycle is cleared.
 
 Ports
 -----
@@ -158,6 +208,10 @@ Ports
    * - ``cfg_gen``, ``cfg_srch``
      - bank
      - one UE record of the active bank of the given parity, same cycle
+   * - ``stop_bank``
+     - bank
+     - three thresholds of one row of the active table of the given parity,
+       one cycle after the address
    * - ``csr``
      - regs
      - ``GAIN`` out, LLR drop pulses in
@@ -165,6 +219,18 @@ Ports
 Decisions
 ---------
 
+- ``pready``, ``pslverr`` and ``prdata`` come from flops, with one wait state
+  on every access. A combinational ``pready`` put ``slot_strobe`` and the
+  whole address decode and read multiplexer in front of the APB outputs,
+  which did not fit the port budget at 600 MHz.
+- The take cycle, not the completion cycle, is where an access is judged. A
+  registered ``pready`` cannot see a strobe in the cycle it rises, so an
+  access taken in the cycle before a strobe completes in the strobe cycle and
+  is judged before it. Accesses whose access phase starts in strobe
+  processing keep their old outcome and are judged after it.
+- The request is captured in the setup phase instead of the first access
+  cycle, which keeps the take at the first access cycle and the wait at one
+  cycle.
 - The staging words keep all 32 bits. The host can read back what it wrote,
   and the unpacking is the only place where the descriptor layout lives.
 - A counter write and an event in the same cycle give the written value plus
@@ -173,31 +239,46 @@ Decisions
 - ``OVERRUN_COUNT`` counts reports, not marks. hps_slot cannot see which jobs
   in flight downstream a strobe ends, but every job yields one report, so the
   count is exact once the reports have left.
-- ``pready`` is combinational from ``slot_strobe``. Registering it would let an
-  access complete in the strobe cycle, against the Interface note.
+- The threshold read for hps_srch is registered. The search controller
+  presents the row one cycle before it needs it, and the registered read keeps
+  the 20-row multiplexer of each table off its paths.
 
 Verification
 ------------
 
 ``dv/unit/regs`` runs hps_regs against a register model written from the
 Interface note (``regs_tb_pkg``) with a stub of the sequencer side of
-``hps_host_if``. Every cycle it checks ``pready``, and on every completion
-``pslverr`` and ``prdata``, plus ``irq``, ``GAIN``, the epoch, the slot-load
-outputs, both snapshot ports for a random UE and parity, and every pushed
-descriptor. The directed part reads every mapped word and a spread of unmapped
-ones after reset, writes each read-write word with full and partial byte
-enables, checks W1C, the error cases, an access meeting the strobe at each of
-six offsets (read, write, push and abort), commits in time, replaced, late,
-written in the strobe cycle and against a shadow write in the strobe cycle,
-counter saturation and the interrupt, a reset during an access at a strobe
-followed by an access in the first cycle after reset, and a reset in random
-traffic.
+``hps_host_if``. The monitor takes an access where the Interface note says it
+is taken and checks ``pready`` in every cycle, ``pslverr`` and ``prdata`` on
+every completion, and the push and abort requests in the take cycle. In every
+cycle it also checks ``irq``, ``GAIN``, the epoch, the slot-load outputs, both
+snapshot ports for a random UE and parity, and the threshold port one cycle
+after a random row and parity. Every pushed descriptor is checked.
+
+The directed part covers:
+
+- reads of every mapped word and a spread of unmapped ones after reset, and
+  writes of each read-write word with full and partial byte enables,
+  threshold words included;
+- W1C, the error cases and the unlisted words of the threshold range;
+- an access whose first access cycle lies from two cycles before to five
+  cycles after a strobe (read, write, push, abort and threshold write), with
+  the completion cycle checked against the table of the Interface note;
+- commits in time, replaced, late and written in the strobe cycle, a UE write
+  in the strobe cycle, and threshold writes taken in the cycle before the
+  strobe, in the strobe cycle and in the copy cycle, each checked against the
+  active table it must or must not reach;
+- sweeps of every row and parity of the threshold port after each commit;
+- counter saturation and the interrupt;
+- a reset in the wait states of an access held by a strobe, a reset in the
+  completion cycle of a taken write, and an access whose setup phase lies in
+  the last reset cycle and whose access phase starts in the first cycle after
+  it;
+- random traffic with strobes and events, and a reset in random traffic.
 
 .. code-block:: none
 
-   verilator --binary --assert --timing -Wno-fatal -f dv/unit/regs/regs.f \
-       --top-module tb -Mdir build/regs -o tb_regs
-   build/regs/tb_regs +seed=1
+   make test UNIT=regs
 
-The same file list runs in the team's simulator, whose command is kept in
-``tools/``, also from a random start state of hps_regs.
+The same file list runs in Verilator and in the team's simulator, the latter
+from a random start state of hps_regs.

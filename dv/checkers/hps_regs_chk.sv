@@ -52,6 +52,28 @@ module hps_regs_chk
       pwdata
   ));
 
+  // The register file decodes the request it copied in the setup phase
+  apb_stable_into_access :
+  assert property (disable iff (!rst_n) psel && !penable |=> $stable(
+      pwrite
+  ) && $stable(
+      paddr
+  ) && $stable(
+      pwdata
+  ));
+
+  // STROBE HISTORY
+  // Bit d is a strobe d cycles ago with no reset since
+  logic [StrobeHoldCycles:1] strobe_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_age <= '0;
+    end else begin
+      strobe_age <= {strobe_age[StrobeHoldCycles-1:1], slot_strobe};
+    end
+  end
+
   // APB4 SLAVE
   no_ready_in_reset :
   assert property (!rst_n |-> !pready);
@@ -62,17 +84,30 @@ module hps_regs_chk
   error_only_with_ready :
   assert property (pslverr |-> pready);
 
-  no_ready_at_strobe :
-  assert property (slot_strobe |-> !pready);
+  // Every access waits at least one cycle, so pready never rises in the
+  // first access cycle and never stays high for two
+  ready_after_wait :
+  assert property (disable iff (!rst_n) pready |-> $past(psel && penable && !pready));
 
-  for (genvar delay = 1; delay < StrobeHoldCycles; delay++) begin : g_hold
-    no_ready_after_strobe :
-    assert property (disable iff (!rst_n) $past(slot_strobe, delay) |-> !pready);
-  end
+  ready_one_cycle :
+  assert property (disable iff (!rst_n) pready |=> !pready);
+
+  // An access is never taken in the strobe cycle or the hold cycles after it,
+  // so it never completes in the cycle after any of them
+  no_ready_after_strobe :
+  assert property (disable iff (!rst_n) pready |-> strobe_age == '0);
 
   // HOST REQUESTS
   // The register file waits out the same strobe cycles as the sequencer, so a
-  // request it raises is always taken at once.
+  // request it raises is always taken at once and completes in the next cycle.
+  request_outside_hold :
+  assert property (disable iff (!rst_n) gen_push_valid || srch_push_valid || abort_valid |->
+                   !slot_strobe && strobe_age[StrobeHoldCycles-1:1] == '0);
+
+  request_then_ready :
+  assert property (disable iff (!rst_n) gen_push_valid || srch_push_valid || abort_valid |=>
+                   pready);
+
   gen_push_taken :
   assert property (disable iff (!rst_n) gen_push_valid |-> gen_push_ready);
 

@@ -66,6 +66,19 @@ def read_header(path):
     return resolved
 
 
+def read_k_bins(path):
+    """Lower K bounds of the metric-stop bins, from stop_k_bin in the package."""
+    bounds = re.findall(r"if \(k < KW'\((\d+)\)\) return StopKBinW'\((\d+)\);", path.read_text())
+    return [(int(k), int(bin_index)) for k, bin_index in bounds]
+
+
+def package_k_bin(bounds, k):
+    for limit, bin_index in bounds:
+        if k < limit:
+            return bin_index
+    return len(bounds)
+
+
 def bit_count(mask):
     return bin(mask).count("1")
 
@@ -142,6 +155,37 @@ def main():
     c.equal("HPS_GAIN_RESET", c.h("HPS_GAIN_RESET"), c.p("GainReset"))
     c.check("UE record fits its stride", c.h("HPS_UE_WORDS") * 4 <= c.p("UeStride"))
 
+    # Metric-stop threshold tables
+    shadow_stop = c.h("HPS_SHADOW_STOP")
+    active_stop = c.h("HPS_ACTIVE_STOP")
+    c.equal("HPS_SHADOW_STOP(0, 0, 0)", shadow_stop(0, 0, 0), c.p("RegShadowStop"))
+    c.equal("HPS_ACTIVE_STOP(0, 0, 0)", active_stop(0, 0, 0), c.p("RegActiveStop"))
+    for name, table in (("shadow", shadow_stop), ("active", active_stop)):
+        c.equal(f"{name} stop AL stride", table(1, 0, 0) - table(0, 0, 0), c.p("StopAlStride"))
+        c.equal(f"{name} stop bin stride", table(0, 1, 0) - table(0, 0, 0), c.p("StopBinStride"))
+        c.equal(f"{name} stop point stride", table(0, 0, 1) - table(0, 0, 0), 4)
+    c.equal("HPS_STOP_AL_CODES", c.h("HPS_STOP_AL_CODES"), c.p("AlNum"))
+    c.equal("HPS_STOP_K_BINS", c.h("HPS_STOP_K_BINS"), c.p("StopKBins"))
+    c.equal("HPS_STOP_POINTS", c.h("HPS_STOP_POINTS"), c.p("StopPoints"))
+    c.equal("HPS_STOP_OFF", c.h("HPS_STOP_OFF"), c.p("StopOff"))
+    last_al = c.h("HPS_STOP_AL_CODES") - 1
+    last_bin = c.h("HPS_STOP_K_BINS") - 1
+    last_point = c.h("HPS_STOP_POINTS") - 1
+    c.check("checkpoints fit a bin", 4 * c.h("HPS_STOP_POINTS") <= c.p("StopBinStride"))
+    c.check("bins fit an AL code",
+            c.h("HPS_STOP_K_BINS") * c.p("StopBinStride") <= c.p("StopAlStride"))
+    c.check("shadow table ends before the active table",
+            shadow_stop(last_al, last_bin, last_point) < active_stop(0, 0, 0))
+    c.check("active table fits the address space",
+            active_stop(last_al, last_bin, last_point) + 4 <= 1 << c.p("ApbAddrW"))
+    c.check("threshold tables lie above the UE records",
+            shadow_stop(0, 0, 0) >= c.h("HPS_ACTIVE_UE")(c.h("HPS_UE_COUNT")))
+    bounds = read_k_bins(PACKAGE)
+    c.check("stop_k_bin found in the package", len(bounds) == c.p("StopKBins") - 1)
+    k_bin = c.h("HPS_STOP_K_BIN")
+    wrong = [k for k in range(c.p("KMin"), c.p("KMax") + 1) if k_bin(k) != package_k_bin(bounds, k)]
+    c.check(f"HPS_STOP_K_BIN matches stop_k_bin for every K (differs at {wrong[:4]})", not wrong)
+
     # Interrupt bits
     irq_bits = {
         "HPS_IRQ_PUSH_FULL": "IrqPushFull", "HPS_IRQ_LLR_DROP": "IrqLlrDrop",
@@ -189,6 +233,7 @@ def main():
         ("HPS_SRCH_W0_UE_MASK", "HPS_SRCH_W0_UE_SHIFT", c.p("UeW")),
         ("HPS_SRCH_W1_COUNT_MASK", None, c.p("CandCountW")),
         ("HPS_SRCH_CCE_MASK", None, c.p("CceW")),
+        ("HPS_STOP_THRESHOLD_MASK", None, c.p("PmBaseW")),
     ]
     for mask_name, shift_name, width in fields:
         mask = c.h(mask_name)

@@ -23,14 +23,19 @@ module hps_regs
     hps_host_if.regs host,
     hps_cfg_if.bank  cfg_gen,
     hps_cfg_if.bank  cfg_srch,
+    hps_stop_if.bank stop_bank,
     hps_csr_if.regs  csr
 );
 
   localparam int unsigned HoldW = $clog2(StrobeHoldCycles);
   localparam int unsigned CountW = 32;
+  localparam int unsigned ReqWordW = ApbAddrW - 2;
   localparam int unsigned UeShift = $clog2(UeStride);
+  localparam int unsigned StopBinShift = $clog2(StopBinStride);
+  localparam int unsigned StopAlShift = $clog2(StopAlStride);
+  localparam int unsigned StopTopShift = StopAlShift + AlCodeW;  // one bank spans 0x200
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     AreaNone,
     AreaCtrl,
     AreaGenDesc,
@@ -38,59 +43,72 @@ module hps_regs
     AreaSrchDesc,
     AreaSrchPush,
     AreaShadow,
-    AreaActive
+    AreaActive,
+    AreaStopShadow,
+    AreaStopActive
   } area_e;
 
   // ADDRESS DECODE
-  logic [ApbAddrW-1:0] byte_addr;
-  area_e area;
-  logic [3:0] word_index;
-  logic [UeW-1:0] ue_index;
-  logic [2:0] ue_word;
-  logic ctrl_hit;
+  function automatic area_e area_of(input logic [ReqWordW-1:0] word);
+    logic [ApbAddrW-1:0] byte_addr;
+    logic [UeShift-3:0] ue_word;
+    al_code_t stop_al;
+    logic [1:0] stop_point;
+    logic ue_fits;
+    logic stop_fits;
+    logic [ApbAddrW-UeShift-UeW-1:0] ue_region;
+    logic [ApbAddrW-StopTopShift-1:0] stop_region;
 
-  assign byte_addr = {paddr[ApbAddrW-1:2], 2'b00};
-  assign ue_index  = byte_addr[UeShift+:UeW];
-  assign ue_word   = byte_addr[UeShift-1:2];
+    byte_addr = {word, 2'b00};
+    ue_region = byte_addr[ApbAddrW-1:UeShift+UeW];
+    stop_region = byte_addr[ApbAddrW-1:StopTopShift];
+    ue_word = byte_addr[UeShift-1:2];
+    stop_al = byte_addr[StopAlShift+:AlCodeW];
+    stop_point = byte_addr[StopBinShift-1:2];
+    ue_fits = 32'(ue_word) < UeWords;
+    stop_fits = 32'(stop_al) < AlNum && 32'(stop_point) < StopPoints;
 
-  always_comb begin
-    area = AreaNone;
-    word_index = '0;
-    ctrl_hit = byte_addr <= RegSequence;
-    if (ctrl_hit) begin
-      area = AreaCtrl;
-    end else if (byte_addr >= RegGenDesc && byte_addr < RegGenPush) begin
-      area = AreaGenDesc;
-      word_index = 4'(byte_addr[4:2]);
-    end else if (byte_addr == RegGenPush) begin
-      area = AreaGenPush;
-    end else if (byte_addr >= RegSrchDesc && byte_addr < RegSrchPush) begin
-      area = AreaSrchDesc;
-      word_index = 4'((byte_addr - RegSrchDesc) >> 2);
-    end else if (byte_addr == RegSrchPush) begin
-      area = AreaSrchPush;
-    end else if (byte_addr[ApbAddrW-1:8] == RegShadowUe[ApbAddrW-1:8] && 32'(ue_word) < UeWords) begin
-      area = AreaShadow;
-    end else if (byte_addr[ApbAddrW-1:8] == RegActiveUe[ApbAddrW-1:8] && 32'(ue_word) < UeWords) begin
-      area = AreaActive;
+    if (byte_addr <= RegSequence) return AreaCtrl;
+    if (byte_addr >= RegGenDesc && byte_addr < RegGenPush) return AreaGenDesc;
+    if (byte_addr == RegGenPush) return AreaGenPush;
+    if (byte_addr >= RegSrchDesc && byte_addr < RegSrchPush) return AreaSrchDesc;
+    if (byte_addr == RegSrchPush) return AreaSrchPush;
+    if (ue_region == RegShadowUe[ApbAddrW-1:UeShift+UeW] && ue_fits) return AreaShadow;
+    if (ue_region == RegActiveUe[ApbAddrW-1:UeShift+UeW] && ue_fits) return AreaActive;
+    if (stop_region == RegShadowStop[ApbAddrW-1:StopTopShift] && stop_fits) return AreaStopShadow;
+    if (stop_region == RegActiveStop[ApbAddrW-1:StopTopShift] && stop_fits) return AreaStopActive;
+    return AreaNone;
+  endfunction
+
+  // REQUEST CAPTURE
+  // The request is copied in the setup phase and held for the whole access,
+  // as APB4 keeps it stable, so decode and write data start from flops. These
+  // flops have no reset because a setup phase in the last reset cycle must
+  // still be captured for an access phase in the first cycle after it.
+  logic [ReqWordW-1:0] req_word;
+  logic req_write;
+  logic [ApbDataW-1:0] req_wdata;
+  logic [ApbDataW/8-1:0] req_strb;
+  area_e req_area;
+  logic [ApbAddrW-1:0] req_addr;
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      req_word  <= paddr[ApbAddrW-1:2];
+      req_write <= pwrite;
+      req_wdata <= pwdata;
+      req_strb  <= pstrb;
+      req_area  <= area_of(paddr[ApbAddrW-1:2]);
     end
   end
 
-  // ACCESS CONTROL
+  assign req_addr = {req_word, 2'b00};
+
+  // STROBE HOLD
   logic [HoldW-1:0] hold_count;
   logic hold;
-  logic access;
-  logic gen_full;
-  logic srch_full;
-  logic push_full;
-  logic push_wait;
-  logic abort_wait;
-  logic unmapped;
-  logic done;
-  logic wr_done;
-  logic [ApbDataW-1:0] wr_mask;
 
-  // Strobe processing lasts StrobeHoldCycles cycles from the strobe cycle
+  // No access is taken from the strobe cycle to StrobeHoldCycles - 1 cycles after it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hold_count <= '0;
@@ -102,31 +120,60 @@ module hps_regs
   end
 
   assign hold = slot_strobe || (hold_count != '0);
-  assign access = rst_n && psel && penable && !hold;
+
+  // ACCESS CONTROL
+  logic ready_q;
+  logic error_q;
+  logic request;
+  logic take;
+  logic wr_take;
+  logic gen_full;
+  logic srch_full;
+  logic push_full;
+  logic push_wait;
+  logic abort_wait;
+  logic unmapped;
+  logic [ApbDataW-1:0] wr_mask;
+
+  assign request = psel && penable && !ready_q && !hold;
   assign gen_full = 32'(host.gen_count) >= QueueDepth;
   assign srch_full = 32'(host.srch_count) >= QueueDepth;
-  assign push_full = pwrite && ((area == AreaGenPush && gen_full) || (area == AreaSrchPush && srch_full));
-  assign unmapped = (area == AreaNone);
+  assign unmapped = (req_area == AreaNone);
+  assign push_full = req_write && ((req_area == AreaGenPush && gen_full) ||
+                                   (req_area == AreaSrchPush && srch_full));
 
-  assign host.gen_push_valid = access && pwrite && area == AreaGenPush && !gen_full;
-  assign host.srch_push_valid = access && pwrite && area == AreaSrchPush && !srch_full;
-  assign host.abort_valid = access && pwrite && area == AreaCtrl && byte_addr == RegAbort;
-  assign host.abort_slot = pwdata[SlotW-1:0];
+  assign host.gen_push_valid = request && req_write && req_area == AreaGenPush && !gen_full;
+  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_full;
+  assign host.abort_valid = request && req_write && req_area == AreaCtrl && req_addr == RegAbort;
+  assign host.abort_slot = req_wdata[SlotW-1:0];
 
   assign push_wait = (host.gen_push_valid && !host.gen_push_ready) ||
                      (host.srch_push_valid && !host.srch_push_ready);
   assign abort_wait = host.abort_valid && !host.abort_ready;
 
-  assign done = access && !push_wait && !abort_wait;
-  assign wr_done = done && pwrite && !unmapped;
-  assign pready = done;
-  assign pslverr = done && (unmapped || push_full);
+  assign take = request && !push_wait && !abort_wait;
+  assign wr_take = take && req_write && !unmapped;
 
   always_comb begin
     for (int lane = 0; lane < ApbDataW / 8; lane++) begin
-      wr_mask[8*lane+:8] = {8{pstrb[lane]}};
+      wr_mask[8*lane+:8] = {8{req_strb[lane]}};
     end
   end
+
+  // A taken access completes in the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+    end else begin
+      ready_q <= take;
+      error_q <= take && (unmapped || push_full);
+    end
+  end
+
+  // Low in every reset cycle, like the valid outputs of the other units
+  assign pready  = rst_n && ready_q;
+  assign pslverr = rst_n && error_q;
 
   // CONTROL REGISTERS
   logic [IrqW-1:0] irq_status;
@@ -143,28 +190,15 @@ module hps_regs
   logic [CountW-1:0] late_count;
   logic commit_apply;
   logic commit_late;
+  logic ctrl_take;
 
-  function automatic logic wr_ctrl(input logic [ApbAddrW-1:0] addr,
-                                   input logic [ApbAddrW-1:0] reg_addr, input logic is_done,
-                                   input area_e which);
-    return is_done && which == AreaCtrl && addr == reg_addr;
+  assign ctrl_take = wr_take && req_area == AreaCtrl;
+
+  function automatic logic [ApbDataW-1:0] merge(input logic [ApbDataW-1:0] current,
+                                                input logic [ApbDataW-1:0] data,
+                                                input logic [ApbDataW-1:0] mask);
+    return (current & ~mask) | (data & mask);
   endfunction
-
-  function automatic logic [CountW-1:0] count_next(input logic [CountW-1:0] count, input logic load,
-                                                   input logic [CountW-1:0] load_value,
-                                                   input logic event_pulse);
-    logic [CountW-1:0] base;
-    base = load ? load_value : count;
-    if (event_pulse && base != '1) begin
-      return base + 1'b1;
-    end
-    return base;
-  endfunction
-
-  logic [ApbDataW-1:0] merged;
-  logic [ApbDataW-1:0] ctrl_rd_data;
-
-  assign merged = (ctrl_rd_data & ~wr_mask) | (pwdata & wr_mask);
 
   // Commit at the begin of the target slot, or of the first slot after it
   logic [SlotW-1:0] commit_distance;
@@ -183,8 +217,8 @@ module hps_regs
         commit_armed <= 1'b0;
         epoch <= epoch + 1'b1;
       end
-      if (wr_ctrl(byte_addr, RegCommit, wr_done, area)) begin
-        commit_target <= merged[SlotW-1:0];
+      if (ctrl_take && req_addr == RegCommit) begin
+        commit_target <= SlotW'(merge(ApbDataW'(commit_target), req_wdata, wr_mask));
         commit_armed  <= 1'b1;
       end
     end
@@ -198,9 +232,11 @@ module hps_regs
       if (host.slot_load_taken) begin
         slot_load_armed <= 1'b0;
       end
-      if (wr_ctrl(byte_addr, RegSlotLoad, wr_done, area)) begin
-        slot_load_value <= merged[SlotW-1:0];
-        slot_load_armed <= merged[ApbDataW-1];
+      if (ctrl_take && req_addr == RegSlotLoad) begin
+        slot_load_value <= SlotW'(merge(ApbDataW'(slot_load_value), req_wdata, wr_mask));
+        if (req_strb[ApbDataW/8-1]) begin
+          slot_load_armed <= req_wdata[ApbDataW-1];
+        end
       end
     end
   end
@@ -210,11 +246,11 @@ module hps_regs
       gain <= GainReset;
       irq_enable <= '0;
     end else begin
-      if (wr_ctrl(byte_addr, RegGain, wr_done, area)) begin
-        gain <= merged[GainW-1:0];
+      if (ctrl_take && req_addr == RegGain) begin
+        gain <= GainW'(merge(ApbDataW'(gain), req_wdata, wr_mask));
       end
-      if (wr_ctrl(byte_addr, RegIrqEnable, wr_done, area)) begin
-        irq_enable <= merged[IrqW-1:0];
+      if (ctrl_take && req_addr == RegIrqEnable) begin
+        irq_enable <= IrqW'(merge(ApbDataW'(irq_enable), req_wdata, wr_mask));
       end
     end
   end
@@ -222,19 +258,19 @@ module hps_regs
   // STICKY STATUS
   always_comb begin
     irq_set = '0;
-    irq_set[IrqPushFull] = done && push_full;
+    irq_set[IrqPushFull] = take && push_full;
     irq_set[IrqLlrDrop] = csr.llr_drop;
     irq_set[IrqLateCommit] = commit_late;
     irq_set[IrqOverrun] = host.overrun_event;
-    irq_set[IrqAddrError] = done && unmapped;
+    irq_set[IrqAddrError] = take && unmapped;
   end
 
   // A bit set in the cycle of its clear stays set
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_status <= '0;
-    end else if (wr_ctrl(byte_addr, RegIrqStatus, wr_done, area)) begin
-      irq_status <= (irq_status & ~(pwdata[IrqW-1:0] & wr_mask[IrqW-1:0])) | irq_set;
+    end else if (ctrl_take && req_addr == RegIrqStatus) begin
+      irq_status <= (irq_status & ~(req_wdata[IrqW-1:0] & wr_mask[IrqW-1:0])) | irq_set;
     end else begin
       irq_status <= irq_status | irq_set;
     end
@@ -243,13 +279,28 @@ module hps_regs
   assign irq = |(irq_status & irq_enable);
 
   // COUNTERS
+  // Both sums and their saturation tests come from flops, so the write and
+  // the event only steer the last two selects ahead of the reset gate.
+  function automatic logic [CountW-1:0] count_next(input logic [CountW-1:0] count, input logic load,
+                                                   input logic [CountW-1:0] load_value,
+                                                   input logic event_pulse);
+    logic [CountW-1:0] count_step;
+    logic [CountW-1:0] load_step;
+    count_step = (count == '1) ? count : count + 1'b1;
+    load_step  = (load_value == '1) ? load_value : load_value + 1'b1;
+    if (load) begin
+      return event_pulse ? load_step : load_value;
+    end
+    return event_pulse ? count_step : count;
+  endfunction
+
   logic load_llr_drop;
   logic load_overrun;
   logic load_late;
 
-  assign load_llr_drop = wr_ctrl(byte_addr, RegLlrDropCount, wr_done, area);
-  assign load_overrun = wr_ctrl(byte_addr, RegOverrunCount, wr_done, area);
-  assign load_late = wr_ctrl(byte_addr, RegLateCount, wr_done, area);
+  assign load_llr_drop = ctrl_take && req_addr == RegLlrDropCount;
+  assign load_overrun = ctrl_take && req_addr == RegOverrunCount;
+  assign load_late = ctrl_take && req_addr == RegLateCount;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -257,16 +308,24 @@ module hps_regs
       overrun_count <= '0;
       late_count <= '0;
     end else begin
-      llr_drop_count <= count_next(llr_drop_count, load_llr_drop, merged, csr.llr_drop);
-      overrun_count <= count_next(overrun_count, load_overrun, merged, host.overrun_event);
-      late_count <= count_next(late_count, load_late, merged, host.late_event);
+      llr_drop_count <= count_next(
+          llr_drop_count, load_llr_drop, merge(llr_drop_count, req_wdata, wr_mask), csr.llr_drop
+      );
+      overrun_count <= count_next(
+          overrun_count, load_overrun, merge(overrun_count, req_wdata, wr_mask), host.overrun_event
+      );
+      late_count <= count_next(
+          late_count, load_late, merge(late_count, req_wdata, wr_mask), host.late_event
+      );
     end
   end
 
   // CONTROL READ
+  logic [ApbDataW-1:0] ctrl_rd_data;
+
   always_comb begin
     ctrl_rd_data = '0;
-    unique case (byte_addr)
+    unique case (req_addr)
       RegId: ctrl_rd_data = IdValue;
       RegStatus: begin
         ctrl_rd_data[6:0]  = host.gen_count;
@@ -297,19 +356,23 @@ module hps_regs
   end
 
   // STAGING AND BANKS
+  logic [3:0] srch_word;
   logic [ApbDataW-1:0] gen_rd_data;
   logic [ApbDataW-1:0] srch_rd_data;
   logic [ApbDataW-1:0] bank_rd_data;
+  logic [PmBaseW-1:0] stop_rd_data;
+
+  assign srch_word = 4'((req_addr - RegSrchDesc) >> 2);
 
   hps_regs_stage u_stage (
       .clk         (clk),
       .rst_n       (rst_n),
-      .gen_wr_en   (wr_done && area == AreaGenDesc),
-      .srch_wr_en  (wr_done && area == AreaSrchDesc),
-      .wr_word     (word_index),
-      .wr_data     (pwdata),
+      .gen_wr_en   (wr_take && req_area == AreaGenDesc),
+      .srch_wr_en  (wr_take && req_area == AreaSrchDesc),
+      .wr_word     (req_area == AreaGenDesc ? 4'(req_addr[4:2]) : srch_word),
+      .wr_data     (req_wdata),
       .wr_mask     (wr_mask),
-      .rd_word     (word_index),
+      .rd_word     (req_area == AreaGenDesc ? 4'(req_addr[4:2]) : srch_word),
       .gen_rd_data (gen_rd_data),
       .srch_rd_data(srch_rd_data),
       .gen_desc    (host.gen_push_desc),
@@ -319,15 +382,15 @@ module hps_regs
   hps_regs_bank u_bank (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_en      (wr_done && area == AreaShadow),
-      .wr_ue      (ue_index),
-      .wr_word    (ue_word),
-      .wr_data    (pwdata),
+      .wr_en      (wr_take && req_area == AreaShadow),
+      .wr_ue      (req_addr[UeShift+:UeW]),
+      .wr_word    (req_addr[UeShift-1:2]),
+      .wr_data    (req_wdata),
       .wr_mask    (wr_mask),
-      .rd_active  (area == AreaActive),
+      .rd_active  (req_area == AreaActive),
       .rd_parity  (epoch[0]),
-      .rd_ue      (ue_index),
-      .rd_word    (ue_word),
+      .rd_ue      (req_addr[UeShift+:UeW]),
+      .rd_word    (req_addr[UeShift-1:2]),
       .rd_data    (bank_rd_data),
       .copy       (commit_apply),
       .copy_parity(~epoch[0]),
@@ -335,16 +398,50 @@ module hps_regs
       .cfg_srch   (cfg_srch)
   );
 
-  // READ MUX
+  hps_regs_stop u_stop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_en      (wr_take && req_area == AreaStopShadow),
+      .wr_al      (req_addr[StopAlShift+:AlCodeW]),
+      .wr_bin     (req_addr[StopBinShift+:StopKBinW]),
+      .wr_point   (req_addr[StopBinShift-1:2]),
+      .wr_data    (req_wdata[PmBaseW-1:0]),
+      .wr_mask    (wr_mask[PmBaseW-1:0]),
+      .rd_active  (req_area == AreaStopActive),
+      .rd_parity  (epoch[0]),
+      .rd_al      (req_addr[StopAlShift+:AlCodeW]),
+      .rd_bin     (req_addr[StopBinShift+:StopKBinW]),
+      .rd_point   (req_addr[StopBinShift-1:2]),
+      .rd_data    (stop_rd_data),
+      .copy       (commit_apply),
+      .copy_parity(~epoch[0]),
+      .stop_bank  (stop_bank)
+  );
+
+  // READ DATA
+  logic [ApbDataW-1:0] read_data;
+  logic [ApbDataW-1:0] rdata_q;
+
   always_comb begin
-    unique case (area)
-      AreaCtrl: prdata = ctrl_rd_data;
-      AreaGenDesc: prdata = gen_rd_data;
-      AreaSrchDesc: prdata = srch_rd_data;
-      AreaShadow, AreaActive: prdata = bank_rd_data;
-      default: prdata = '0;
+    unique case (req_area)
+      AreaCtrl: read_data = ctrl_rd_data;
+      AreaGenDesc: read_data = gen_rd_data;
+      AreaSrchDesc: read_data = srch_rd_data;
+      AreaShadow, AreaActive: read_data = bank_rd_data;
+      AreaStopShadow, AreaStopActive: read_data = ApbDataW'(stop_rd_data);
+      default: read_data = '0;
     endcase
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else if (take && !req_write) begin
+      rdata_q <= read_data;
+    end
+  end
+
+  assign prdata = rdata_q;
 
   // OUTPUTS TO THE SLOT SEQUENCER
   assign host.slot_load_armed = slot_load_armed;

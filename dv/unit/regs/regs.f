@@ -6,6 +6,7 @@ rtl/if/hps_stop_if.sv
 rtl/if/hps_csr_if.sv
 rtl/ctl/hps_regs_bank.sv
 rtl/ctl/hps_regs_stage.sv
+rtl/ctl/hps_regs_stop.sv
 rtl/ctl/hps_regs.sv
 dv/checkers/hps_regs_chk.sv
 dv/unit/regs/regs_tb_pkg.sv

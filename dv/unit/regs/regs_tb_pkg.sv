@@ -28,6 +28,8 @@ package regs_tb_pkg;
     bit [31:0] srch_words[12];
     bit [31:0] shadow[8][5];
     bit [31:0] active[2][8][5];
+    bit [15:0] stop_shadow[5][4][3];
+    bit [15:0] stop_active[2][5][4][3];
     int unsigned commits;
     int unsigned late_commits;
 
@@ -51,6 +53,10 @@ package regs_tb_pkg;
       foreach (srch_words[word]) srch_words[word] = 0;
       foreach (shadow[ue, word]) shadow[ue][word] = 0;
       foreach (active[bank, ue, word]) active[bank][ue][word] = 0;
+      foreach (stop_shadow[al, bin, point]) stop_shadow[al][bin][point] = StopReset[al][bin][point];
+      foreach (stop_active[bank, al, bin, point]) begin
+        stop_active[bank][al][bin][point] = StopReset[al][bin][point];
+      end
     endfunction
 
     // Bits of each UE record word that hold a field
@@ -74,11 +80,17 @@ package regs_tb_pkg;
       return addr >= base && addr < base + 12'h100 && addr[4:0] < 5'h14;
     endfunction
 
+    // Threshold tables: AL code a in bits 8:6, K bin in 5:4, checkpoint in 3:2
+    static function bit in_stop(input bit [11:0] addr, input bit [11:0] base);
+      return addr >= base && addr < base + 12'h200 && addr[8:6] < 5 && addr[3:2] < 3;
+    endfunction
+
     function bit mapped(input bit [11:0] addr);
       addr[1:0] = 0;
       if (addr <= 12'h034) return 1;
       if (addr >= 12'h100 && addr <= 12'h120) return 1;
       if (addr >= 12'h140 && addr <= 12'h170) return 1;
+      if (in_stop(addr, 12'h800) || in_stop(addr, 12'hA00)) return 1;
       return in_record(addr, 12'h400) || in_record(addr, 12'h600);
     endfunction
 
@@ -94,6 +106,10 @@ package regs_tb_pkg;
       addr[1:0] = 0;
       if (in_record(addr, 12'h400)) return shadow[addr[7:5]][addr[4:2]];
       if (in_record(addr, 12'h600)) return active[epoch[0]][addr[7:5]][addr[4:2]];
+      if (in_stop(addr, 12'h800)) return {16'd0, stop_shadow[addr[8:6]][addr[5:4]][addr[3:2]]};
+      if (in_stop(addr, 12'hA00)) begin
+        return {16'd0, stop_active[epoch[0]][addr[8:6]][addr[5:4]][addr[3:2]]};
+      end
       if (addr >= 12'h100 && addr < 12'h120) return gen_words[addr[4:2]];
       if (addr >= 12'h140 && addr < 12'h170) return srch_words[(addr-12'h140)>>2];
       case (addr)
@@ -126,6 +142,8 @@ package regs_tb_pkg;
       merged = (read(addr, ctx) & ~mask) | (data & mask);
       if (in_record(addr, 12'h400)) begin
         shadow[addr[7:5]][addr[4:2]] = merged & ue_mask(addr[4:2]);
+      end else if (in_stop(addr, 12'h800)) begin
+        stop_shadow[addr[8:6]][addr[5:4]][addr[3:2]] = merged[15:0];
       end else if (addr >= 12'h100 && addr < 12'h120) begin
         gen_words[addr[4:2]] = merged;
       end else if (addr >= 12'h140 && addr < 12'h170) begin
@@ -171,6 +189,7 @@ package regs_tb_pkg;
         for (int ue = 0; ue < 8; ue++) begin
           for (int word = 0; word < 5; word++) active[~epoch[0]][ue][word] = shadow[ue][word];
         end
+        stop_active[~epoch[0]] = stop_shadow;
         epoch++;
         commit_armed = 0;
         commits++;
@@ -212,6 +231,15 @@ package regs_tb_pkg;
       rec.size[0] = w[4][7:0];
       rec.size[1] = w[4][15:8];
       return rec;
+    endfunction
+
+    // Search read of one row; AL codes 5 to 7 read as never firing
+    function bit [2:0][15:0] stop_row(input bit parity, input bit [2:0] al, input bit [1:0] bin);
+      bit [2:0][15:0] row;
+      for (int point = 0; point < 3; point++) begin
+        row[point] = (al < 5) ? stop_active[parity][al][bin][point] : 16'hFFFF;
+      end
+      return row;
     endfunction
 
     function gen_desc_t gen_desc();

@@ -33,6 +33,7 @@ module tb;
   hps_host_if host ();
   hps_cfg_if cfg_gen ();
   hps_cfg_if cfg_srch ();
+  hps_stop_if stop_bus ();
   hps_csr_if csr ();
 
   hps_regs u_dut (
@@ -54,6 +55,7 @@ module tb;
       .host       (host.regs),
       .cfg_gen    (cfg_gen.bank),
       .cfg_srch   (cfg_srch.bank),
+      .stop_bank  (stop_bus.bank),
       .csr        (csr.regs)
   );
 
@@ -134,7 +136,17 @@ module tb;
   assign cfg_srch.ue = srch_ue;
   assign cfg_srch.parity = srch_parity;
 
+  logic stop_parity;
+  al_code_t stop_al;
+  logic [StopKBinW-1:0] stop_bin;
+
+  assign stop_bus.parity = stop_parity;
+  assign stop_bus.al = stop_al;
+  assign stop_bus.k_bin = stop_bin;
+
   // REGISTER MODEL
+  // The model takes an access in the first access cycle outside the strobe
+  // hold and expects pready, pslverr and prdata for it in the next cycle.
   regs_model model = new();
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -143,6 +155,17 @@ module tb;
   logic last_err = 1'b0;
   logic [ApbDataW-1:0] last_rdata = '0;
   logic [1:0] model_hold = '0;
+  logic taken = 1'b0;
+  logic want_err = 1'b0;
+  logic want_read = 1'b0;
+  logic [ApbDataW-1:0] want_rdata = '0;
+  logic [StopPoints-1:0][PmBaseW-1:0] stop_want = '0;
+  logic stop_want_valid = 1'b0;
+  string stop_want_row = "";
+  logic reset_seen = 1'b0;
+  logic access_open = 1'b0;
+  longint unsigned access_first = 0;
+  longint unsigned strobe_at = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -159,8 +182,7 @@ module tb;
 
   always @(posedge clk) begin
     regs_ctx_t ctx;
-    logic expect_ready;
-    logic expect_err;
+    logic take;
     logic push_gen;
     logic push_srch;
 
@@ -171,28 +193,55 @@ module tb;
     ctx.slot = stub_slot;
     ctx.loaded = stub_loaded;
 
+    // Search read port, one cycle after the address; the banks are known
+    // from the cycle after the first reset cycle
+    if (stop_want_valid) begin
+      expect_eq($sformatf("stop threshold (%s)", stop_want_row), stop_bus.threshold, stop_want);
+    end
+    stop_want = model.stop_row(stop_parity, stop_al, stop_bin);
+    stop_want_row = $sformatf("parity %0d al %0d bin %0d", stop_parity, stop_al, stop_bin);
+    stop_want_valid = reset_seen;
+
     if (!rst_n) begin
       expect_eq("pready in reset", pready, 1'b0);
       model.reset();
       model_hold <= '0;
+      taken = 1'b0;
+      access_open = 1'b0;
+      reset_seen = 1'b1;
     end else begin
-      // Access completion and data
-      expect_ready = psel && penable && !(slot_strobe || model_hold != 0);
-      expect_eq($sformatf("pready (addr 0x%0h)", paddr), pready, expect_ready);
-      push_gen  = 1'b0;
-      push_srch = 1'b0;
+      // Completion of the access taken in the cycle before
+      expect_eq($sformatf("pready (addr 0x%0h)", paddr), pready, taken);
       if (pready) begin
         completions++;
-        last_done  = cycle;
-        expect_err = model.error(paddr, pwrite, ctx);
-        last_err   = pslverr;
-        expect_eq($sformatf("pslverr (addr 0x%0h write %0d)", paddr, pwrite), pslverr, expect_err);
-        if (!pwrite) begin
+        last_done = cycle;
+        last_err  = pslverr;
+        expect_eq($sformatf("pslverr (addr 0x%0h write %0d)", paddr, pwrite), pslverr, want_err);
+        if (want_read) begin
           last_rdata = prdata;
-          expect_eq($sformatf("prdata (addr 0x%0h)", paddr), prdata, model.read(paddr, ctx));
+          expect_eq($sformatf("prdata (addr 0x%0h)", paddr), prdata, want_rdata);
         end
-        push_gen  = pwrite && paddr == RegGenPush && !expect_err;
-        push_srch = pwrite && paddr == RegSrchPush && !expect_err;
+      end
+
+      // Access phase bookkeeping for the strobe tests
+      if (slot_strobe) strobe_at = cycle;
+      if (!psel || pready) begin
+        access_open = 1'b0;
+      end else if (penable && !access_open) begin
+        access_open  = 1'b1;
+        access_first = cycle;
+      end
+
+      // Take
+      take = psel && penable && !pready && !(slot_strobe || model_hold != 0);
+      push_gen = 1'b0;
+      push_srch = 1'b0;
+      if (take) begin
+        want_err   = model.error(paddr, pwrite, ctx);
+        want_read  = !pwrite;
+        want_rdata = model.read(paddr, ctx);
+        push_gen   = pwrite && paddr == RegGenPush && !want_err;
+        push_srch  = pwrite && paddr == RegSrchPush && !want_err;
       end
 
       // Host requests
@@ -204,8 +253,7 @@ module tb;
       if (push_srch) begin
         expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
       end
-      expect_eq("abort", host.abort_valid && host.abort_ready,
-                pready && pwrite && paddr == RegAbort);
+      expect_eq("abort", host.abort_valid && host.abort_ready, take && pwrite && paddr == RegAbort);
       if (host.abort_valid && host.abort_ready) begin
         expect_eq("abort slot", host.abort_slot, pwdata[SlotW-1:0]);
       end
@@ -220,7 +268,7 @@ module tb;
       expect_eq("cfg_srch", cfg_srch.cfg, model.cfg(srch_parity, srch_ue));
 
       // State update
-      if (pready) begin
+      if (take) begin
         model.access(paddr, pwrite, pwdata, pstrb, ctx);
       end
       if (host.begin_valid) begin
@@ -231,6 +279,7 @@ module tb;
       end
       model.events(stub_llr_drop, stub_overrun, stub_late);
       model_hold <= slot_strobe ? 2'd3 : (model_hold != 0 ? model_hold - 1'b1 : 2'd0);
+      taken = take;
     end
   end
 
@@ -317,8 +366,15 @@ module tb;
       12'h614,
       12'h6FC,
       12'h700,
-      12'h800,
+      12'h80C,
+      12'h8FC,
+      12'h93C,
+      12'h940,
       12'h9A0,
+      12'h9FC,
+      12'hA0C,
+      12'hB3C,
+      12'hB40,
       12'hBFC,
       12'hC00,
       12'hFFC
@@ -384,7 +440,7 @@ module tb;
   endtask
 
   task automatic check_errors();
-    // Unmapped words in every area and the reserved threshold table
+    // Unmapped words in every area, the threshold tables included
     foreach (unmapped_list[index]) begin
       rd(unmapped_list[index]);
       if (!last_err) fail($sformatf("no pslverr reading 0x%0h", unmapped_list[index]));
@@ -416,33 +472,44 @@ module tb;
     rd(RegStatus);
   endtask
 
-  task automatic strobe_during_access(input int offset, input logic write,
-                                      input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
-    longint unsigned access_start;
-    longint unsigned strobe_cycle;
+  // An access whose first access cycle is shift cycles after a strobe. It is
+  // taken in that cycle, or in the first cycle after the strobe hold, and
+  // completes one cycle after it is taken.
+  task automatic access_near_strobe(input int shift, input logic write,
+                                    input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+    int access_lead;
+    int strobe_lead;
+    longint unsigned take_cycle;
     while (last_strobe != 0 && cycle - last_strobe < StrobeGap + 8) @(negedge clk);
+    access_lead = (shift >= 1) ? shift - 1 : 0;
+    strobe_lead = (shift >= 1) ? 0 : 1 - shift;
     fork
-      apb(write, addr, data);
       begin
-        repeat (2) @(negedge clk);
-        access_start = cycle;
-        if (offset < 0) begin
-          fail("negative strobe offset");
-        end
-        repeat (offset) @(negedge clk);
-        slot_strobe  = 1'b1;
-        strobe_cycle = cycle;
-        last_strobe  = cycle;
-        @(negedge clk);
-        slot_strobe = 1'b0;
+        repeat (access_lead) @(negedge clk);
+        apb(write, addr, data);
+      end
+      begin
+        repeat (strobe_lead) @(negedge clk);
+        strobe();
       end
     join
-    if (last_done >= strobe_cycle && last_done < strobe_cycle + StrobeHoldCycles) begin
-      fail($sformatf("access completed %0d cycles after the strobe", last_done - strobe_cycle));
-    end
-    if (offset == 0 && last_done != strobe_cycle + StrobeHoldCycles) begin
+    if (longint'(access_first) - longint'(strobe_at) != shift) begin
       fail($sformatf(
-           "access in the strobe cycle completed %0d cycles after it", last_done - strobe_cycle));
+           "access started %0d cycles after the strobe, the case wants %0d",
+           longint'(access_first) - longint'(strobe_at),
+           shift
+           ));
+    end
+    take_cycle = access_first;
+    if (take_cycle >= strobe_at && take_cycle < strobe_at + StrobeHoldCycles) begin
+      take_cycle = strobe_at + StrobeHoldCycles;
+    end
+    if (last_done != take_cycle + 1) begin
+      fail($sformatf(
+           "access starting %0d cycles after the strobe completed %0d cycles after it",
+           shift,
+           longint'(last_done) - longint'(strobe_at)
+           ));
     end
   endtask
 
@@ -452,18 +519,66 @@ module tb;
     end
   endtask
 
+  function automatic logic [ApbAddrW-1:0] stop_addr(input logic [ApbAddrW-1:0] base,
+                                                    input int unsigned al, input int unsigned bin,
+                                                    input int unsigned point);
+    return base + ApbAddrW'(StopAlStride * al + StopBinStride * bin + 4 * point);
+  endfunction
+
   task automatic read_active();
     for (int unsigned ue = 0; ue < UeNum; ue++) begin
       for (int unsigned word = 0; word < UeWords; word++) begin
         rd(RegActiveUe + ApbAddrW'(UeStride * ue + 4 * word));
       end
     end
+    for (int unsigned al = 0; al < AlNum; al++) begin
+      for (int unsigned bin = 0; bin < StopKBins; bin++) begin
+        for (int unsigned point = 0; point < StopPoints; point++) begin
+          rd(stop_addr(RegActiveStop, al, bin, point));
+        end
+      end
+    end
     rd(RegEpoch);
     rd(RegCommit);
   endtask
 
+  // Every row of both active tables on the search read port, which the
+  // monitor checks one cycle after each address
+  task automatic sweep_stop();
+    for (int parity = 0; parity < BankNum; parity++) begin
+      for (int al = 0; al < (1 << AlCodeW); al++) begin
+        for (int bin = 0; bin < StopKBins; bin++) begin
+          @(negedge clk);
+          stop_parity = 1'(parity);
+          stop_al = AlCodeW'(al);
+          stop_bin = StopKBinW'(bin);
+        end
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic stop_read(input logic parity, input int unsigned al, input int unsigned bin,
+                           output logic [StopPoints-1:0][PmBaseW-1:0] row);
+    @(negedge clk);
+    stop_parity = parity;
+    stop_al = AlCodeW'(al);
+    stop_bin = StopKBinW'(bin);
+    @(negedge clk);
+    row = stop_bus.threshold;
+  endtask
+
+  task automatic write_stop(input int unsigned al, input logic [15:0] base);
+    for (int unsigned bin = 0; bin < StopKBins; bin++) begin
+      for (int unsigned point = 0; point < StopPoints; point++) begin
+        wr(stop_addr(RegShadowStop, al, bin, point), {16'hDEAD, base + 16'(4 * bin + point)});
+      end
+    end
+  endtask
+
   task automatic check_commit();
     logic [15:0] epoch_before;
+    logic [StopPoints-1:0][PmBaseW-1:0] stop_row;
 
     // Slot load, then a commit for slot 102
     wr(RegSlotLoad, 32'h8000_0064);
@@ -473,12 +588,16 @@ module tb;
     rd(RegSlot);
     rd(RegSlotLoad);
     for (int unsigned ue = 0; ue < UeNum; ue++) write_ue(ue, 32'h13F1_0000 + ue * 32'h1111);
+    write_stop(0, 16'h0100);
+    write_stop(3, 16'h0300);
     wr(RegCommit, 32'h0000_0066);
     read_active();
+    sweep_stop();
     strobe();  // slot 101
     read_active();
     strobe();  // slot 102 applies
     read_active();
+    sweep_stop();
     rd(RegIrqStatus);
     if (last_rdata[IrqLateCommit]) fail("LATE_COMMIT on a commit in time");
 
@@ -491,9 +610,11 @@ module tb;
 
     // A late commit applies at the next slot start and is flagged
     write_ue(5, 32'h0077_0005);
+    write_stop(4, 16'h0400);
     wr(RegCommit, 32'h0000_0010);
     strobe();  // slot 104
     read_active();
+    sweep_stop();
     rd(RegIrqStatus);
     if (!last_rdata[IrqLateCommit]) fail("LATE_COMMIT not set");
     wr(RegIrqStatus, 32'h1F);
@@ -502,7 +623,7 @@ module tb;
     write_ue(6, 32'h0066_0006);
     rd(RegEpoch);
     epoch_before = last_rdata[15:0];
-    strobe_during_access(0, 1'b1, RegCommit, 32'h0000_0069);  // slot 105 starts, target 105
+    access_near_strobe(0, 1'b1, RegCommit, 32'h0000_0069);  // slot 105 starts, target 105
     rd(RegEpoch);
     if (last_rdata[15:0] != epoch_before)
       fail("commit written at the strobe applied at that strobe");
@@ -512,9 +633,36 @@ module tb;
 
     // Shadow write in the strobe cycle lands after the copy
     wr(RegCommit, 32'h0000_006B);
-    strobe_during_access(0, 1'b1, RegShadowUe + 12'h004, 32'h0000_BEEF);  // slot 107 copies
+    access_near_strobe(0, 1'b1, RegShadowUe + 12'h004, 32'h0000_BEEF);  // slot 107 copies
     read_active();
     rd(RegShadowUe + 12'h004);
+
+    // Table writes in the strobe cycle and in the copy cycle belong to the
+    // next epoch; the one taken just before the strobe is copied
+    wr(RegCommit, 32'h0000_006C);
+    access_near_strobe(-1, 1'b1, stop_addr(RegShadowStop, 1, 1, 0), 32'h0000_1111);  // slot 108
+    wr(RegCommit, 32'h0000_006D);
+    access_near_strobe(0, 1'b1, stop_addr(RegShadowStop, 1, 0, 1), 32'h0000_2222);  // slot 109
+    rd(stop_addr(RegActiveStop, 1, 1, 0));
+    if (last_rdata != 32'h1111) fail("table write taken before the strobe missed the copy");
+    rd(stop_addr(RegActiveStop, 1, 0, 1));
+    if (last_rdata == 32'h2222) fail("table write in the strobe cycle reached the copy");
+    wr(RegCommit, 32'h0000_006E);
+    access_near_strobe(1, 1'b1, stop_addr(RegShadowStop, 4, 2, 2), 32'h0000_3333);  // slot 110
+    rd(stop_addr(RegActiveStop, 1, 0, 1));
+    if (last_rdata != 32'h2222) fail("table write of the strobe cycle not in the next copy");
+    rd(stop_addr(RegActiveStop, 4, 2, 2));
+    if (last_rdata == 32'h3333) fail("table write in the copy cycle reached the copy");
+    sweep_stop();
+    wr(RegCommit, 32'h0000_006F);
+    strobe();  // slot 111
+    rd(RegEpoch);
+    stop_read(last_rdata[0], 4, 2, stop_row);
+    if (stop_row[2] != 16'h3333) fail("search read of the new bank misses the copied write");
+    stop_read(~last_rdata[0], 4, 2, stop_row);
+    if (stop_row[2] == 16'h3333) fail("search read of the old bank sees the new write");
+    read_active();
+    sweep_stop();
   endtask
 
   task automatic check_counters();
@@ -541,7 +689,7 @@ module tb;
   endtask
 
   task automatic check_reset();
-    // Reset in the wait states of an access at a strobe
+    // Reset in the wait states of an access held by a strobe
     fork
       apb(1'b1, RegGain, 32'h0000_1234);
       begin
@@ -553,19 +701,44 @@ module tb;
       end
     join
     repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    last_strobe = 0;
+    rd(RegGain);
+    if (last_rdata != 32'(GainReset)) fail("GAIN written by an access cut by reset");
 
-    // Setup phase in the last reset cycle, access phase in the first cycle after it
+    // Reset in the cycle where a taken write would complete: pready stays low
+    // and the reset clears what the write did
+    fork
+      apb(1'b1, RegGain, 32'h0000_4321);
+      begin
+        repeat (3) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    rd(RegGain);
+    if (last_rdata != 32'(GainReset)) fail("GAIN not at its reset value after reset");
+    idle(2);
+
+    // Setup phase in the last reset cycle, access phase in the first cycle
+    // after it, completing in the second
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(2);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = 1'b0;
-    paddr = RegGain;
+    paddr = stop_addr(RegActiveStop, 4, 3, 2);
     @(negedge clk);
     rst_n = 1'b1;
     last_strobe = 0;
     penable = 1'b1;
     @(posedge clk);
-    if (!pready) fail("no completion in the first cycle after reset");
-    if (prdata != 32'(GainReset)) fail("GAIN not at its reset value after reset");
+    if (pready) fail("completion in the first cycle after reset");
+    @(posedge clk);
+    if (!pready) fail("no completion in the second cycle after reset");
+    if (prdata != 32'(StopReset[4][3][2])) fail("threshold not at its reset value after reset");
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
@@ -583,8 +756,10 @@ module tb;
           pick = $urandom_range(0, 99);
           if (pick < 60) begin
             do addr = addr_at($urandom_range(0, 1023)); while (!model.mapped(addr) && pick < 55);
-          end else if (pick < 80) begin
+          end else if (pick < 75) begin
             addr = RegShadowUe + ApbAddrW'($urandom_range(0, 255) & 32'hFC);
+          end else if (pick < 85) begin
+            addr = RegShadowStop + ApbAddrW'($urandom_range(0, 16'h3FF) & 32'h3FC);
           end else begin
             addr = ApbAddrW'($urandom_range(0, 16'h17F) & 32'hFFC);
           end
@@ -609,6 +784,9 @@ module tb;
           srch_ue = UeW'($urandom());
           gen_parity = 1'($urandom());
           srch_parity = 1'($urandom());
+          stop_parity = 1'($urandom());
+          stop_al = AlCodeW'($urandom_range(0, 5));
+          stop_bin = StopKBinW'($urandom());
           if ($urandom_range(0, 63) == 0) begin
             stub_gen_count  = 7'($urandom_range(60, 64));
             stub_srch_count = 7'($urandom_range(60, 64));
@@ -645,6 +823,9 @@ module tb;
     srch_ue = '0;
     gen_parity = 1'b0;
     srch_parity = 1'b0;
+    stop_parity = 1'b0;
+    stop_al = '0;
+    stop_bin = '0;
     idle(3);
     rst_n = 1'b1;
 
@@ -654,11 +835,14 @@ module tb;
     check_access_types();
     $display("error responses");
     check_errors();
-    $display("strobe wait states");
-    for (int offset = 0; offset < 6; offset++) begin
-      strobe_during_access(offset, offset % 2, RegGain, 32'h0000_0100 + offset);
-      strobe_during_access(offset, 1'b1, RegGenPush, 0);
-      strobe_during_access(offset, 1'b1, RegAbort, 32'h0000_0ABC);
+    $display("accesses near a strobe");
+    for (int shift = -2; shift <= int'(StrobeHoldCycles) + 1; shift++) begin
+      access_near_strobe(shift, 1'(shift), RegGain, 32'h0000_0100 + 32'(shift));
+      access_near_strobe(shift, 1'b0, RegSlot, 0);
+      access_near_strobe(shift, 1'b1, RegGenPush, 0);
+      access_near_strobe(shift, 1'b1, RegAbort, 32'h0000_0ABC);
+      access_near_strobe(shift, 1'b1, stop_addr(RegShadowStop, 2, 1, 1),
+                         32'h0000_0200 + 32'(shift));
     end
     $display("commit");
     check_commit();
