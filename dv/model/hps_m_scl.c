@@ -6,40 +6,43 @@
 #define STAGES HPS_M_N_MAX_LOG
 #define HALF_MAX (HPS_M_N_MAX / 2)
 #define KBITS_WORDS 3
+#define NODE_MAX (1 << HPS_M_NODE_STAGE_MAX)
 
 /* STOP TABLE RESET VALUES */
 
-const uint8_t hps_m_stop_sixteenths[HPS_M_STOP_POINTS] = {7, 12, 14};
+const uint8_t hps_m_stop_sixteenths[HPS_M_STOP_POINTS] = {3, 4, 6};
 
 /* Set at each cell's FER 1e-2 point with GAIN = round(4 * 65536 / sigma). */
 const uint16_t hps_m_stop_reset[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS] = {
-    {{77, 80, 80}, {38, 41, 41}, {13, 14, 14}, {HPS_M_STOP_OFF, HPS_M_STOP_OFF, HPS_M_STOP_OFF}},
-    {{203, 206, 206}, {142, 146, 147}, {92, 96, 96}, {58, 65, 66}},
-    {{497, 500, 500}, {384, 393, 393}, {297, 309, 309}, {256, 263, 263}},
-    {{742, 748, 748}, {619, 630, 631}, {495, 515, 516}, {429, 439, 441}},
-    {{1040, 1048, 1048}, {901, 916, 916}, {715, 742, 743}, {608, 622, 624}},
+    {{50, 69, 69}, {35, 36, 36}, {12, 13, 13}, {HPS_M_STOP_OFF, HPS_M_STOP_OFF, HPS_M_STOP_OFF}},
+    {{159, 174, 191}, {121, 125, 133}, {75, 76, 76}, {54, 56, 57}},
+    {{427, 451, 471}, {309, 365, 379}, {259, 259, 297}, {216, 229, 250}},
+    {{658, 681, 710}, {509, 590, 613}, {438, 438, 490}, {370, 388, 415}},
+    {{943, 968, 1007}, {743, 872, 897}, {633, 633, 705}, {529, 552, 596}},
 };
 
 /* NODE CLASSIFIER */
 
-static void classify(const uint8_t *info, int stage, int first, unsigned node_set,
-                     hps_m_node_t *nodes, int *count) {
+static int node_kind(const uint8_t *info, int stage, int first, unsigned node_set) {
   int size = 1 << stage;
   int ones = 0;
   for (int i = first; i < first + size; i++) ones += info[i] ? 1 : 0;
 
-  int type = -1;
-  if (ones == 0 && (stage == 0 || !(node_set & HPS_M_NODES_LEAF)))
-    type = HPS_M_NODE_RATE0;
-  else if (stage == 0)
-    type = HPS_M_NODE_BIT;
-  else if ((node_set & HPS_M_NODES_RATE1) && ones == size)
-    type = HPS_M_NODE_RATE1;
-  else if ((node_set & HPS_M_NODES_REP) && ones == 1 && info[first + size - 1])
-    type = HPS_M_NODE_REP;
-  else if ((node_set & HPS_M_NODES_SPC) && stage >= 2 && ones == size - 1 && !info[first])
-    type = HPS_M_NODE_SPC;
+  if (ones == 0 && (stage == 0 || !(node_set & HPS_M_NODES_LEAF))) return HPS_M_NODE_RATE0;
+  if (stage == 0) return HPS_M_NODE_BIT;
+  if (stage > HPS_M_NODE_STAGE_MAX) return -1;
+  if ((node_set & HPS_M_NODES_RATE1) && ones == size) return HPS_M_NODE_RATE1;
+  if ((node_set & HPS_M_NODES_REP) && ones == 1 && info[first + size - 1]) return HPS_M_NODE_REP;
+  if ((node_set & HPS_M_NODES_SPC) && stage >= 2 && ones == size - 1 && !info[first])
+    return HPS_M_NODE_SPC;
+  return -1;
+}
 
+/* Top-down, so the first kind found at a leaf is the largest subtree that
+   starts there. */
+static void classify(const uint8_t *info, int stage, int first, unsigned node_set,
+                     hps_m_node_t *nodes, int *count) {
+  int type = node_kind(info, stage, first, node_set);
   if (type >= 0) {
     nodes[*count].type = (uint8_t)type;
     nodes[*count].stage = (uint8_t)stage;
@@ -48,13 +51,41 @@ static void classify(const uint8_t *info, int stage, int first, unsigned node_se
     return;
   }
   classify(info, stage - 1, first, node_set, nodes, count);
-  classify(info, stage - 1, first + size / 2, node_set, nodes, count);
+  classify(info, stage - 1, first + (1 << stage) / 2, node_set, nodes, count);
 }
 
 int hps_m_scl_classify(const hps_m_cons_t *cons, unsigned node_set, hps_m_node_t *nodes) {
   int count = 0;
   classify(cons->info, cons->n, 0, node_set, nodes, &count);
   return count;
+}
+
+int hps_m_scl_node_info(const hps_m_node_t *node) {
+  int size = 1 << node->stage;
+  switch (node->type) {
+    case HPS_M_NODE_RATE0:
+      return 0;
+    case HPS_M_NODE_RATE1:
+      return size;
+    case HPS_M_NODE_SPC:
+      return size - 1;
+    default:
+      return 1;
+  }
+}
+
+int hps_m_scl_node_forks(const hps_m_node_t *node) {
+  int size = 1 << node->stage;
+  switch (node->type) {
+    case HPS_M_NODE_RATE0:
+      return 0;
+    case HPS_M_NODE_RATE1:
+      return size < HPS_M_RATE1_FORKS ? size : HPS_M_RATE1_FORKS;
+    case HPS_M_NODE_SPC:
+      return (size < HPS_M_SPC_FORKS + 1 ? size : HPS_M_SPC_FORKS + 1) - 1;
+    default:
+      return 1;
+  }
 }
 
 /* SORTER */
@@ -98,6 +129,12 @@ typedef struct {
   uint8_t failed[LIST];
   uint32_t base;
   int saturations;
+  int cycles;
+
+  /* node in progress, per path */
+  uint8_t word[LIST][NODE_MAX];   /* partial sums at the node's stage */
+  uint8_t hard[LIST][NODE_MAX];
+  uint8_t order[LIST][NODE_MAX];  /* positions by (|alpha|, index) ascending */
 } scl_t;
 
 /* One decoder state per thread. It is too large for the stack of a small thread. */
@@ -130,6 +167,8 @@ static uint32_t full_metric(const scl_t *d, int path) {
   uint32_t full = d->base + d->metric[path];
   return full > HPS_M_SCL_FULL_MAX ? HPS_M_SCL_FULL_MAX : full;
 }
+
+static int magnitude_of(int value) { return value < 0 ? -value : value; }
 
 /* F AND G */
 
@@ -205,6 +244,13 @@ static void ascend(scl_t *d, int path, int stage, int first, uint8_t *cur) {
   }
 }
 
+/* u = x G and x = u G for the same transform */
+static void polar_transform(uint8_t *x, int size) {
+  for (int half = 1; half < size; half <<= 1)
+    for (int block = 0; block < size; block += 2 * half)
+      for (int i = block; i < block + half; i++) x[i] ^= x[i + half];
+}
+
 /* CRC */
 
 static int crc_value(const scl_t *d, int path, int crc_bit) {
@@ -215,73 +261,56 @@ static int crc_value(const scl_t *d, int path, int crc_bit) {
   return (int)((syndrome >> (HPS_M_CRC_LEN - 1 - crc_bit)) & 1u);
 }
 
-/* NODE PROCESSING */
-
-static void rate0(scl_t *d, int stage) {
-  int size = 1 << stage;
-  for (int l = 0; l < LIST; l++) {
-    if (d->failed[l]) continue;
-    const int8_t *alpha = stage_alpha(d, l, stage);
-    uint32_t sum = d->metric[l];
-    for (int i = 0; i < size; i++)
-      if (alpha[i] < 0) sum += (uint32_t)(-alpha[i]);
-    if (sum > HPS_M_SCL_PM_MAX) {
-      sum = HPS_M_SCL_PM_MAX;
-      d->saturations++;
-    }
-    d->metric[l] = (uint16_t)sum;
-  }
+/* Unmasked CRC bit number of information bit j, or -1 */
+static int checked_crc_bit(const scl_t *d, int info_index) {
+  int crc_bit = d->pattern[info_index] - d->A;
+  return crc_bit >= 0 && crc_bit < HPS_M_CRC_UNMASKED ? crc_bit : -1;
 }
 
-/* Returns the number of live paths after the split. */
-static int split(scl_t *d, int info_index, const uint8_t *force) {
-  int crc_index = d->pattern[info_index];
-  int crc_bit = crc_index - d->A;
-  int rule = crc_bit >= 0 && crc_bit < HPS_M_CRC_UNMASKED;
+/* SELECTION */
 
-  hps_m_cand_t in[HPS_M_SCL_CANDS];
-  uint8_t clipped[HPS_M_SCL_CANDS];
-  for (int l = 0; l < LIST; l++) {
-    int want = -1;
-    if (force)
-      want = force[crc_index] & 1;
-    else if (rule && !d->failed[l])
-      want = crc_value(d, l, crc_bit);
-    int alpha = stage_alpha(d, l, 0)[0];
-    int hard = alpha < 0;
-    int magnitude = alpha < 0 ? -alpha : alpha;
-    for (int b = 0; b < 2; b++) {
-      int c = 2 * l + b;
-      uint32_t metric = d->metric[l] + (uint32_t)(b != hard ? magnitude : 0);
-      clipped[c] = metric > HPS_M_SCL_PM_MAX;
-      in[c].live = (uint8_t)(!d->failed[l] && (want < 0 || want == b));
-      in[c].metric = (uint16_t)(clipped[c] ? HPS_M_SCL_PM_MAX : metric);
-      in[c].index = (uint8_t)c;
-    }
-  }
+static void offer(hps_m_cand_t *in, uint8_t *clipped, int c, int live, uint32_t metric) {
+  clipped[c] = (uint8_t)(live && metric > HPS_M_SCL_PM_MAX);
+  in[c].live = (uint8_t)live;
+  in[c].metric = (uint16_t)(metric > HPS_M_SCL_PM_MAX ? HPS_M_SCL_PM_MAX : metric);
+  in[c].index = (uint8_t)c;
+}
 
+/* Survivor r takes its parent's pointer rows, decided bits and node state,
+   and choice[r] receives the candidate's bit. Returns the live count. */
+static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint8_t *clipped,
+                        uint8_t *choice) {
   hps_m_cand_t out[LIST];
   hps_m_sort16(in, out);
 
   uint8_t old_alpha_ptr[LIST][STAGES];
   uint8_t old_beta_ptr[LIST][STAGES];
   uint64_t old_bits[LIST][KBITS_WORDS];
+  uint8_t old_word[LIST][NODE_MAX];
+  uint8_t old_hard[LIST][NODE_MAX];
+  uint8_t old_order[LIST][NODE_MAX];
   memcpy(old_alpha_ptr, d->alpha_ptr, sizeof(old_alpha_ptr));
   memcpy(old_beta_ptr, d->beta_ptr, sizeof(old_beta_ptr));
   memcpy(old_bits, d->bits, sizeof(old_bits));
+  memcpy(old_word, d->word, sizeof(old_word));
+  memcpy(old_hard, d->hard, sizeof(old_hard));
+  memcpy(old_order, d->order, sizeof(old_order));
 
   int live = 0;
   for (int r = 0; r < LIST; r++) {
+    choice[r] = 0;
     if (!out[r].live) {
       d->failed[r] = 1;
       continue;
     }
     int parent = out[r].index >> 1;
-    int bit = out[r].index & 1;
+    choice[r] = out[r].index & 1;
     memcpy(d->alpha_ptr[r], old_alpha_ptr[parent], STAGES);
     memcpy(d->beta_ptr[r], old_beta_ptr[parent], STAGES);
     memcpy(d->bits[r], old_bits[parent], sizeof(old_bits[0]));
-    put_bit(d->bits[r], crc_index, bit);
+    memcpy(d->word[r], old_word[parent], NODE_MAX);
+    memcpy(d->hard[r], old_hard[parent], NODE_MAX);
+    memcpy(d->order[r], old_order[parent], NODE_MAX);
     d->metric[r] = out[r].metric;
     d->failed[r] = 0;
     if (clipped[out[r].index]) d->saturations++;
@@ -298,6 +327,218 @@ static int split(scl_t *d, int info_index, const uint8_t *force) {
   return live;
 }
 
+static void add_penalty(scl_t *d, int path, uint32_t penalty) {
+  uint32_t sum = d->metric[path] + penalty;
+  if (sum > HPS_M_SCL_PM_MAX) {
+    sum = HPS_M_SCL_PM_MAX;
+    d->saturations++;
+  }
+  d->metric[path] = (uint16_t)sum;
+}
+
+/* NODE KINDS */
+
+static void rate0(scl_t *d, int stage) {
+  int size = 1 << stage;
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    const int8_t *alpha = stage_alpha(d, l, stage);
+    uint32_t penalty = 0;
+    for (int i = 0; i < size; i++)
+      if (alpha[i] < 0) penalty += (uint32_t)(-alpha[i]);
+    add_penalty(d, l, penalty);
+    memset(d->word[l], 0, (size_t)size);
+  }
+}
+
+/* Single bits and REP nodes decide information bit j with one selection.
+   cost[l][b] is the penalty of bit b. */
+static int one_bit(scl_t *d, int stage, int info_index, const uint8_t *force,
+                   uint32_t cost[LIST][2]) {
+  int crc_index = d->pattern[info_index];
+  int crc_bit = checked_crc_bit(d, info_index);
+
+  hps_m_cand_t in[HPS_M_SCL_CANDS];
+  uint8_t clipped[HPS_M_SCL_CANDS];
+  for (int l = 0; l < LIST; l++) {
+    int want = -1;
+    if (force)
+      want = force[crc_index] & 1;
+    else if (crc_bit >= 0 && !d->failed[l])
+      want = crc_value(d, l, crc_bit);
+    for (int b = 0; b < 2; b++)
+      offer(in, clipped, 2 * l + b, !d->failed[l] && (want < 0 || want == b),
+            d->metric[l] + cost[l][b]);
+  }
+
+  uint8_t choice[LIST];
+  int live = select_paths(d, in, clipped, choice);
+  for (int r = 0; r < LIST; r++) {
+    if (d->failed[r]) continue;
+    put_bit(d->bits[r], crc_index, choice[r]);
+    memset(d->word[r], choice[r], (size_t)1 << stage);
+  }
+  return live;
+}
+
+static int single_bit(scl_t *d, int info_index, const uint8_t *force) {
+  uint32_t cost[LIST][2];
+  for (int l = 0; l < LIST; l++) {
+    int alpha = d->failed[l] ? 0 : stage_alpha(d, l, 0)[0];
+    int hard = alpha < 0;
+    cost[l][hard] = 0;
+    cost[l][!hard] = (uint32_t)magnitude_of(alpha);
+  }
+  return one_bit(d, 0, info_index, force, cost);
+}
+
+static int repetition(scl_t *d, int stage, int info_index, const uint8_t *force) {
+  uint32_t cost[LIST][2];
+  for (int l = 0; l < LIST; l++) {
+    cost[l][0] = cost[l][1] = 0;
+    if (d->failed[l]) continue;
+    const int8_t *alpha = stage_alpha(d, l, stage);
+    for (int i = 0; i < 1 << stage; i++) {
+      if (alpha[i] < 0) cost[l][0] += (uint32_t)(-alpha[i]);
+      if (alpha[i] > 0) cost[l][1] += (uint32_t)alpha[i];
+    }
+  }
+  return one_bit(d, stage, info_index, force, cost);
+}
+
+/* Hard decisions and reliability order of every live path */
+static void prepare(scl_t *d, int stage) {
+  int size = 1 << stage;
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    const int8_t *alpha = stage_alpha(d, l, stage);
+    for (int i = 0; i < size; i++) {
+      d->hard[l][i] = alpha[i] < 0;
+      d->word[l][i] = d->hard[l][i];
+      int j = i;
+      for (; j > 0 && magnitude_of(alpha[d->order[l][j - 1]]) > magnitude_of(alpha[i]); j--)
+        d->order[l][j] = d->order[l][j - 1];
+      d->order[l][j] = (uint8_t)i;
+    }
+  }
+}
+
+/* flip_zero selects the SPC fork, which also flips position r_0 */
+static int fork_step(scl_t *d, int stage, int t, int flip_zero) {
+  hps_m_cand_t in[HPS_M_SCL_CANDS];
+  uint8_t clipped[HPS_M_SCL_CANDS];
+  for (int l = 0; l < LIST; l++) {
+    uint32_t penalty = 0;
+    if (!d->failed[l]) {
+      const int8_t *alpha = stage_alpha(d, l, stage);
+      int position = d->order[l][t];
+      int zero = d->order[l][0];
+      penalty = (uint32_t)magnitude_of(alpha[position]);
+      if (flip_zero) {
+        if (d->word[l][zero] == d->hard[l][zero])
+          penalty += (uint32_t)magnitude_of(alpha[zero]);
+        else
+          penalty -= (uint32_t)magnitude_of(alpha[zero]);
+      }
+    }
+    offer(in, clipped, 2 * l, !d->failed[l], d->metric[l]);
+    offer(in, clipped, 2 * l + 1, !d->failed[l], d->metric[l] + penalty);
+  }
+
+  uint8_t choice[LIST];
+  int live = select_paths(d, in, clipped, choice);
+  for (int r = 0; r < LIST; r++) {
+    if (d->failed[r] || !choice[r]) continue;
+    d->word[r][d->order[r][t]] ^= 1u;
+    if (flip_zero) d->word[r][d->order[r][0]] ^= 1u;
+  }
+  return live;
+}
+
+static int rate1(scl_t *d, int stage) {
+  int size = 1 << stage;
+  int forks = size < HPS_M_RATE1_FORKS ? size : HPS_M_RATE1_FORKS;
+  prepare(d, stage);
+  int live = 1;
+  for (int t = 0; t < forks && live; t++) live = fork_step(d, stage, t, 0);
+  return live;
+}
+
+static int spc(scl_t *d, int stage) {
+  int size = 1 << stage;
+  int forks = (size < HPS_M_SPC_FORKS + 1 ? size : HPS_M_SPC_FORKS + 1) - 1;
+  prepare(d, stage);
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    int parity = 0;
+    for (int i = 0; i < size; i++) parity ^= d->hard[l][i];
+    if (!parity) continue;
+    int zero = d->order[l][0];
+    d->word[l][zero] ^= 1u;
+    add_penalty(d, l, (uint32_t)magnitude_of(stage_alpha(d, l, stage)[zero]));
+  }
+  int live = 1;
+  for (int t = 1; t <= forks && live; t++) live = fork_step(d, stage, t, 1);
+  return live;
+}
+
+/* A forced node takes the sent bits at once, with the penalty of every
+   position that differs from its hard decision and one selection. */
+static int forced(scl_t *d, int stage, int info_index, int frozen_first, const uint8_t *force) {
+  int size = 1 << stage;
+  uint8_t target[NODE_MAX];
+  for (int i = 0; i < size; i++)
+    target[i] = (uint8_t)(frozen_first && i == 0 ? 0 : force[d->pattern[info_index++]] & 1);
+  polar_transform(target, size);
+
+  hps_m_cand_t in[HPS_M_SCL_CANDS];
+  uint8_t clipped[HPS_M_SCL_CANDS];
+  for (int l = 0; l < LIST; l++) {
+    uint32_t penalty = 0;
+    if (!d->failed[l]) {
+      const int8_t *alpha = stage_alpha(d, l, stage);
+      for (int i = 0; i < size; i++)
+        if (target[i] != (alpha[i] < 0)) penalty += (uint32_t)magnitude_of(alpha[i]);
+    }
+    offer(in, clipped, 2 * l, !d->failed[l], d->metric[l] + penalty);
+    offer(in, clipped, 2 * l + 1, 0, 0);
+  }
+  uint8_t choice[LIST];
+  int live = select_paths(d, in, clipped, choice);
+  for (int r = 0; r < LIST; r++)
+    if (!d->failed[r]) memcpy(d->word[r], target, (size_t)size);
+  return live;
+}
+
+/* Stores the information bits of a Rate-1 or SPC node in CRC order, then
+   fails every path that contradicts an unmasked CRC bit of the node. */
+static int finish_node(scl_t *d, int stage, int info_index, int frozen_first) {
+  int size = 1 << stage;
+  int live = 0;
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    uint8_t u[NODE_MAX];
+    memcpy(u, d->word[l], (size_t)size);
+    polar_transform(u, size);
+    for (int i = frozen_first; i < size; i++)
+      put_bit(d->bits[l], d->pattern[info_index + i - frozen_first], u[i]);
+  }
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    for (int j = info_index; j < info_index + size - frozen_first; j++) {
+      int crc_bit = checked_crc_bit(d, j);
+      if (crc_bit >= 0 && crc_value(d, l, crc_bit) != get_bit(d->bits[l], d->pattern[j])) {
+        d->failed[l] = 1;
+        break;
+      }
+    }
+    live += !d->failed[l];
+  }
+  return live;
+}
+
+/* METRIC STOP */
+
 static uint16_t smallest_full(const scl_t *d) {
   uint32_t smallest = HPS_M_SCL_FULL_MAX;
   for (int l = 0; l < LIST; l++)
@@ -305,10 +546,11 @@ static uint16_t smallest_full(const scl_t *d) {
   return (uint16_t)smallest;
 }
 
-static int metric_stop(scl_t *d, const hps_m_scl_stop_t *stop, int decided) {
+/* Checkpoints on information bits decided to decided + count - 1 */
+static int metric_stop(scl_t *d, const hps_m_scl_stop_t *stop, int decided, int count) {
   int live = 0;
   for (int c = 0; c < stop->count; c++) {
-    if (stop->after[c] != decided) continue;
+    if (stop->after[c] < decided || stop->after[c] >= decided + count) continue;
     for (int l = 0; l < LIST; l++)
       if (!d->failed[l] && full_metric(d, l) > stop->threshold[c]) d->failed[l] = 1;
   }
@@ -316,9 +558,63 @@ static int metric_stop(scl_t *d, const hps_m_scl_stop_t *stop, int decided) {
   return live;
 }
 
+/* DECODE CYCLES */
+
+/* Cycles from the start to the first step, and to the first step of a node
+   with information bits, which waits for the information order table */
+#define FIRST_ISSUE 3
+#define TABLE_READY 23
+#define ROW_WIDTH 32
+#define ROW_GAP 2
+
+static int stage_rows(int stage) { return stage <= 5 ? 1 : (1 << stage) / ROW_WIDTH; }
+
+/* Cycles from the final step to the next node's first step (next) and to a
+   complete result when the node is the last (last) */
+static int node_next(const hps_m_node_t *node) {
+  switch (node->type) {
+    case HPS_M_NODE_RATE0:
+      return 3;
+    case HPS_M_NODE_BIT:
+      return 6;
+    case HPS_M_NODE_REP:
+      return 8;
+    default:
+      return 4 * hps_m_scl_node_forks(node) + 7;
+  }
+}
+
+static int node_last(const hps_m_node_t *node) { return node_next(node) + 4; }
+
+/* Cycle of the node's final step, given the cycle of its first step */
+static int node_final(int n, const hps_m_node_t *node, int issue) {
+  int top = node->first == 0 ? n - 1 : count_trailing_zeros(node->first);
+  int cycle = issue + stage_rows(node->stage) - 1;
+  for (int t = node->stage + 1; t <= top; t++)
+    cycle += stage_rows(t) + (stage_rows(t) > 1 ? ROW_GAP : 0);
+  return cycle;
+}
+
+/* First and final step of every node of a decode that runs to the end,
+   counted from the start. Returns the result's cycle count. */
+int hps_m_scl_schedule(const hps_m_cons_t *cons, const hps_m_node_t *nodes, int count,
+                       int *issue, int *final) {
+  int next = FIRST_ISSUE;
+  int cycles = 0;
+  for (int k = 0; k < count; k++) {
+    if (hps_m_scl_node_info(&nodes[k]) > 0 && next < TABLE_READY) next = TABLE_READY;
+    issue[k] = next;
+    final[k] = node_final(cons->n, &nodes[k], next);
+    next = final[k] + node_next(&nodes[k]);
+    cycles = final[k] + node_last(&nodes[k]);
+  }
+  return cycles;
+}
+
 /* DECODE */
 
-static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A) {
+static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A,
+                 unsigned node_set) {
   if (A < HPS_M_A_MIN || A > HPS_M_A_MAX || cons->K != A + HPS_M_CRC_LEN) return -1;
   if (cons->n < HPS_M_N_MIN_LOG || cons->n > HPS_M_N_MAX_LOG) return -1;
   d->n = cons->n;
@@ -326,7 +622,7 @@ static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A) {
   d->K = cons->K;
   d->A = A;
   d->root = llr;
-  d->node_count = hps_m_scl_classify(cons, HPS_M_NODES_BASE, d->node);
+  d->node_count = hps_m_scl_classify(cons, node_set, d->node);
   if (hps_m_crc_il_pattern(d->K, d->pattern) != d->K) return -1;
 
   memset(d->alpha_ptr, 0, sizeof(d->alpha_ptr));
@@ -334,26 +630,43 @@ static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A) {
   memset(d->bits, 0, sizeof(d->bits));
   memset(d->metric, 0, sizeof(d->metric));
   memset(d->failed, 1, sizeof(d->failed));
+  memset(d->word, 0, sizeof(d->word));
+  memset(d->hard, 0, sizeof(d->hard));
+  memset(d->order, 0, sizeof(d->order));
   d->failed[0] = 0;
   d->base = 0;
   d->saturations = 0;
+  d->cycles = 0;
   return 0;
 }
 
 static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uint16_t *trace,
                int *leaves) {
-  uint8_t cur[LIST][HPS_M_N_MAX];
+  uint8_t cur[HPS_M_N_MAX];
   int decided = 0;
+  int issue = FIRST_ISSUE;
+  int final = 0;
 
   for (int k = 0; k < d->node_count; k++) {
     const hps_m_node_t *node = &d->node[k];
     int stage = node->stage;
     int first = node->first;
+    int size = 1 << stage;
+    int count = hps_m_scl_node_info(node);
 
-    if (node->type == HPS_M_NODE_BIT) {
-      if (trace) trace[decided] = smallest_full(d);
-      if (stop && metric_stop(d, stop, decided) == 0) {
+    if (count > 0 && issue < TABLE_READY) issue = TABLE_READY;
+    final = node_final(d->n, node, issue);
+    issue = final + node_next(node);
+    d->cycles = final + node_last(node);
+
+    /* The core takes checkpoints after the descent, so an early end there
+       completes 5 cycles after the final step. */
+    if (count > 0) {
+      if (trace)
+        for (int j = decided; j < decided + count; j++) trace[j] = smallest_full(d);
+      if (stop && metric_stop(d, stop, decided, count) == 0) {
         *leaves = first;
+        d->cycles = final + 5;
         return 0;
       }
     }
@@ -361,25 +674,43 @@ static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uin
     for (int l = 0; l < LIST; l++)
       if (!d->failed[l]) descend(d, l, stage, first);
 
-    if (node->type == HPS_M_NODE_RATE0) {
-      rate0(d, stage);
-      for (int l = 0; l < LIST; l++) memset(cur[l], 0, (size_t)1 << stage);
-    } else {
-      if (split(d, decided, force) == 0) {
-        *leaves = first + 1;
-        return 0;
-      }
-      for (int l = 0; l < LIST; l++) cur[l][0] = (uint8_t)get_bit(d->bits[l], d->pattern[decided]);
-      decided++;
+    int live = 1;
+    int frozen_first = node->type == HPS_M_NODE_SPC;
+    switch (node->type) {
+      case HPS_M_NODE_RATE0:
+        rate0(d, stage);
+        break;
+      case HPS_M_NODE_BIT:
+        live = single_bit(d, decided, force);
+        break;
+      case HPS_M_NODE_REP:
+        live = repetition(d, stage, decided, force);
+        break;
+      default:
+        if (force)
+          live = forced(d, stage, decided, frozen_first, force);
+        else if (node->type == HPS_M_NODE_RATE1)
+          live = rate1(d, stage);
+        else
+          live = spc(d, stage);
+        if (live) live = finish_node(d, stage, decided, frozen_first);
+        break;
     }
+    if (live == 0) {
+      *leaves = first + size;
+      return 0;
+    }
+    decided += count;
 
-    for (int l = 0; l < LIST; l++)
-      if (!d->failed[l]) ascend(d, l, stage, first, cur[l]);
+    for (int l = 0; l < LIST; l++) {
+      if (d->failed[l]) continue;
+      memcpy(cur, d->word[l], (size_t)size);
+      ascend(d, l, stage, first, cur);
+    }
   }
 
   if (trace) trace[decided] = smallest_full(d);
   *leaves = d->N;
-  if (stop && metric_stop(d, stop, decided) == 0) return 0;
   return 1;
 }
 
@@ -387,6 +718,7 @@ static void report(const scl_t *d, int leaves, hps_m_scl_result_t *out) {
   memset(out, 0, sizeof(*out));
   out->leaves = leaves;
   out->saturations = d->saturations;
+  out->cycles = d->cycles;
   int live = 0;
   for (int l = 0; l < LIST; l++) {
     hps_m_scl_path_t *path = &out->path[l];
@@ -400,10 +732,10 @@ static void report(const scl_t *d, int leaves, hps_m_scl_result_t *out) {
   out->terminated = live == 0;
 }
 
-int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,
-                          const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out) {
+int hps_m_scl_decode_nodes(const int8_t *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
+                           const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out) {
   scl_t *d = &scl_state;
-  if (setup(d, llr, cons, A) != 0) return -1;
+  if (setup(d, llr, cons, A, node_set) != 0) return -1;
   int leaves;
   run(d, stop, NULL, NULL, &leaves);
   report(d, leaves, out);
@@ -413,19 +745,25 @@ int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,
   return live;
 }
 
+int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,
+                          const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out) {
+  return hps_m_scl_decode_nodes(llr, cons, A, HPS_M_NODES_FAST, stop, out);
+}
+
 int hps_m_scl_decode(const int8_t *llr, const hps_m_cons_t *cons, int A,
                      hps_m_scl_result_t *out) {
-  return hps_m_scl_decode_stop(llr, cons, A, NULL, out);
+  return hps_m_scl_decode_nodes(llr, cons, A, HPS_M_NODES_FAST, NULL, out);
 }
 
 /* With c given, every information bit is forced to c, so path 0 carries the
    metric the correct path would have in the list. Without c the list runs
-   free. trace[j] is the smallest full metric before information bit j, and
-   trace[K] the one at the end. A list that dies early leaves 65535 behind. */
+   free. trace[j] is the smallest full metric at the start of the node that
+   decides information bit j, and trace[K] the one at the end. A list that
+   dies early leaves 65535 behind. */
 int hps_m_scl_trace(const int8_t *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,
                     uint16_t *trace, hps_m_scl_result_t *out) {
   scl_t *d = &scl_state;
-  if (setup(d, llr, cons, A) != 0) return -1;
+  if (setup(d, llr, cons, A, HPS_M_NODES_FAST) != 0) return -1;
   for (int j = 0; j <= d->K; j++) trace[j] = HPS_M_SCL_FULL_MAX;
   int leaves;
   run(d, NULL, c, trace, &leaves);

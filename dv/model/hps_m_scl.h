@@ -24,14 +24,19 @@ typedef enum {
   HPS_M_NODE_SPC = 4
 } hps_m_node_type_t;
 
-/* Node sets for the classifier. HPS_M_NODES_BASE is the current core: Rate-0
-   subtrees and single bits. HPS_M_NODES_LEAF makes every leaf its own node. */
+/* Node sets for the classifier. The decoder uses HPS_M_NODES_FAST.
+   HPS_M_NODES_BASE (Rate-0 subtrees and single bits) is kept for comparison,
+   and HPS_M_NODES_LEAF makes every leaf its own node. */
 #define HPS_M_NODES_BASE 0u
 #define HPS_M_NODES_RATE1 1u
 #define HPS_M_NODES_REP 2u
 #define HPS_M_NODES_SPC 4u
 #define HPS_M_NODES_FAST (HPS_M_NODES_RATE1 | HPS_M_NODES_REP | HPS_M_NODES_SPC)
 #define HPS_M_NODES_LEAF 8u
+
+#define HPS_M_NODE_STAGE_MAX 5  /* REP, Rate-1 and SPC nodes up to 32 leaves */
+#define HPS_M_RATE1_FORKS 7
+#define HPS_M_SPC_FORKS 7
 
 typedef struct {
   uint8_t type;    /* hps_m_node_type_t */
@@ -54,7 +59,7 @@ typedef struct {
 
 typedef struct {
   int count;
-  uint16_t after[HPS_M_STOP_POINTS];      /* information bits decided before the check */
+  uint16_t after[HPS_M_STOP_POINTS];      /* information bit index j_c */
   uint16_t threshold[HPS_M_STOP_POINTS];  /* a path fails when its full metric exceeds this */
 } hps_m_scl_stop_t;
 
@@ -73,16 +78,23 @@ typedef struct {
 
 typedef struct {
   hps_m_scl_path_t path[HPS_M_SCL_LIST];
-  int leaves;       /* N, or the leaf of the failed split plus one, or the checkpoint's leaf */
+  int leaves;       /* N, or where an early end stopped the decode */
   int terminated;   /* every path failed */
   int saturations;  /* path metrics clipped at 1023 */
+  int cycles;       /* decode cycle count of the core */
 } hps_m_scl_result_t;
 
 int hps_m_scl_classify(const hps_m_cons_t *cons, unsigned node_set, hps_m_node_t *nodes);
+int hps_m_scl_node_info(const hps_m_node_t *node);   /* information bits decided */
+int hps_m_scl_node_forks(const hps_m_node_t *node);  /* selections */
 void hps_m_sort16(const hps_m_cand_t in[HPS_M_SCL_CANDS], hps_m_cand_t out[HPS_M_SCL_LIST]);
 
 int hps_m_scl_decode(const int8_t *llr, const hps_m_cons_t *cons, int A,
                      hps_m_scl_result_t *out);
+int hps_m_scl_schedule(const hps_m_cons_t *cons, const hps_m_node_t *nodes, int count,
+                       int *issue, int *final);
+int hps_m_scl_decode_nodes(const int8_t *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
+                           const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out);
 int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,
                           const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out);
 int hps_m_scl_trace(const int8_t *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,

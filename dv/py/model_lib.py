@@ -488,6 +488,7 @@ class SclResult(ctypes.Structure):
         ("leaves", ctypes.c_int),
         ("terminated", ctypes.c_int),
         ("saturations", ctypes.c_int),
+        ("cycles", ctypes.c_int),
     ]
 
 

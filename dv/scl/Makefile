@@ -4,9 +4,10 @@ BUILD ?= $(ROOT)/build/scl
 SEED ?= 1
 CASES ?= 200
 SORT_CASES ?= 20000
+JOBS ?= 2
 
-VERILATOR_FLAGS := --binary --assert --timing -Wno-fatal -j 0 -O1 \
-  --x-assign unique --x-initial unique -CFLAGS -O1
+VERILATOR_FLAGS := --binary --assert --timing -Wno-fatal -j $(JOBS) -O1 \
+  --x-assign unique --x-initial unique -CFLAGS -O1 -LDFLAGS -lm
 RUN_FLAGS = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 SCL_BIN := $(BUILD)/vl_scl/tb_scl
 SORT_BIN := $(BUILD)/vl_sort/tb_sort
@@ -26,15 +27,21 @@ scl: $(SCL_BIN)
 sort: $(SORT_BIN)
 	cd $(ROOT) && $(SORT_BIN) $(RUN_FLAGS) +cases=$(SORT_CASES)
 
-# Decode cycles at N = 512 for K = 36, 81 and 164
+# Every A from 12 to 140 at AL 4, 8 and 16. The testbench fails a decode of
+# N = 512 past 1,000 cycles, and the log keeps every line.
 cycles: $(SCL_BIN)
-	cd $(ROOT) && $(SCL_BIN) $(RUN_FLAGS) +test=cycles | grep -E '^decode cycles|passed'
+	mkdir -p $(BUILD)
+	cd $(ROOT) && $(SCL_BIN) $(RUN_FLAGS) +test=cycles > $(BUILD)/cycles.log 2>&1; \
+	  status=$$?; grep -E '^(worst|decode cycles|ERROR|.*Assertion)|passed' $(BUILD)/cycles.log; \
+	  [ $$status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' $(BUILD)/cycles.log
 
 $(SCL_BIN): $(SOURCES) $(ROOT)/dv/scl/hps_scl_tb.f
+	mkdir -p $(BUILD)/vl_scl
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/vl_scl -o tb_scl \
 	  --top-module hps_scl_tb -f dv/scl/hps_scl_tb.f dv/scl/hps_scl_tb.c
 
 $(SORT_BIN): $(SOURCES) $(ROOT)/dv/scl/hps_sort_tb.f
+	mkdir -p $(BUILD)/vl_sort
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/vl_sort -o tb_sort \
 	  --top-module hps_sort_tb -f dv/scl/hps_sort_tb.f dv/scl/hps_scl_tb.c
 

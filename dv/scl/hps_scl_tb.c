@@ -18,7 +18,13 @@ extern "C" {
 
 #define CASE_SLOTS 128
 
-enum { CASE_RANDOM = 0, CASE_SMALL = 1, CASE_CODEWORD = 2, CASE_EXTREME = 3 };
+enum {
+  CASE_RANDOM = 0,
+  CASE_SMALL = 1,
+  CASE_CODEWORD = 2,
+  CASE_EXTREME = 3,
+  CASE_SATURATED = 4
+};
 
 typedef struct {
   int valid;
@@ -28,7 +34,13 @@ typedef struct {
   hps_m_cons_t cons;
   int8_t llr[HPS_M_N_MAX];
   uint8_t c[HPS_M_K_MAX];
+  hps_m_scl_stop_t stop;
   hps_m_scl_result_t ref;
+  int node_count;
+  hps_m_node_t node[HPS_M_N_MAX];
+  uint8_t node_crc[HPS_M_N_MAX];  /* node decides an unmasked CRC bit */
+  int issue[HPS_M_N_MAX];
+  int final[HPS_M_N_MAX];
 } tb_case_t;
 
 static tb_case_t cases[CASE_SLOTS];
@@ -64,20 +76,27 @@ void tb_seed(int seed) {
   for (int i = 0; i < 8; i++) rng_next();
 }
 
-/* Codeword LLRs through the mother-code view of rate matching: punctured
-   positions read zero, shortened ones full confidence, repeated ones the
-   clamped sum of their copies. sigma is in units of the 6-bit LLR scale. */
-static void codeword_llr(tb_case_t *t, double amplitude, double sigma) {
+static tb_case_t *case_of(int id) { return &cases[id % CASE_SLOTS]; }
+
+/* CODEWORDS */
+
+static void encode(tb_case_t *t, uint8_t *d) {
   uint8_t payload[HPS_M_A_MAX];
   uint8_t c_il[HPS_M_K_MAX];
-  uint8_t d[HPS_M_N_MAX];
-  int N = t->cons.N;
   uint16_t rnti = (uint16_t)rng_below(65536);
-
   for (int i = 0; i < t->A; i++) payload[i] = (uint8_t)rng_below(2);
   hps_m_crc_attach(payload, t->A, rnti, t->c);
   hps_m_crc_interleave(t->c, t->K, c_il);
   hps_m_polar_encode(c_il, &t->cons, d);
+}
+
+/* Codeword LLRs through the mother-code view of rate matching: punctured
+   positions read zero, shortened ones full confidence, repeated ones the
+   clamped sum of their copies. sigma is in units of the 6-bit LLR scale. */
+static void codeword_llr(tb_case_t *t, double amplitude, double sigma) {
+  uint8_t d[HPS_M_N_MAX];
+  int N = t->cons.N;
+  encode(t, d);
 
   for (int n = 0; n < N; n++) {
     int position = hps_m_subblock_index(n, N);
@@ -100,17 +119,20 @@ static void codeword_llr(tb_case_t *t, double amplitude, double sigma) {
   }
 }
 
-/* CASES */
+/* Every LLR at one limit, 124 as four repeated copies of 31 give, or 127.
+   A share of them has the wrong sign. */
+static void saturated_llr(tb_case_t *t, int wrong_percent) {
+  uint8_t d[HPS_M_N_MAX];
+  int magnitude = rng_below(2) ? 124 : HPS_M_LLR_MAX;
+  encode(t, d);
+  for (int i = 0; i < t->cons.N; i++) {
+    int sign = d[i] ? -1 : 1;
+    if (rng_below(100) < wrong_percent) sign = -sign;
+    t->llr[i] = (int8_t)(sign * magnitude);
+  }
+}
 
-/* Builds case id for A and E and returns n, or -1 when the pair has no code. */
-int tb_case_new(int id, int A, int E, int kind, int noise_milli) {
-  tb_case_t *t = &cases[id % CASE_SLOTS];
-  memset(t, 0, sizeof(*t));
-  t->A = A;
-  t->K = A + HPS_M_CRC_LEN;
-  t->E = E;
-  if (hps_m_cons(t->K, E, &t->cons) != 0) return -1;
-
+static void fill_llr(tb_case_t *t, int kind, int noise_milli) {
   int N = t->cons.N;
   switch (kind) {
     case CASE_SMALL:
@@ -125,31 +147,174 @@ int tb_case_new(int id, int A, int E, int kind, int noise_milli) {
         t->llr[i] = (int8_t)(pick == 0 ? 0 : pick == 1 ? 127 : pick == 2 ? -127 : rng_below(255) - 127);
       }
       break;
+    case CASE_SATURATED:
+      saturated_llr(t, noise_milli / 400);
+      break;
     default:
       for (int i = 0; i < N; i++) t->llr[i] = (int8_t)(rng_below(255) - 127);
       break;
   }
+}
 
-  if (hps_m_scl_decode(t->llr, &t->cons, A, &t->ref) < 0) return -1;
+/* RANDOM INFORMATION SETS */
+
+/* Aligned blocks of random kinds, trimmed or filled to exactly K positions.
+   With upper set the lower half stays frozen. */
+static void random_info(hps_m_cons_t *cons, int n, int K, int upper) {
+  int N = 1 << n;
+  int start = upper ? N / 2 : 0;
+  memset(cons, 0, sizeof(*cons));
+  cons->n = n;
+  cons->N = N;
+  cons->K = K;
+  cons->E = N;
+  cons->mode = HPS_M_MODE_SHORT;
+
+  for (int leaf = start; leaf < N;) {
+    int top = leaf == 0 ? n : count_trailing_zeros(leaf);
+    if (top > 6) top = 6;
+    int size = 1 << rng_below(top + 1);
+    int style = rng_below(5);
+    for (int i = 0; i < size; i++) {
+      int bit = style == 1 || (style == 2 && i == size - 1) || (style == 3 && i > 0) ||
+                (style == 4 && rng_below(2));
+      cons->info[leaf + i] = (uint8_t)bit;
+    }
+    leaf += size;
+  }
+
+  int ones = 0;
+  for (int i = 0; i < N; i++) ones += cons->info[i];
+  while (ones > K) {
+    int i = start + rng_below(N - start);
+    if (cons->info[i]) {
+      cons->info[i] = 0;
+      ones--;
+    }
+  }
+  while (ones < K) {
+    int i = start + rng_below(N - start);
+    if (!cons->info[i]) {
+      cons->info[i] = 1;
+      ones++;
+    }
+  }
+  for (int i = 0, j = 0; i < N; i++)
+    if (cons->info[i]) cons->info_pos[j++] = (uint16_t)i;
+}
+
+/* CASES */
+
+static void default_stop(tb_case_t *t) {
+  t->stop.count = HPS_M_STOP_POINTS;
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+    t->stop.after[c] = (uint16_t)((t->K * hps_m_stop_sixteenths[c]) >> 4);
+    t->stop.threshold[c] = HPS_M_STOP_OFF;
+  }
+}
+
+static int finish_case(tb_case_t *t) {
+  uint8_t pattern[HPS_M_K_MAX];
+  hps_m_crc_il_pattern(t->K, pattern);
+  t->node_count = hps_m_scl_classify(&t->cons, HPS_M_NODES_FAST, t->node);
+  hps_m_scl_schedule(&t->cons, t->node, t->node_count, t->issue, t->final);
+  for (int k = 0, j = 0; k < t->node_count; k++) {
+    int count = hps_m_scl_node_info(&t->node[k]);
+    t->node_crc[k] = 0;
+    for (int q = j; q < j + count; q++)
+      if (pattern[q] >= t->A && pattern[q] < t->A + HPS_M_CRC_UNMASKED) t->node_crc[k] = 1;
+    j += count;
+  }
+  if (hps_m_scl_decode_stop(t->llr, &t->cons, t->A, &t->stop, &t->ref) < 0) return -1;
   t->valid = 1;
   return t->cons.n;
 }
 
-int tb_case_mode(int id) { return cases[id % CASE_SLOTS].cons.mode; }
-int tb_case_info(int id, int position) { return cases[id % CASE_SLOTS].cons.info[position]; }
-int tb_case_llr(int id, int position) { return cases[id % CASE_SLOTS].llr[position]; }
+/* Builds case id for A and E and returns n, or -1 when the pair has no code. */
+int tb_case_new(int id, int A, int E, int kind, int noise_milli) {
+  tb_case_t *t = case_of(id);
+  memset(t, 0, sizeof(*t));
+  t->A = A;
+  t->K = A + HPS_M_CRC_LEN;
+  t->E = E;
+  if (hps_m_cons(t->K, E, &t->cons) != 0) return -1;
+  fill_llr(t, kind, noise_milli);
+  default_stop(t);
+  return finish_case(t);
+}
+
+/* The same on a random information set of size 2^n */
+int tb_case_free(int id, int A, int n, int upper, int kind, int noise_milli) {
+  tb_case_t *t = case_of(id);
+  memset(t, 0, sizeof(*t));
+  t->A = A;
+  t->K = A + HPS_M_CRC_LEN;
+  if (n < HPS_M_N_MIN_LOG || n > HPS_M_N_MAX_LOG || t->K > (1 << n)) return -1;
+  if (upper && t->K > (1 << n) / 2) upper = 0;
+  random_info(&t->cons, n, t->K, upper);
+  t->E = t->cons.N;
+  fill_llr(t, kind, noise_milli);
+  default_stop(t);
+  return finish_case(t);
+}
+
+/* Sets a checkpoint and decodes the case again */
+int tb_case_stop(int id, int point, int index, int threshold) {
+  tb_case_t *t = case_of(id);
+  t->stop.after[point] = (uint16_t)index;
+  t->stop.threshold[point] = (uint16_t)threshold;
+  return hps_m_scl_decode_stop(t->llr, &t->cons, t->A, &t->stop, &t->ref);
+}
+
+int tb_case_stop_index(int id, int point) { return case_of(id)->stop.after[point]; }
+int tb_case_stop_threshold(int id, int point) { return case_of(id)->stop.threshold[point]; }
+int tb_stop_reset(int al_code, int K, int point) {
+  return hps_m_stop_reset[al_code][hps_m_stop_k_bin(K)][point];
+}
+
+int tb_case_mode(int id) { return case_of(id)->cons.mode; }
+int tb_case_info(int id, int position) { return case_of(id)->cons.info[position]; }
+int tb_case_llr(int id, int position) { return case_of(id)->llr[position]; }
 
 /* Payload bits of the transmitted word, CRC order, for codeword cases. */
-int tb_case_sent(int id, int position) { return cases[id % CASE_SLOTS].c[position]; }
+int tb_case_sent(int id, int position) { return case_of(id)->c[position]; }
+
+/* NODES AND THEIR CYCLES */
+
+int tb_node_count(int id) { return case_of(id)->node_count; }
+int tb_node_type(int id, int k) { return case_of(id)->node[k].type; }
+int tb_node_stage(int id, int k) { return case_of(id)->node[k].stage; }
+int tb_node_leaf(int id, int k) { return case_of(id)->node[k].first; }
+int tb_node_crc(int id, int k) { return case_of(id)->node_crc[k]; }
+int tb_node_issue(int id, int k) { return case_of(id)->issue[k]; }
+int tb_node_final(int id, int k) { return case_of(id)->final[k]; }
+
+/* The node that the information order table holds back, or -1 */
+int tb_table_node(int id) {
+  tb_case_t *t = case_of(id);
+  for (int k = 0; k < t->node_count; k++) {
+    int ready = k == 0 ? FIRST_ISSUE : t->final[k - 1] + node_next(&t->node[k - 1]);
+    if (t->issue[k] > ready) return k;
+  }
+  return -1;
+}
+
+/* Cycles by which the table holds that node back */
+int tb_table_wait(int id) {
+  tb_case_t *t = case_of(id);
+  int k = tb_table_node(id);
+  if (k < 0) return 0;
+  return t->issue[k] - (k == 0 ? FIRST_ISSUE : t->final[k - 1] + node_next(&t->node[k - 1]));
+}
 
 /* REFERENCE DECODE */
 
-int tb_ref_failed(int id, int path) { return cases[id % CASE_SLOTS].ref.path[path].failed; }
-int tb_ref_metric(int id, int path) { return cases[id % CASE_SLOTS].ref.path[path].metric; }
-int tb_ref_syndrome(int id, int path) { return (int)cases[id % CASE_SLOTS].ref.path[path].syndrome; }
-int tb_ref_bit(int id, int path, int position) {
-  return cases[id % CASE_SLOTS].ref.path[path].bits[position];
-}
+int tb_ref_failed(int id, int path) { return case_of(id)->ref.path[path].failed; }
+int tb_ref_metric(int id, int path) { return case_of(id)->ref.path[path].metric; }
+int tb_ref_syndrome(int id, int path) { return (int)case_of(id)->ref.path[path].syndrome; }
+int tb_ref_bit(int id, int path, int position) { return case_of(id)->ref.path[path].bits[position]; }
+int tb_ref_terminated(int id) { return case_of(id)->ref.terminated; }
+int tb_ref_cycles(int id) { return case_of(id)->ref.cycles; }
 
 /* REFERENCE SELECTION */
 
@@ -166,16 +331,6 @@ void tb_sort_run(void) { hps_m_sort16(sort_in, sort_out); }
 int tb_sort_live(int rank) { return sort_out[rank].live; }
 int tb_sort_index(int rank) { return sort_out[rank].index; }
 int tb_sort_metric(int rank) { return sort_out[rank].metric; }
-
-/* SMALLEST FULL METRIC BEFORE EACH INFORMATION BIT */
-
-static uint16_t trace[HPS_M_K_MAX + 1];
-
-int tb_ref_trace(int id, int j) {
-  tb_case_t *t = &cases[id % CASE_SLOTS];
-  if (j == 0) hps_m_scl_trace(t->llr, &t->cons, t->A, NULL, trace, NULL);
-  return trace[j];
-}
 
 #ifdef __cplusplus
 }

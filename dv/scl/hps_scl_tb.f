@@ -10,6 +10,7 @@ rtl/rx/hps_scl_chmem.sv
 rtl/rx/hps_scl_llr.sv
 rtl/rx/hps_scl_pe.sv
 rtl/rx/hps_scl_ps.sv
+rtl/rx/hps_scl_order.sv
 rtl/rx/hps_scl_path.sv
 rtl/rx/hps_scl_crc.sv
 rtl/rx/hps_scl_nodes.sv
