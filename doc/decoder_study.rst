@@ -3,8 +3,9 @@ List decoder study
 
 Three C models of the list decoder live in ``dv/model``. We used them to
 check the decoder rules of the Coding conventions against the accuracy and
-early-termination targets, and to set the reset values of the metric-stop
-threshold table. Every result in this note comes from ``make study``.
+early-termination targets, and to set the checkpoints and the reset values of
+the metric-stop threshold table. Every result in this note comes from
+``make study`` unless a section names another target.
 
 Models
 ------
@@ -20,13 +21,14 @@ Models
      - result
    * - bit-exact, ``hps_m_scl.c``
      - 8-bit LLRs, 10-bit path metrics above a 16-bit base
-     - Rate-0 nodes and single bits, CRC rule at p_0 to p_7
+     - Rate-0, REP, Rate-1 and SPC nodes and single bits, CRC rule at p_0 to
+       p_7
      - optional, thresholds in full-metric units
      - every path's failed flag, full metric, syndrome and K bits
    * - (a), ``hps_m_fscl.c``
      - double, no saturation
-     - as the bit-exact model
-     - optional, thresholds in LLR units
+     - Rate-0 nodes and single bits, CRC rule at p_0 to p_7
+     - none
      - as the bit-exact model
    * - (b), ``hps_m_fscl.c``
      - double, no saturation
@@ -39,20 +41,19 @@ the reference for hps_scl and hps_sort and follows the Coding conventions,
 List decoder section. We add the points below, which verification needs.
 
 - ``hps_m_scl_classify`` turns the information bitmap into a list of nodes
-  (type, stage, first leaf) in decode order. The decoder only walks that list,
-  so Rate-1, REP and SPC nodes need a new node type in the walk and nothing
-  else. The bit-exact decoder takes the base set (Rate-0 nodes and single
-  bits).
+  (type, stage, first leaf) in decode order, and the decoder only walks that
+  list. The base set (Rate-0 nodes and single bits) is kept for the cost
+  model and for model (a).
 - ``hps_m_sort16`` is the reference selection for the hps_sort testbench.
   Output r is the r-th live candidate by (metric, index). Outputs past the
   live count are not live and carry zeros.
-- Checkpoint c is taken just before information bit j_c = (K m_c) >> 4 is
-  decided (counting from 0), after every frozen leaf in front of it. A live
-  path whose full metric exceeds the threshold fails there, and the decode
-  ends if none is left. A threshold of 0xFFFF never fires.
-- The result counts the leaves reached: N after a full decode, i + 1 when the
-  split at leaf i leaves no path, and the first leaf of information bit j_c
-  when checkpoint c does.
+- Checkpoint c is taken at the start of the node that decides information
+  bit j_c = (K m_c) >> 4 (counting from 0). A live path whose full metric
+  exceeds the threshold fails there, and the decode ends if none is left. A
+  threshold of 0xFFFF never fires.
+- The result counts the leaves reached: N after a full decode, the end of
+  the node after which no path is live, or the first leaf of the checkpoint's
+  node when the stop ends the decode.
 - Normalisation follows selections only, so until the first split the full
   metric is path 0's own metric and cannot pass 1,023.
 - Decoder (b) takes frozen subtrees whole as Rate-0 nodes. Under min-sum this
@@ -77,14 +78,11 @@ the candidate at CCE 0.
   one stream per block of 250 frames, with Box-Muller in double precision. The
   results do not depend on the number of threads.
 
-The noise rms of 4 LLR units is a choice with a large effect at AL 16.
-Repetition adds up to four copies of a 6-bit LLR and every g stage can double
-a magnitude, so with a larger scale the 8-bit internal LLRs saturate on the
-reliable bits and the list loses the information. Below 4 the quantization
-step starts to show. At AL 4 the scale hardly matters within the spread of
-20,000 frames.
+We keep the noise at 4 LLR units rms. With the Rate-1, REP and SPC nodes the
+bit-exact FER hardly depends on the scale between 3 and 8, but clipping I and
+Q to 16 bits before the quantizer doubles the FER at AL 16.
 
-.. list-table:: Bit-exact FER against the noise rms in LLR units, 20,000 frames per entry (make study)
+.. list-table:: Bit-exact FER against the noise rms in LLR units, 20,000 frames per entry
    :header-rows: 1
 
    * - rms
@@ -95,83 +93,84 @@ step starts to show. At AL 4 the scale hardly matters within the spread of
      - 8
      - 10
    * - A 57, AL 4, -3.26 dB
-     - 0.98e-2
-     - 0.84e-2
-     - 0.89e-2
-     - 0.88e-2
-     - 0.88e-2
-     - 0.76e-2
-   * - A 39, AL 16, -10.43 dB
+     - 1.03e-2
+     - 0.90e-2
+     - 0.93e-2
      - 0.95e-2
+     - 0.92e-2
+     - 0.80e-2
+   * - A 39, AL 16, -10.44 dB
+     - 1.00e-2
      - 0.89e-2
-     - 1.06e-2
-     - 1.50e-2
-     - 3.36e-2
-     - 6.67e-2
-   * - same, I and Q clipped to 16 bits first
-     - 3.16e-2
-     - 1.97e-2
-     - 1.98e-2
-     - 2.35e-2
-     - 3.75e-2
-     - 6.59e-2
+     - 0.83e-2
+     - 0.97e-2
+     - 0.93e-2
+     - 1.37e-2
+   * - A 39, AL 16, I and Q clipped to 16 bits first
+     - 3.31e-2
+     - 2.04e-2
+     - 1.95e-2
+     - 2.14e-2
+     - 2.19e-2
+     - 2.14e-2
 
 Accuracy
 --------
 
 We took A = 57 at AL 4 (K = 81, N = 512, puncturing) and A = 39 at AL 16
 (K = 63, N = 512, repetition). Each SNR point is where decoder (b) gives FER
-1e-2, found by bracketing and a fit of log FER and confirmed at 0.01 dB
-resolution over 10^5 frames, where (b) gave 1.050e-2 and 1.059e-2. The table
-below comes from a second run of 10^5 frames, in which all decoders of a row
-saw the same channel draws.
+1e-2, found by bracketing and a fit of log FER at 0.01 dB resolution with
+10^5 frames at the last point. The search gives -3.26 dB and -10.43 or
+-10.44 dB, depending on the draw, so the two points are good to about 0.02
+dB. The table below comes from one run of 10^5 frames, in which all decoders
+of a row saw the same channel draws.
 
-.. list-table:: FER at the FER 1e-2 point of (b), 10^5 frames (make study)
+.. list-table:: FER at the FER 1e-2 point of (b), 10^5 frames
    :header-rows: 1
 
    * - pair
      - SNR
      - (b)
      - (a)
-     - (a) + stop
      - bit-exact
      - bit-exact + stop
      - bit-exact, I and Q clipped to 16 bits
    * - A 57, AL 4
      - -3.26 dB
-     - 1.050e-2
-     - 0.787e-2
-     - 0.793e-2
-     - 0.889e-2
-     - 0.889e-2
-     - 0.892e-2
+     - 1.041e-2
+     - 0.807e-2
+     - 0.921e-2
+     - 0.921e-2
+     - 0.927e-2
    * - A 39, AL 16
-     - -10.43 dB
-     - 1.099e-2
-     - 0.907e-2
-     - 0.913e-2
-     - 1.000e-2
-     - 1.000e-2
-     - 2.161e-2
+     - -10.44 dB
+     - 1.068e-2
+     - 0.851e-2
+     - 0.900e-2
+     - 0.900e-2
+     - 2.136e-2
 
-- The bit-exact model meets the 1.1e-2 target at both pairs. The CRC rule is
-  worth more than the quantization costs. It keeps the correct path through a
-  wrong-sign LLR at an unmasked CRC bit, and puts (a) 17% to 25% below (b).
+- The bit-exact model with the Rate-1, REP and SPC nodes meets the model
+  target of 1.1e-2 at both pairs, with the reset threshold table and
+  without it. The stop lost none of the 2 x 10^5 frames.
+- The CRC rule is worth more than the quantization and the node rules cost.
+  It keeps the correct path through a wrong-sign LLR at an unmasked CRC bit,
+  and puts (a) about 20% below (b).
 - The last column shows why the quantizer works on the unsaturated noisy
-  component. At -10.43 dB sigma is 27,200, so x + n clipped to 16 bits would
-  saturate at 1.2 sigma and more than double the FER at AL 16.
+  component. At -10.44 dB sigma is 27,200, so x + n clipped to 16 bits would
+  saturate at 1.2 sigma and double the FER at AL 16.
 - Across the 57 codes of the next section the bit-exact FER at the FER 1e-2
-  point of (b) was 0.21e-2 to 1.23e-2. Those points and FERs rest on 10^4
-  frames each, about 10%, so they do not test the target code by code.
+  point of (b) was 0.24e-2 to 1.24e-2. Those points rest on 5,000 frames and
+  the FERs on 25,000, so they do not test the target code by code.
 
 Metric stop
 -----------
 
 The table is indexed by aggregation level and K bin (36 to 63, 64 to 95, 96 to
 127, 128 to 164) and holds three thresholds on the full metric. The
-checkpoints are m = 7, 12 and 14 sixteenths of K for every cell.
+checkpoints are m = 3, 4 and 6 sixteenths of K for every cell.
 
-.. list-table:: Reset values of the threshold table, full-metric units, GAIN = round(4 x 65536 / sigma) (make study)
+.. list-table:: Reset values of the threshold table, full-metric units, GAIN = round(4 x 65536 / sigma)
    :header-rows: 1
 
    * - AL
@@ -180,38 +179,38 @@ checkpoints are m = 7, 12 and 14 sixteenths of K for every cell.
      - K 96..127
      - K 128..164
    * - 1
-     - 77, 80, 80
-     - 38, 41, 41
-     - 13, 14, 14
+     - 50, 69, 69
+     - 35, 36, 36
+     - 12, 13, 13
      - 0xFFFF (no such code)
    * - 2
-     - 203, 206, 206
-     - 142, 146, 147
-     - 92, 96, 96
-     - 58, 65, 66
+     - 159, 174, 191
+     - 121, 125, 133
+     - 75, 76, 76
+     - 54, 56, 57
    * - 4
-     - 497, 500, 500
-     - 384, 393, 393
-     - 297, 309, 309
-     - 256, 263, 263
+     - 427, 451, 471
+     - 309, 365, 379
+     - 259, 259, 297
+     - 216, 229, 250
    * - 8
-     - 742, 748, 748
-     - 619, 630, 631
-     - 495, 515, 516
-     - 429, 439, 441
+     - 658, 681, 710
+     - 509, 590, 613
+     - 438, 438, 490
+     - 370, 388, 415
    * - 16
-     - 1040, 1048, 1048
-     - 901, 916, 916
-     - 715, 742, 743
-     - 608, 622, 624
+     - 943, 968, 1,007
+     - 743, 872, 897
+     - 633, 633, 705
+     - 529, 552, 596
 
 We set the table as follows.
 
 - Every cell is represented by three codes: the ends of its K bin and K = 81
   or the middle of the bin. AL 1 reaches K = 108 only.
-- Each code runs at its own FER 1e-2 point of (b), found as above with 10^4
+- Each code runs at its own FER 1e-2 point of (b), found as above with 5,000
   frames at the last point.
-- Over 5 x 10^4 signal frames per code we take the correct path's full metric
+- Over 25,000 signal frames per code we take the correct path's full metric
   at every checkpoint, by decoding with every information bit forced to the
   transmitted one, and whether the bit-exact list decodes the frame without
   the stop. Only frames the list decodes can be lost to the stop.
@@ -219,75 +218,31 @@ We set the table as follows.
   is the smallest value exceeded by no more than that share of all frames,
   counting only the frames the list decodes. The cell takes the largest
   threshold of its codes.
-- The checkpoints minimise the estimated noise-only decode time over all 57
-  codes, estimated from 4,000 noise-only frames per code. Two checkpoints
-  estimate 0.965 and four 0.960, against 0.961 for three.
+- The checkpoints are fixed sixteenths in the decoder, so one set must serve
+  the reset table and every table the host writes later. The noise-only time
+  at the accuracy point is nearly the same for every set: the best set (m =
+  5, 9, 14) estimates 0.917 over the 57 codes and m = 7, 12, 14 0.917 too.
+  Among the sets within 0.005 of the best we took the one whose worse pair
+  is fastest with a table set 3 dB above the accuracy point. That is m = 3,
+  4, 6, which estimates 0.919 at the accuracy point and 0.352 and 0.391 for
+  the two pairs 3 dB above it, against 0.632 and 0.641 for m = 7, 12, 14.
 
 The thresholds hold for the quantizer scale above. The metric scales with
 GAIN, so a host that programs a different scale, or an operating point other
 than the accuracy SNR, must rewrite the table.
 
-Model (a) takes the same checkpoints with thresholds in LLR units, set from
-the correct path's metric over all frames.
-
-.. list-table:: Thresholds of model (a), LLR units (make study)
-   :header-rows: 1
-
-   * - AL
-     - K 36..63
-     - K 64..95
-     - K 96..127
-     - K 128..164
-   * - 1
-     - 39.9, 40.7, 40.7
-     - 30.0, 32.8, 33.1
-     - 18.0, 18.7, 18.7
-     - none
-   * - 2
-     - 68.4, 69.9, 70.0
-     - 66.7, 69.4, 69.5
-     - 55.9, 59.7, 60.6
-     - 43.9, 49.9, 50.0
-   * - 4
-     - 120.2, 121.9, 122.3
-     - 121.4, 126.4, 126.8
-     - 119.4, 123.7, 123.7
-     - 114.2, 117.0, 117.1
-   * - 8
-     - 135.0, 136.9, 137.1
-     - 138.0, 142.4, 142.4
-     - 137.9, 143.3, 143.3
-     - 137.7, 139.9, 139.9
-   * - 16
-     - 136.4, 139.4, 139.4
-     - 137.8, 143.0, 143.0
-     - 139.1, 143.3, 143.3
-     - 136.8, 139.9, 140.0
-
-We then counted the signal frames that the list decodes without the stop and
-loses with it, on fresh frames at each code's own FER 1e-2 point.
-
-.. list-table:: Signal frames lost to the stop (make study)
-   :header-rows: 1
-
-   * - frames
-     - bit-exact
-     - (a)
-   * - 57 codes, 10^4 frames each
-     - 1.7e-4 overall, 8e-4 for the worst code (AL 16, K 128)
-     - 0.7e-4 overall
-   * - A 57, AL 4, 10^5 frames
-     - 0
-     - 6e-5
-   * - A 39, AL 16, 10^5 frames
-     - 0
-     - 6e-5
+On fresh frames at each code's own FER 1e-2 point, 5,000 per code, the stop
+lost 1.5 x 10^-4 of the signal frames overall. The worst code, AL 2 with
+K = 36, lost 5 frames (10^-3), which is within the spread of a budget of 4
+frames.
 
 Noise-only decode time
 ----------------------
 
 We measured decode time in cycles of the cost model below, on candidates whose
 LLRs are pure noise at the same sigma and GAIN as the code's FER 1e-2 point.
+The decisions come from the bit-exact model with the Rate-1, REP and SPC
+nodes, and each node it enters is charged whole.
 
 .. list-table:: Cost model
    :header-rows: 1
@@ -316,14 +271,7 @@ LLRs are pure noise at the same sigma and GAIN as the code's FER 1e-2 point.
    * - partial sums, checkpoint compare
      - 0, overlapped with the next node
 
-A decode that ends is charged every node whose first leaf lies below the
-leaves reached. The fast figures keep the decisions of the bit-exact model and
-charge the node costs of a decoder with Rate-1, REP and SPC nodes, with a node
-charged whole when the decode ends inside it. This assumes that those nodes
-reproduce the bit-by-bit list, which holds under min-sum with L - 1 splits for
-Rate-1 and L splits for SPC, away from CRC bits.
-
-.. list-table:: Full decode in cycles of the cost model, N = 512 (make study)
+.. list-table:: Full decode in cycles of the cost model, N = 512
    :header-rows: 1
 
    * - K
@@ -347,74 +295,69 @@ Rate-1 and L splits for SPC, away from CRC bits.
      - 958
      - 1026
    * - with Rate-1, REP and SPC
-     - 189
+     - 206
      - 269
      - 326
-     - 383
-     - 398
-     - 434
-     - 473
+     - 386
+     - 401
+     - 437
+     - 476
      - 500
      - 551
 
-.. list-table:: Mean noise-only decode time over a full decode, 10^4 frames per code, reset table (make study)
+.. list-table:: Mean noise-only decode time over a full decode, 5,000 frames per code, reset table
    :header-rows: 1
 
    * - AL
      - codes
-     - bit-exact, mean (worst)
-     - bit-exact, fast nodes, mean (worst)
-     - (a), mean
+     - with the stop, mean (worst)
+     - without the stop, mean
      - first unmasked CRC bit
    * - 1
      - 9
-     - 0.927 (1.000)
-     - 0.899 (1.000)
-     - 0.929
-     - 0.26 to 0.42
+     - 0.769 (0.865)
+     - 0.769
+     - 0.22 to 0.49
    * - 2
      - 12
-     - 0.951 (0.999)
-     - 0.964 (1.000)
-     - 0.944
-     - 0.30 to 0.48
+     - 0.903 (0.995)
+     - 0.903
+     - 0.36 to 0.56
    * - 4
      - 12
-     - 0.968 (1.000)
-     - 0.993 (1.000)
-     - 0.956
-     - 0.39 to 0.56
+     - 0.961 (0.997)
+     - 0.962
+     - 0.47 to 0.70
    * - 8
      - 12
-     - 0.976 (0.999)
-     - 0.996 (1.000)
-     - 0.957
-     - 0.39 to 0.57
+     - 0.962 (0.998)
+     - 0.962
+     - 0.47 to 0.70
    * - 16
      - 12
-     - 0.976 (1.000)
-     - 0.996 (1.000)
-     - 0.956
-     - 0.39 to 0.57
+     - 0.962 (0.998)
+     - 0.962
+     - 0.47 to 0.70
 
-The target of 45% is not met. The mean over all codes is 0.961 with Rate-0
-nodes and single bits and 0.973 with the faster nodes, so the stop saves about
-4% where 55% was asked for. The last column gives the time at which the first
-unmasked CRC bit is decided, in the base cost model.
+The reset table does not meet the target of 45%. The mean over all codes is
+0.919 with the stop and 0.919 without it, and the two pairs take 0.940 and
+0.925 over 20,000 noise-only frames each. The last column gives the time at
+which the node of the first unmasked CRC bit starts.
 
-- The CRC rule never fails a path, because every path has one candidate that
-  agrees with its CRC value. The list cannot die on a CRC bit, and without
-  the stop every noise-only decode of the 57 codes ran to the end.
-- The first unmasked CRC bit comes at 26% to 57% of a full decode, and at 32%
-  to 73% with the faster nodes. Evidence from the CRC cannot arrive earlier.
-- Before that bit, the list's best metric on noise is not separable from the
-  correct path's metric on signal frames at the accuracy SNR. The table below
-  shows the two pairs. Before that bit at most 0.1% of noise frames lie above
-  the signal's 99.9% point. The share grows only once unmasked CRC bits have
-  been decided, because each forced bit charges a noise path ``|alpha|`` half
-  the time.
+- The time saved comes from the CRC checks of Rate-1 and SPC nodes. A path
+  whose bits contradict an unmasked CRC bit of such a node fails, and on
+  noise this empties the list in 88% of the decodes of both pairs. It
+  happens at the node that holds the last unmasked CRC bits (bits 60 to 64
+  of 81 for A 57), when most of the decode has run.
+- A single bit or REP node at an unmasked CRC bit never fails a path,
+  because every path has one candidate that agrees with its CRC value.
+- Before the unmasked CRC bits are decided, the list's best metric on noise
+  is not separable from the correct path's metric on signal frames at the
+  accuracy SNR, as the table below shows for the two pairs. Each forced CRC
+  bit charges a noise path ``|alpha|`` half the time, but by then the CRC
+  checks end most noise decodes anyway, so the stop adds nothing.
 
-.. list-table:: Correct-path metric on signal frames and best metric on noise, bit-exact full metric after (K m) >> 4 information bits, 25,000 frames each (make study)
+.. list-table:: Correct-path metric on signal frames and best metric on noise, bit-exact full metric at the node of information bit (K m) >> 4, 12,500 frames each
    :header-rows: 1
 
    * - pair
@@ -422,129 +365,198 @@ unmasked CRC bit is decided, in the base cost model.
      - signal, mean
      - signal, 99.9% of decoded frames
      - noise, median
+     - noise lists already ended
      - noise above the signal 99.9%
-   * - A 57, AL 4 (first unmasked CRC bit after 28 bits)
+   * - A 57, AL 4 (first unmasked CRC bit is bit 28)
      - 4
-     - 236.9
-     - 316
-     - 258
+     - 234.6
+     - 311
+     - 255
      - 0.000
-   * - 
+     - 0.000
+   * -
      - 8
      - 249.4
-     - 341
-     - 293
-     - 0.001
-   * - 
+     - 335
+     - 291
+     - 0.005
+     - 0.008
+   * -
      - 12
-     - 250.3
-     - 344
-     - 302
-     - 0.035
-   * - 
+     - 250.4
+     - 340
+     - 300
+     - 0.036
+     - 0.042
+   * -
      - 14
-     - 250.3
-     - 344
-     - 367
-     - 0.674
-   * - A 39, AL 16 (first unmasked CRC bit after 20 bits)
+     - 250.4
+     - 340
+     - ended
+     - 0.883
+     - 0.885
+   * - A 39, AL 16 (first unmasked CRC bit is bit 20)
      - 4
-     - 672.1
-     - 852
-     - 743
+     - 673.2
+     - 850
+     - 744
+     - 0.000
      - 0.001
-   * - 
+   * -
      - 8
-     - 704.0
-     - 902
-     - 814
-     - 0.014
-   * - 
+     - 705.0
+     - 905
+     - 811
+     - 0.019
+     - 0.025
+   * -
      - 12
-     - 708.5
-     - 911
-     - 942
-     - 0.672
-   * - 
-     - 14
-     - 708.7
-     - 911
-     - 942
-     - 0.672
+     - 710.2
+     - 920
+     - ended
+     - 0.886
+     - 0.894
+
+Other stop rules
+----------------
+
+``STUDY_EXPLORE=1`` runs the two pairs at their accuracy points with 20,000
+signal and 2,000 noise-only frames each and searches three kinds of rule for
+the shortest noise-only time within a loss budget:
+
+- the three sixteenths and a split of the budget over them (eight splits
+  from equal thirds to all on one checkpoint);
+- three checkpoints right after unmasked CRC bits, which would need a table
+  of checkpoint indices per code in the search controller;
+- three checkpoints at any information bits.
+
+The budgets are the study's 8 x 10^-4, the margin from the bit-exact FER to
+the model target of 1.1e-2, and the margin to the RTL target of 1.5e-2. Every
+rule found was then decoded on 10,000 fresh signal and 2,000 noise-only
+frames, and the table gives those figures. For A 57 the margin to 1.1e-2 was
+below 8 x 10^-4 in this draw, so that row is left out.
+
+.. list-table:: Noise-only time and FER with the stop of each rule, decoded on fresh frames
+   :header-rows: 1
+
+   * - pair, budget
+     - m = 3, 4, 6
+     - best sixteenths
+     - after CRC bits
+     - any bits
+   * - A 57, AL 4, 8 x 10^-4
+     - 0.938, 1.00e-2
+     - 0.938, 1.04e-2
+     - 0.939, 0.99e-2
+     - 0.940, 1.07e-2
+   * - A 57, AL 4, 4.4 x 10^-3
+     - 0.940, 1.00e-2
+     - 0.935, 1.36e-2
+     - 0.935, 1.22e-2
+     - 0.935, 1.27e-2
+   * - A 39, AL 16, 8 x 10^-4
+     - 0.923, 0.86e-2
+     - 0.924, 1.21e-2
+     - 0.928, 1.01e-2
+     - 0.924, 0.94e-2
+   * - A 39, AL 16, 2.2 x 10^-3
+     - 0.925, 1.04e-2
+     - 0.917, 1.09e-2
+     - 0.922, 1.18e-2
+     - 0.923, 1.20e-2
+   * - A 39, AL 16, 6.2 x 10^-3
+     - 0.920, 1.36e-2
+     - 0.909, 1.46e-2
+     - 0.913, 1.44e-2
+     - 0.903, 1.60e-2
+
+Without the stop the times are 0.940 and 0.922. No rule comes near 45% at the
+accuracy point. The best time, 0.903, costs a FER of 1.6e-2, and checkpoints
+after the unmasked CRC bits do no better than sixteenths, so we kept the
+placement rule of the Coding conventions.
+
+Stop set for a higher operating point
+-------------------------------------
 
 The stop works once the table is set for an operating point above the
 accuracy SNR, because the correct path's metric falls with SNR while the
-noise-only metric at a fixed noise rms does not. With each pair's table set
-3 dB above its accuracy point the noise-only time is 0.35 and 0.37.
+noise-only metric at a fixed noise rms does not. Each row below takes the
+pair's own thresholds at that point with the checkpoints m = 3, 4, 6, set as
+for the reset table, and decodes 5,000 noise-only and 5,000 signal frames
+there and 5,000 signal frames at the accuracy point.
 
-.. list-table:: Stop set for a higher operating point, pair codes alone, 10^4 noise and signal frames per row (make study)
+.. list-table:: Pair tables for a higher operating point, m = 3, 4, 6, 5,000 frames per run
    :header-rows: 1
 
    * - pair
      - SNR
-     - checkpoints m
      - thresholds
-     - noise-only time, base (fast)
-     - signal FER, frames lost
+     - noise-only time
+     - FER there, frames lost
+     - FER at the accuracy point
    * - A 57, AL 4
      - -3.26 dB
-     - 8, 10, 13
-     - 346, 346, 351
-     - 0.916 (0.957)
-     - 0.83e-2, 4
+     - 278, 318, 331
+     - 0.940
+     - 1.18e-2, 0
+     - 1.00e-2
    * - A 57, AL 4
      - -2.26 dB
-     - 8, 11, 13
-     - 323, 323, 323
-     - 0.878 (0.934)
-     - 0, 3
+     - 266, 306, 310
+     - 0.938
+     - 0.10e-2, 2
+     - 1.52e-2
    * - A 57, AL 4
      - -1.26 dB
-     - 4, 6, 8
-     - 271, 275, 279
-     - 0.624 (0.668)
-     - 0, 4
+     - 246, 268, 272
+     - 0.722
+     - 0.04e-2, 2
+     - 13.3e-2
    * - A 57, AL 4
      - -0.26 dB
-     - 1, 2, 4
-     - 138, 208, 227
-     - 0.346 (0.329)
-     - 0, 11
+     - 210, 237, 237
+     - 0.348
+     - 0.02e-2, 1
+     - 55.2e-2
    * - A 39, AL 16
-     - -10.43 dB
-     - 9, 11, 12
-     - 928, 936, 936
-     - 0.912 (0.958)
-     - 0.87e-2, 2
+     - -10.44 dB
+     - 743, 868, 912
+     - 0.925
+     - 0.86e-2, 4
+     - 1.00e-2
    * - A 39, AL 16
-     - -9.43 dB
-     - 6, 11, 12
-     - 829, 845, 845
-     - 0.817 (0.899)
-     - 0.04e-2, 3
+     - -9.44 dB
+     - 700, 806, 838
+     - 0.903
+     - 0.08e-2, 4
+     - 2.34e-2
    * - A 39, AL 16
-     - -8.43 dB
-     - 4, 6, 11
-     - 718, 738, 745
-     - 0.586 (0.635)
-     - 0.01e-2, 7
+     - -8.44 dB
+     - 643, 718, 745
+     - 0.641
+     - 0.02e-2, 1
+     - 26.9e-2
    * - A 39, AL 16
-     - -7.43 dB
-     - 2, 3, 4
-     - 599, 599, 667
-     - 0.369 (0.395)
-     - 0, 4
+     - -7.44 dB
+     - 605, 670, 687
+     - 0.391
+     - 0.04e-2, 2
+     - 59.5e-2
 
-The loss counts of this table come from 10^4 frames against a budget of 8
-frames, so they are coarse. One row, 3 dB above the A 57 point, lost 11.
+- A table set 3 dB above the accuracy point meets the 45% target at both
+  pairs (0.348 and 0.391) and loses 1 and 2 of 5,000 signal frames there.
+- The same table used at the accuracy point loses most frames (FER 0.55 and
+  0.59), so it is only for a host that runs at the higher point. No single
+  table meets both the accuracy target and the 45% target at the accuracy
+  SNR.
 
 Path metric range
 -----------------
 
-We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.31 dB, over
+We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.33 dB, over
 5 x 10^4 frames without the stop, at two quantizer scales.
 
-.. list-table:: Metric range at AL 16, K 81, -9.31 dB (make study)
+.. list-table:: Metric range at AL 16, K 81, -9.33 dB
    :header-rows: 1
 
    * - noise rms
@@ -553,43 +565,158 @@ We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.31 dB, over
      - largest best full metric
      - decoded frames with a clipped path metric
    * - 4
-     - 0.72e-2
+     - 0.85e-2
      - none
-     - 836
-     - 0 of 49,641
+     - 877
+     - 0 of 49,573
    * - 10
-     - 5.85e-2
-     - 94% of frames
-     - 2,054
-     - 5 of 47,075
+     - 0.99e-2
+     - 99% of frames
+     - 2,099
+     - 493 of 49,504
 
 At a noise rms of 10 a plain 10-bit metric would saturate in nearly every
-frame, and even the normalised metric clipped a path in 5 decoded frames. At
-the scale we chose no path clipped and the best full metric of this code
-stayed below 1,023. The correct path's full metric does pass 1,023 at AL 16
-with short payloads. At K = 36 its 99.9% point at the end of the decode is
-1,027, and the thresholds of that cell lie above 1,023 as well.
+frame, and even the normalised metric clipped a path in 1% of the decoded
+frames. At the scale we chose no path clipped and the best full metric of
+this code stayed below 1,023. The correct path's full metric does pass 1,023
+at AL 16 with short payloads. At K = 36 its 99.9% point at the end of the
+decode is 1,017, and the last threshold of that cell is 1,007.
 
 False hits
 ----------
 
 The CRC rule spends the eight unmasked CRC bits on the search, so every
 surviving path passes them and only the sixteen masked bits are left to
-reject a wrong path. A noise-only candidate then gives a hit for a given RNTI
-with a probability of about 8 x 2^-16, or 1.2 x 10^-4. We measured 49 hits in
-570,000 noise-only decodes with the stop (0.86 x 10^-4), somewhat below that
-estimate. Decoder (b), which checks all 24 bits at the end, gave one hit in
-40,000. A slot of 96 noise-only decodes, each checked against four RNTIs, will
-then see a false hit about once in 20 slots at the estimate, or once in 30 at
-the measured rate.
+reject a wrong path. A noise-only candidate whose list survives then gives a
+hit for a given RNTI with a probability of at most 8 x 2^-16, or 1.2 x
+10^-4. With the fast nodes most noise-only lists end at the CRC checks, and
+we measured 7 hits in 285,000 noise-only decodes with the reset table (2.5 x
+10^-5). Over the two pairs, 40,000 noise-only frames gave no hit in (b), the
+bit-exact model or the bit-exact model with the stop. A slot of 96
+noise-only decodes, each checked against four RNTIs, will then see a false
+hit about once in 100 slots at the measured rate.
+
+Top-level runs
+--------------
+
+Two targets repeat the measurements on the RTL through the top level, in
+Verilator. Both use directives of the testbench's command text that, like
+``random``, expand into plain commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - target
+     - run
+   * - ``make et``
+     - ``noise_search`` slots of each pair, signal candidates at the first
+       CCE positions and noise-only candidates (``llr ... noise``, 4 LLR
+       steps rms) after them, searched together. et_reset runs 512
+       noise-only candidates of A 57 at AL 4 and 501 of A 39 at AL 16 at the
+       accuracy points with the reset table, and et_above the same 3 dB
+       higher with the pair tables of the previous section. The target
+       prints, per code, the mean decode cycles of the noise-only candidates
+       over the longest decode of the same code, taken from the core results.
+   * - ``make fer``
+     - ``fer`` slots of loopback generate jobs at every CCE position with the
+       channel unit's noise, each searched blind in the next slot, which
+       closes as soon as its reports are in: 2,016 frames of A 57 at AL 4 at
+       -3.26 dB and 2,000 of A 39 at AL 16 at -10.43 dB, with the reset
+       table. A frame is right when the search reports its RNTI, candidate,
+       size and payload. The target fails when a FER is above 1.5e-2.
+
+The short test ``et`` runs 16 noise-only candidates of A 57 at AL 4 with the
+table set 3 dB above the accuracy point. It fails unless the stop ends at
+least one noise-only decode, and, like every top-level test, it compares the
+failed flags, metrics and bits of every core result with the bit-exact model.
+The model has no cycle count, so decode cycles are compared only between
+hits of the same decode.
+
+The RTL figures below come from seed 1 in Verilator. A noise-only decode
+that the stop or a CRC check ends early reports fewer cycles, and the full
+decode is the longest decode of a signal candidate of the same code.
+
+.. list-table:: Noise-only decode cycles in the RTL (make et)
+   :header-rows: 1
+
+   * - run
+     - pair
+     - noise-only decodes
+     - mean cycles
+     - full decode
+     - ratio
+   * - et_reset, accuracy point, reset table
+     - A 57, AL 4
+     - 512
+     - 511.1
+     - 546
+     - 0.936
+   * - 
+     - A 39, AL 16
+     - 501
+     - 405.6
+     - 441
+     - 0.920
+   * - et_above, 3 dB higher, pair tables
+     - A 57, AL 4
+     - 512
+     - 187.2
+     - 546
+     - 0.343
+   * - 
+     - A 39, AL 16
+     - 501
+     - 170.0
+     - 441
+     - 0.385
+
+The ratios agree with the cost-model estimates of the previous sections
+(0.940, 0.925, 0.348 and 0.391). With the reset table the RTL does not meet
+the 45% target at the accuracy point. With the tables set 3 dB above it the
+RTL meets the target at that point, and the model gives FER 0.55 and 0.59
+for those tables at the accuracy point. The stop ended 1,010 of the 1,013
+noise-only decodes of et_above and none of et_reset.
+
+.. list-table:: Frame error rate in the RTL at the FER 1e-2 point of (b), reset table (make fer)
+   :header-rows: 1
+
+   * - pair
+     - SNR
+     - frames
+     - frame errors
+     - FER
+     - target
+   * - A 57, AL 4
+     - -3.26 dB
+     - 2,016
+     - 19
+     - 0.94e-2
+     - met
+   * - A 39, AL 16
+     - -10.43 dB
+     - 1,996
+     - 20
+     - 1.00e-2
+     - met
+
+Every decode of these runs matched the bit-exact model in every path's
+failed flag, full metric, syndrome and bits, and every hit matched in its
+payload and metric. Both pairs meet the FER target. The A 39 run searched
+1,996 of its 2,000 frames, because the search of its last slot was still
+unreported when the run ended. The ``fer`` and ``noise_search`` directives
+now wait a few cycles after each search push before they wait for idle, and
+the run has not been repeated since.
 
 Running the study
 -----------------
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
-number of threads). It took 33 minutes on a shared 8-core machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
-less. ``make study-quick`` runs the same program with ``STUDY_QUICK=1`` in a
-few seconds and checks:
+number of threads). It took 30 minutes on two threads of a shared 8-core
+machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
+less. ``STUDY_EXPLORE=1`` runs the search for other stop rules above.
+``make study-quick`` runs the same program with ``STUDY_QUICK=1`` in a few
+seconds and checks:
 
 - ``hps_m_sort16`` against plain rank counting on 20,000 random sets;
 - that every unmasked CRC bit follows the payload bits it covers, for A = 12

@@ -171,7 +171,7 @@ static void rate0(fscl_t *d, int stage) {
   }
 }
 
-static int split(fscl_t *d, int info_index, const uint8_t *force) {
+static int split(fscl_t *d, int info_index) {
   int crc_index = d->pattern[info_index];
   int crc_bit = crc_index - d->A;
   int rule = d->crc_rule && crc_bit >= 0 && crc_bit < HPS_M_CRC_UNMASKED;
@@ -179,10 +179,7 @@ static int split(fscl_t *d, int info_index, const uint8_t *force) {
   fcand_t in[HPS_M_SCL_CANDS];
   for (int l = 0; l < LIST; l++) {
     int want = -1;
-    if (force)
-      want = force[crc_index] & 1;
-    else if (rule && !d->failed[l])
-      want = crc_value(d, l, crc_bit);
+    if (rule && !d->failed[l]) want = crc_value(d, l, crc_bit);
     double alpha = stage_alpha(d, l, 0)[0];
     int hard = alpha < 0;
     for (int b = 0; b < 2; b++) {
@@ -227,24 +224,6 @@ static int split(fscl_t *d, int info_index, const uint8_t *force) {
   return live;
 }
 
-static double smallest_metric(const fscl_t *d) {
-  double smallest = HUGE_VAL;
-  for (int l = 0; l < LIST; l++)
-    if (!d->failed[l] && d->metric[l] < smallest) smallest = d->metric[l];
-  return smallest;
-}
-
-static int metric_stop(fscl_t *d, const hps_m_fscl_stop_t *stop, int decided) {
-  int live = 0;
-  for (int c = 0; c < stop->count; c++) {
-    if (stop->after[c] != decided) continue;
-    for (int l = 0; l < LIST; l++)
-      if (!d->failed[l] && d->metric[l] > stop->threshold[c]) d->failed[l] = 1;
-  }
-  for (int l = 0; l < LIST; l++) live += !d->failed[l];
-  return live;
-}
-
 /* DECODE */
 
 static int setup(fscl_t *d, const double *llr, const hps_m_cons_t *cons, int A,
@@ -269,8 +248,7 @@ static int setup(fscl_t *d, const double *llr, const hps_m_cons_t *cons, int A,
   return 0;
 }
 
-static int run(fscl_t *d, const hps_m_fscl_stop_t *stop, const uint8_t *force, double *trace,
-               int *leaves) {
+static void run(fscl_t *d, int *leaves) {
   uint8_t cur[LIST][HPS_M_N_MAX];
   int decided = 0;
 
@@ -279,14 +257,6 @@ static int run(fscl_t *d, const hps_m_fscl_stop_t *stop, const uint8_t *force, d
     int stage = node->stage;
     int first = node->first;
 
-    if (node->type == HPS_M_NODE_BIT) {
-      if (trace) trace[decided] = smallest_metric(d);
-      if (stop && metric_stop(d, stop, decided) == 0) {
-        *leaves = first;
-        return 0;
-      }
-    }
-
     for (int l = 0; l < LIST; l++)
       if (!d->failed[l]) descend(d, l, stage, first);
 
@@ -294,9 +264,9 @@ static int run(fscl_t *d, const hps_m_fscl_stop_t *stop, const uint8_t *force, d
       rate0(d, stage);
       for (int l = 0; l < LIST; l++) memset(cur[l], 0, (size_t)1 << stage);
     } else {
-      if (split(d, decided, force) == 0) {
+      if (split(d, decided) == 0) {
         *leaves = first + 1;
-        return 0;
+        return;
       }
       for (int l = 0; l < LIST; l++) cur[l][0] = (uint8_t)get_bit(d->bits[l], d->pattern[decided]);
       decided++;
@@ -306,10 +276,7 @@ static int run(fscl_t *d, const hps_m_fscl_stop_t *stop, const uint8_t *force, d
       if (!d->failed[l]) ascend(d, l, stage, first, cur[l]);
   }
 
-  if (trace) trace[decided] = smallest_metric(d);
   *leaves = d->N;
-  if (stop && metric_stop(d, stop, decided) == 0) return 0;
-  return 1;
 }
 
 static int report(const fscl_t *d, int leaves, hps_m_fscl_result_t *out) {
@@ -330,36 +297,24 @@ static int report(const fscl_t *d, int leaves, hps_m_fscl_result_t *out) {
 }
 
 int hps_m_fscl_decode(const double *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
-                      int crc_rule, const hps_m_fscl_stop_t *stop, hps_m_fscl_result_t *out) {
+                      int crc_rule, hps_m_fscl_result_t *out) {
   fscl_t *d = &fscl_state;
   if (setup(d, llr, cons, A, node_set, crc_rule) != 0) return -1;
   int leaves;
-  run(d, stop, NULL, NULL, &leaves);
+  run(d, &leaves);
   return report(d, leaves, out);
 }
 
 int hps_m_fscl_decode_a(const double *llr, const hps_m_cons_t *cons, int A,
-                        const hps_m_fscl_stop_t *stop, hps_m_fscl_result_t *out) {
-  return hps_m_fscl_decode(llr, cons, A, HPS_M_NODES_BASE, 1, stop, out);
+                        hps_m_fscl_result_t *out) {
+  return hps_m_fscl_decode(llr, cons, A, HPS_M_NODES_BASE, 1, out);
 }
 
 /* Frozen subtrees are taken whole as Rate-0 nodes. Under min-sum this gives
    the same list and metrics as decoding them bit by bit, and runs faster. */
 int hps_m_fscl_decode_b(const double *llr, const hps_m_cons_t *cons, int A,
                         hps_m_fscl_result_t *out) {
-  return hps_m_fscl_decode(llr, cons, A, HPS_M_NODES_BASE, 0, NULL, out);
-}
-
-/* Same trace as the bit-exact model, with HUGE_VAL after a list that died. */
-int hps_m_fscl_trace(const double *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,
-                     double *trace, hps_m_fscl_result_t *out) {
-  fscl_t *d = &fscl_state;
-  if (setup(d, llr, cons, A, HPS_M_NODES_BASE, 1) != 0) return -1;
-  for (int j = 0; j <= d->K; j++) trace[j] = HUGE_VAL;
-  int leaves;
-  run(d, NULL, c, trace, &leaves);
-  if (out) report(d, leaves, out);
-  return 0;
+  return hps_m_fscl_decode(llr, cons, A, HPS_M_NODES_BASE, 0, out);
 }
 
 int hps_m_fscl_best(const hps_m_fscl_result_t *result, uint16_t rnti) {

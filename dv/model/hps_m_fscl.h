@@ -14,12 +14,6 @@ extern "C" {
 #define HPS_M_FSCL_CERTAIN 1.0e12
 
 typedef struct {
-  int count;
-  uint16_t after[HPS_M_STOP_POINTS];
-  double threshold[HPS_M_STOP_POINTS];
-} hps_m_fscl_stop_t;
-
-typedef struct {
   uint8_t failed;
   double metric;
   uint32_t syndrome;
@@ -36,13 +30,11 @@ void hps_m_frate_recover(const double *llr, const uint8_t *c, const hps_m_cons_t
                          double *out);
 
 int hps_m_fscl_decode(const double *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
-                      int crc_rule, const hps_m_fscl_stop_t *stop, hps_m_fscl_result_t *out);
+                      int crc_rule, hps_m_fscl_result_t *out);
 int hps_m_fscl_decode_a(const double *llr, const hps_m_cons_t *cons, int A,
-                        const hps_m_fscl_stop_t *stop, hps_m_fscl_result_t *out);
+                        hps_m_fscl_result_t *out);
 int hps_m_fscl_decode_b(const double *llr, const hps_m_cons_t *cons, int A,
                         hps_m_fscl_result_t *out);
-int hps_m_fscl_trace(const double *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,
-                     double *trace, hps_m_fscl_result_t *out);
 int hps_m_fscl_best(const hps_m_fscl_result_t *result, uint16_t rnti);
 
 #ifdef __cplusplus

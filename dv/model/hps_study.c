@@ -122,6 +122,18 @@ static void cost_table(const hps_m_cons_t *cons, unsigned node_set, int *cost) {
   }
 }
 
+/* A checkpoint is taken at the start of the node that decides its bit. */
+static void stop_leaves(const hps_m_cons_t *cons, int *stop_leaf) {
+  hps_m_node_t nodes[HPS_M_N_MAX];
+  int count = hps_m_scl_classify(cons, HPS_M_NODES_FAST, nodes);
+  int j = 0;
+  for (int k = 0; k < count; k++) {
+    int end = nodes[k].first + (1 << nodes[k].stage);
+    while (j < cons->K && cons->info_pos[j] < end) stop_leaf[j++] = nodes[k].first;
+  }
+  stop_leaf[cons->K] = cons->N;
+}
+
 /* CODES */
 
 typedef struct {
@@ -135,8 +147,8 @@ typedef struct {
   int cost_base[HPS_M_N_MAX + 1];
   int cost_fast[HPS_M_N_MAX + 1];
   int info_leaf[HPS_M_K_MAX + 1];
+  int stop_leaf[HPS_M_K_MAX + 1];  /* first leaf of the node that decides bit j */
   hps_m_scl_stop_t stop;
-  hps_m_fscl_stop_t fstop;
   double snr;
   double fer_b;
 } code_t;
@@ -154,8 +166,8 @@ static int code_setup(code_t *code, int A, int al) {
   cost_table(&code->cons, HPS_M_NODES_FAST, code->cost_fast);
   for (int j = 0; j < code->K; j++) code->info_leaf[j] = code->cons.info_pos[j];
   code->info_leaf[code->K] = code->cons.N;
+  stop_leaves(&code->cons, code->stop_leaf);
   code->stop.count = 0;
-  code->fstop.count = 0;
   return 0;
 }
 
@@ -257,20 +269,19 @@ static void run_pool(chunk_fn function, void *context, long chunks) {
 
 /* FRAME ERROR RUNS */
 
-enum { DEC_B, DEC_A, DEC_AS, DEC_X, DEC_XS, DEC_W, DEC_COUNT };
+enum { DEC_B, DEC_A, DEC_X, DEC_XS, DEC_W, DEC_COUNT };
 #define BIT(k) (1u << (k))
-static const char *decoder_name[DEC_COUNT] = {"float (b)",        "float (a)",
-                                              "float (a) + stop", "bit-exact",
+static const char *decoder_name[DEC_COUNT] = {"float (b)", "float (a)", "bit-exact",
                                               "bit-exact + stop", "bit-exact, clipped I/Q"};
 
+/* cycles counts the fast-node cost model, so it means something for the
+   bit-exact decoders only */
 typedef struct {
   long frames;
   long errors[DEC_COUNT];
   long hits[DEC_COUNT];
   long lost_x;
-  long lost_a;
-  double cycles_base[DEC_COUNT];
-  double cycles_fast[DEC_COUNT];
+  double cycles[DEC_COUNT];
   long ok_x;
   long saturated_ok;
   long best_over;
@@ -311,7 +322,7 @@ static void fer_chunk(void *context, long chunk, rng_t *rng) {
 
   for (long i = first; i < last; i++) {
     if (job->signal) make_signal(code, rng, frame);
-    unsigned want = (job->decoders & (BIT(DEC_B) | BIT(DEC_A) | BIT(DEC_AS)) ? WANT_FLOAT : 0) |
+    unsigned want = (job->decoders & (BIT(DEC_B) | BIT(DEC_A)) ? WANT_FLOAT : 0) |
                     (job->decoders & BIT(DEC_W) ? WANT_WIDE : 0);
     channel(code, job->signal, job->sigma, gain, want, rng, frame);
     int right[DEC_COUNT] = {0};
@@ -319,12 +330,11 @@ static void fer_chunk(void *context, long chunk, rng_t *rng) {
       if (!(job->decoders & (1u << k))) continue;
       int leaves;
       int hit;
-      if (k <= DEC_AS) {
+      if (k <= DEC_A) {
         if (k == DEC_B)
           hps_m_fscl_decode_b(frame->fllr, &code->cons, code->A, fresult);
         else
-          hps_m_fscl_decode_a(frame->fllr, &code->cons, code->A, k == DEC_AS ? &code->fstop : NULL,
-                              fresult);
+          hps_m_fscl_decode_a(frame->fllr, &code->cons, code->A, fresult);
         right[k] = fscl_right(fresult, frame->c, code->K);
         hit = hps_m_fscl_best(fresult, STUDY_RNTI) >= 0;
         leaves = fresult->leaves;
@@ -349,11 +359,9 @@ static void fer_chunk(void *context, long chunk, rng_t *rng) {
       }
       tally->errors[k] += !right[k];
       tally->hits[k] += hit;
-      tally->cycles_base[k] += code->cost_base[leaves];
-      tally->cycles_fast[k] += code->cost_fast[leaves];
+      tally->cycles[k] += code->cost_fast[leaves];
     }
     if (right[DEC_X] && !right[DEC_XS]) tally->lost_x++;
-    if (right[DEC_A] && !right[DEC_AS]) tally->lost_a++;
     tally->frames++;
   }
   free(frame);
@@ -375,11 +383,9 @@ static tally_t fer_run(const code_t *code, double snr, double rms, unsigned deco
     for (int k = 0; k < DEC_COUNT; k++) {
       total.errors[k] += part->errors[k];
       total.hits[k] += part->hits[k];
-      total.cycles_base[k] += part->cycles_base[k];
-      total.cycles_fast[k] += part->cycles_fast[k];
+      total.cycles[k] += part->cycles[k];
     }
     total.lost_x += part->lost_x;
-    total.lost_a += part->lost_a;
     total.ok_x += part->ok_x;
     total.saturated_ok += part->saturated_ok;
     total.best_over += part->best_over;
@@ -484,7 +490,6 @@ typedef struct {
   int signal;
   long frames;
   uint16_t *trace;   /* frames x SIXTEENTHS */
-  double *ftrace;
   uint8_t *right;
   int16_t *leaves;
 } trace_job_t;
@@ -495,30 +500,24 @@ static void trace_chunk(void *context, long chunk, rng_t *rng) {
   frame_t *frame = malloc(sizeof(frame_t));
   hps_m_scl_result_t *result = malloc(sizeof(*result));
   uint16_t trace[HPS_M_K_MAX + 1];
-  double ftrace[HPS_M_K_MAX + 1];
   uint16_t gain = gain_for(job->sigma, NOISE_RMS);
   long first = chunk * CHUNK;
   long last = first + CHUNK < job->frames ? first + CHUNK : job->frames;
 
   for (long i = first; i < last; i++) {
     if (job->signal) make_signal(code, rng, frame);
-    channel(code, job->signal, job->sigma, gain, WANT_FLOAT, rng, frame);
+    channel(code, job->signal, job->sigma, gain, 0, rng, frame);
     if (job->signal) {
       hps_m_scl_trace(frame->llr, &code->cons, code->A, frame->c, trace, NULL);
-      hps_m_fscl_trace(frame->fllr, &code->cons, code->A, frame->c, ftrace, NULL);
       hps_m_scl_decode(frame->llr, &code->cons, code->A, result);
       job->right[i] = (uint8_t)scl_right(result, frame->c, code->K);
       job->leaves[i] = (int16_t)code->cons.N;
     } else {
       hps_m_scl_trace(frame->llr, &code->cons, code->A, NULL, trace, result);
-      hps_m_fscl_trace(frame->fllr, &code->cons, code->A, NULL, ftrace, NULL);
       job->right[i] = 0;
       job->leaves[i] = (int16_t)result->leaves;
     }
-    for (int m = 0; m < SIXTEENTHS; m++) {
-      job->trace[i * SIXTEENTHS + m] = trace[sixteenth_index(code, m)];
-      job->ftrace[i * SIXTEENTHS + m] = ftrace[sixteenth_index(code, m)];
-    }
+    for (int m = 0; m < SIXTEENTHS; m++) job->trace[i * SIXTEENTHS + m] = trace[sixteenth_index(code, m)];
   }
   free(frame);
   free(result);
@@ -530,7 +529,6 @@ static trace_job_t trace_run(const code_t *code, double snr, int signal, long fr
                      signal,
                      frames,
                      malloc(sizeof(uint16_t) * (size_t)frames * SIXTEENTHS),
-                     malloc(sizeof(double) * (size_t)frames * SIXTEENTHS),
                      malloc((size_t)frames),
                      malloc(sizeof(int16_t) * (size_t)frames)};
   run_pool(trace_chunk, &job, (frames + CHUNK - 1) / CHUNK);
@@ -539,7 +537,6 @@ static trace_job_t trace_run(const code_t *code, double snr, int signal, long fr
 
 static void trace_free(trace_job_t *job) {
   free(job->trace);
-  free(job->ftrace);
   free(job->right);
   free(job->leaves);
 }
@@ -547,8 +544,8 @@ static void trace_free(trace_job_t *job) {
 /* THRESHOLD TABLE */
 
 /* A code standing for its (AL, K bin) cell. The tails hold the largest
-   correct-path metrics at every sixteenth, descending: bit-exact over frames
-   the list decodes without the stop, float over all frames. */
+   correct-path metrics at every sixteenth, descending, over the frames the
+   list decodes without the stop. */
 typedef struct {
   code_t code;
   int cell_al;
@@ -556,7 +553,6 @@ typedef struct {
   long signal_frames;
   double fer_x;
   uint16_t tail[SIXTEENTHS][TAIL_KEEP];
-  double ftail[SIXTEENTHS][TAIL_KEEP];
   trace_job_t noise;
 } rep_t;
 
@@ -564,34 +560,22 @@ static int compare_u16_desc(const void *a, const void *b) {
   return (int)*(const uint16_t *)b - (int)*(const uint16_t *)a;
 }
 
-static int compare_double_desc(const void *a, const void *b) {
-  double x = *(const double *)a;
-  double y = *(const double *)b;
-  return (x < y) - (x > y);
-}
-
 static void keep_tails(rep_t *rep, const trace_job_t *job) {
   long frames = job->frames;
-  uint16_t *column = malloc(sizeof(uint16_t) * (size_t)frames);
-  double *fcolumn = malloc(sizeof(double) * (size_t)frames);
+  uint16_t *column = malloc(sizeof(uint16_t) * (size_t)(frames + TAIL_KEEP));
   long right = 0;
   for (long i = 0; i < frames; i++) right += job->right[i];
   for (int m = 0; m < SIXTEENTHS; m++) {
     long count = 0;
-    for (long i = 0; i < frames; i++) {
+    for (long i = 0; i < frames; i++)
       if (job->right[i]) column[count++] = job->trace[i * SIXTEENTHS + m];
-      fcolumn[i] = job->ftrace[i * SIXTEENTHS + m];
-    }
     while (count < TAIL_KEEP) column[count++] = 0;
     qsort(column, (size_t)count, sizeof(uint16_t), compare_u16_desc);
-    qsort(fcolumn, (size_t)frames, sizeof(double), compare_double_desc);
     memcpy(rep->tail[m], column, sizeof(uint16_t) * TAIL_KEEP);
-    memcpy(rep->ftail[m], fcolumn, sizeof(double) * TAIL_KEEP);
   }
   rep->signal_frames = frames;
   rep->fer_x = rate(frames - right, frames);
   free(column);
-  free(fcolumn);
 }
 
 static long allowed_frames(const rep_t *rep, double budget) {
@@ -607,12 +591,9 @@ typedef struct {
 /* Each checkpoint of a cell gets an equal share of the loss budget, and the
    cell takes the largest threshold of its codes. */
 static void cell_thresholds(const rep_t *reps, int rep_count, const points_t *points, int al_code,
-                            int bin, uint16_t *threshold, double *fthreshold) {
+                            int bin, uint16_t *threshold) {
   int found = 0;
-  for (int c = 0; c < points->count; c++) {
-    threshold[c] = 0;
-    fthreshold[c] = 0.0;
-  }
+  for (int c = 0; c < points->count; c++) threshold[c] = 0;
   for (int r = 0; r < rep_count; r++) {
     const rep_t *rep = &reps[r];
     if (rep->cell_al != al_code || rep->cell_bin != bin) continue;
@@ -620,16 +601,11 @@ static void cell_thresholds(const rep_t *reps, int rep_count, const points_t *po
     long allowed = allowed_frames(rep, STOP_BUDGET / points->count);
     for (int c = 0; c < points->count; c++) {
       uint16_t t = rep->tail[points->sixteenths[c]][allowed];
-      double ft = rep->ftail[points->sixteenths[c]][allowed];
       if (t > threshold[c]) threshold[c] = t;
-      if (ft > fthreshold[c]) fthreshold[c] = ft;
     }
   }
   if (!found)
-    for (int c = 0; c < points->count; c++) {
-      threshold[c] = HPS_M_STOP_OFF;
-      fthreshold[c] = HUGE_VAL;
-    }
+    for (int c = 0; c < points->count; c++) threshold[c] = HPS_M_STOP_OFF;
 }
 
 /* Noise-only decode time from free-running traces: the decode ends at the
@@ -644,14 +620,25 @@ static double offline_fraction(const rep_t *rep, const points_t *points, const u
     for (int c = 0; c < points->count; c++) {
       int m = points->sixteenths[c];
       if (noise->trace[i * SIXTEENTHS + m] > threshold[c]) {
-        int stop_leaf = code->info_leaf[sixteenth_index(code, m)];
+        int stop_leaf = code->stop_leaf[sixteenth_index(code, m)];
         if (stop_leaf < leaves) leaves = stop_leaf;
         break;
       }
     }
-    sum += code->cost_base[leaves];
+    sum += code->cost_fast[leaves];
   }
-  return sum / noise->frames / code->cost_base[code->cons.N];
+  return sum / noise->frames / code->cost_fast[code->cons.N];
+}
+
+/* Mean offline noise-only time over the codes, each with its cell's table */
+static double score_points(const rep_t *reps, int rep_count, const points_t *points) {
+  double score = 0.0;
+  for (int r = 0; r < rep_count; r++) {
+    uint16_t threshold[4];
+    cell_thresholds(reps, rep_count, points, reps[r].cell_al, reps[r].cell_bin, threshold);
+    score += offline_fraction(&reps[r], points, threshold);
+  }
+  return score / rep_count;
 }
 
 static double choose_points(const rep_t *reps, int rep_count, int count, points_t *best) {
@@ -662,16 +649,7 @@ static double choose_points(const rep_t *reps, int rep_count, int count, points_
     int c = 0;
     for (int m = 0; m < 16; m++)
       if (mask & (1 << m)) points.sixteenths[c++] = m;
-
-    double score = 0.0;
-    for (int r = 0; r < rep_count; r++) {
-      uint16_t threshold[4];
-      double fthreshold[4];
-      cell_thresholds(reps, rep_count, &points, reps[r].cell_al, reps[r].cell_bin, threshold,
-                      fthreshold);
-      score += offline_fraction(&reps[r], &points, threshold);
-    }
-    score /= rep_count;
+    double score = score_points(reps, rep_count, &points);
     if (score < best_score) {
       best_score = score;
       *best = points;
@@ -680,15 +658,11 @@ static double choose_points(const rep_t *reps, int rep_count, int count, points_
   return best_score;
 }
 
-static void apply_stop(code_t *code, const points_t *points, const uint16_t *threshold,
-                       const double *fthreshold) {
+static void apply_stop(code_t *code, const points_t *points, const uint16_t *threshold) {
   code->stop.count = points->count;
-  code->fstop.count = points->count;
   for (int c = 0; c < points->count; c++) {
     code->stop.after[c] = (uint16_t)sixteenth_index(code, points->sixteenths[c]);
     code->stop.threshold[c] = threshold[c];
-    code->fstop.after[c] = code->stop.after[c];
-    code->fstop.threshold[c] = fthreshold[c];
   }
 }
 
@@ -820,7 +794,7 @@ static void check_clean(void) {
         hps_m_frate_recover(frame->channel, code.gold, &code.cons, frame->fllr);
 
         hps_m_scl_decode(frame->llr, &code.cons, code.A, result);
-        hps_m_fscl_decode_a(frame->fllr, &code.cons, code.A, NULL, fresult_a);
+        hps_m_fscl_decode_a(frame->fllr, &code.cons, code.A, fresult_a);
         hps_m_fscl_decode_b(frame->fllr, &code.cons, code.A, fresult_b);
         wrong += !scl_right(result, frame->c, code.K) + !fscl_right(fresult_a, frame->c, code.K) +
                  !fscl_right(fresult_b, frame->c, code.K);
@@ -869,7 +843,7 @@ static void check_rate0(void) {
       channel(&code, 1, sigma_of(snr[t]), gain_for(sigma_of(snr[t]), NOISE_RMS), WANT_FLOAT, &rng,
               frame);
       hps_m_fscl_decode_b(frame->fllr, &code.cons, code.A, merged);
-      hps_m_fscl_decode(frame->fllr, &code.cons, code.A, HPS_M_NODES_LEAF, 0, NULL, leaf);
+      hps_m_fscl_decode(frame->fllr, &code.cons, code.A, HPS_M_NODES_LEAF, 0, leaf);
       for (int l = 0; l < HPS_M_SCL_LIST; l++) {
         const hps_m_fscl_path_t *x = &merged->path[l];
         const hps_m_fscl_path_t *y = &leaf->path[l];
@@ -926,7 +900,7 @@ static void check_fer(void) {
           rate(below.errors[DEC_B], 1000), rate(below.errors[DEC_X], 1000));
 
     tally_t noise = fer_run(&code, pairs[p].snr, NOISE_RMS, BIT(DEC_XS), 0, 2000);
-    double fraction = noise.cycles_base[DEC_XS] / noise.frames / code.cost_base[code.cons.N];
+    double fraction = noise.cycles[DEC_XS] / noise.frames / code.cost_fast[code.cons.N];
     check(fraction > 0.0 && fraction < 1.0 && noise.hits[DEC_XS] <= 2,
           "(A %d, AL %d) noise only: mean decode time %.3f of a full decode, %ld false hits",
           code.A, code.al, fraction, noise.hits[DEC_XS]);
@@ -1022,8 +996,7 @@ static void study_pairs(code_t *pair_code, const sizes_t *sizes) {
 }
 
 static void print_tables(const points_t *points,
-                         uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS],
-                         double ftable[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS]) {
+                         uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS]) {
   int mismatch = 0;
   for (int c = 0; c < HPS_M_STOP_POINTS; c++)
     if (points->sixteenths[c] != hps_m_stop_sixteenths[c]) mismatch++;
@@ -1032,7 +1005,7 @@ static void print_tables(const points_t *points,
       for (int c = 0; c < HPS_M_STOP_POINTS; c++)
         if (table[a][b][c] != hps_m_stop_reset[a][b][c]) mismatch++;
 
-  printf("Stop table, bit-exact full metric, checkpoints after (K * m) >> 4 information bits, m =");
+  printf("Stop table, bit-exact full metric, checkpoints at information bit (K * m) >> 4, m =");
   for (int c = 0; c < HPS_M_STOP_POINTS; c++) printf(" %d", points->sixteenths[c]);
   printf("\n  K bins: 36..63, 64..95, 96..127, 128..164\n");
   for (int a = 0; a < HPS_M_STOP_AL_CODES; a++) {
@@ -1049,16 +1022,6 @@ static void print_tables(const points_t *points,
     }
     printf("\n");
   }
-  printf("Stop table, float (a) metric\n");
-  for (int a = 0; a < HPS_M_STOP_AL_CODES; a++) {
-    printf("  AL %2d:", al_list[a]);
-    for (int b = 0; b < HPS_M_STOP_K_BINS; b++) {
-      printf("  {");
-      for (int c = 0; c < HPS_M_STOP_POINTS; c++) printf("%s %6.1f", c ? "," : "", ftable[a][b][c]);
-      printf(" }");
-    }
-    printf("\n");
-  }
   if (mismatch)
     printf("Reset table in hps_m_scl.c DIFFERS from this derivation in %d entries\n\n", mismatch);
   else
@@ -1066,38 +1029,32 @@ static void print_tables(const points_t *points,
 }
 
 static void study_noise(rep_t *reps, int rep_count, long frames) {
-  printf("Noise-only decode time as a fraction of a full decode, %ld frames per code\n", frames);
-  printf("  base: Rate-0 nodes and single bits; fast: with Rate-1, REP and SPC nodes\n");
-  printf("  %2s %3s %7s | %4s %4s | %-13s | %-13s | %5s | %-11s\n", "AL", "K", "SNR", "full",
-         "full", "bit-exact+stop", "(a) + stop", "CRC", "first CRC");
-  printf("  %2s %3s %7s | %4s %4s | %6s %6s | %6s %6s | %5s | %5s %5s\n", "", "", "", "base",
-         "fast", "base", "fast", "base", "fast", "base", "base", "fast");
-  double worst[2] = {0.0, 0.0};
-  double mean[2] = {0.0, 0.0};
+  printf("Noise-only decode time over a full decode (fast-node cost model), %ld frames per code\n",
+         frames);
+  printf("  %2s %3s %7s %4s | %6s %6s | %5s\n", "AL", "K", "SNR", "full", "stop", "none",
+         "CRC");
+  double worst = 0.0;
+  double mean = 0.0;
+  double mean_free = 0.0;
   long hits = 0;
   long total = 0;
   for (int r = 0; r < rep_count; r++) {
     code_t *code = &reps[r].code;
-    tally_t t = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS) | BIT(DEC_AS), 0, frames);
-    double full_base = code->cost_base[code->cons.N];
-    double full_fast = code->cost_fast[code->cons.N];
-    double fraction[2] = {t.cycles_base[DEC_XS] / t.frames / full_base,
-                          t.cycles_fast[DEC_XS] / t.frames / full_fast};
-    int leaf = code->info_leaf[first_unmasked_crc(code)];
-    printf("  %2d %3d %7.2f | %4.0f %4.0f | %6.3f %6.3f | %6.3f %6.3f | %5.3f | %5.3f %5.3f\n",
-           code->al, code->K, code->snr, full_base, full_fast, fraction[0], fraction[1],
-           t.cycles_base[DEC_AS] / t.frames / full_base, t.cycles_fast[DEC_AS] / t.frames / full_fast,
-           t.cycles_base[DEC_X] / t.frames / full_base, code->cost_base[leaf] / full_base,
-           code->cost_fast[leaf] / full_fast);
-    for (int k = 0; k < 2; k++) {
-      if (fraction[k] > worst[k]) worst[k] = fraction[k];
-      mean[k] += fraction[k] / rep_count;
-    }
+    tally_t t = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 0, frames);
+    double full = code->cost_fast[code->cons.N];
+    double fraction = t.cycles[DEC_XS] / t.frames / full;
+    double fraction_free = t.cycles[DEC_X] / t.frames / full;
+    int leaf = code->stop_leaf[first_unmasked_crc(code)];
+    printf("  %2d %3d %7.2f %4.0f | %6.3f %6.3f | %5.3f\n", code->al, code->K, code->snr, full,
+           fraction, fraction_free, code->cost_fast[leaf] / full);
+    if (fraction > worst) worst = fraction;
+    mean += fraction / rep_count;
+    mean_free += fraction_free / rep_count;
     hits += t.hits[DEC_XS];
     total += t.frames;
   }
-  printf("  bit-exact + stop: mean %.3f, worst %.3f (base); mean %.3f, worst %.3f (fast)\n", mean[0],
-         worst[0], mean[1], worst[1]);
+  printf("  bit-exact + stop: mean %.3f, worst %.3f; without the stop: mean %.3f\n", mean, worst,
+         mean_free);
   printf("  false hits for the RNTI on noise, bit-exact + stop: %ld of %ld (%.2e)\n  [%.0f s]\n\n",
          hits, total, rate(hits, total), elapsed());
 }
@@ -1106,90 +1063,152 @@ static void study_loss(rep_t *reps, int rep_count, long frames) {
   printf("Signal frames lost to the stop at each code's own FER 1e-2 point, %ld frames per code\n",
          frames);
   long lost = 0;
-  long lost_a = 0;
   long total = 0;
   double worst = 0.0;
   for (int r = 0; r < rep_count; r++) {
     code_t *code = &reps[r].code;
-    tally_t t = fer_run(code, code->snr, NOISE_RMS,
-                        BIT(DEC_X) | BIT(DEC_XS) | BIT(DEC_A) | BIT(DEC_AS), 1, frames);
-    printf("  AL %2d K %3d: bit-exact FER %.4f, lost %3ld | (a) FER %.4f, lost %3ld\n", code->al,
-           code->K, rate(t.errors[DEC_X], t.frames), t.lost_x, rate(t.errors[DEC_A], t.frames),
-           t.lost_a);
+    tally_t t = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 1, frames);
+    printf("  AL %2d K %3d: bit-exact FER %.4f, with the stop %.4f, lost %3ld\n", code->al, code->K,
+           rate(t.errors[DEC_X], t.frames), rate(t.errors[DEC_XS], t.frames), t.lost_x);
     lost += t.lost_x;
-    lost_a += t.lost_a;
     total += t.frames;
     if (rate(t.lost_x, t.frames) > worst) worst = rate(t.lost_x, t.frames);
   }
-  printf("  lost overall: bit-exact %.5f (worst code %.5f), (a) %.5f\n  [%.0f s]\n\n",
-         rate(lost, total), worst, rate(lost_a, total), elapsed());
+  printf("  lost overall %.5f, worst code %.5f\n  [%.0f s]\n\n", rate(lost, total), worst,
+         elapsed());
 }
 
 static void study_pair_runs(code_t *pair_code, const points_t *points,
-                            uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS],
-                            double ftable[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS], long frames) {
+                            uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS], long frames) {
   printf("The two pairs at the FER 1e-2 point of (b), %ld frames, one channel draw for all decoders\n",
          frames);
   for (int p = 0; p < 2; p++) {
     code_t *code = &pair_code[p];
     int al_code = hps_m_stop_al_code(code->al);
     int bin = hps_m_stop_k_bin(code->K);
-    apply_stop(code, points, table[al_code][bin], ftable[al_code][bin]);
-    tally_t t = fer_run(code, code->snr, NOISE_RMS, 0x3Fu, 1, frames);
+    apply_stop(code, points, table[al_code][bin]);
+    tally_t t = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_COUNT) - 1, 1, frames);
     printf("  A %d AL %d at %.2f dB\n", code->A, code->al, code->snr);
     for (int k = 0; k < DEC_COUNT; k++)
-      printf("    %-20s FER %.5f (%ld)\n", decoder_name[k], rate(t.errors[k], t.frames), t.errors[k]);
-    printf("    lost to the stop: bit-exact %ld, (a) %ld\n", t.lost_x, t.lost_a);
+      printf("    %-24s FER %.5f (%ld)\n", decoder_name[k], rate(t.errors[k], t.frames), t.errors[k]);
+    printf("    lost to the stop: %ld\n", t.lost_x);
 
-    tally_t noise = fer_run(code, code->snr, NOISE_RMS,
-                            BIT(DEC_B) | BIT(DEC_X) | BIT(DEC_XS) | BIT(DEC_AS), 0, frames / 5);
-    printf("    noise only, %ld frames: time bit-exact + stop %.3f base %.3f fast, (a) + stop %.3f base %.3f fast\n",
-           noise.frames, noise.cycles_base[DEC_XS] / noise.frames / code->cost_base[code->cons.N],
-           noise.cycles_fast[DEC_XS] / noise.frames / code->cost_fast[code->cons.N],
-           noise.cycles_base[DEC_AS] / noise.frames / code->cost_base[code->cons.N],
-           noise.cycles_fast[DEC_AS] / noise.frames / code->cost_fast[code->cons.N]);
+    tally_t noise = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_B) | BIT(DEC_X) | BIT(DEC_XS), 0,
+                            frames / 5);
+    printf("    noise only, %ld frames: time with the stop %.3f, without %.3f\n", noise.frames,
+           noise.cycles[DEC_XS] / noise.frames / code->cost_fast[code->cons.N],
+           noise.cycles[DEC_X] / noise.frames / code->cost_fast[code->cons.N]);
     printf("    false hits on noise: (b) %ld, bit-exact %ld, bit-exact + stop %ld\n",
            noise.hits[DEC_B], noise.hits[DEC_X], noise.hits[DEC_XS]);
   }
   printf("  [%.0f s]\n\n", elapsed());
 }
 
-/* Thresholds set for an operating point above the accuracy SNR, each pair on
-   its own, with checkpoints chosen again for that point. */
-static void study_offset(const code_t *pair_code, const sizes_t *sizes) {
-  printf("Stop set for a higher operating SNR (pair codes alone, checkpoints chosen per row)\n");
-  printf("  %-16s %5s %-12s %-18s %-12s %-13s %s\n", "code", "dB", "checkpoints", "thresholds",
-         "noise base", "noise fast", "signal FER / lost");
-  for (int p = 0; p < 2; p++) {
-    for (int offset = 0; offset <= 3; offset++) {
-      rep_t *rep = calloc(1, sizeof(rep_t));
+/* The pair codes with traces taken at the accuracy point and 1 to 3 dB above
+   it, for tables set for a higher operating point. The noise-only frames
+   keep the same noise rms in LLR units at every offset. */
+#define OFFSETS 4
+
+static rep_t *offset_reps(const code_t *pair_code, const sizes_t *sizes) {
+  rep_t *reps = calloc(2 * OFFSETS, sizeof(rep_t));
+  for (int p = 0; p < 2; p++)
+    for (int offset = 0; offset < OFFSETS; offset++) {
+      rep_t *rep = &reps[p * OFFSETS + offset];
       rep->code = pair_code[p];
       rep->code.snr = pair_code[p].snr + offset;
       build_rep(rep, sizes->genie_frames, sizes->noise_frames);
-      points_t points;
-      choose_points(rep, 1, HPS_M_STOP_POINTS, &points);
-      uint16_t threshold[4];
-      double fthreshold[4];
-      cell_thresholds(rep, 1, &points, rep->cell_al, rep->cell_bin, threshold, fthreshold);
-      apply_stop(&rep->code, &points, threshold, fthreshold);
-      tally_t noise = fer_run(&rep->code, rep->code.snr, NOISE_RMS, BIT(DEC_XS), 0, sizes->check_frames);
-      tally_t signal = fer_run(&rep->code, rep->code.snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 1,
-                               sizes->check_frames);
-      char name[32];
-      char marks[32];
-      char limits[40];
-      snprintf(name, sizeof(name), "A %d AL %d", rep->code.A, rep->code.al);
-      snprintf(marks, sizeof(marks), "%d %d %d", points.sixteenths[0], points.sixteenths[1],
-               points.sixteenths[2]);
-      snprintf(limits, sizeof(limits), "%u %u %u", threshold[0], threshold[1], threshold[2]);
-      printf("  %-16s %+5.2f %-12s %-18s %-12.3f %-13.3f %.5f / %ld\n", name, rep->code.snr, marks,
-             limits, noise.cycles_base[DEC_XS] / noise.frames / rep->code.cost_base[rep->code.cons.N],
-             noise.cycles_fast[DEC_XS] / noise.frames / rep->code.cost_fast[rep->code.cons.N],
-             rate(signal.errors[DEC_X], signal.frames), signal.lost_x);
-      trace_free(&rep->noise);
-      free(rep);
     }
+  return reps;
+}
+
+static double offset_time(const rep_t *rep, const points_t *points) {
+  uint16_t threshold[4];
+  cell_thresholds(rep, 1, points, rep->cell_al, rep->cell_bin, threshold);
+  return offline_fraction(rep, points, threshold);
+}
+
+/* The checkpoints are sixteenths fixed in the decoder, so one set serves the
+   reset table and every table written later. Among the sets within 0.005 of
+   the best estimate at the accuracy point, we take the one whose worse pair
+   has the shortest noise-only time with tables set 3 dB above the accuracy
+   point. */
+static points_t choose_global(const rep_t *reps, int rep_count, const rep_t *above) {
+  static const int reset_marks[HPS_M_STOP_POINTS] = {7, 12, 14};
+  points_t all[560];
+  double at_point[560];
+  double at_three[560];
+  int count = 0;
+  double best_point = HUGE_VAL;
+  for (int x = 0; x < 16; x++)
+    for (int y = x + 1; y < 16; y++)
+      for (int z = y + 1; z < 16; z++) {
+        points_t *points = &all[count];
+        points->count = HPS_M_STOP_POINTS;
+        points->sixteenths[0] = x;
+        points->sixteenths[1] = y;
+        points->sixteenths[2] = z;
+        at_point[count] = score_points(reps, rep_count, points);
+        at_three[count] = fmax(offset_time(&above[OFFSETS - 1], points),
+                               offset_time(&above[2 * OFFSETS - 1], points));
+        if (at_point[count] < best_point) best_point = at_point[count];
+        count++;
+      }
+  int chosen = -1;
+  int best = -1;
+  int reset = -1;
+  for (int t = 0; t < count; t++) {
+    if (at_point[t] == best_point && best < 0) best = t;
+    if (at_point[t] <= best_point + 0.005 && (chosen < 0 || at_three[t] < at_three[chosen]))
+      chosen = t;
+    if (all[t].sixteenths[0] == reset_marks[0] && all[t].sixteenths[1] == reset_marks[1] &&
+        all[t].sixteenths[2] == reset_marks[2])
+      reset = t;
   }
+  printf("Checkpoint sets, offline noise-only time: mean over all codes at the accuracy point,\n"
+         "then the pairs with tables set for +0 to +3 dB\n");
+  const int rows[3] = {best, chosen, reset};
+  const char *names[3] = {"best at the accuracy point", "chosen", "m 7, 12, 14"};
+  for (int r = 0; r < 3; r++) {
+    int t = rows[r];
+    printf("  %-28s m = %2d %2d %2d: %.3f |", names[r], all[t].sixteenths[0], all[t].sixteenths[1],
+           all[t].sixteenths[2], at_point[t]);
+    for (int i = 0; i < 2 * OFFSETS; i++) printf(" %.3f", offset_time(&above[i], &all[t]));
+    printf("\n");
+  }
+  printf("\n");
+  return all[chosen];
+}
+
+/* Tables set for an operating point above the accuracy SNR with the chosen
+   checkpoints, each pair on its own, checked by decoding at that point and
+   at the accuracy point. */
+static void study_offset(const rep_t *above, const points_t *points, long frames) {
+  printf("Stop set for a higher operating SNR, checkpoints m = %d %d %d, %ld frames per run\n",
+         points->sixteenths[0], points->sixteenths[1], points->sixteenths[2], frames);
+  printf("  %-12s %7s %-16s %-7s %-18s %s\n", "code", "dB", "thresholds", "noise",
+         "FER / lost there", "FER / lost at the accuracy point");
+  for (int p = 0; p < 2; p++)
+    for (int offset = 0; offset < OFFSETS; offset++) {
+      const rep_t *rep = &above[p * OFFSETS + offset];
+      code_t *code = calloc(1, sizeof(code_t));
+      *code = rep->code;
+      uint16_t threshold[4];
+      cell_thresholds(rep, 1, points, rep->cell_al, rep->cell_bin, threshold);
+      apply_stop(code, points, threshold);
+      tally_t noise = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_XS), 0, frames);
+      tally_t signal = fer_run(code, code->snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 1, frames);
+      double accuracy_snr = above[p * OFFSETS].code.snr;
+      tally_t at_point = fer_run(code, accuracy_snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 1, frames);
+      char name[32];
+      char limits[40];
+      snprintf(name, sizeof(name), "A %d AL %d", code->A, code->al);
+      snprintf(limits, sizeof(limits), "%u %u %u", threshold[0], threshold[1], threshold[2]);
+      printf("  %-12s %+7.2f %-16s %-7.3f %.5f / %-8ld %.5f / %ld\n", name, code->snr, limits,
+             noise.cycles[DEC_XS] / noise.frames / code->cost_fast[code->cons.N],
+             rate(signal.errors[DEC_XS], signal.frames), signal.lost_x,
+             rate(at_point.errors[DEC_XS], at_point.frames), at_point.lost_x);
+      free(code);
+    }
   printf("  [%.0f s]\n\n", elapsed());
 }
 
@@ -1219,7 +1238,7 @@ static int compare_u16_asc(const void *a, const void *b) {
 static void study_separation(const code_t *pair_code, long frames) {
   printf("Correct-path metric on signal frames against the list's best metric on noise, %ld frames each\n",
          frames);
-  printf("  (bit-exact full metric after (K * m) >> 4 information bits; signal over the frames the list decodes)\n");
+  printf("  (bit-exact full metric at the node of information bit (K * m) >> 4; signal over the frames the list decodes)\n");
   uint16_t *values = malloc(sizeof(uint16_t) * (size_t)frames);
   uint16_t *noise_values = malloc(sizeof(uint16_t) * (size_t)frames);
   for (int p = 0; p < 2; p++) {
@@ -1228,28 +1247,28 @@ static void study_separation(const code_t *pair_code, long frames) {
     trace_job_t noise = trace_run(code, code->snr, 0, frames);
     printf("  A %d AL %d at %.2f dB, first unmasked CRC bit is information bit %d\n", code->A,
            code->al, code->snr, first_unmasked_crc(code));
-    printf("    %2s %4s | signal %5s %6s | noise %5s %6s %6s | noise above the signal 99.9%%\n", "m",
-           "bit", "mean", "99.9%", "mean", "10%", "50%");
+    printf("    %2s %4s | signal %5s %6s | noise %6s %6s %5s | noise above the signal 99.9%%\n", "m",
+           "bit", "mean", "99.9%", "10%", "50%", "ended");
     for (int m = 0; m <= 16; m += 2) {
       long count = 0;
+      long ended = 0;
       double signal_sum = 0.0;
-      double noise_sum = 0.0;
       for (long i = 0; i < frames; i++) {
         if (signal.right[i]) {
           values[count++] = signal.trace[i * SIXTEENTHS + m];
           signal_sum += signal.trace[i * SIXTEENTHS + m];
         }
         noise_values[i] = noise.trace[i * SIXTEENTHS + m];
-        noise_sum += noise_values[i];
+        ended += noise_values[i] == HPS_M_SCL_FULL_MAX;
       }
       qsort(values, (size_t)count, sizeof(uint16_t), compare_u16_asc);
       qsort(noise_values, (size_t)frames, sizeof(uint16_t), compare_u16_asc);
       uint16_t limit = values[(long)(0.999 * (count - 1))];
       long above = 0;
       for (long i = 0; i < frames; i++) above += noise_values[i] > limit;
-      printf("    %2d %4d | %12.1f %6u | %11.1f %6u %6u | %.3f\n", m, sixteenth_index(code, m),
-             signal_sum / count, limit, noise_sum / frames, noise_values[frames / 10],
-             noise_values[frames / 2], rate(above, frames));
+      printf("    %2d %4d | %12.1f %6u | %12u %6u %5.3f | %.3f\n", m, sixteenth_index(code, m),
+             signal_sum / count, limit, noise_values[frames / 10], noise_values[frames / 2],
+             rate(ended, frames), rate(above, frames));
     }
     trace_free(&signal);
     trace_free(&noise);
@@ -1266,7 +1285,7 @@ static void study_cycles(void) {
     code_setup(&code, K - HPS_M_CRC_LEN, 4);
     printf(" K %3d: %4d/%-4d", K, code.cost_base[code.cons.N], code.cost_fast[code.cons.N]);
   }
-  printf("  (base/fast)\n\n");
+  printf("  (Rate-0 and single bits / with Rate-1, REP and SPC)\n\n");
 }
 
 static int full(const sizes_t *sizes) {
@@ -1305,38 +1324,319 @@ static int full(const sizes_t *sizes) {
   }
   printf("\n");
 
-  points_t points = {0, {0}};
   for (int count = 1; count <= 4; count++) {
     points_t candidate;
     double score = choose_points(reps, rep_count, count, &candidate);
-    printf("Best %d checkpoint(s), offline estimate: m =", count);
+    printf("Best %d checkpoint(s) at the accuracy point, offline estimate: m =", count);
     for (int c = 0; c < count; c++) printf(" %d", candidate.sixteenths[c]);
     printf(", mean noise-only time %.3f\n", score);
-    if (count == HPS_M_STOP_POINTS) points = candidate;
   }
   printf("\n");
 
+  rep_t *above = offset_reps(pair_code, sizes);
+  for (int i = 0; i < 2 * OFFSETS; i++) {
+    above[i].cell_al = hps_m_stop_al_code(above[i].code.al);
+    above[i].cell_bin = hps_m_stop_k_bin(above[i].code.K);
+  }
+  points_t points = choose_global(reps, rep_count, above);
+  printf("  [%.0f s]\n\n", elapsed());
+
   uint16_t table[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
-  double ftable[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
   for (int a = 0; a < HPS_M_STOP_AL_CODES; a++)
     for (int b = 0; b < HPS_M_STOP_K_BINS; b++)
-      cell_thresholds(reps, rep_count, &points, a, b, table[a][b], ftable[a][b]);
-  print_tables(&points, table, ftable);
+      cell_thresholds(reps, rep_count, &points, a, b, table[a][b]);
+  print_tables(&points, table);
   for (int r = 0; r < rep_count; r++)
-    apply_stop(&reps[r].code, &points, table[reps[r].cell_al][reps[r].cell_bin],
-               ftable[reps[r].cell_al][reps[r].cell_bin]);
+    apply_stop(&reps[r].code, &points, table[reps[r].cell_al][reps[r].cell_bin]);
 
   study_noise(reps, rep_count, sizes->check_frames);
   study_loss(reps, rep_count, sizes->check_frames);
-  study_pair_runs(pair_code, &points, table, ftable, sizes->pair_frames);
-  study_offset(pair_code, sizes);
+  study_pair_runs(pair_code, &points, table, sizes->pair_frames);
+  study_offset(above, &points, sizes->check_frames);
   study_saturation(reps, rep_count, sizes->pair_frames / 2);
   study_separation(pair_code, sizes->genie_frames / 2);
   printf("Study done in %.0f s\n", elapsed());
 
+  for (int i = 0; i < 2 * OFFSETS; i++) trace_free(&above[i].noise);
+  free(above);
   for (int r = 0; r < rep_count; r++) trace_free(&reps[r].noise);
   free(reps);
   return 0;
+}
+
+/* OTHER STOP RULES */
+
+/* The metric before every information bit, for rules that place checkpoints
+   anywhere. Signal frames carry the correct path's metric, noise frames the
+   best metric of the free-running list. */
+typedef struct {
+  const code_t *code;
+  double sigma;
+  int signal;
+  long frames;
+  int width;
+  uint16_t *trace;
+  uint8_t *right;
+  int16_t *leaves;
+} full_job_t;
+
+static void full_chunk(void *context, long chunk, rng_t *rng) {
+  full_job_t *job = context;
+  const code_t *code = job->code;
+  frame_t *frame = malloc(sizeof(frame_t));
+  hps_m_scl_result_t *result = malloc(sizeof(*result));
+  uint16_t trace[HPS_M_K_MAX + 1];
+  uint16_t gain = gain_for(job->sigma, NOISE_RMS);
+  long first = chunk * CHUNK;
+  long last = first + CHUNK < job->frames ? first + CHUNK : job->frames;
+
+  for (long i = first; i < last; i++) {
+    if (job->signal) make_signal(code, rng, frame);
+    channel(code, job->signal, job->sigma, gain, 0, rng, frame);
+    if (job->signal) {
+      hps_m_scl_trace(frame->llr, &code->cons, code->A, frame->c, trace, NULL);
+      hps_m_scl_decode(frame->llr, &code->cons, code->A, result);
+      job->right[i] = (uint8_t)scl_right(result, frame->c, code->K);
+      job->leaves[i] = (int16_t)code->cons.N;
+    } else {
+      hps_m_scl_trace(frame->llr, &code->cons, code->A, NULL, trace, result);
+      job->right[i] = 0;
+      job->leaves[i] = (int16_t)result->leaves;
+    }
+    memcpy(&job->trace[i * job->width], trace, sizeof(uint16_t) * (size_t)job->width);
+  }
+  free(frame);
+  free(result);
+}
+
+static full_job_t full_run(const code_t *code, double snr, int signal, long frames) {
+  int width = code->K + 1;
+  full_job_t job = {code,
+                    sigma_of(snr),
+                    signal,
+                    frames,
+                    width,
+                    malloc(sizeof(uint16_t) * (size_t)frames * (size_t)width),
+                    malloc((size_t)frames),
+                    malloc(sizeof(int16_t) * (size_t)frames)};
+  run_pool(full_chunk, &job, (frames + CHUNK - 1) / CHUNK);
+  return job;
+}
+
+static void full_free(full_job_t *job) {
+  free(job->trace);
+  free(job->right);
+  free(job->leaves);
+}
+
+/* One code at one SNR: signal metrics sorted per position over the frames the
+   list decodes, and the noise traces. */
+typedef struct {
+  const code_t *code;
+  int width;
+  long signal_frames;
+  long right;
+  uint16_t *sorted;
+  full_job_t signal;
+  full_job_t noise;
+  int stop_leaf[HPS_M_K_MAX + 1];
+} bench_t;
+
+static void bench_build(bench_t *bench, const code_t *code, double snr, long signal_frames,
+                        long noise_frames) {
+  memset(bench, 0, sizeof(*bench));
+  bench->code = code;
+  bench->width = code->K + 1;
+  bench->signal = full_run(code, snr, 1, signal_frames);
+  bench->noise = full_run(code, snr, 0, noise_frames);
+  bench->signal_frames = signal_frames;
+  for (long i = 0; i < signal_frames; i++) bench->right += bench->signal.right[i];
+  bench->sorted = malloc(sizeof(uint16_t) * (size_t)bench->width * (size_t)(bench->right + 1));
+  for (int j = 0; j < bench->width; j++) {
+    uint16_t *column = &bench->sorted[(size_t)j * (size_t)(bench->right + 1)];
+    long count = 0;
+    for (long i = 0; i < signal_frames; i++)
+      if (bench->signal.right[i]) column[count++] = bench->signal.trace[i * bench->width + j];
+    column[count] = 0;
+    qsort(column, (size_t)count, sizeof(uint16_t), compare_u16_desc);
+  }
+  for (int j = 0; j < bench->width; j++) bench->stop_leaf[j] = code->stop_leaf[j];
+}
+
+static void bench_free(bench_t *bench) {
+  free(bench->sorted);
+  full_free(&bench->signal);
+  full_free(&bench->noise);
+}
+
+static uint16_t bench_threshold(const bench_t *bench, int position, double share) {
+  long allowed = (long)floor(share * bench->signal_frames);
+  if (allowed >= bench->right) return 0;
+  return bench->sorted[(size_t)position * (size_t)(bench->right + 1) + (size_t)allowed];
+}
+
+typedef struct {
+  int count;
+  int position[HPS_M_STOP_POINTS];
+  uint16_t threshold[HPS_M_STOP_POINTS];
+  double time;
+  double lost;
+} rule_t;
+
+static double bench_time(const bench_t *bench, const rule_t *rule) {
+  const code_t *code = bench->code;
+  double sum = 0.0;
+  for (long i = 0; i < bench->noise.frames; i++) {
+    const uint16_t *trace = &bench->noise.trace[i * bench->width];
+    int leaves = bench->noise.leaves[i];
+    for (int c = 0; c < rule->count; c++)
+      if (trace[rule->position[c]] > rule->threshold[c]) {
+        if (bench->stop_leaf[rule->position[c]] < leaves) leaves = bench->stop_leaf[rule->position[c]];
+        break;
+      }
+    sum += code->cost_fast[leaves];
+  }
+  return sum / bench->noise.frames / code->cost_fast[code->cons.N];
+}
+
+static double bench_lost(const bench_t *bench, const rule_t *rule) {
+  long lost = 0;
+  for (long i = 0; i < bench->signal_frames; i++) {
+    if (!bench->signal.right[i]) continue;
+    const uint16_t *trace = &bench->signal.trace[i * bench->width];
+    for (int c = 0; c < rule->count; c++)
+      if (trace[rule->position[c]] > rule->threshold[c]) {
+        lost++;
+        break;
+      }
+  }
+  return rate(lost, bench->signal_frames);
+}
+
+/* Shares of the loss budget per checkpoint, tried for every placement. */
+static const double budget_split[][HPS_M_STOP_POINTS] = {
+    {1.0 / 3, 1.0 / 3, 1.0 / 3}, {0.1, 0.1, 0.8}, {0.1, 0.8, 0.1}, {0.8, 0.1, 0.1},
+    {0.2, 0.3, 0.5},            {0.5, 0.3, 0.2}, {0.0, 0.5, 0.5}, {0.0, 0.0, 1.0}};
+#define SPLITS ((int)(sizeof(budget_split) / sizeof(budget_split[0])))
+
+/* Best three checkpoints among the given positions for one code and budget. */
+static rule_t bench_search(const bench_t *bench, const int *positions, int count, double budget) {
+  rule_t best = {0, {0}, {0}, HUGE_VAL, 0.0};
+  rule_t rule = {HPS_M_STOP_POINTS, {0}, {0}, 0.0, 0.0};
+  for (int x = 0; x < count; x++)
+    for (int y = x + 1; y < count; y++)
+      for (int z = y + 1; z < count; z++) {
+        rule.position[0] = positions[x];
+        rule.position[1] = positions[y];
+        rule.position[2] = positions[z];
+        for (int s = 0; s < SPLITS; s++) {
+          for (int c = 0; c < HPS_M_STOP_POINTS; c++)
+            rule.threshold[c] = bench_threshold(bench, rule.position[c], budget * budget_split[s][c]);
+          rule.time = bench_time(bench, &rule);
+          if (rule.time < best.time) best = rule;
+        }
+      }
+  if (best.count) best.lost = bench_lost(bench, &best);
+  return best;
+}
+
+static rule_t sixteenths_rule(const bench_t *bench, const int *sixteenths, double budget) {
+  rule_t rule = {HPS_M_STOP_POINTS, {0}, {0}, 0.0, 0.0};
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+    rule.position[c] = sixteenth_index(bench->code, sixteenths[c]);
+    rule.threshold[c] = bench_threshold(bench, rule.position[c], budget / HPS_M_STOP_POINTS);
+  }
+  rule.time = bench_time(bench, &rule);
+  rule.lost = bench_lost(bench, &rule);
+  return rule;
+}
+
+/* Decodes fresh frames with the rule to confirm the offline estimate. */
+static void confirm_rule(code_t *code, double snr, const rule_t *rule, long frames, double *time,
+                         double *fer, long *lost) {
+  code->stop.count = rule->count;
+  for (int c = 0; c < rule->count; c++) {
+    code->stop.after[c] = (uint16_t)rule->position[c];
+    code->stop.threshold[c] = rule->threshold[c];
+  }
+  tally_t noise = fer_run(code, snr, NOISE_RMS, BIT(DEC_XS), 0, frames / 5);
+  tally_t signal = fer_run(code, snr, NOISE_RMS, BIT(DEC_X) | BIT(DEC_XS), 1, frames);
+  *time = noise.cycles[DEC_XS] / noise.frames / code->cost_fast[code->cons.N];
+  *fer = rate(signal.errors[DEC_XS], signal.frames);
+  *lost = signal.lost_x;
+}
+
+static void print_rule(const char *name, const code_t *code, const rule_t *rule) {
+  printf("    %-34s j =", name);
+  for (int c = 0; c < rule->count; c++) printf(" %3d", rule->position[c]);
+  printf("  (m ~");
+  for (int c = 0; c < rule->count; c++) printf(" %4.1f", 16.0 * rule->position[c] / code->K);
+  printf(")  thresholds");
+  for (int c = 0; c < rule->count; c++) printf(" %5u", rule->threshold[c]);
+  printf("  time %.3f  lost %.5f\n", rule->time, rule->lost);
+}
+
+static void explore(long signal_frames, long noise_frames, long confirm_frames) {
+  clock_gettime(CLOCK_MONOTONIC, &study_start);
+  printf("Other stop rules at the two pairs: %ld signal frames (correct-path metric), %ld noise\n"
+         "frames (free list), decode time in fast-node cost-model cycles\n\n",
+         signal_frames, noise_frames);
+  int reset_marks[HPS_M_STOP_POINTS];
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) reset_marks[c] = hps_m_stop_sixteenths[c];
+  for (int p = 0; p < 2; p++) {
+    code_t *code = calloc(1, sizeof(code_t));
+    code_setup(code, pairs[p].A, pairs[p].al);
+    bench_t bench;
+    bench_build(&bench, code, pairs[p].snr, signal_frames, noise_frames);
+    double fer_x = rate(signal_frames - bench.right, signal_frames);
+    double margin = 1.1e-2 - fer_x;
+    int crc_after[HPS_M_CRC_UNMASKED];
+    uint8_t pattern[HPS_M_K_MAX];
+    hps_m_crc_il_pattern(code->K, pattern);
+    int crc_count = 0;
+    for (int j = 0; j < code->K; j++)
+      if (pattern[j] >= code->A && pattern[j] < code->A + HPS_M_CRC_UNMASKED) crc_after[crc_count++] = j + 1;
+    int sixteenth_positions[16];
+    for (int m = 0; m < 16; m++) sixteenth_positions[m] = sixteenth_index(code, m);
+    int any_positions[HPS_M_K_MAX];
+    for (int j = 0; j < code->K; j++) any_positions[j] = j;
+    double noise_free = 0.0;
+    for (long i = 0; i < bench.noise.frames; i++) noise_free += code->cost_fast[bench.noise.leaves[i]];
+    noise_free /= bench.noise.frames * (double)code->cost_fast[code->cons.N];
+
+    printf("  A %d AL %d at %.2f dB: bit-exact FER %.5f, margin to 1.1e-2 %.5f, noise time without the stop %.3f\n",
+           code->A, code->al, pairs[p].snr, fer_x, margin, noise_free);
+    printf("    unmasked CRC bits decided before information bits");
+    for (int c = 0; c < crc_count; c++) printf(" %d", crc_after[c]);
+    printf(" of %d\n", code->K);
+
+    /* the study's budget, the margin to the model target and the margin to
+       the RTL target of 1.5e-2 */
+    double budgets[3] = {STOP_BUDGET, margin > STOP_BUDGET ? margin : STOP_BUDGET,
+                         1.5e-2 - fer_x};
+    for (int b = 0; b < 3; b++) {
+      printf("   budget %.5f\n", budgets[b]);
+      rule_t rules[4];
+      rules[0] = sixteenths_rule(&bench, reset_marks, budgets[b]);
+      rules[1] = bench_search(&bench, sixteenth_positions, 16, budgets[b]);
+      rules[2] = bench_search(&bench, crc_after, crc_count, budgets[b]);
+      rules[3] = bench_search(&bench, any_positions, code->K, budgets[b]);
+      static const char *names[4] = {"reset sixteenths, equal shares", "best sixteenths and shares",
+                                     "right after unmasked CRC bits", "anywhere"};
+      for (int r = 0; r < 4; r++) {
+        print_rule(names[r], code, &rules[r]);
+        double time;
+        double fer;
+        long lost;
+        confirm_rule(code, pairs[p].snr, &rules[r], confirm_frames, &time, &fer, &lost);
+        printf("      decoded with the stop: noise time %.3f, FER %.5f, lost %ld of %ld\n", time, fer,
+               lost, confirm_frames);
+      }
+    }
+    bench_free(&bench);
+    free(code);
+    printf("  [%.0f s]\n\n", elapsed());
+  }
 }
 
 int main(void) {
@@ -1348,9 +1648,16 @@ int main(void) {
 
   const char *quick_mode = getenv("STUDY_QUICK");
   if (quick_mode && atoi(quick_mode)) return quick();
-
-  static const sizes_t full_sizes = {100000, 10000, 50000, 4000, 10000};
-  static const sizes_t short_sizes = {4000, 2000, 4000, 500, 1000};
   const char *short_mode = getenv("STUDY_SHORT");
-  return full(short_mode && atoi(short_mode) ? &short_sizes : &full_sizes);
+  int reduced = short_mode && atoi(short_mode);
+  const char *explore_mode = getenv("STUDY_EXPLORE");
+  if (explore_mode && atoi(explore_mode)) {
+    long scale = reduced ? 5 : 1;
+    explore(20000 / scale, 2000 / scale, 10000 / scale);
+    return 0;
+  }
+
+  static const sizes_t full_sizes = {100000, 5000, 25000, 2000, 5000};
+  static const sizes_t short_sizes = {4000, 2000, 4000, 500, 1000};
+  return full(reduced ? &short_sizes : &full_sizes);
 }
