@@ -24,6 +24,7 @@ rtl/common/hps_ram_sp.sv
 rtl/common/hps_ram_tp.sv
 rtl/ctl/hps_regs_bank.sv
 rtl/ctl/hps_regs_stage.sv
+rtl/ctl/hps_regs_stop.sv
 rtl/ctl/hps_regs.sv
 rtl/ctl/hps_slot_queue.sv
 rtl/ctl/hps_slot_merge.sv
@@ -49,6 +50,7 @@ rtl/rx/hps_scl_pe.sv
 rtl/rx/hps_scl_llr.sv
 rtl/rx/hps_scl_ps.sv
 rtl/rx/hps_scl_crc.sv
+rtl/rx/hps_scl_order.sv
 rtl/rx/hps_scl_path.sv
 rtl/rx/hps_scl_result.sv
 rtl/rx/hps_scl.sv

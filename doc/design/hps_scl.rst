@@ -4,7 +4,7 @@ hps_scl
 hps_scl is one SC list decoder core. It decodes a candidate of N = 32 to 512
 with eight paths, each with 32 min-sum f and g elements, following the
 decoder rules of the Coding conventions note bit for bit. The tree is cut into
-Rate-0 nodes and single bits. Every stage below the root has eight physical
+Rate-0, REP, Rate-1 and SPC nodes and single bits. Every stage below the root has eight physical
 LLR arrays and eight partial-sum arrays, and a path reaches its parent's data
 through per-stage pointers, so a split copies pointer rows and never data.
 The core keeps two halves of channel memory, decodes from one while rate
@@ -32,14 +32,16 @@ The core is split into these modules.
    * - ``hps_scl_llr``
      - LLR arrays, read register and path crossbar
    * - ``hps_scl_pe``
-     - 32 f and g elements of one path, lane routing, Rate-0 penalty
+     - 32 f and g elements of one path, lane routing, row sums
    * - ``hps_scl_ps``
      - partial-sum arrays and the combine network
    * - ``hps_scl_path``
-     - metrics, base, pointer rows, decided bits, CRC accumulators,
-       candidates and selection update
+     - metrics, base, pointer rows, node bits, decided bits, candidates,
+       fork engine, checkpoints and selection update
+   * - ``hps_scl_order``
+     - least reliable lanes of one path's node inputs
    * - ``hps_scl_crc``
-     - CRC order of the information bits, syndrome columns, check constant
+     - information order table, node windows, syndrome trees
    * - ``hps_scl_result``
      - result register
    * - ``hps_sort``
@@ -102,7 +104,7 @@ The result register holds the command's entry and generation, per path the
 failed flag, the full metric, the syndrome and the 164 decided bits in CRC
 order (bit p is c_p, bits from K up are zero), and the decode cycle count.
 The full metric is base plus path metric, saturated at 65535. The syndrome of
-a path is its CRC accumulator XOR the check constant. The cycle count runs
+a path comes from its decided bit store (see CRC). The cycle count runs
 from the cycle after the start to the cycle in which the result is complete,
 both included, and does not count time spent waiting for the result register.
 It saturates at 65535.
@@ -111,28 +113,24 @@ Node list
 ---------
 
 At the start the information bitmap and n are latched. In the next cycle the
-classifier builds one flag tree: rate0[s][j] is set when all 2^s leaves of
-node j at stage s are frozen. From the following cycle the list generator
-walks the leaves in order and pushes one node a cycle into a four-entry queue.
-At leaf i the node is the largest Rate-0 subtree that starts at i (stage s at
-most n, i a multiple of 2^s), otherwise a single bit. Each entry carries the
-kind, the stage, the first leaf and a flag for the node that ends at leaf
-N - 1. The first node is at the sequencer three cycles after the start.
-
-The node kinds are an enumeration in ``hps_scl_pkg``. Rate-1, REP and SPC
-nodes are added as further flag trees in the classifier, further kinds in the
-enumeration, and further sinks for the final step of a node (see below). The
-sequencer's descent, combine and selection paths do not change, because a node
-of any kind is entered by the same descent and left by the same combine, which
-takes the node's own partial sums as its input.
+classifier builds four flag trees over the stages: rate0[s][j] when all 2^s
+leaves of node j are frozen, rate1 when all are information, rep when all but
+the last are frozen and spc when all but the first are information. The last
+three are built up to stage 5 only. From the following cycle the list
+generator walks the leaves in order and pushes one node a cycle into a
+four-entry queue. At leaf i the node is the largest subtree that starts at i
+of an allowed kind and size, as in the Coding conventions note, otherwise a
+single bit. Each entry carries the kind, the stage, the first leaf, a flag for
+the node that ends at leaf N - 1, the information index of its first
+information leaf and its number of information bits (0, 1, 2^s or 2^s - 1).
+The first node is at the sequencer three cycles after the start.
 
 Datapath steps
 --------------
 
 A step computes one row of 32 outputs of one stage for all eight paths. Stage
-s has max(1, 2^s / 32) rows, so a stage of 2^s outputs takes
-ceil(2^s / 32) steps. The sequencer issues at most one step a cycle, and a
-step moves through five stages.
+s has max(1, 2^s / 32) rows. The sequencer issues at most one step a cycle,
+and a step moves through these stages.
 
 .. list-table::
    :header-rows: 1
@@ -151,11 +149,17 @@ step moves through five stages.
      - lane routing, f or g, written to the path's own array at stage s, the
        pointer for stage s set to the path itself, and the result registered
    * - output
-     - the result register feeds the next step's bypass, the leaf LLR to the
-       candidates, and the Rate-0 penalty sum of the row, which is registered
+     - the result register feeds the next step's bypass and the node sinks,
+       and the row sums of eight groups of four lanes are registered
+   * - sum
+     - the row sums are completed and registered
    * - penalty
-     - the row's penalty is added to each live path's metric, saturating at
-       1023
+     - a Rate-0 row adds its sum to each live path's metric, saturating at
+       1023, and a REP node offers its candidates
+
+The row sums are the sum of -alpha over alpha < 0 (the Rate-0 penalty and the
+all-zero REP candidate) and the sum of alpha over alpha > 0 (the all-one REP
+candidate), over the node's own lanes.
 
 Stages of 32 outputs and more read rows r and r + rows(s) of the source.
 Smaller stages find both halves of their parent in one row, a_j in lane j and
@@ -173,32 +177,59 @@ Node schedule
 
 The descent of a node at leaf i > 0 starts with g at stage ctz(i), the right
 child below the common ancestor with the previous leaf, and continues with f
-down to the node's stage. The first node starts with f from the root. Its
-final step has the node's sink.
+down to the node's stage. The first node starts with f from the root. The
+final step (every row of a Rate-0 node) has the node's sink, and its output
+cycle is called O below.
 
-- Rate-0 node. The final step's rows add their penalty, the sum of -alpha
-  over the node's inputs with alpha < 0, to every live path. The next node
-  issues two cycles after the node's last row, so that the last penalty
-  reaches the metrics before any later split reads them.
-- Single bit. The leaf LLR is in the result register three cycles after the
-  leaf step issues. In that cycle the candidates go to hps_sort, whose
-  selection comes out three cycles later. The next node issues in that same
-  cycle, six cycles after the leaf step.
+- Rate-0. Each row adds its penalty in the penalty stage. The next node
+  issues three cycles after the last row, so that the last penalty reaches
+  the metrics before any later node offers candidates.
+- Single bit. The leaf LLR is in lane 0 in cycle O, and the candidates go to
+  hps_sort in that cycle. The selection comes out three cycles later. The
+  next node issues one cycle before it.
+- REP. The candidates go to the sorter from the penalty stage, two cycles
+  after O. The next node issues one cycle before the selection.
+- Rate-1 and SPC. The fork engine runs the node, see below. The next node
+  issues in the cycle of the last selection.
 
 A node ends with a combine from its stage up to the next left child, at stage
 t = ctz(i + 2^s) (no combine after the last node). For every path,
 beta_t[j] is R[j mod 2^s] XOR the sum, over the stages s' from s to t - 1
 with bit s' of j clear, of L_s'[j mod 2^s'], where L_s' is the partial sum of
 the left child at stage s', read through the path's pointer, and R is the
-node's own partial sum (zero for Rate-0, the selected bit for a single bit).
-beta_t is written to the path's own array at stage t and the pointer set to
-the path. A Rate-0 node's combine is in the cycle the next node issues. A
-single bit's combine is in the cycle after its selection, because it needs the
-new pointer rows, and the next node's g, which crosses in that same cycle,
-takes its partial sums from the combine network instead of the array.
+node's own partial sum: zero for Rate-0 and the path's 32 node bits
+otherwise. beta_t is written to the path's own array at stage t and the
+pointer set to the path. The combine of a Rate-0, Rate-1 or SPC node is in
+the cycle after the next node issues. The combine of a single bit or a REP
+node is in the cycle after its selection, because it needs the new pointer
+rows, and the next node's g, which crosses in that same cycle, takes its
+partial sums from the combine network instead of the array.
 
-The g step of a node always reads its partial sums from the path's own array,
-because the combine of its left sibling has just written them there.
+Forks
+-----
+
+A Rate-1 or SPC node starts the fork engine in cycle O. Each path's 32 lanes
+go to its own ``hps_scl_order``, which ranks the lanes by (|alpha|, lane),
+lanes outside the node last. It compares every pair of lanes, counts each
+lane's rank and picks the lanes of ranks 0 to 7 with their magnitudes, one
+registered stage each. In cycle O + 3 each path loads its node bits (the hard
+decisions), the eight positions and magnitudes and the penalty of its first
+fork. For SPC the parity of the hard decisions is known there, and an odd
+parity flips bit r_0 and adds |alpha_(r_0)| to the metric.
+
+Fork f offers its candidates in cycle O + 4 + 4 f and takes its selection
+three cycles later. Candidate 2l + 1 adds the path's fork penalty, which is
+registered per path: |alpha_(r_f)| for Rate-1, and for SPC the magnitude of
+r_(f+1) plus or minus that of r_0, as bit r_0 matches its hard decision or
+not. A survivor takes its parent's node bits, flipped at the fork's positions
+when it chose 2l + 1, its parent's order and magnitudes, and the penalty of
+the next fork computed from them.
+
+In the cycle after the last selection the node bits are transformed to the
+node's information bits, u = beta G over 32 lanes, and written into the
+decided bit store (SPC drops u_0). Two cycles later the CRC check of the node
+fails every live path with a nonzero syndrome bit at an unmasked CRC bit of
+the node.
 
 Lazy copy
 ---------
@@ -214,48 +245,70 @@ Path state and selection
 ------------------------
 
 At the start path 0 is live with metric 0 and the base is 0, and paths 1 to 7
-are failed. At a single bit, live path l offers candidate 2l with metric m_l
-and 2l + 1 with ``m_l + |alpha|`` when bit 1 differs from the hard decision, and
-the other way round otherwise. The penalized metric saturates at 1023. At an
-unmasked CRC bit p_i the candidate that differs from the path's own check
-value is not live.
+are failed. Candidates of a single bit, a REP node and a fork are formed as in
+the Coding conventions note, every penalized metric saturating at 1023. At an
+unmasked CRC bit of a single bit or a REP node the candidate that differs from
+the path's check value is not live. The sorter holds at most one set, so
+selections are at least four cycles apart.
 
 When the selection comes out, survivor r takes its parent's pointer rows,
-decided bits and CRC accumulator, writes its bit at the CRC order position
-of the information bit, and takes the selected metric less the metric of
-rank 0. The base adds the metric of rank 0 and saturates at 65535. Ranks
-without a live candidate are marked failed. When no rank is live the
-sequencer stops and the decode completes with every path failed.
+decided bits and fork state, takes the selected metric less the metric of
+rank 0, and for a single bit or a REP node writes its bit into the store and
+sets its node bits to the chosen bit. The base adds the metric of rank 0 and
+saturates at 65535. Ranks without a live candidate are marked failed.
+
+When every path has failed, the decode ends in the cycle this is seen: the
+sequencer stops, the step pipeline, the sorter, the fork engine, the node list
+and the CRC walk are dropped, and the result is complete with every path
+failed.
 
 CRC
 ---
 
-The decided bits are kept in CRC order, and each path keeps a 24-bit CRC
-accumulator beside them. A payload bit a_k that is one adds the column
-S^(A-1-k)(poly) to the accumulator, S being one register shift with a zero
-input, and a CRC bit p_i that is one adds bit 23 - i. The syndrome is the
-accumulator XOR the constant S^A applied to the register after the 24 leading
-ones. The check value of p_i (i < 8) is bit 23 - i of the same sum. The CRC
-interleaver puts every CRC bit after the payload bits it covers, and p_i
-touches no other bit 23 - i', so that bit of the accumulator is final when
-p_i is decided.
+Each path keeps its decided bits in a 164-bit store. Payload bit a_p is held
+at A - 1 - p and CRC bit p_i at 140 + i. With this order the syndrome column
+of every store bit is a constant, S^z(poly) for z < 140 (S being one register
+shift with a zero input) and bit 23 - i for CRC bit p_i. Each syndrome bit is a
+fixed XOR tree over the store, registered after groups of 28 bits. It is
+XORed with the constant S^A applied to the register after the 24 leading ones,
+which a constant table gives by A. The syndrome is valid two cycles after a
+store change. The result register takes the store reversed and shifted into
+CRC order.
 
-At the start ``hps_scl_crc`` registers the 164 flags pattern[m] >= 164 - K of
-the interleaver ROM, then walks the columns eight a cycle into a table of
-140 x 24 bits together with the constant, in ceil(A/8) cycles. An iterator
-then finds the next kept pattern entry, maps it to the position
-pattern[m] - (164 - K) and looks up its column, one stage each, into a
-two-entry queue. A selection pops one entry. The sequencer starts a single bit
-only when the queue holds an entry beyond the one an outstanding selection
-still uses, which also holds the first split until the table is complete.
+At the start ``hps_scl_crc`` walks the 164 entries of the interleaver pattern,
+eight a cycle. Kept entry j (pattern value at or above 164 - K) is
+information bit j, and its CRC position maps to a store bit, so the order
+table holds j at that store bit. The walk takes cycles S + 1 to S + 21 and
+the last writes land at the end of cycle S + 22, so the first node with
+information bits can issue in cycle S + 23.
+
+In the cycle after a node's final step issues, its window is registered: every
+store bit whose table entry falls in the node's information range is marked
+with its offset in the range, and the unmasked CRC bits of the node are
+listed. A single bit or a REP node writes its chosen bit at the marked bit at
+its selection, and a Rate-1 or SPC node writes u at the marked bits after its
+last fork. The check value of p_i at a single bit or a REP node is bit 23 - i
+of the path's syndrome, which is final because every payload bit it covers
+was decided earlier.
+
+Metric stop
+-----------
+
+The command's three checkpoints are latched at the start. In cycle O of
+every node with information bits, checkpoint c fires when j_c lies in the
+node's information range. Every live path whose full metric exceeds a firing
+threshold fails in that cycle, and a single bit's candidates in that cycle
+already leave it out. All earlier penalties, selections and CRC checks have
+landed by cycle O. A threshold of 0xFFFF never fires, since a full metric
+saturates at 65535.
 
 Flush and reset
 ---------------
 
 A kill with ``srch_en`` whose ``srch_slot`` is the slot of the pending or the
 active command drops that command and frees its half. For the active decode
-the sequencer, node list, CRC walk, sorter and step pipeline return to idle in
-that cycle, and no result is produced. A command taken in the kill cycle with
+the sequencer, node list, CRC walk, sorter, fork engine and step pipeline
+return to idle in that cycle, and no result is produced. A command taken in the kill cycle with
 that slot is dropped at once. The result register is not touched, since a
 result already latched is matched to its entry by the generation bit.
 
@@ -288,17 +341,26 @@ All storage is in flops. No array is over 4,096 bits.
    * - pointer rows
      - 2 x 8 x 9 x 3 bits
      -
-   * - decided bits and CRC accumulators
-     - 8 x (164 + 24) bits
+   * - decided bit stores
+     - 8 x 164 bits
      -
-   * - syndrome columns
-     - 140 x 24 bits
-     - 3,360 bits
-   * - node flag tree
-     - 1,023 bits
+   * - information order table and window
+     - 164 x 8 + 164 x 6 + 8 bits
      -
-   * - step registers (read, cross, result)
-     - 8 x (512 + 512 + 256) + 512 bits
+   * - node flag trees
+     - 1,023 + 3 x 63 bits
+     -
+   * - step registers (read, cross, result, row sums)
+     - 8 x (512 + 512 + 256 + 88) + 512 bits
+     -
+   * - lane order (compare, rank, select)
+     - 8 x (496 + 7 x 32 + 5 x 32 + 8 x 12) bits
+     -
+   * - fork state and node bits
+     - 8 x (32 + 8 x 12 + 9) bits
+     -
+   * - syndrome trees
+     - 8 x 6 x 24 bits
      -
    * - result register
      - 1,664 bits
@@ -307,54 +369,105 @@ All storage is in flops. No array is over 4,096 bits.
 Decode cycles
 -------------
 
-The first node reaches the sequencer three cycles after the start and its
-first step issues in the next cycle. A first node that is a single bit also
-waits for the column table. Measured by ``make -C dv/scl cycles`` with
-codewords at N = 512:
+Cycle S is the cycle in which ``start`` is high. The reported count is
+C - S, C being the cycle in which the result is complete. Every figure below
+is fixed by the node list, so a model can predict the count exactly.
+
+A node is entered by its descent and left when the next node issues its first
+step. Let I0 be the cycle of the node's first step and I the cycle of its
+final step (its last row, for a Rate-0 node of several rows).
+
+- The first node issues its first step in cycle S + 3. A node that holds
+  information bits never issues its first step before cycle S + 23, when the
+  information order table is complete.
+- The descent starts at stage n - 1 for the first node and at stage ctz(i)
+  for a node at leaf i > 0, and ends at the node's own stage s. Stage t takes
+  rows(t) = max(1, 2^t / 32) cycles, and a stage above s with more than one
+  row is followed by two idle cycles. Thus
+
+  I = I0 + sum over t = s + 1 .. start stage of (rows(t) + 2 [rows(t) > 1])
+      + rows(s) - 1.
+
+- The next node issues its first step in cycle I + X, or later by the table
+  rule above, and the last node's result is complete in cycle I + Y.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - node
+     - X
+     - Y
+     - forks T
+   * - Rate-0
+     - 3
+     - 7
+     - 0
+   * - single bit
+     - 6
+     - 9
+     - 0
+   * - REP
+     - 8
+     - 11
+     - 0
+   * - Rate-1
+     - 4 T + 7
+     - 4 T + 11
+     - min(7, 2^s)
+   * - SPC
+     - 4 T + 7
+     - 4 T + 11
+     - min(8, 2^s) - 1
+
+A decode ends early in the cycle after the last live path fails. A checkpoint
+fails paths in cycle I + 4 of its node, so an early end there is complete in
+cycle I + 5. The CRC check of a Rate-1 or SPC node fails paths in cycle
+I + 4 T + 10, so an early end there is complete in cycle I + 4 T + 11, as if
+the node were the last.
+
+The worst counts over every A from 12 to 140 at N = 512 with K <= E, measured
+by ``make cycles``, are below. The decode latency target is 1,000 cycles.
 
 .. list-table::
    :header-rows: 1
 
-   * - K
-     - AL 4 (puncturing)
-     - AL 8 and 16 (repetition)
-   * - 36
-     - 410
-     - 410
-   * - 81
-     - 796
-     - 796
-   * - 164
-     - 1,373
-     - 1,400
-
-A single bit costs six cycles from its leaf step to the next node, plus one
-cycle for each step of its descent. Rate-0 nodes and single bits alone do not
-meet the 1,000 cycles of the decode latency target for large K. Rate-1 and SPC
-nodes remove most descents and let a node make its splits on consecutive
-cycles, since the sorter takes a set every cycle.
+   * - AL
+     - worst count
+     - at A
+   * - 4
+     - 798
+     - 140
+   * - 8
+     - 813
+     - 140
+   * - 16
+     - 813
+     - 140
 
 Decisions
 ---------
 
 We settled these points where the contract left them open.
 
-- The syndrome is accumulated bit by bit, so the 24 parity trees over 164
-  bits per path are not needed. The accumulator gives the check value of
-  every unmasked CRC bit and the final syndrome from one 24-bit XOR per
-  decided bit.
+- The decided bits are kept payload-reversed, so the syndrome is a set of
+  constant XOR trees over the store rather than an accumulator. A node
+  decides up to 32 bits at once, and an accumulator would need the column of
+  every one of them in the same cycle.
+- A node's information bits are placed through an order table indexed by
+  store bit, built once per decode, instead of a table indexed by
+  information index. Writing a node then needs one comparison per store bit
+  and no wide read port.
+- Each kind of node has a fixed schedule, and every check lands before the
+  next node can offer candidates. The cycle count is therefore a function of
+  the node list alone.
 - The node list is a four-entry queue filled one node a cycle from the flag
-  tree, not a full list, because the sequencer never needs more than the next
-  node and a full list of up to 512 entries would cost more flops than the
-  flag tree.
+  trees, not a full list, because the sequencer never needs more than the next
+  node.
 - A flushed decode produces no result. The search controller frees the entry
   on the same kill.
 - A decode's half is freed when the decode completes, not when its result is
   latched.
-- Early termination is built but cannot occur in this build. A single bit
-  keeps at least as many live paths as before the split, and an unmasked CRC
-  bit keeps exactly as many, so the list never empties without the metric
-  stop.
 - N = 32 cannot carry K >= 36 bits, so the smallest code a decode meets is
   N = 64. The datapath handles n = 5 like any other n.
 
@@ -373,5 +486,8 @@ decodes and flush the waiting one, flush the active and the pending decode,
 reset in mid-decode with a buffer write in the first cycle after it, and
 measure the cycles above. The bound checker ``hps_scl_chk`` asserts the
 handshakes, the buffer half rules, flush to idle, the step and combine ranges,
-that a selection never meets another path state update, and that full metrics
-never decrease across a selection or a Rate-0 penalty.
+that a selection never meets another path state update, that selections are
+at least four cycles apart, that no selection names a failed parent or keeps
+more survivors than twice the live parents, that a decode with every path
+failed is complete, and that full metrics never decrease across a selection,
+a penalty or a parity correction.

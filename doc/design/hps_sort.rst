@@ -76,7 +76,8 @@ metrics drawn from a narrow range (many ties), the full range and the 1023
 ceiling, and live masks from none to all sixteen, and compares every rank
 with the model's reference selection ``hps_m_sort16``. It also flushes at
 random points. The bound checker ``hps_sort_chk`` asserts the latency of
-three, that no selection appears without a set, that the number of live
+three for every set whose offer cycle and the two cycles after it are free of
+``flush``, that no selection appears without a set, that the number of live
 ranks is min(8, L), that every live rank names a live input with the same
 metric, that ranks are live first and strictly ascending, and that every
 live candidate left out ranks behind the last survivor.

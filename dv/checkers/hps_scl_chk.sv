@@ -107,9 +107,23 @@ module hps_scl_chk
       sel_valid |-> !step_compute.valid && !combine.valid
       && !(step_penalty.valid && step_penalty.sink == SinkRate0));
 
+  // ONE SET IN THE SORTER AT A TIME
+  // Candidates are formed from path state that must already hold the previous
+  // selection, so selections are at least four cycles apart.
+  a_selection_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |=> !sel_valid [* 3]);
+
+  // EARLY END
+  a_dead_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_valid && !active_held && !start && !$past(
+      start
+  ) && &failed && !flush |-> complete);
+
   // METRICS NEVER DECREASE
   // Each survivor's full metric after a selection is compared with its
-  // parent's before it, and each live path's metric across a Rate-0 penalty.
+  // parent's before it. Between selections a live path's metric only grows,
+  // by a Rate-0 penalty or an SPC parity correction, and the base is fixed.
   logic [ListSize-1:0][PmBaseW-1:0] full;
   logic [ListSize-1:0][PmBaseW-1:0] full_before;
   logic [ListSize-1:0][PathW-1:0] parent_before;
@@ -131,10 +145,37 @@ module hps_scl_chk
     for (int rank = 0; rank < ListSize; rank++) parent_before[rank] <= sel_index[rank][CandW-1:1];
   end
 
+  a_base_between :
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_valid && !start |=> $stable(base));
+
+  // A FAILED PATH IS NEVER SELECTED
+  // Two cycles before the selection the failed flags already hold every
+  // failure of the offer cycle, checkpoints included.
+  logic [ListSize-1:0] failed_1;
+  logic [ListSize-1:0] failed_2;
+
+  always_ff @(posedge clk) begin
+    failed_1 <= failed;
+    failed_2 <= failed_1;
+  end
+
+  a_survivors :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $countones(
+      sel_live
+  ) <= 2 * $countones(
+      ~failed_2
+  ));
+
   for (genvar path = 0; path < ListSize; path++) begin : g_path
     a_survivor_metric :
     assert property (@(posedge clk) disable iff (!rst_n)
         selected && live_before[path] |-> full[path] >= full_before[parent_before[path]]);
+
+    a_metric_between :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !sel_valid && !start && !failed[path] |=> metric[path] >= $past(
+        metric[path]
+    ));
 
     a_penalty_metric :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,6 +183,10 @@ module hps_scl_chk
         |=> metric[path] >= $past(
         metric[path]
     ));
+
+    a_parent_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel_valid && sel_live[path] |-> !failed_2[sel_index[path][CandW-1:1]]);
   end
 
   a_normalized :

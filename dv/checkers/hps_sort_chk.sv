@@ -42,8 +42,12 @@ module hps_sort_chk
   end
 
   // HANDSHAKE AND LATENCY
+  // The flush is part of the sequence, not a disable condition, because a
+  // flush in the offer cycle drops the set and simulators read a disable
+  // condition at different points of the clock edge.
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid |-> ##Latency out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !flush ##1 !flush [* Latency - 1] |=> out_valid);
 
   a_no_spurious :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, Latency));

@@ -584,7 +584,10 @@ static int node_next(const hps_m_node_t *node) {
   }
 }
 
-static int node_last(const hps_m_node_t *node) { return node_next(node) + 4; }
+static int node_last(const hps_m_node_t *node) {
+  int split_end = node->type == HPS_M_NODE_BIT || node->type == HPS_M_NODE_REP;
+  return node_next(node) + (split_end ? 3 : 4);
+}
 
 /* Cycle of the node's final step, given the cycle of its first step */
 static int node_final(int n, const hps_m_node_t *node, int issue) {

@@ -73,17 +73,28 @@ module hps_scl
   node_t node_head;
   logic node_valid;
   logic node_pop;
-  info_bit_t info;
-  logic [1:0] info_count;
-  logic [CrcW-1:0] crc_const;
+  node_t node_out;
+  logic table_ready;
+  window_t window;
   logic split_done;
-  logic all_failed;
+  logic dead;
+  logic drop;
+  logic seq_running;
+  logic [ListSize-1:0] failed;
+  store_t [ListSize-1:0] store;
+  logic store_change;
+  logic [ListSize-1:0][CrcW-1:0] syndrome;
+  logic crc_settling;
+
+  // Every path failed: the decode ends at once and the pipelines are dropped.
+  assign dead = seq_running && &failed;
+  assign drop = flush || dead;
 
   hps_scl_nodes u_nodes (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (start),
-      .flush     (flush),
+      .flush     (drop),
       .info      (start_cmd.cons.info),
       .n_log2    (start_cmd.cons.n_log2),
       .pop       (node_pop),
@@ -91,32 +102,18 @@ module hps_scl
       .head_valid(node_valid)
   );
 
-  hps_scl_crc u_crc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (start),
-      .flush    (flush),
-      .a        (start_cmd.a),
-      .k        (start_cmd.a + KW'(CrcW)),
-      .pop      (split_done),
-      .head     (info),
-      .filled   (info_count),
-      .crc_const(crc_const)
-  );
-
   // SEQUENCER AND STEP PIPELINE
   // A step is read in stage 1, crossed to the paths in stage 2, and computed
-  // and stored in stage 3. Stage 4 holds the result register and stage 5 adds
-  // the Rate-0 penalty.
+  // and stored in stage 3. Stage 4 holds the result register and the first
+  // half of the row sums, stage 5 the row sums, and stage 6 adds the Rate-0
+  // penalty or offers the REP candidates.
   logic [NLog2W-1:0] n_log2;
   step_t step_read;
   step_t step_cross;
   step_t step_compute;
   step_t step_output;
-  // Each stage reads only the step fields it needs.
-  /* verilator lint_off UNUSEDSIGNAL */
+  step_t step_sum;
   step_t step_penalty;
-  /* verilator lint_on UNUSEDSIGNAL */
   combine_t combine;
   logic seq_done;
 
@@ -125,31 +122,52 @@ module hps_scl
   end
 
   hps_scl_seq u_seq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (start),
-      .flush     (flush),
-      .n_log2    (n_log2),
-      .node_head (node_head),
-      .node_valid(node_valid),
-      .node_pop  (node_pop),
-      .info_count(info_count),
-      .split_done(split_done),
-      .all_failed(all_failed),
-      .step      (step_read),
-      .combine   (combine),
-      .done      (seq_done)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .flush      (flush),
+      .n_log2     (n_log2),
+      .node_head  (node_head),
+      .node_valid (node_valid),
+      .node_pop   (node_pop),
+      .table_ready(table_ready),
+      .split_done (split_done),
+      .dead       (dead),
+      .step       (step_read),
+      .node_out   (node_out),
+      .combine    (combine),
+      .done       (seq_done),
+      .running    (seq_running)
+  );
+
+  hps_scl_crc u_crc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .flush       (drop),
+      .a           (start_cmd.a),
+      .k           (start_cmd.a + KW'(CrcW)),
+      .table_ready (table_ready),
+      .window_load (step_read.valid && step_read.sink != SinkStore),
+      .node        (node_out),
+      .window      (window),
+      .store       (store),
+      .store_change(store_change),
+      .syndrome    (syndrome),
+      .settling    (crc_settling)
   );
 
   always_ff @(posedge clk) begin
     step_cross   <= step_read;
     step_compute <= step_cross;
     step_output  <= step_compute;
-    step_penalty <= step_output;
-    if (!rst_n || flush) begin
+    step_sum     <= step_output;
+    step_penalty <= step_sum;
+    if (!rst_n || drop) begin
       step_cross.valid   <= 1'b0;
       step_compute.valid <= 1'b0;
       step_output.valid  <= 1'b0;
+      step_sum.valid     <= 1'b0;
       step_penalty.valid <= 1'b0;
     end
   end
@@ -162,8 +180,8 @@ module hps_scl
   llr_row_t [ListSize-1:0] pe_result;
   llr_row_t [ListSize-1:0] pe_result_q;
   ps_row_t [ListSize-1:0] beta_q;
-  logic [ListSize-1:0][PenaltyW-1:0] penalty_q;
-  logic [ListSize-1:0][LlrW-1:0] alpha;
+  logic [ListSize-1:0][PenaltyW-1:0] zero_sum;
+  logic [ListSize-1:0][PenaltyW-1:0] one_sum;
 
   hps_scl_llr u_llr (
       .clk        (clk),
@@ -185,21 +203,26 @@ module hps_scl
         .clk         (clk),
         .step_compute(step_compute),
         .step_output (step_output),
+        .step_sum    (step_sum),
         .operand_a   (operand_a[path]),
         .operand_b   (operand_b[path]),
         .beta        (beta_q[path]),
         .result      (pe_result[path]),
         .result_q    (pe_result_q[path]),
-        .penalty_q   (penalty_q[path])
+        .zero_sum_q  (zero_sum[path]),
+        .one_sum_q   (one_sum[path])
     );
-    assign alpha[path] = pe_result_q[path][0];
   end
 
   // PARTIAL SUMS
-  logic [ListSize-1:0][BetaW-1:0] node_beta;
-  logic [ListSize-1:0][BetaW-1:0] combine_beta;
+  logic [ListSize-1:0][LaneNum-1:0] node_bits;
+  logic [ListSize-1:0][  BetaW-1:0] combine_beta;
 
-  assign combine_beta = combine.leaf_bit ? node_beta : '0;
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      combine_beta[path] = combine.decided ? BetaW'(node_bits[path]) : '0;
+    end
+  end
 
   hps_scl_ps u_ps (
       .clk       (clk),
@@ -218,26 +241,33 @@ module hps_scl
   logic [ListSize-1:0] sel_live;
   logic [ListSize-1:0][CandW-1:0] sel_index;
   logic [ListSize-1:0][PmW-1:0] sel_metric;
-  logic [ListSize-1:0] failed;
   logic [ListSize-1:0][PmW-1:0] metric;
   logic [PmBaseW-1:0] base;
-  logic [ListSize-1:0][KMax-1:0] bits;
-  logic [ListSize-1:0][CrcW-1:0] acc;
+  logic fork_busy;
+  stop_cfg_t stop_cfg;
+
+  always_ff @(posedge clk) begin
+    if (start) stop_cfg <= start_cmd.stop;
+  end
 
   hps_scl_path u_path (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
+      .drop         (drop),
+      .stop_cfg     (stop_cfg),
       .llr_own_valid(step_compute.valid),
       .llr_own_stage(step_compute.stage),
       .ps_own_valid (combine.valid),
       .ps_own_stage (combine.high),
-      .penalty_valid(step_penalty.valid && step_penalty.sink == SinkRate0),
-      .penalty      (penalty_q),
-      .leaf_valid   (step_output.valid && step_output.sink == SinkLeaf),
-      .alpha        (alpha),
-      .info         (info),
-      .crc_const    (crc_const),
+      .step_output  (step_output),
+      .step_penalty (step_penalty),
+      .node         (node_out),
+      .alpha        (pe_result_q),
+      .zero_sum     (zero_sum),
+      .one_sum      (one_sum),
+      .window       (window),
+      .syndrome     (syndrome),
       .cand_valid   (cand_valid),
       .cand_live    (cand_live),
       .cand_metric  (cand_metric),
@@ -246,21 +276,21 @@ module hps_scl
       .sel_index    (sel_index),
       .sel_metric   (sel_metric),
       .split_done   (split_done),
-      .all_failed   (all_failed),
+      .fork_busy    (fork_busy),
       .llr_ptr      (llr_ptr),
       .ps_ptr       (ps_ptr),
       .failed       (failed),
       .metric       (metric),
       .base         (base),
-      .bits         (bits),
-      .acc          (acc),
-      .node_beta    (node_beta)
+      .store        (store),
+      .store_change (store_change),
+      .node_bits    (node_bits)
   );
 
   hps_sort u_sort (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (flush || start),
+      .flush     (drop || start),
       .in_valid  (cand_valid),
       .in_live   (cand_live),
       .in_metric (cand_metric),
@@ -271,14 +301,25 @@ module hps_scl
   );
 
   // COMPLETION
+  // A normal end waits for the last penalty, selection, fork check and
+  // syndrome. An early end is complete in the cycle it is seen.
   logic pipe_busy;
 
   assign pipe_busy = step_read.valid || step_cross.valid || step_compute.valid
-                     || step_output.valid || step_penalty.valid || combine.valid;
-  assign complete = seq_done && !pipe_busy;
+                     || step_output.valid || step_sum.valid || step_penalty.valid
+                     || combine.valid || fork_busy || crc_settling;
+  assign complete = (seq_done && !pipe_busy) || dead;
 
   // RESULT
+  // Payload bit a_p is kept at A - 1 - p and CRC bit p_i at CrcBase + i, so the
+  // result takes the payload reversed and shifted down and the CRC bits
+  // shifted up to A.
   core_result_t latch_data;
+  logic [AW-1:0] a_q;
+
+  always_ff @(posedge clk) begin
+    if (start) a_q <= start_cmd.a;
+  end
 
   always_comb begin
     latch_data.entry = latch_entry;
@@ -287,10 +328,20 @@ module hps_scl
     latch_data.cycles = latch_cycles;
     for (int path = 0; path < ListSize; path++) begin
       logic [PmBaseW:0] full_metric;
+      logic [ KMax-1:0] reversed;
+      logic [ KMax-1:0] payload;
+      logic [ KMax-1:0] crc_bits;
       full_metric = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
       latch_data.metric[path] = full_metric[PmBaseW] ? '1 : full_metric[PmBaseW-1:0];
-      latch_data.syndrome[path] = acc[path] ^ crc_const;
-      latch_data.bits[path] = bits[path];
+      latch_data.syndrome[path] = syndrome[path];
+      reversed = '0;
+      for (int z = 0; z < CrcBase; z++) reversed[CrcBase-1-z] = store[path][z];
+      payload = reversed >> (KW'(CrcBase) - KW'(a_q));
+      for (int position = 0; position < KMax; position++) begin
+        if (position >= int'(a_q)) payload[position] = 1'b0;
+      end
+      crc_bits = KMax'(store[path][StoreW-1:CrcBase]) << a_q;
+      latch_data.bits[path] = payload | crc_bits;
     end
   end
 

@@ -1,213 +1,184 @@
-// CRC support of a decode: interleaver order, syndrome columns and the check constant.
+// CRC support of a decode: information order table, node windows and syndromes.
 module hps_scl_crc
   import hps_pkg::*;
   import hps_rom_pkg::*;
   import hps_scl_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 start,
-    input  logic                 flush,
-    input  logic      [  AW-1:0] a,
-    input  logic      [  KW-1:0] k,
-    input  logic                 pop,
-    output info_bit_t            head,
-    output logic      [     1:0] filled,
-    output logic      [CrcW-1:0] crc_const
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic                             flush,
+    input  logic    [      AW-1:0]           a,
+    input  logic    [      KW-1:0]           k,
+    output logic                             table_ready,
+    // NODE WINDOW
+    input  logic                             window_load,
+    // The window needs only the node's information range.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  node_t                            node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output window_t                          window,
+    // SYNDROMES
+    input  store_t  [ListSize-1:0]           store,
+    input  logic                             store_change,
+    output logic    [ListSize-1:0][CrcW-1:0] syndrome,
+    output logic                             settling
 );
 
   localparam int unsigned WalkLanes = 8;
-  localparam int unsigned WalkCycles = (AMax + WalkLanes - 1) / WalkLanes;
+  localparam int unsigned WalkCycles = (KMaxIl + WalkLanes - 1) / WalkLanes;
   localparam int unsigned WalkCountW = $clog2(WalkCycles + 1);
-  localparam int unsigned Depth = 2;
-  localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned IndexW = $clog2(Depth);
+  localparam int unsigned LaneCountW = $clog2(WalkLanes + 1);
+  localparam int unsigned TreeGroups = 5;
+  localparam int unsigned TreeGroupW = (AMax + TreeGroups - 1) / TreeGroups;
 
-  typedef enum logic [1:0] {
-    WalkIdle,
-    WalkKeep,
-    WalkRun,
-    WalkDone
-  } walk_state_e;
-
-  walk_state_e walk_state;
-  logic [AW-1:0] a_q;
-  logic [KW-1:0] offset_q;  // 164 - K
-  logic [WalkCountW-1:0] walk_count;
-  logic [CrcW-1:0] column_state;
-  logic [CrcW-1:0] const_state;
-  logic [CrcW-1:0] column_table[AMax];
-  logic [KMaxIl-1:0] keep;
-
-  // COLUMN WALK
-  // Payload bit a_k changes the remainder by S^(A-1-k)(poly), S being one
-  // shift with a zero input, so the table holds S^t(poly) at t. The constant
-  // is S^A applied to the register after the 24 ones.
-  logic [WalkLanes:0][CrcW-1:0] column_chain;
-  logic [WalkLanes:0][CrcW-1:0] const_chain;
-  logic walk_last;
-
-  assign column_chain[0] = column_state;
-  assign const_chain[0]  = const_state;
-
-  for (genvar lane = 0; lane < WalkLanes; lane++) begin : g_walk
-    logic active;
-    assign active = int'(walk_count) * WalkLanes + lane < int'(a_q);
-    assign column_chain[lane+1] = crc_zero_step(column_chain[lane]);
-    assign const_chain[lane+1] = active ? crc_zero_step(const_chain[lane]) : const_chain[lane];
-  end
-
-  assign walk_last = (int'(walk_count) + 1) * WalkLanes >= int'(a_q);
-
-  // Pattern entries kept for K
-  logic [KMaxIl-1:0] keep_next;
-
-  always_comb begin
-    for (int entry = 0; entry < KMaxIl; entry++) begin
-      keep_next[entry] = KW'(CRC_IL_PATTERN[entry]) >= offset_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      walk_state <= WalkIdle;
-    end else if (start) begin
-      walk_state <= WalkKeep;
-    end else begin
-      case (walk_state)
-        WalkKeep: walk_state <= WalkRun;
-        WalkRun:  if (walk_last) walk_state <= WalkDone;
-        default:  ;
-      endcase
-    end
-  end
+  logic [  AW-1:0] a_q;
+  logic [  KW-1:0] offset_q;  // 164 - K
+  logic [CrcW-1:0] crc_const;
 
   always_ff @(posedge clk) begin
     if (start) begin
       a_q <= a;
       offset_q <= KW'(KMaxIl) - k;
+      crc_const <= StartConstants[a];
+    end
+  end
+
+  // ORDER WALK
+  // Pattern entries are walked eight a cycle. Kept entry number j is
+  // information bit j, and its CRC position p maps to a store bit z, so the
+  // table holds j at z.
+  logic walking;
+  logic [WalkCountW-1:0] walk_count;
+  logic [KW-1:0] kept_count;
+  logic [WalkLanes-1:0] lane_keep;
+  logic [WalkLanes-1:0][KW-1:0] lane_store;
+  logic [WalkLanes-1:0][KW-1:0] lane_index;
+  logic [LaneCountW-1:0] lane_total;
+
+  always_comb begin
+    logic [LaneCountW-1:0] prefix;
+    prefix = '0;
+    for (int lane = 0; lane < WalkLanes; lane++) begin
+      int entry;
+      logic [KW-1:0] pattern;
+      logic [KW-1:0] position;
+      entry = int'(walk_count) * WalkLanes + lane;
+      pattern = (entry < KMaxIl) ? KW'(CRC_IL_PATTERN[entry]) : '0;
+      position = pattern - offset_q;
+      lane_keep[lane] = entry < KMaxIl && pattern >= offset_q;
+      lane_store[lane] = (position < KW'(a_q)) ? KW'(a_q) - KW'(1) - position
+                                                : position - KW'(a_q) + KW'(CrcBase);
+      lane_index[lane] = kept_count + KW'(prefix);
+      prefix = prefix + LaneCountW'(lane_keep[lane]);
+    end
+    lane_total = prefix;
+  end
+
+  logic write_valid;
+  logic write_last;
+  logic [WalkLanes-1:0] write_keep;
+  logic [WalkLanes-1:0][KW-1:0] write_store;
+  logic [WalkLanes-1:0][KW-1:0] write_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      walking <= start;
       walk_count <= '0;
-      column_state <= CrcPoly;
-      const_state <= crc_of_ones();
-    end else if (walk_state == WalkKeep) begin
-      keep <= keep_next;
-    end else if (walk_state == WalkRun) begin
-      for (int lane = 0; lane < WalkLanes; lane++) begin
-        if (int'(walk_count) * WalkLanes + lane < AMax) begin
-          column_table[int'(walk_count)*WalkLanes+lane] <= column_chain[lane];
+      kept_count <= '0;
+      write_valid <= 1'b0;
+      write_last <= 1'b0;
+      table_ready <= 1'b0;
+    end else begin
+      write_valid <= walking;
+      write_last  <= walking && int'(walk_count) == WalkCycles - 1;
+      if (walking) begin
+        walk_count <= walk_count + 1'b1;
+        kept_count <= kept_count + KW'(lane_total);
+        if (int'(walk_count) == WalkCycles - 1) walking <= 1'b0;
+      end
+      if (write_last) table_ready <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_keep  <= lane_keep;
+    write_store <= lane_store;
+    write_index <= lane_index;
+  end
+
+  logic [KW-1:0] order_table[StoreW];
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      for (int z = 0; z < StoreW; z++) begin
+        for (int lane = 0; lane < WalkLanes; lane++) begin
+          if (write_keep[lane] && write_store[lane] == KW'(z)) order_table[z] <= write_index[lane];
         end
       end
-      column_state <= column_chain[WalkLanes];
-      const_state  <= const_chain[WalkLanes];
-      walk_count   <= walk_count + 1'b1;
     end
   end
 
-  assign crc_const = const_state;
-
-  // ORDER ITERATOR
-  // Finds the next kept pattern entry, maps it to its CRC order position and
-  // looks up its column, one pipeline stage each.
-  logic [PatternW-1:0] cursor;
-  logic exhausted;
-  logic find_valid;
-  logic [PatternW-1:0] find_entry;
-  logic map_valid;
-  logic [KW-1:0] map_pos;
-  logic [CountW-1:0] count;
-  logic issue;
-  logic found;
-  logic [PatternW-1:0] found_entry;
-
-  always_comb begin
-    found = 1'b0;
-    found_entry = '0;
-    for (int entry = KMaxIl - 1; entry >= 0; entry--) begin
-      if (keep[entry] && PatternW'(entry) >= cursor) begin
-        found = 1'b1;
-        found_entry = PatternW'(entry);
+  // NODE WINDOW
+  // Loaded one cycle after the node's final step issues. Store bits above A
+  // in the payload part are never written, so they are kept out.
+  always_ff @(posedge clk) begin
+    if (window_load) begin
+      for (int z = 0; z < StoreW; z++) begin
+        logic [KW-1:0] distance;
+        logic used;
+        distance = order_table[z] - node.first_info;
+        used = z >= CrcBase || KW'(z) < KW'(a_q);
+        window.hit[z] <= used && distance < KW'(node.info_count);
+        window.offset[z] <= distance[LaneLog2-1:0];
+      end
+      for (int index = 0; index < CrcUnmasked; index++) begin
+        logic [KW-1:0] distance;
+        distance = order_table[CrcBase+index] - node.first_info;
+        window.unmasked[index] <= distance < KW'(node.info_count);
       end
     end
-    issue = walk_state == WalkDone && !exhausted
-            && int'(count) + int'(find_valid) + int'(map_valid) < Depth;
   end
+
+  // SYNDROME TREES
+  // The payload columns are constants, so each syndrome bit is a fixed XOR
+  // tree, split in two cycles.
+  logic [ListSize-1:0][TreeGroups-1:0][CrcW-1:0] partial;
+  logic [ListSize-1:0][CrcW-1:0] crc_part;
+  logic pending;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      cursor <= '0;
-      exhausted <= 1'b0;
-      find_valid <= 1'b0;
-      map_valid <= 1'b0;
-    end else begin
-      find_valid <= issue && found;
-      if (issue) begin
-        if (found) cursor <= found_entry + 1'b1;
-        else exhausted <= 1'b1;
+    for (int path = 0; path < ListSize; path++) begin
+      for (int group = 0; group < TreeGroups; group++) begin
+        logic [CrcW-1:0] sum;
+        sum = '0;
+        for (int member = 0; member < TreeGroupW; member++) begin
+          int z;
+          z = group * TreeGroupW + member;
+          if (z < AMax && store[path][z]) sum = sum ^ PayloadColumns[z];
+        end
+        partial[path][group] <= sum;
       end
-      map_valid <= find_valid;
+      for (int index = 0; index < CrcW; index++) begin
+        crc_part[path][CrcW-1-index] <= store[path][CrcBase+index];
+      end
     end
   end
-
-  logic [KW-1:0] pattern_value;
 
   always_comb begin
-    pattern_value = '0;
-    for (int entry = 0; entry < KMaxIl; entry++) begin
-      if (find_entry == PatternW'(entry)) pattern_value = KW'(CRC_IL_PATTERN[entry]);
+    for (int path = 0; path < ListSize; path++) begin
+      logic [CrcW-1:0] sum;
+      sum = crc_part[path] ^ crc_const;
+      for (int group = 0; group < TreeGroups; group++) sum = sum ^ partial[path][group];
+      syndrome[path] = sum;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) find_entry <= found_entry;
-    if (find_valid) map_pos <= pattern_value - offset_q;
+    if (!rst_n) pending <= 1'b0;
+    else pending <= store_change;
   end
 
-  info_bit_t mapped;
-  logic [KW-1:0] crc_bit;
-  logic [AW-1:0] table_index;
-
-  always_comb begin
-    crc_bit = map_pos - KW'(a_q);
-    table_index = a_q - AW'(1) - AW'(map_pos);
-    mapped.pos = map_pos;
-    mapped.unmasked = map_pos >= KW'(a_q) && crc_bit < KW'(CrcUnmasked);
-    mapped.index = crc_bit[CrcIndexW-1:0];
-    if (map_pos < KW'(a_q)) begin
-      mapped.column = '0;
-      for (int entry = 0; entry < AMax; entry++) begin
-        if (table_index == AW'(entry)) mapped.column = column_table[entry];
-      end
-    end else begin
-      mapped.column = CrcW'(1) << (CrcW - 1 - int'(crc_bit[$clog2(CrcW)-1:0]));
-    end
-  end
-
-  // QUEUE
-  info_bit_t queue[Depth];
-  logic take;
-  logic [IndexW-1:0] write_index;
-
-  assign take = pop && count != '0;
-  assign write_index = IndexW'(count - CountW'(take));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      count <= '0;
-    end else begin
-      count <= count + CountW'(map_valid) - CountW'(take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      queue[0] <= queue[1];
-    end
-    if (map_valid) begin
-      queue[write_index] <= mapped;
-    end
-  end
-
-  assign head   = queue[0];
-  assign filled = count;
+  assign settling = store_change || pending;
 
 endmodule

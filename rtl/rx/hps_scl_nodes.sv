@@ -32,44 +32,91 @@ module hps_scl_nodes
   logic [LeafW-1:0] size;  // N
 
   // CLASSIFIER
-  // rate0[s][j] is set when every leaf of node j at stage s is frozen. Later
-  // node types add their own flag trees here.
-  logic [LevelNum-1:0][NMax-1:0] rate0_tree;
-  logic [LevelNum-1:0][NMax-1:0] rate0;
+  // Flag trees by stage: rate0 all frozen, rate1 all information, rep all
+  // frozen but the last leaf, spc all information but the first.
+  localparam int unsigned FastLevels = LaneLog2 + 1;  // fast nodes are at most 32 leaves
+
+  logic [  LevelNum-1:0][NMax-1:0] rate0_tree;
+  logic [FastLevels-1:0][NMax-1:0] rate1_tree;
+  logic [FastLevels-1:0][NMax-1:0] rep_tree;
+  logic [FastLevels-1:0][NMax-1:0] spc_tree;
+  logic [  LevelNum-1:0][NMax-1:0] rate0;
+  logic [FastLevels-1:0][NMax-1:0] rate1;
+  logic [FastLevels-1:0][NMax-1:0] rep;
+  logic [FastLevels-1:0][NMax-1:0] spc;
 
   always_comb begin
     rate0_tree = '0;
+    rate1_tree = '0;
+    rep_tree = '0;
+    spc_tree = '0;
     rate0_tree[0] = ~info_q;
+    rate1_tree[0] = info_q;
+    rep_tree[0] = info_q;
+    spc_tree[0] = ~info_q;
     for (int level = 1; level < LevelNum; level++) begin
       for (int index = 0; index < (NMax >> level); index++) begin
         rate0_tree[level][index] = rate0_tree[level-1][2*index] & rate0_tree[level-1][2*index+1];
+        if (level < FastLevels) begin
+          rate1_tree[level][index] = rate1_tree[level-1][2*index] & rate1_tree[level-1][2*index+1];
+          rep_tree[level][index]   = rate0_tree[level-1][2*index] & rep_tree[level-1][2*index+1];
+          spc_tree[level][index]   = spc_tree[level-1][2*index] & rate1_tree[level-1][2*index+1];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == ListClassify) rate0 <= rate0_tree;
+    if (state == ListClassify) begin
+      rate0 <= rate0_tree;
+      rate1 <= rate1_tree;
+      rep   <= rep_tree;
+      spc   <= spc_tree;
+    end
   end
 
   // NEXT NODE
-  // The node at the current leaf is the largest all-frozen subtree that starts
-  // there, otherwise a single bit.
+  // The largest subtree at the current leaf of an allowed kind and size wins.
   node_t node;
   logic [LeafW-1:0] node_size;
+  logic [KW-1:0] info_index;
 
   always_comb begin
-    node.kind  = NodeBit;
+    node.kind = NodeBit;
     node.stage = '0;
+    node.info_count = InfoCountW'(1);
     for (int level = 0; level < LevelNum; level++) begin
-      if (level <= int'(n_q) && (int'(leaf) % (1 << level)) == 0
-          && rate0[level][leaf[NAddrW-1:0]>>level]) begin
-        node.kind  = NodeRate0;
+      logic aligned;
+      logic [NAddrW-1:0] index;
+      aligned = level <= int'(n_q) && (int'(leaf) % (1 << level)) == 0;
+      index   = leaf[NAddrW-1:0] >> level;
+      if (aligned && rate0[level][index]) begin
+        node.kind = NodeRate0;
         node.stage = StageW'(level);
+        node.info_count = '0;
+      end
+      if (level >= 1 && level < FastLevels) begin
+        if (aligned && rep[level][index]) begin
+          node.kind = NodeRep;
+          node.stage = StageW'(level);
+          node.info_count = InfoCountW'(1);
+        end
+        if (aligned && rate1[level][index]) begin
+          node.kind = NodeRate1;
+          node.stage = StageW'(level);
+          node.info_count = InfoCountW'(1 << level);
+        end
+        if (level >= 2 && aligned && spc[level][index]) begin
+          node.kind = NodeSpc;
+          node.stage = StageW'(level);
+          node.info_count = InfoCountW'((1 << level) - 1);
+        end
       end
     end
     node_size = LeafW'(1) << node.stage;
     node.leaf = leaf[NAddrW-1:0];
     node.last = leaf + node_size == size;
+    node.first_info = info_index;
   end
 
   // LIST
@@ -82,10 +129,14 @@ module hps_scl_nodes
   assign write_index = count[IndexW-1:0] - IndexW'(pop);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    // A decode can start in the cycle the previous one ends with every path
+    // failed, which drops the list, so the start comes first.
+    if (!rst_n) begin
       state <= ListIdle;
     end else if (start) begin
       state <= ListClassify;
+    end else if (flush) begin
+      state <= ListIdle;
     end else if (state == ListClassify) begin
       state <= ListRun;
     end
@@ -97,8 +148,10 @@ module hps_scl_nodes
       n_q <= n_log2;
       size <= LeafW'(1) << n_log2;
       leaf <= '0;
+      info_index <= '0;
     end else if (push) begin
       leaf <= leaf + node_size;
+      info_index <= info_index + KW'(node.info_count);
     end
   end
 

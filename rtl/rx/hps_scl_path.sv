@@ -1,4 +1,4 @@
-// Path state of the list: metrics, pointer rows, decided bits and CRC accumulators.
+// Path state of the list: metrics, pointer rows, node bits, decided bits and forks.
 module hps_scl_path
   import hps_pkg::*;
   import hps_scl_pkg::*;
@@ -6,19 +6,26 @@ module hps_scl_path
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   start,
+    input  logic                                   drop,
+    input  stop_cfg_t                              stop_cfg,
     // OWN ARRAY WRITES
     input  logic                                   llr_own_valid,
     input  logic      [  StageW-1:0]               llr_own_stage,
     input  logic                                   ps_own_valid,
     input  logic      [  StageW-1:0]               ps_own_stage,
-    // RATE-0 PENALTY
-    input  logic                                   penalty_valid,
-    input  logic      [ListSize-1:0][PenaltyW-1:0] penalty,
-    // SPLIT
-    input  logic                                   leaf_valid,
-    input  logic      [ListSize-1:0][    LlrW-1:0] alpha,
-    input  info_bit_t                              info,
-    input  logic      [    CrcW-1:0]               crc_const,
+    // NODE INPUTS, of which the sinks read only the fields they need
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                                  step_output,
+    input  step_t                                  step_penalty,
+    input  node_t                                  node,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  llr_row_t  [ListSize-1:0]               alpha,
+    input  logic      [ListSize-1:0][PenaltyW-1:0] zero_sum,
+    input  logic      [ListSize-1:0][PenaltyW-1:0] one_sum,
+    // CRC
+    input  window_t                                window,
+    input  logic      [ListSize-1:0][    CrcW-1:0] syndrome,
+    // SORTER
     output logic                                   cand_valid,
     output logic      [ CandNum-1:0]               cand_live,
     output logic      [ CandNum-1:0][     PmW-1:0] cand_metric,
@@ -27,20 +34,21 @@ module hps_scl_path
     input  logic      [ListSize-1:0][   CandW-1:0] sel_index,
     input  logic      [ListSize-1:0][     PmW-1:0] sel_metric,
     output logic                                   split_done,
-    output logic                                   all_failed,
+    output logic                                   fork_busy,
     // STATE
     output ptr_row_t  [ListSize-1:0]               llr_ptr,
     output ptr_row_t  [ListSize-1:0]               ps_ptr,
     output logic      [ListSize-1:0]               failed,
     output logic      [ListSize-1:0][     PmW-1:0] metric,
     output logic      [ PmBaseW-1:0]               base,
-    output logic      [ListSize-1:0][    KMax-1:0] bits,
-    output logic      [ListSize-1:0][    CrcW-1:0] acc,
-    output logic      [ListSize-1:0][   BetaW-1:0] node_beta
+    output store_t    [ListSize-1:0]               store,
+    output logic                                   store_change,
+    output logic      [ListSize-1:0][ LaneNum-1:0] node_bits
 );
 
   localparam logic [PmW-1:0] PmMax = '1;
   localparam logic [PmBaseW-1:0] BaseMax = '1;
+  localparam int unsigned SortLatency = 3;
 
   function automatic ptr_row_t own_row(input logic [PathW-1:0] path);
     ptr_row_t row;
@@ -48,32 +56,256 @@ module hps_scl_path
     return row;
   endfunction
 
-  // CANDIDATES
-  // A path offers 2l for bit 0 and 2l + 1 for bit 1. At an unmasked CRC bit
-  // only the candidate that matches the path's own check value is live.
-  logic [ListSize-1:0] check_value;
+  function automatic logic [PmW-1:0] add_saturate(input logic [PmW-1:0] value,
+                                                  input logic [PenaltyW-1:0] penalty);
+    logic [PmW+PenaltyW-1:0] sum;
+    sum = (PmW + PenaltyW)'(value) + (PmW + PenaltyW)'(penalty);
+    return (sum > (PmW + PenaltyW)'(PmMax)) ? PmMax : sum[PmW-1:0];
+  endfunction
+
+  function automatic logic [LaneNum-1:0] polar_transform(input logic [LaneNum-1:0] beta);
+    logic [LaneNum-1:0] value;
+    value = beta;
+    for (int level = 0; level < LaneLog2; level++) begin
+      for (int lane = 0; lane < LaneNum; lane++) begin
+        if (((lane >> level) & 1) == 0) value[lane] = value[lane] ^ value[lane+(1<<level)];
+      end
+    end
+    return value;
+  endfunction
+
+  // FULL METRICS AND CHECKPOINTS
+  // A checkpoint is taken when the node's final step output is ready, which is
+  // after every earlier node has settled.
+  logic [ListSize-1:0][PmBaseW-1:0] full;
+  logic node_output;
+  logic [ListSize-1:0] stop_fail;
+
+  assign node_output = step_output.valid && step_output.sink != SinkStore
+                       && step_output.sink != SinkRate0;
 
   always_comb begin
+    logic [StopPoints-1:0] fire;
+    for (int point = 0; point < StopPoints; point++) begin
+      logic [KW-1:0] distance;
+      distance = stop_cfg.index[point] - node.first_info;
+      fire[point] = node_output && distance < KW'(node.info_count);
+    end
     for (int path = 0; path < ListSize; path++) begin
-      logic [LlrW-1:0] magnitude;
-      logic [PmW:0] penalized;
-      logic [PmW-1:0] penalized_sat;
-      logic hard;
-
-      check_value[path] = acc[path][CrcW-1-int'(info.index)] ^ crc_const[CrcW-1-int'(info.index)];
-      hard = alpha[path][LlrW-1];
-      magnitude = hard ? -alpha[path] : alpha[path];
-      penalized = {1'b0, metric[path]} + (PmW + 1)'(magnitude);
-      penalized_sat = penalized[PmW] ? PmMax : penalized[PmW-1:0];
-
-      cand_metric[2*path] = hard ? penalized_sat : metric[path];
-      cand_metric[2*path+1] = hard ? metric[path] : penalized_sat;
-      cand_live[2*path] = !failed[path] && !(info.unmasked && check_value[path]);
-      cand_live[2*path+1] = !failed[path] && !(info.unmasked && !check_value[path]);
+      logic [PmBaseW:0] sum;
+      sum = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
+      full[path] = sum[PmBaseW] ? BaseMax : sum[PmBaseW-1:0];
+      stop_fail[path] = 1'b0;
+      for (int point = 0; point < StopPoints; point++) begin
+        if (fire[point] && full[path] > stop_cfg.threshold[point]) stop_fail[path] = 1'b1;
+      end
+      stop_fail[path] = stop_fail[path] && !failed[path];
     end
   end
 
-  assign cand_valid = leaf_valid;
+  // CRC CHECK VALUES
+  // At an unmasked CRC bit p_i the path's check value is bit 23 - i of its
+  // syndrome so far. After a Rate-1 or SPC node the same bits must be zero.
+  logic forced;
+  logic [ListSize-1:0] check_value;
+  logic [ListSize-1:0] check_fail;
+  logic [CrcUnmasked-1:0] check_mask;
+
+  always_comb begin
+    forced = |window.unmasked;
+    for (int path = 0; path < ListSize; path++) begin
+      check_value[path] = 1'b0;
+      check_fail[path]  = 1'b0;
+      for (int index = 0; index < CrcUnmasked; index++) begin
+        if (window.unmasked[index] && syndrome[path][CrcW-1-index]) check_value[path] = 1'b1;
+        if (check_mask[index] && syndrome[path][CrcW-1-index]) check_fail[path] = 1'b1;
+      end
+    end
+  end
+
+  // FORK ENGINE
+  // The order of a Rate-1 or SPC node is ready three cycles after its final
+  // step output. Each fork offers candidates and takes its selection three
+  // cycles later, so forks are four cycles apart. After the last fork the
+  // decided bits are written, and the CRC check fails paths two cycles later.
+  typedef enum logic [2:0] {
+    ForkIdle,
+    ForkSort,
+    ForkLoad,
+    ForkOffer,
+    ForkWait,
+    ForkWrite,
+    ForkSettle,
+    ForkCheck
+  } fork_state_e;
+
+  fork_state_e fork_state;
+  logic [1:0] fork_timer;
+  logic [ForkW-1:0] fork_index;  // fork number
+  logic [ForkW-1:0] fork_last;
+  logic fork_spc;
+
+  logic fork_start;
+  logic [ListSize-1:0][LaneNum-1:0] order_hard;
+  logic [ListSize-1:0] order_parity;
+  logic [ListSize-1:0][ForkNum-1:0][LaneLog2-1:0] order_position;
+  logic [ListSize-1:0][ForkNum-1:0][MagW-1:0] order_magnitude;
+
+  assign fork_start = step_output.valid && step_output.sink == SinkFork;
+
+  for (genvar path = 0; path < ListSize; path++) begin : g_order
+    hps_scl_order u_order (
+        .clk      (clk),
+        .in_valid (fork_start),
+        .alpha    (alpha[path]),
+        .stage    (step_output.stage),
+        .hard     (order_hard[path]),
+        .parity   (order_parity[path]),
+        .position (order_position[path]),
+        .magnitude(order_magnitude[path])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || start) begin
+      fork_state <= ForkIdle;
+    end else begin
+      case (fork_state)
+        ForkIdle: if (fork_start) fork_state <= ForkSort;
+        ForkSort: if (fork_timer == 2'd1) fork_state <= ForkLoad;
+        ForkLoad: fork_state <= ForkOffer;
+        ForkOffer: fork_state <= ForkWait;
+        ForkWait: begin
+          if (sel_valid) fork_state <= (fork_index == fork_last) ? ForkWrite : ForkOffer;
+        end
+        ForkWrite: fork_state <= ForkSettle;
+        ForkSettle: fork_state <= ForkCheck;
+        default: fork_state <= ForkIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fork_state == ForkIdle) begin
+      fork_timer <= '0;
+      fork_index <= '0;
+      fork_spc   <= node.kind == NodeSpc;
+      if (node.kind == NodeSpc) begin
+        fork_last <= (node.stage >= StageW'(3)) ? ForkW'(6) : ForkW'((1 << node.stage) - 2);
+      end else begin
+        fork_last <= (node.stage >= StageW'(3)) ? ForkW'(6) : ForkW'((1 << node.stage) - 1);
+      end
+    end else begin
+      fork_timer <= fork_timer + 2'd1;
+      if (fork_state == ForkWait && sel_valid) fork_index <= fork_index + 1'b1;
+    end
+    if (fork_state == ForkWrite) check_mask <= window.unmasked;
+  end
+
+  assign fork_busy = fork_state != ForkIdle;
+
+  // Path state of the current fork node
+  logic [ListSize-1:0][ForkNum-1:0][LaneLog2-1:0] position;
+  logic [ListSize-1:0][ForkNum-1:0][MagW-1:0] magnitude;
+  logic [ListSize-1:0] flipped;  // bit r_0 differs from its hard decision
+  logic [ListSize-1:0][ForkPenaltyW-1:0] fork_penalty;
+
+  function automatic logic [ForkPenaltyW-1:0] spc_penalty(
+      input logic [MagW-1:0] current, input logic [MagW-1:0] least, input logic flip);
+    return flip ? ForkPenaltyW'(current) - ForkPenaltyW'(least)
+                : ForkPenaltyW'(current) + ForkPenaltyW'(least);
+  endfunction
+
+  // Per path, the flip mask of the current fork and the penalty of the next
+  // fork for either choice, formed before the selection arrives
+  logic [ForkW-1:0] order_index;
+  logic [ListSize-1:0][LaneNum-1:0] flip_mask;
+  logic [ListSize-1:0][ForkPenaltyW-1:0] penalty_keep;
+  logic [ListSize-1:0][ForkPenaltyW-1:0] penalty_flip;
+
+  always_comb begin
+    order_index = fork_index + ForkW'(fork_spc);
+    for (int path = 0; path < ListSize; path++) begin
+      logic [MagW-1:0] next_magnitude;
+      flip_mask[path] = LaneNum'(1) << position[path][order_index];
+      if (fork_spc) flip_mask[path] = flip_mask[path] | (LaneNum'(1) << position[path][0]);
+      next_magnitude = magnitude[path][order_index+ForkW'(1)];
+      if (fork_spc) begin
+        penalty_keep[path] = spc_penalty(next_magnitude, magnitude[path][0], flipped[path]);
+        penalty_flip[path] = spc_penalty(next_magnitude, magnitude[path][0], !flipped[path]);
+      end else begin
+        penalty_keep[path] = ForkPenaltyW'(next_magnitude);
+        penalty_flip[path] = ForkPenaltyW'(next_magnitude);
+      end
+    end
+  end
+
+  // POST-NODE WRITE
+  logic [ListSize-1:0][LaneNum-1:0] info_bits;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      info_bits[path] = polar_transform(node_bits[path]);
+      if (fork_spc) info_bits[path] = info_bits[path] >> 1;
+    end
+  end
+
+  // CANDIDATES
+  // A single bit offers at its final step output, a REP node two cycles later
+  // from the row sums, and a fork from the path state.
+  logic leaf_offer;
+  logic rep_offer;
+  logic fork_offer;
+
+  assign leaf_offer = step_output.valid && step_output.sink == SinkLeaf;
+  assign rep_offer  = step_penalty.valid && step_penalty.sink == SinkRep;
+  assign fork_offer = fork_state == ForkOffer;
+  assign cand_valid = leaf_offer || rep_offer || fork_offer;
+
+  // Candidates of any kind are offered, as seen by the testbench's metric trace
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic leaf_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign leaf_valid = cand_valid;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      logic [LlrW-1:0] leaf_llr;
+      logic [PenaltyW-1:0] zero_penalty;
+      logic [PenaltyW-1:0] one_penalty;
+      logic live;
+      leaf_llr = alpha[path][0];
+      zero_penalty = '0;
+      one_penalty = '0;
+      live = !failed[path];
+      if (fork_offer) begin
+        one_penalty = PenaltyW'(fork_penalty[path]);
+      end else if (rep_offer) begin
+        zero_penalty = zero_sum[path];
+        one_penalty  = one_sum[path];
+      end else begin
+        if (leaf_llr[LlrW-1]) zero_penalty = PenaltyW'(MagW'(-leaf_llr));
+        else one_penalty = PenaltyW'(leaf_llr[MagW-1:0]);
+        live = live && !stop_fail[path];
+      end
+      cand_metric[2*path]   = add_saturate(metric[path], zero_penalty);
+      cand_metric[2*path+1] = add_saturate(metric[path], one_penalty);
+      cand_live[2*path]     = live && !(forced && !fork_offer && check_value[path]);
+      cand_live[2*path+1]   = live && !(forced && !fork_offer && !check_value[path]);
+    end
+  end
+
+  // Kind of each selection in the sorter
+  logic [SortLatency-1:0] fork_pipe;
+  logic sel_fork;
+
+  always_ff @(posedge clk) begin
+    fork_pipe <= {fork_pipe[SortLatency-2:0], fork_offer};
+  end
+
+  assign sel_fork   = fork_pipe[SortLatency-1];
+  assign split_done = sel_valid && !sel_fork;
 
   // SELECTION
   logic [ListSize-1:0][PathW-1:0] parent;
@@ -90,10 +322,15 @@ module hps_scl_path
     base_sum   = {1'b0, base} + (PmBaseW + 1)'(metric_min);
   end
 
-  assign split_done = sel_valid;
-  assign all_failed = sel_valid && !sel_live[0];
-
   // CONTROL STATE
+  logic rate0_penalty;
+  logic fork_load;
+  logic fork_check;
+
+  assign rate0_penalty = step_penalty.valid && step_penalty.sink == SinkRate0;
+  assign fork_load = fork_state == ForkLoad;
+  assign fork_check = fork_state == ForkCheck;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       failed <= '1;
@@ -121,33 +358,65 @@ module hps_scl_path
       base <= base_sum[PmBaseW] ? BaseMax : base_sum[PmBaseW-1:0];
     end else begin
       for (int path = 0; path < ListSize; path++) begin
+        logic parity_odd;
         if (llr_own_valid) llr_ptr[path][llr_own_stage] <= PathW'(path);
         if (ps_own_valid) ps_ptr[path][ps_own_stage] <= PathW'(path);
-        if (penalty_valid && !failed[path]) begin
-          logic [PmW+PenaltyW-1:0] sum;
-          sum = (PmW + PenaltyW)'(metric[path]) + (PmW + PenaltyW)'(penalty[path]);
-          metric[path] <= (sum > (PmW + PenaltyW)'(PmMax)) ? PmMax : sum[PmW-1:0];
+        if (rate0_penalty && !failed[path]) begin
+          metric[path] <= add_saturate(metric[path], zero_sum[path]);
+        end
+        parity_odd = fork_spc && order_parity[path];
+        if (fork_load && parity_odd && !failed[path]) begin
+          metric[path] <= add_saturate(metric[path], PenaltyW'(order_magnitude[path][0]));
+        end
+        if (stop_fail[path]) failed[path] <= 1'b1;
+        if (fork_check && check_fail[path]) failed[path] <= 1'b1;
+      end
+    end
+  end
+
+  // NODE BITS, FORK STATE AND DECIDED BITS
+  always_ff @(posedge clk) begin
+    if (start) begin
+      store <= '0;
+    end else if (sel_valid) begin
+      for (int rank = 0; rank < ListSize; rank++) begin
+        logic [PathW-1:0] from;
+        logic flip;
+        from = parent[rank];
+        store[rank] <= sel_fork ? store[from]
+                                : (store[from] & ~window.hit) | (window.hit & {StoreW{choice[rank]}});
+        if (sel_fork) begin
+          flip = flipped[from] ^ (fork_spc && choice[rank]);
+          node_bits[rank] <= node_bits[from] ^ (choice[rank] ? flip_mask[from] : '0);
+          flipped[rank] <= flip;
+          position[rank] <= position[from];
+          magnitude[rank] <= magnitude[from];
+          fork_penalty[rank] <= choice[rank] ? penalty_flip[from] : penalty_keep[from];
+        end else begin
+          node_bits[rank] <= {LaneNum{choice[rank]}};
+        end
+      end
+    end else if (fork_load) begin
+      for (int path = 0; path < ListSize; path++) begin
+        logic odd;
+        odd = fork_spc && order_parity[path];
+        node_bits[path] <= order_hard[path] ^ (odd ? LaneNum'(1) << order_position[path][0] : '0);
+        flipped[path] <= odd;
+        position[path] <= order_position[path];
+        magnitude[path] <= order_magnitude[path];
+        fork_penalty[path] <= fork_spc ? spc_penalty(
+            order_magnitude[path][1], order_magnitude[path][0], odd
+        ) : ForkPenaltyW'(order_magnitude[path][0]);
+      end
+    end else if (fork_state == ForkWrite) begin
+      for (int path = 0; path < ListSize; path++) begin
+        for (int z = 0; z < StoreW; z++) begin
+          if (window.hit[z]) store[path][z] <= info_bits[path][window.offset[z]];
         end
       end
     end
   end
 
-  // DECIDED BITS AND CRC ACCUMULATORS
-  always_ff @(posedge clk) begin
-    if (start) begin
-      bits <= '0;
-      acc <= '0;
-      node_beta <= '0;
-    end else if (sel_valid) begin
-      for (int rank = 0; rank < ListSize; rank++) begin
-        logic [KMax-1:0] updated;
-        updated = bits[parent[rank]];
-        updated[info.pos] = choice[rank];
-        bits[rank] <= updated;
-        acc[rank] <= acc[parent[rank]] ^ (choice[rank] ? info.column : '0);
-        node_beta[rank] <= BetaW'(choice[rank]);
-      end
-    end
-  end
+  assign store_change = sel_valid || fork_state == ForkWrite;
 
 endmodule

@@ -8,13 +8,15 @@ module hps_scl_pe
     /* verilator lint_off UNUSEDSIGNAL */
     input  step_t                   step_compute,
     input  step_t                   step_output,
+    input  step_t                   step_sum,
     /* verilator lint_on UNUSEDSIGNAL */
     input  llr_row_t                operand_a,
     input  llr_row_t                operand_b,
     input  ps_row_t                 beta,
     output llr_row_t                result,
     output llr_row_t                result_q,
-    output logic     [PenaltyW-1:0] penalty_q
+    output logic     [PenaltyW-1:0] zero_sum_q,
+    output logic     [PenaltyW-1:0] one_sum_q
 );
 
   localparam logic signed [LlrW:0] LlrMax = (LlrW + 1)'(2 ** (LlrW - 1) - 1);
@@ -78,24 +80,61 @@ module hps_scl_pe
     end
   end
 
-  // RATE-0 PENALTY OF ONE ROW
-  logic [PenaltyW-1:0] penalty;
+  // ROW SUMS
+  // zero_sum is the sum of -alpha over alpha < 0, the Rate-0 penalty and the
+  // all-zero REP candidate. one_sum is the sum of alpha over alpha > 0. Both
+  // take two cycles, groups of four lanes first.
+  localparam int unsigned GroupLanes = LaneNum / GroupNum;
+
+  logic [GroupNum-1:0][GroupW-1:0] zero_group;
+  logic [GroupNum-1:0][GroupW-1:0] one_group;
+  logic [GroupNum-1:0][GroupW-1:0] zero_group_q;
+  logic [GroupNum-1:0][GroupW-1:0] one_group_q;
 
   always_comb begin
-    penalty = '0;
-    for (int lane = 0; lane < LaneNum; lane++) begin
-      logic [LlrW-1:0] magnitude;
-      magnitude = -result_q[lane];
-      if (result_q[lane][LlrW-1] && (step_output.stage >= StageW'(LaneLog2)
-                                     || lane < (1 << step_output.stage))) begin
-        penalty = penalty + PenaltyW'(magnitude);
+    for (int group = 0; group < GroupNum; group++) begin
+      zero_group[group] = '0;
+      one_group[group]  = '0;
+      for (int member = 0; member < GroupLanes; member++) begin
+        int lane;
+        logic [LlrW-1:0] value;
+        logic in_node;
+        lane = group * GroupLanes + member;
+        value = result_q[lane];
+        in_node = step_output.stage >= StageW'(LaneLog2) || lane < (1 << step_output.stage);
+        if (in_node && value[LlrW-1]) begin
+          zero_group[group] = zero_group[group] + GroupW'(MagW'(-value));
+        end
+        if (in_node && !value[LlrW-1]) begin
+          one_group[group] = one_group[group] + GroupW'(value[MagW-1:0]);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (step_output.valid && step_output.sink == SinkRate0) begin
-      penalty_q <= penalty;
+    if (step_output.valid && (step_output.sink == SinkRate0 || step_output.sink == SinkRep)) begin
+      zero_group_q <= zero_group;
+      one_group_q  <= one_group;
+    end
+  end
+
+  logic [PenaltyW-1:0] zero_total;
+  logic [PenaltyW-1:0] one_total;
+
+  always_comb begin
+    zero_total = '0;
+    one_total  = '0;
+    for (int group = 0; group < GroupNum; group++) begin
+      zero_total = zero_total + PenaltyW'(zero_group_q[group]);
+      one_total  = one_total + PenaltyW'(one_group_q[group]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_sum.valid && (step_sum.sink == SinkRate0 || step_sum.sink == SinkRep)) begin
+      zero_sum_q <= zero_total;
+      one_sum_q  <= one_total;
     end
   end
 

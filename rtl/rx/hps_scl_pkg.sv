@@ -12,19 +12,36 @@ package hps_scl_pkg;
   localparam int unsigned LeafW = NAddrW + 1;  // leaf index up to N
   localparam int unsigned BetaW = NMax / 2;  // widest partial sum below the root
   localparam int unsigned PenaltyW = LlrW - 1 + LaneLog2;  // one row of Rate-0 penalties
-  localparam int unsigned CrcIndexW = $clog2(CrcUnmasked);
+  localparam int unsigned GroupNum = 4;  // partial sums of a row
+  localparam int unsigned GroupW = LlrW - 1 + $clog2(LaneNum / GroupNum);
   localparam int unsigned KMaxIl = KMax;  // entries of the CRC interleaver pattern
-  localparam int unsigned PatternW = $clog2(KMaxIl + 1);
   localparam logic [CrcW-1:0] CrcPoly = 24'hB2B117;  // gCRC24C without the x^24 term
+  localparam int unsigned InfoCountW = LaneLog2 + 1;  // information bits of a node, 0..32
+  localparam int unsigned ForkNum = 8;  // least reliable positions kept per path
+  localparam int unsigned ForkW = $clog2(ForkNum);
+  localparam int unsigned MagW = LlrW - 1;
+  localparam int unsigned ForkPenaltyW = MagW + 1;
+  localparam int unsigned WaitW = 6;
+
+  // DECIDED BIT STORE
+  // Payload bit a_p is kept at A - 1 - p, so that its syndrome column does not
+  // depend on A. CRC bit p_i is kept at CrcBase + i.
+  localparam int unsigned StoreW = KMax;
+  localparam int unsigned CrcBase = AMax;
 
   typedef logic [LaneNum-1:0][LlrW-1:0] llr_row_t;
   typedef logic [LaneNum-1:0] ps_row_t;
   typedef logic [StageNum-1:0][PathW-1:0] ptr_row_t;
 
+  typedef logic [StoreW-1:0] store_t;
+
   // NODE LIST
-  typedef enum logic [1:0] {
-    NodeBit   = 2'd0,  // single information bit
-    NodeRate0 = 2'd1   // maximal all-frozen subtree
+  typedef enum logic [2:0] {
+    NodeBit   = 3'd0,  // single information bit
+    NodeRate0 = 3'd1,  // all frozen
+    NodeRep   = 3'd2,  // all frozen but the last
+    NodeRate1 = 3'd3,  // all information
+    NodeSpc   = 3'd4   // all information but the first
   } node_kind_e;
 
   typedef struct packed {
@@ -32,6 +49,8 @@ package hps_scl_pkg;
     logic [StageW-1:0] stage;
     logic [NAddrW-1:0] leaf;  // first leaf
     logic last;  // ends at leaf N - 1
+    logic [KW-1:0] first_info;  // information index of the first information leaf
+    logic [InfoCountW-1:0] info_count;
   } node_t;
 
   // DATAPATH STEP, ONE ROW OF ONE STAGE
@@ -41,10 +60,12 @@ package hps_scl_pkg;
     SrcBypass  = 2'd2
   } step_src_e;
 
-  typedef enum logic [1:0] {
-    SinkStore = 2'd0,
-    SinkRate0 = 2'd1,
-    SinkLeaf  = 2'd2
+  typedef enum logic [2:0] {
+    SinkStore = 3'd0,
+    SinkRate0 = 3'd1,
+    SinkLeaf  = 3'd2,
+    SinkRep   = 3'd3,
+    SinkFork  = 3'd4
   } step_sink_e;
 
   typedef struct packed {
@@ -59,18 +80,17 @@ package hps_scl_pkg;
   // PARTIAL SUM COMBINE, FROM A FINISHED NODE UP TO A LEFT CHILD
   typedef struct packed {
     logic valid;
-    logic leaf_bit;  // node beta is the selected bit, else all zero
+    logic decided;  // node beta is the path's node bits, else all zero
     logic [StageW-1:0] low;
     logic [StageW-1:0] high;
   } combine_t;
 
-  // ONE INFORMATION BIT IN DECODE ORDER
+  // INFORMATION WINDOW OF A NODE IN THE DECIDED BIT STORE
   typedef struct packed {
-    logic [KW-1:0] pos;  // CRC order position
-    logic [CrcW-1:0] column;  // syndrome change when the bit is one
-    logic unmasked;  // p_0..p_7
-    logic [CrcIndexW-1:0] index;  // i of p_i
-  } info_bit_t;
+    store_t hit;  // store bit written by the node
+    logic [StoreW-1:0][LaneLog2-1:0] offset;  // its information bit within the node
+    logic [CrcUnmasked-1:0] unmasked;  // p_i decided by the node
+  } window_t;
 
   // HELPERS
   function automatic logic [RowW-1:0] stage_rows(input logic [StageW-1:0] stage);
@@ -86,18 +106,38 @@ package hps_scl_pkg;
     return count;
   endfunction
 
-  // Register state after 24 leading ones are fed from zero
-  function automatic logic [CrcW-1:0] crc_of_ones();
+  function automatic logic [CrcW-1:0] crc_zero_step(input logic [CrcW-1:0] state);
+    return {state[CrcW-2:0], 1'b0} ^ (state[CrcW-1] ? CrcPoly : '0);
+  endfunction
+
+  // Syndrome column of store bit z < AMax, S^z(poly)
+  function automatic logic [AMax-1:0][CrcW-1:0] payload_columns();
+    logic [AMax-1:0][CrcW-1:0] columns;
+    logic [CrcW-1:0] state;
+    state = CrcPoly;
+    for (int z = 0; z < AMax; z++) begin
+      columns[z] = state;
+      state = crc_zero_step(state);
+    end
+    return columns;
+  endfunction
+
+  // Register after the 24 leading ones and A zero steps, by A
+  function automatic logic [AMax:0][CrcW-1:0] start_constants();
+    logic [AMax:0][CrcW-1:0] constants;
     logic [CrcW-1:0] state;
     state = '0;
     for (int step = 0; step < CrcW; step++) begin
       state = {state[CrcW-2:0], 1'b0} ^ (state[CrcW-1] ? '0 : CrcPoly);
     end
-    return state;
+    for (int a = 0; a <= AMax; a++) begin
+      constants[a] = state;
+      state = crc_zero_step(state);
+    end
+    return constants;
   endfunction
 
-  function automatic logic [CrcW-1:0] crc_zero_step(input logic [CrcW-1:0] state);
-    return {state[CrcW-2:0], 1'b0} ^ (state[CrcW-1] ? CrcPoly : '0);
-  endfunction
+  localparam logic [AMax-1:0][CrcW-1:0] PayloadColumns = payload_columns();
+  localparam logic [AMax:0][CrcW-1:0] StartConstants = start_constants();
 
 endpackage

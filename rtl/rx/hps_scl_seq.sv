@@ -11,12 +11,14 @@ module hps_scl_seq
     input  node_t                 node_head,
     input  logic                  node_valid,
     output logic                  node_pop,
-    input  logic     [       1:0] info_count,
+    input  logic                  table_ready,
     input  logic                  split_done,
-    input  logic                  all_failed,
+    input  logic                  dead,
     output step_t                 step,
+    output node_t                 node_out,
     output combine_t              combine,
-    output logic                  done
+    output logic                  done,
+    output logic                  running
 );
 
   typedef enum logic [2:0] {
@@ -32,12 +34,14 @@ module hps_scl_seq
 
   // Bubbles before an array read of a stage that was written over several
   // rows, and after the last row of a Rate-0 node so that its penalty reaches
-  // the metrics before the next split reads them. A single bit leaves its node
-  // so that the next node issues in the cycle the selection comes out of the
-  // sorter (leaf read, cross, compute, candidates and three sorter stages).
-  localparam logic [2:0] GapCycles = 3'd2;
-  localparam logic [2:0] TailCycles = 3'd1;
-  localparam logic [2:0] SplitCycles = 3'd5;
+  // the metrics before the next node forms candidates. A single bit or a REP
+  // node leaves so that the next node issues one cycle before the selection
+  // comes out of the sorter. A Rate-1 or SPC node leaves in the cycle of its
+  // last selection.
+  localparam logic [WaitW-1:0] GapCycles = WaitW'(2);
+  localparam logic [WaitW-1:0] Rate0Cycles = WaitW'(2);
+  localparam logic [WaitW-1:0] BitCycles = WaitW'(5);
+  localparam logic [WaitW-1:0] RepCycles = WaitW'(7);
 
   seq_state_e state;
   node_t current;
@@ -45,22 +49,20 @@ module hps_scl_seq
   logic [RowW-1:0] row;
   logic g;
   step_src_e src;
-  logic [2:0] wait_count;
-  logic outstanding;  // a selection is in flight
+  logic [WaitW-1:0] wait_count;
   combine_t held;  // combine of a single bit, issued after its selection
 
   // FIRST STEP OF THE HEAD NODE
   // A node at leaf i > 0 starts with g at stage ctz(i), right below the common
   // ancestor with the previous leaf. The first node starts with f from the
-  // root. A single bit needs its own CRC order entry beyond the one that an
-  // outstanding selection still uses.
+  // root. A node with information bits waits for the information order.
   logic head_ok;
   logic [StageW-1:0] first_stage;
   logic first_g;
   step_src_e first_src;
 
   always_comb begin
-    head_ok = node_valid && (node_head.kind != NodeBit || info_count > 2'(outstanding));
+    head_ok = node_valid && (node_head.info_count == '0 || table_ready);
     if (node_head.leaf == '0) begin
       first_stage = n_log2 - StageW'(1);
       first_g = 1'b0;
@@ -87,7 +89,19 @@ module hps_scl_seq
   cursor_t issue_next;
   step_t issue_step;
   seq_state_e issue_state;
-  logic [2:0] issue_wait;
+  logic [WaitW-1:0] issue_wait;
+  logic [WaitW-1:0] fork_wait;
+
+  // Forks of a Rate-1 or SPC node, four cycles each, after the ordering
+  always_comb begin
+    logic [WaitW-1:0] forks;
+    if (issue_in.node.kind == NodeSpc) begin
+      forks = (issue_in.node.stage >= StageW'(3)) ? WaitW'(7) : WaitW'((1 << issue_in.node.stage) - 1);
+    end else begin
+      forks = (issue_in.node.stage >= StageW'(3)) ? WaitW'(7) : WaitW'(1 << issue_in.node.stage);
+    end
+    fork_wait = (forks << 2) + WaitW'(6);
+  end
 
   always_comb begin
     issue_step.valid = issue_now;
@@ -97,10 +111,13 @@ module hps_scl_seq
     issue_step.row = issue_in.row;
     if (issue_in.stage != issue_in.node.stage) begin
       issue_step.sink = SinkStore;
-    end else if (issue_in.node.kind == NodeRate0) begin
-      issue_step.sink = SinkRate0;
     end else begin
-      issue_step.sink = SinkLeaf;
+      case (issue_in.node.kind)
+        NodeRate0: issue_step.sink = SinkRate0;
+        NodeRep: issue_step.sink = SinkRep;
+        NodeRate1, NodeSpc: issue_step.sink = SinkFork;
+        default: issue_step.sink = SinkLeaf;
+      endcase
     end
 
     issue_next = issue_in;
@@ -109,13 +126,24 @@ module hps_scl_seq
       issue_next.row = issue_in.row + RowW'(1);
       issue_state = SeqRun;
     end else if (issue_in.stage == issue_in.node.stage) begin
-      if (issue_in.node.kind == NodeRate0) begin
-        issue_state = SeqTail;
-        issue_wait  = TailCycles;
-      end else begin
-        issue_state = SeqSplit;
-        issue_wait  = SplitCycles;
-      end
+      case (issue_in.node.kind)
+        NodeRate0: begin
+          issue_state = SeqTail;
+          issue_wait  = Rate0Cycles;
+        end
+        NodeRate1, NodeSpc: begin
+          issue_state = SeqTail;
+          issue_wait  = fork_wait;
+        end
+        NodeRep: begin
+          issue_state = SeqSplit;
+          issue_wait  = RepCycles;
+        end
+        default: begin
+          issue_state = SeqSplit;
+          issue_wait  = BitCycles;
+        end
+      endcase
     end else begin
       issue_next.stage = issue_in.stage - StageW'(1);
       issue_next.row = '0;
@@ -140,7 +168,7 @@ module hps_scl_seq
   always_comb begin
     next_leaf = LeafW'(current.leaf) + (LeafW'(1) << current.stage);
     finish.valid = !current.last;
-    finish.leaf_bit = current.kind == NodeBit;
+    finish.decided = current.kind != NodeRate0;
     finish.low = current.stage;
     finish.high = current.last ? n_log2 : trailing_zeros(next_leaf);
   end
@@ -152,7 +180,7 @@ module hps_scl_seq
 
   always_comb begin
     leave = (state == SeqTail || state == SeqSplit) && wait_count == '0;
-    stop = split_done && all_failed;
+    stop = dead;
     start_head = head_ok && !stop && (state == SeqWait || (leave && !current.last));
     node_pop = start_head;
     issue_now = start_head || (state == SeqRun && !stop);
@@ -185,7 +213,7 @@ module hps_scl_seq
       if (!current.last) state <= SeqWait;
       else if (state == SeqTail) state <= SeqDone;
       else state <= SeqDrain;
-    end else if (state == SeqGap && wait_count == 3'd1) begin
+    end else if (state == SeqGap && wait_count == WaitW'(1)) begin
       state <= SeqRun;
     end else if (state == SeqDrain && split_done) begin
       state <= SeqDone;
@@ -197,7 +225,10 @@ module hps_scl_seq
       step <= '0;
       combine <= '0;
       held <= '0;
-      outstanding <= 1'b0;
+    end else if (stop) begin
+      step <= '0;
+      combine <= '0;
+      held <= '0;
     end else begin
       step <= issue_step;
       if (leave && state == SeqTail) begin
@@ -212,11 +243,6 @@ module hps_scl_seq
       end else if (split_done) begin
         held.valid <= 1'b0;
       end
-      if (issue_now && issue_step.sink == SinkLeaf) begin
-        outstanding <= 1'b1;
-      end else if (split_done) begin
-        outstanding <= 1'b0;
-      end
     end
   end
 
@@ -229,10 +255,16 @@ module hps_scl_seq
       src <= issue_next.src;
       wait_count <= issue_wait;
     end else if (state == SeqGap || state == SeqTail || state == SeqSplit) begin
-      wait_count <= wait_count - 3'd1;
+      wait_count <= wait_count - WaitW'(1);
     end
   end
 
+  // NODE OF THE LAST FINAL STEP, FOR THE NODE SINKS
+  always_ff @(posedge clk) begin
+    if (issue_now && issue_step.sink != SinkStore) node_out <= issue_in.node;
+  end
+
   assign done = state == SeqDone;
+  assign running = state != SeqIdle && state != SeqDone;
 
 endmodule
