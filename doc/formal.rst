@@ -1,8 +1,9 @@
 Formal verification
 ===================
 
-We prove the job-tracking and epoch rules of hps_slot, and check those of
-hps_srch to a stated depth, with SymbiYosys. Yosys reads the RTL and the
+We prove the job-tracking and epoch rules of hps_slot and hps_srch with
+SymbiYosys, except the job-index reuse rules of hps_srch, which are checked
+to a stated depth. Yosys reads the RTL and the
 harnesses through its built-in slang front end, which takes immediate
 assertions only, so the harnesses in ``dv/formal`` write every property as an
 immediate ``assert`` of one expression. The same properties are written again
@@ -183,19 +184,30 @@ Not proved:
 Search controller
 -----------------
 
-``hps_srch_formal`` instantiates hps_srch with 2 jobs, 2 decode entries and 2
-hit records. Kills, jobs, construction, decode commands, core results and the
-report stream are free within these rules:
+``hps_srch_formal`` instantiates hps_srch with 2 jobs, 2 decode entries, 2 hit
+records and a candidate ordinal of 2 bits, so a job has at most four consumer
+records and the link and hit-list memories have 8 words. Kills, jobs,
+construction, decode commands, core results, thresholds and the report stream
+are free within these rules:
 
 - a job is held until it is taken and changes only its status, from OK to
   ABORTED or OVERRUN;
+- a job has at most one start at AL 1 and one at AL 2, and a second size
+  for only one of them, so it makes at most three lookups;
 - construction accepts one request at a time, answers only an accepted
   request and drops it on ``flush``;
 - a core answers each decode command at most once, with its entry and
-  generation, and keeps the result until it is released;
-- path metrics, decided bits and the information set are held at zero. They
-  only rank paths and fill hit records, which no property here reads, and
-  leaving them free made each step several times slower.
+  generation, and keeps the result until it is released. A kill of the
+  command's slot flushes rate recovery and the cores, so a command that has
+  not been answered is never answered after it, while a result already
+  latched stays until it is released;
+- path metrics, decided bits, cycle counts, the construction response and
+  the thresholds are held at zero. They only rank paths or are carried into
+  commands and hit records, which no property here reads;
+- slots, starts, scrambling seeds and RNTIs vary in their lowest bit only,
+  syndromes in bits 23 and 0, and the epoch in bit 0. Inside the unit these
+  values are carried or compared for equality, so two values of each are
+  enough for keys, slots and RNTIs to match or differ.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -205,7 +217,8 @@ report stream are free within these rules:
      - statement
    * - ``p_rpt_pending``, ``p_rpt_fields``, ``p_rpt_jobs``
      - the k-th report belongs to the k-th job taken in, with its sequence
-       number, slot, UE and epoch; no job reports twice or before it is taken
+       number, slot, UE and epoch; no job reports twice or before it is taken;
+       at most 2 jobs are held (counted modulo 256, like the sequence number)
    * - ``p_rpt_status``, ``p_rpt_token``
      - a job that arrives with a status other than OK reports that status; an
        OK job reports OK, or ABORTED or OVERRUN after a kill of that status
@@ -228,37 +241,79 @@ report stream are free within these rules:
      - when a job index is taken in again, no entry that is not yet free
        names it as the head or tail of its consumer list
 
-These are bounded proofs of 20 cycles with Bitwuzla, because a full proof of
-the walk and the consumer lists needs lemmas we have not written. Every
-property holds to that depth except ``p_reuse_entry``, which fails at cycle
-19 (see Known issues). The unit frees a job index once every consumer record
-of the job has been walked, while the entry that held the record can still be
-walking records of later jobs, so its list head still names the old index.
-``p_reuse_open`` and ``p_reuse_walk`` hold, so no record of the old job is
-left unwalked. The cover task (24 cycles) reaches an OK report, a
-report with a hit, a report of a job killed after intake, two jobs sharing one
-decode, a job index taken in again and an entry freed by a kill. A job whose
-decode finds a hit reports after 21 cycles, so the bounded tasks see hits
-being stored but not every report that carries one.
+The first four groups are full proofs by k-induction (depth 12, Yices). The
+harness carries lemmas (``l_*``) that make them inductive:
+
+- report assembly against the framing model (``valid`` only in the header
+  and beat states, beats left equal to four per unsent hit less the beat
+  index, ``last`` only on the fourth beat of the last hit);
+- the job table against the job model (the ring holds exactly the jobs
+  taken in and not released, in order, and the followed job sits at its
+  place with its fields and a status the model allows);
+- entries against the entry model (a Pending entry has no command, an
+  Issued one at most one and no walk, a Walking one is the walk's entry);
+- the dispatch stages, the command register, the walk and the core results
+  name only the current allocation of an entry, and a result that has been
+  offered is never the answer to a newer command of its entry;
+- the registered free search names a free entry or the one allocated at
+  the last edge.
+
+The lemmas are white-box facts that the solver proves together with the
+properties, and they are not repeated in the simulation checker.
+
+The reuse group is a bounded check of 20 cycles (Bitwuzla), and it holds to
+that depth. With the job index freed at the report, as it was before the
+walk held it (see the Search controller note, Jobs), ``p_reuse_entry`` fails
+in this check at cycle 19, and in the unit test on seed 3. The bound is not a
+proof. An inductive argument needs a lemma that a walk from
+the list head, following the link memory, reaches the tail after visiting
+every record counted for each job exactly once, and we have not written it.
+Twenty cycles reach the first reuse of a job index (the cover task reaches
+one in 10 cycles) with a shared decode, a walk and kills on the way, but a
+longer trace with more jobs in flight is not excluded.
+
+.. list-table:: Runs
+   :header-rows: 1
+
+   * - task
+     - method
+     - result
+   * - ``reports``, ``status``, ``framing``, ``entries``
+     - k-induction, depth 12
+     - proved
+   * - ``reuse``
+     - bounded, 20 cycles
+     - no failure
+   * - ``cover``
+     - 24 cycles
+     - every cover reached
+
+The cover task reaches an OK report, a report of a job killed after intake
+and an entry freed by a kill in 8 cycles, two jobs sharing one decode and a
+job index taken in again in 10, and a report with a hit in 21.
 
 Running
 -------
 
 ``make formal`` runs both SymbiYosys files from ``dv/formal``, which share
-the make job slots, and leaves the work folders in ``build/formal``
-(``hps_slot_TASK`` and ``hps_srch_TASK``, each with its log and any trace).
-The target fails when a task fails or ends undecided. On a shared 8-core
-machine it took 5.6 minutes, the longest tasks being the search controller's
-bounded runs. A single task runs as shown below.
+the make job slots (``FORMAL_JOBS``, by default the number of cores), and
+leaves the work folders in ``build/formal`` (``hps_slot_TASK`` and
+``hps_srch_TASK``, each with its log and any trace). The target fails when a
+task fails or ends undecided. With ``FORMAL_JOBS=2`` on a shared, heavily
+loaded 8-core machine the hps_slot tasks took 38 minutes and the hps_srch
+tasks 18, the longest being the bounded reuse check. A single task runs as
+shown below.
 
 .. code-block:: none
 
    make formal
    cd dv/formal && sby -f --prefix ../../build/formal/hps_slot hps_slot.sby gen
 
-In simulation, ``hps_slot_formal_chk`` follows every job in flight instead of
-one (128 records at the full queue depth) and ``hps_srch_formal_chk`` every
-job held. ``hps_slot_formal_chk`` also states the environment rules that its
+Both checkers are bound in the unit testbenches of their units. In
+simulation, ``hps_slot_formal_chk`` follows every job in flight instead of
+one (128 records at the full queue depth), and ``hps_srch_formal_chk`` every
+job held, at the full sizes of the unit (16 jobs, 128 entries, 256 hit
+records, 7-bit ordinals). ``hps_slot_formal_chk`` also states the environment rules that its
 models rely on (strobes not closer than strobe processing, one request a
 cycle, reload only when idle, report headers in order) as assumptions, so a
 testbench that breaks them is reported.

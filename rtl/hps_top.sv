@@ -46,6 +46,7 @@ module hps_top
   hps_host_if host ();
   hps_cfg_if cfg_gen ();
   hps_cfg_if cfg_srch ();
+  hps_stop_if stop_bus ();
   hps_csr_if csr ();
   hps_gen_job_if gen_job ();
   hps_srch_job_if srch_job ();
@@ -90,6 +91,7 @@ module hps_top
       .host       (host.regs),
       .cfg_gen    (cfg_gen.bank),
       .cfg_srch   (cfg_srch.bank),
+      .stop_bank  (stop_bus.bank),
       .csr        (csr.regs)
   );
 
@@ -187,6 +189,7 @@ module hps_top
       .job_in  (srch_job.sink),
       .cons    (cons_srch.client),
       .dec_cmd (dec_cmd.source),
+      .stop_rd (stop_bus.reader),
       .result0 (result0.sink),
       .result1 (result1.sink),
       .rpt     (srch_rpt.source)

@@ -34,9 +34,9 @@ The unit is split into seven parts, one module each.
    * - ``hps_srch_rpt``
      - report assembly in job order
 
-Shared types are in ``hps_srch_pkg``. The number of jobs held, the number of
-table entries and the number of hit records are parameters, so the control
-can be proved at small sizes.
+Shared types are in ``hps_srch_pkg``. The number of jobs held, the width of
+the candidate ordinal, the number of table entries and the number of hit
+records are parameters, so the control can be proved at small sizes.
 
 Ports
 -----
@@ -60,6 +60,9 @@ Ports
    * - ``dec_cmd``
      - ``hps_dec_cmd_if.source``
      - decode commands to hps_rr
+   * - ``stop_rd``
+     - ``hps_stop_if.reader``
+     - metric-stop thresholds from the active bank of the register file
    * - ``result0``, ``result1``
      - ``hps_core_result_if.sink``
      - result registers of the two cores, released by ``ready``
@@ -72,9 +75,22 @@ Jobs
 
 A job is accepted when the enumerator is idle and the next slot of the job
 table is free. The table is a ring of 16 slots. Intake writes the tail and
-report assembly frees the head, so a job index is reused only after the job's
-report has left. By then every consumer record of the job has been walked or
-discarded by a kill, so no table entry and no hit record still names it.
+report assembly frees the head once the job's report has left. By then every
+consumer record of the job has been walked or discarded by a kill, and its
+hit records are freed with the report.
+
+A record that has been walked can still be named by the entry that held it.
+The walk counts a record as walked when it reaches it, and the same entry can
+go on to walk records of later jobs. Until that entry is freed, its list head
+(and its tail, if the record was the last) names the job, and the link read
+of the walk's next step is addressed by the record. So the walk keeps a mask
+of the jobs whose records it has passed in the current entry, and a slot of
+the job table is not taken again while its bit is set. The mask is cleared
+when the entry is freed, by the end of the walk or by a kill. Only the entry
+under walk can hold such a record, because an entry is walked from head to
+tail in one piece and every other entry with a record of a complete job has
+already been freed. A job index is therefore reused only after the last entry
+that names it is freed.
 
 Each slot holds the report fields (status, sequence number, slot, UE, epoch),
 the RNTIs and their valid bits, SIZE0, the SKIPPED, TABLE_FULL and
@@ -110,10 +126,11 @@ candidate (AL, cce, A):
    * - otherwise
      - lookup with the next candidate ordinal of the job
 
-A lookup carries the job index, the ordinal (0 to 79, in enumeration order)
-and the key (slot, AL, cce, A, c_init), where c_init = (n_RNTI 2^16 + n_ID)
-mod 2^31 from the snapshot. The last item of a job carries an end marker,
-which sets the job's enumeration-done bit when it passes the commit stage.
+A lookup carries the job index, the ordinal (0 to 79, in enumeration order),
+the key (slot, AL, cce, A, c_init), where c_init = (n_RNTI 2^16 + n_ID)
+mod 2^31 from the snapshot, and the parity of the job's epoch. The last item
+of a job carries an end marker, which sets the job's enumeration-done bit
+when it passes the commit stage.
 The enumerator walks every candidate even after the table has filled, so
 SKIPPED depends only on the descriptor and the UE record.
 
@@ -123,8 +140,9 @@ one more cycle before the next job can be accepted.
 Decode table
 ------------
 
-Each of the 128 entries holds a state, a generation bit, the key and the head
-and tail of its consumer list, all in flops.
+Each of the 128 entries holds a state, a generation bit, the key, the epoch
+parity of the allocating job and the head and tail of its consumer list, all
+in flops.
 
 .. list-table::
    :header-rows: 1
@@ -161,6 +179,16 @@ The lookup takes three cycles:
 
 These bypasses keep an invariant that the checker asserts every cycle: no two
 open entries share a key.
+
+The key holds the slot but not the epoch, and an entry keeps only the epoch
+parity of the job that allocated it. This is safe because every consumer of
+an entry belongs to the same search window. The slot is part of the key, so
+all consumers of an entry are jobs of one slot, and every OK job of slot s
+carries the epoch of slot s, whether it was pushed during the slot before, in
+the window, or earlier and restamped when slot s began. A job that is not OK
+makes no lookup. The decode of an entry therefore reads the threshold bank
+of the one epoch that all its consumers share, and no decode mixes two
+tables.
 
 A new entry takes the lowest free index, or the highest when the lowest was
 taken at the previous edge (the free search is registered). It gets the next
@@ -202,12 +230,26 @@ decode command:
      - slot mod 2
    * - ``al``, ``cce``, ``a``, ``c_init``
      - the key
+   * - ``stop.index``
+     - checkpoint c after (K x S_c) >> 4 information bits, with S_c in
+       sixteenths from the package (``StopSixteenths``)
+   * - ``stop.threshold``
+     - the three thresholds of (epoch parity, AL code, K bin) from ``stop_rd``
    * - ``cons``
      - the construction response
 
 The command is held in an output register, and the next construction request
 overlaps it, so one entry a cycle can leave as long as hps_cons and hps_rr
 keep up.
+
+The threshold read is addressed from the entry taken for construction, from
+the cycle after the take until the hand-off. The register file answers one
+cycle after the address, and the hand-off comes at the earliest in the cycle
+after the request, so the thresholds are settled when they are taken into the
+command together with the construction response. A commit cannot change the
+bank in that time, because the bank of an epoch is overwritten only after
+that epoch's search window has closed, and the strobe that closes it kills
+every entry of the window.
 
 Result walk
 -----------
@@ -254,6 +296,12 @@ After the last RNTI the walk writes the record's hit list and counts the
 record as walked for its job. After the tail record it releases the result
 and frees the entry. A record takes four cycles plus four cycles per hit, and
 a result about three more.
+
+A decode that ends early because every path failed is walked like any other
+result. No path matches, so each consumer record gets an empty hit list and
+is counted as walked, and its jobs report in order with their own status.
+The decode cycles of a hit are always the cycle count of the result that
+produced it, so a shorter decode shows there when some path survives.
 
 Hit memory
 ----------
@@ -376,12 +424,22 @@ that reports leave in intake order with the intake's sequence number and
 epoch, that a token keeps its status and a report that is not OK carries
 nothing, the beat count of every report, the state of entries at dispatch
 and walk, that no two open entries share a key, that a kill leaves no entry
-of its slot, and that no hit is written without a free record.
+of its slot, and that no hit is written without a free record. It also
+checks that the OK jobs held for one slot carry one epoch, and that an entry
+taken for construction has the epoch parity of those jobs.
+
+``hps_srch_formal_chk``, which carries the formal properties as concurrent
+SVA, is bound as well (see the Formal verification note).
 
 The testbench in ``dv/unit/srch`` drives the unit with a construction
 stand-in, a rate recovery stand-in and two core stand-ins that decode with
-the C model, and checks every report against a reference written in the
-testbench from the rules above. Its cases are:
+the C model and the thresholds of each command, and checks every report
+against a reference written in the testbench from the rules above. A model of
+the threshold table answers ``stop_rd`` one cycle after the address. Bank 0
+holds the reset thresholds and bank 1 a looser set with some checkpoints
+off, and every slot gets a random epoch, so both banks are used. Every
+decode command is checked for its checkpoint indices and the thresholds of
+its window's epoch. Its cases are:
 
 .. list-table::
    :header-rows: 1
@@ -410,6 +468,9 @@ testbench from the rules above. Its cases are:
        another slot around it and a later job of the killed slot
    * - ``kill_cores``
      - a kill while both cores hold overlapping candidates of two jobs
+   * - ``early_end``
+     - thresholds at 60 % on noise, so most decodes end with every path
+       failed and fewer cycles, among decodes with hits and a token
    * - ``reset``
      - reset in traffic, a job offered during reset taken in the first cycle
        after it

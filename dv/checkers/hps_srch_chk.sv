@@ -23,6 +23,8 @@ module hps_srch_chk
     input kill_t                      kill,
     input logic                       disp_valid,
     input logic                       disp_take,
+    input dec_key_t                   disp_key,
+    input logic                       disp_parity,
     input entry_state_e [Entries-1:0] ent_state,
     input dec_key_t     [Entries-1:0] ent_key,
     input logic                       walk_begin,
@@ -38,6 +40,7 @@ module hps_srch_chk
   // Accepted jobs are remembered in intake order and matched against report headers.
   logic [Jobs-1:0][SeqW-1:0] intake_seq;
   logic [Jobs-1:0][EpochW-1:0] intake_epoch;
+  logic [Jobs-1:0][SlotW-1:0] intake_slot;
   status_e [Jobs-1:0] intake_status;
   logic [JobIdxW-1:0] intake_write;
   logic [JobIdxW-1:0] intake_read;
@@ -65,6 +68,7 @@ module hps_srch_chk
       if (accept) begin
         intake_seq[intake_write] <= job_in.job.meta.seq;
         intake_epoch[intake_write] <= job_in.job.meta.epoch;
+        intake_slot[intake_write] <= job_in.job.desc.slot;
         intake_status[intake_write] <= job_in.job.meta.status;
         intake_write <= intake_write + 1'b1;
       end
@@ -113,6 +117,37 @@ module hps_srch_chk
     end
     return 1'b0;
   endfunction
+
+  // WINDOW EPOCH
+  // The decode key carries the slot and not the epoch. Sharing a decode is
+  // safe because every OK job of one slot carries that slot's epoch, which the
+  // slot sequencer guarantees and the first property checks at the port.
+  function automatic logic epoch_agrees(input logic [SlotW-1:0] slot,
+                                        input logic [EpochW-1:0] epoch, input logic parity_only);
+    for (int unsigned held = 0; held < Jobs; held++) begin
+      logic [JobIdxW-1:0] index;
+      index = intake_read + JobIdxW'(held);
+      if (held < 32'(intake_count) && intake_status[index] == StOk
+          && intake_slot[index] == slot) begin
+        if (parity_only ? intake_epoch[index][0] != epoch[0] : intake_epoch[index] != epoch) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_window_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept && job_in.job.meta.status == StOk
+                   |-> epoch_agrees(
+      job_in.job.desc.slot, job_in.job.meta.epoch, 1'b0
+  ));
+
+  a_dispatch_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> epoch_agrees(
+      disp_key.slot, EpochW'(disp_parity), 1'b1
+  ));
 
   // RESET
   a_reset_quiet :

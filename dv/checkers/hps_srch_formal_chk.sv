@@ -3,12 +3,13 @@ module hps_srch_formal_chk
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    parameter  int unsigned Entries = DecEntries,
-    parameter  int unsigned Records = HitRecords,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned EntIdxW = $clog2(Entries),
-    localparam int unsigned NodeW   = JobIdxW + OrdW,
+    parameter  int unsigned Jobs       = SrchJobs,
+    parameter  int unsigned Entries    = DecEntries,
+    parameter  int unsigned Records    = HitRecords,
+    parameter  int unsigned OrdinalW   = OrdW,
+    localparam int unsigned JobIdxW    = $clog2(Jobs),
+    localparam int unsigned EntIdxW    = $clog2(Entries),
+    localparam int unsigned NodeW      = JobIdxW + OrdinalW,
     localparam int unsigned JobRecords = 2 ** $clog2(Jobs + 1)  // every job held is followed
 ) (
     input logic  clk,
@@ -149,7 +150,7 @@ module hps_srch_formal_chk
   ));
 
   p_rpt_jobs :
-  assert property (32'(accepted - reported) <= Jobs);
+  assert property (32'(SeqW'(accepted - reported)) <= Jobs);
 
   p_rpt_length :
   assert property (rpt_valid && open |-> rpt_last == (beats_left == 12'd1));
@@ -220,18 +221,18 @@ module hps_srch_formal_chk
                    !((s2_valid || s2_end) && s2_job == tail_index));
 
   p_reuse_walk :
-  assert property (accept |-> walk_idle || walk_node[NodeW-1:OrdW] != tail_index);
+  assert property (accept |-> walk_idle || walk_node[NodeW-1:OrdinalW] != tail_index);
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_reuse_entry
     p_reuse_open :
     assert property (accept && (ent_state[entry] == EntPending || ent_state[entry] == EntIssued)
-                     |-> ent_head[entry][NodeW-1:OrdW] != tail_index &&
-                         ent_tail[entry][NodeW-1:OrdW] != tail_index);
+                     |-> ent_head[entry][NodeW-1:OrdinalW] != tail_index &&
+                         ent_tail[entry][NodeW-1:OrdinalW] != tail_index);
 
     p_reuse_entry :
     assert property (accept && live[entry] |->
-                     ent_head[entry][NodeW-1:OrdW] != tail_index &&
-                     ent_tail[entry][NodeW-1:OrdW] != tail_index);
+                     ent_head[entry][NodeW-1:OrdinalW] != tail_index &&
+                     ent_tail[entry][NodeW-1:OrdinalW] != tail_index);
   end
 
   for (genvar record = 0; record < Records; record++) begin : g_reuse_record

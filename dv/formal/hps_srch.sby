@@ -1,23 +1,22 @@
 [tasks]
-reports bmc
-status bmc
-framing bmc
-entries bmc
+reports prove
+status prove
+framing prove
+entries prove
 reuse bmc
 cover
 
 [options]
 vcd_sim on
+prove: mode prove
+prove: depth 12
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 24
 
 [engines]
-reports: smtbmc bitwuzla
-status: smtbmc bitwuzla
-framing: smtbmc bitwuzla
-entries: smtbmc bitwuzla
+prove: smtbmc yices
 reuse: smtbmc --keep-going bitwuzla
 cover: smtbmc yices
 
@@ -26,13 +25,13 @@ read_slang --top hps_srch_formal -f hps_srch_formal.f
 prep -top hps_srch_formal
 flatten
 
-# Each bounded task keeps one group of assertions
+# Each task keeps one group of properties and every lemma
 reports: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_pending hps_srch_formal/p_rpt_fields %u hps_srch_formal/p_rpt_jobs %u %d
 status: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_status hps_srch_formal/p_rpt_token %u %d
 framing: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_length hps_srch_formal/p_rpt_header_last %u hps_srch_formal/p_rpt_held %u hps_srch_formal/p_rpt_reset %u %d
 entries: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/g_entry* %d
 reuse: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_* %u %d
-bmc: chformal -cover -remove
+~cover: chformal -cover -remove
 cover: chformal -assert -remove
 
 memory_map
@@ -47,6 +46,7 @@ hps_srch_formal.f
 ../../rtl/if/hps_dec_cmd_if.sv
 ../../rtl/if/hps_core_result_if.sv
 ../../rtl/if/hps_rpt_if.sv
+../../rtl/if/hps_stop_if.sv
 ../../rtl/common/hps_ram_sp.sv
 ../../rtl/ctl/hps_srch_pkg.sv
 ../../rtl/ctl/hps_srch_jobs.sv

@@ -5,6 +5,7 @@ hps_cons_if.sv
 hps_dec_cmd_if.sv
 hps_core_result_if.sv
 hps_rpt_if.sv
+hps_stop_if.sv
 hps_ram_sp.sv
 hps_srch_pkg.sv
 hps_srch_jobs.sv

@@ -2,12 +2,13 @@ module hps_srch_formal
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = 2,
-    parameter  int unsigned Entries = 2,
-    parameter  int unsigned Records = 2,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned EntIdxW = $clog2(Entries),
-    localparam int unsigned NodeW   = JobIdxW + OrdW
+    parameter  int unsigned Jobs     = 2,
+    parameter  int unsigned Entries  = 2,
+    parameter  int unsigned Records  = 2,
+    parameter  int unsigned OrdinalW = 2,
+    localparam int unsigned JobIdxW  = $clog2(Jobs),
+    localparam int unsigned EntIdxW  = $clog2(Entries),
+    localparam int unsigned NodeW    = JobIdxW + OrdinalW
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,6 +33,7 @@ module hps_srch_formal
     input core_result_t result1_data,
 
     input logic rpt_ready,
+    input logic [StopPoints-1:0][PmBaseW-1:0] stop_threshold,
 
     // JOB NUMBER FOLLOWED, HELD FOR THE WHOLE TRACE
     input logic [SeqW-1:0] watch
@@ -71,6 +73,7 @@ module hps_srch_formal
   hps_core_result_if result0 ();
   hps_core_result_if result1 ();
   hps_rpt_if rpt ();
+  hps_stop_if stop_rd ();
 
   kill_t kill;
 
@@ -98,11 +101,13 @@ module hps_srch_formal
   assign result1.valid = result1_valid;
   assign result1.result = result1_data;
   assign rpt.ready = rpt_ready;
+  assign stop_rd.threshold = stop_threshold;
 
   hps_srch #(
-      .Jobs   (Jobs),
-      .Entries(Entries),
-      .Records(Records)
+      .Jobs    (Jobs),
+      .Entries (Entries),
+      .Records (Records),
+      .OrdinalW(OrdinalW)
   ) u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -110,6 +115,7 @@ module hps_srch_formal
       .job_in  (job_in.sink),
       .cons    (cons.client),
       .dec_cmd (dec_cmd.source),
+      .stop_rd (stop_rd.reader),
       .result0 (result0.sink),
       .result1 (result1.sink),
       .rpt     (rpt.source)
@@ -232,9 +238,12 @@ module hps_srch_formal
   end
 
   // A core answers each decode command at most once, and its result stays in
-  // the result register until it is released.
+  // the result register until it is released. A kill of the command's slot
+  // flushes rate recovery and the cores, so only a result that was already
+  // latched can still be offered after it.
   logic [Entries-1:0] issued;
   logic [Entries-1:0] issued_generation;
+  logic [Entries-1:0][SlotW-1:0] issued_slot;
   logic [1:0] result_prev_held;
   core_result_t result0_prev;
   core_result_t result1_prev;
@@ -248,19 +257,26 @@ module hps_srch_formal
     if (!rst_n) begin
       issued <= '0;
       issued_generation <= '0;
+      issued_slot <= '0;
       result_prev_held <= '0;
       result0_prev <= '0;
       result1_prev <= '0;
     end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (kill_hits(kill, issued_slot[entry])) begin
+          issued[entry] <= 1'b0;
+        end
+      end
       if (result0_new) begin
         issued[result0_data.entry] <= 1'b0;
       end
       if (result1_new) begin
         issued[result1_data.entry] <= 1'b0;
       end
-      if (dec_cmd.valid && dec_cmd.ready) begin
+      if (dec_cmd.valid && dec_cmd.ready && !kill_hits(kill, dec_cmd.cmd.slot)) begin
         issued[dec_cmd.cmd.entry] <= 1'b1;
         issued_generation[dec_cmd.cmd.entry] <= dec_cmd.cmd.generation;
+        issued_slot[dec_cmd.cmd.entry] <= dec_cmd.cmd.slot;
       end
       result_prev_held <= {result1_valid && !result1.ready, result0_valid && !result0.ready};
       result0_prev <= result0_data;
@@ -309,7 +325,47 @@ module hps_srch_formal
     // property here reads, so they are held at zero to keep the proof small.
     a_result0_plain : assume (result0_data.metric == '0 && result0_data.bits == '0);
     a_result1_plain : assume (result1_data.metric == '0 && result1_data.bits == '0);
-    a_cons_plain : assume (cons_rsp.info == '0);
+    a_cons_plain : assume (cons_rsp == '0 && stop_threshold == '0);
+    a_result0_entry : assume (32'(result0_data.entry) < Entries);
+    a_result1_entry : assume (32'(result1_data.entry) < Entries);
+    a_result0_cycles : assume (result0_data.cycles == '0);
+    a_result1_cycles : assume (result1_data.cycles == '0);
+  end
+
+  // SMALL JOBS
+  // At most three lookups a job, so the ordinals fit in OrdinalW = 2 bits:
+  // one start at AL 1 and one at AL 2, with a second size only for one of them.
+  // Keys, RNTIs and syndromes are compared only for equality, so two values of
+  // each slot, start, scrambling seed and RNTI are enough to make them match
+  // or differ. The epoch is carried and never compared inside the unit.
+  logic [AlNum-1:0] job_present;
+  logic job_second_size;
+
+  always_comb begin
+    for (int code = 0; code < AlNum; code++) begin
+      job_present[code] = job.desc.count[code] != '0;
+    end
+    job_second_size = job.meta.cfg.size[1] != '0 && job.meta.cfg.size[1] != job.meta.cfg.size[0];
+
+    a_job_codes :
+    assume (job.desc.count[0] <= 1 && job.desc.count[1] <= 1 && job_present[4:2] == '0);
+    a_job_lookups : assume (!(job_present[0] && job_present[1] && job_second_size));
+    a_job_slot : assume (job.desc.slot[SlotW-1:1] == '0);
+    a_kill_slot : assume (kill_slot[SlotW-1:1] == '0);
+    for (int code = 0; code < AlNum; code++) begin
+      for (int index = 0; index < CandPerAl; index++) begin
+        assume ((job.desc.cce[code][index] >> (code < 2 && index == 0)) == '0);
+      end
+    end
+    a_job_seed : assume (job.meta.cfg.n_rnti == '0 && job.meta.cfg.n_id[NidW-1:1] == '0);
+    a_job_epoch : assume (job.meta.epoch[EpochW-1:1] == '0);
+    for (int index = 0; index < RntiNum; index++) begin
+      assume (job.meta.cfg.rnti[index][RntiW-1:1] == '0);
+    end
+    for (int path = 0; path < ListSize; path++) begin
+      assume (result0_data.syndrome[path][CrcW-2:1] == '0);
+      assume (result1_data.syndrome[path][CrcW-2:1] == '0);
+    end
   end
 
   // JOBS AND REPORTS
@@ -341,7 +397,7 @@ module hps_srch_formal
       p_rpt_held :
       assert (!(rpt_prev_valid && !rpt_prev_ready) ||
                            (rpt.valid && rpt.data == rpt_prev_data && rpt.last == rpt_prev_last));
-      p_rpt_jobs : assert (32'(accepted - reported) <= Jobs);
+      p_rpt_jobs : assert (32'(SeqW'(accepted - reported)) <= Jobs);
       p_rpt_length : assert (!(rpt.valid && open) || rpt.last == (beats_left == 12'd1));
       p_rpt_header_last :
       assert (!(rpt.valid && !open) || rpt.last == (header_fields.hit_count == '0));
@@ -361,6 +417,219 @@ module hps_srch_formal
       p_rpt_token :
       assert (header_fields.status == StOk ||
                             (header_fields.hit_count == '0 && header_fields.flags == '0));
+    end
+  end
+
+  // LEMMAS ON REPORT ASSEMBLY
+  // White-box facts that tie the report stage to the framing model, so that
+  // the framing properties are inductive.
+  logic [2:0] rpt_state;
+  logic rpt_idle;
+  logic rpt_header;
+  logic rpt_beat;
+  logic rpt_between;
+  rpt_header_t rpt_out_header;
+  logic [HitCountW-1:0] rpt_total;
+  logic [HitCountW-1:0] rpt_sent;
+  logic [1:0] rpt_beat_index;
+  logic [11:0] rpt_remaining;
+
+  assign rpt_state = u_dut.u_rpt.state;
+  assign rpt_idle = rpt_state == 3'd0 || rpt_state == 3'd7;
+  assign rpt_header = rpt_state == 3'd1;
+  assign rpt_beat = rpt_state == 3'd6;
+  assign rpt_between = rpt_state inside {3'd2, 3'd3, 3'd4, 3'd5};
+  assign rpt_out_header = rpt.data;
+  assign rpt_total = u_dut.u_rpt.total;
+  assign rpt_sent = u_dut.u_rpt.sent;
+  assign rpt_beat_index = u_dut.u_rpt.beat;
+  assign rpt_remaining = 12'(rpt_total - rpt_sent) * 12'd4;
+
+  always_comb begin
+    if (checking) begin
+      l_rpt_valid : assert (u_dut.u_rpt.out_valid == (rpt_header || rpt_beat));
+      l_rpt_open : assert (open == (rpt_beat || rpt_between));
+      l_rpt_header :
+      assert (!rpt_header ||
+                             (rpt.last == (rpt_out_header.hit_count == '0) &&
+                              rpt_out_header.hit_count == rpt_total && rpt_sent == '0));
+      l_rpt_between :
+      assert (!rpt_between || (rpt_sent < rpt_total && beats_left == rpt_remaining));
+      l_rpt_beat :
+      assert (!rpt_beat ||
+                           (rpt_sent < rpt_total &&
+                            beats_left == rpt_remaining - 12'(rpt_beat_index) &&
+                            rpt.last == (rpt_beat_index == 2'd3 && rpt_sent + 1'b1 == rpt_total)));
+    end
+  end
+
+  // LEMMAS ON THE JOB TABLE
+  // The ring holds the jobs taken in and not yet released in intake order, and
+  // the followed job sits at its place in the ring with its fields and status.
+  logic rpt_after_header;
+  logic [JobIdxW:0] held_count;
+  logic [SeqW-1:0] watch_offset;
+  logic watch_in_flight;
+  logic [JobIdxW-1:0] watch_index;
+  status_e watch_status;
+
+  assign rpt_after_header = !(rpt_state == 3'd0 || rpt_header);
+  assign watch_offset = watch - reported;
+  assign watch_in_flight = watch_offset < SeqW'(accepted - reported);
+  assign watch_index = u_dut.u_jobs.head + JobIdxW'(watch_offset) + JobIdxW'(rpt_after_header);
+  assign watch_status = u_dut.u_jobs.status[watch_index];
+
+  always_comb begin
+    held_count = '0;
+    for (int job = 0; job < Jobs; job++) begin
+      held_count = held_count + (JobIdxW + 1)'(u_dut.u_jobs.occupied[job]);
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      l_jobs_count :
+      assert (32'(held_count) == 32'(SeqW'(accepted - reported)) + 32'(rpt_after_header));
+      for (int position = 0; position < Jobs; position++) begin
+        assert (u_dut.u_jobs.occupied[u_dut.u_jobs.head + JobIdxW'(position)] ==
+                (position < 32'(held_count)));
+      end
+      l_jobs_tail : assert (u_dut.u_jobs.tail == u_dut.u_jobs.head + JobIdxW'(held_count));
+      l_jobs_head : assert (rpt_state == 3'd0 || u_dut.u_jobs.occupied[u_dut.u_jobs.head]);
+      l_watch_pending : assert (u_model.pending[0] == watch_in_flight);
+      l_watch_fields :
+      assert (!watch_in_flight ||
+                               (u_dut.u_jobs.seq[watch_index] == head_seq &&
+                                u_dut.u_jobs.slot[watch_index] == head_slot &&
+                                u_dut.u_jobs.ue[watch_index] == head_ue &&
+                                u_dut.u_jobs.epoch[watch_index] == head_epoch));
+      l_watch_status :
+      assert (!watch_in_flight ||
+                               (head_status == StOk ?
+                                (watch_status == StOk ||
+                                 (watch_status == StAborted && head_aborted) ||
+                                 (watch_status == StOverrun && head_overrun)) :
+                                watch_status == head_status));
+      l_header_fields :
+      assert (!rpt_header ||
+                                (rpt_out_header.seq == u_dut.u_jobs.seq[u_dut.u_jobs.head] &&
+                                 rpt_out_header.slot == u_dut.u_jobs.slot[u_dut.u_jobs.head] &&
+                                 rpt_out_header.ue == u_dut.u_jobs.ue[u_dut.u_jobs.head] &&
+                                 rpt_out_header.epoch == u_dut.u_jobs.epoch[u_dut.u_jobs.head] &&
+                                 rpt_out_header.is_search));
+      l_header_token :
+      assert (!rpt_header || rpt_out_header.status == StOk ||
+                               (rpt_out_header.hit_count == '0 && rpt_out_header.flags == '0));
+      l_header_status :
+      assert (!(rpt_header && checked) ||
+                                (head_status == StOk ?
+                                 (rpt_out_header.status == StOk ||
+                                  (rpt_out_header.status == StAborted && head_aborted) ||
+                                  (rpt_out_header.status == StOverrun && head_overrun)) :
+                                 rpt_out_header.status == head_status));
+    end
+  end
+
+  // LEMMAS ON ENTRIES, DISPATCH AND THE WALK
+  // An entry is Pending before its command, Issued with one command until its
+  // walk begins and Walking with one walk. The dispatch stages, the core
+  // results and the walk only ever name the current allocation of an entry.
+  logic [1:0] disp_state;
+  logic [EntIdxW-1:0] disp_entry;
+  logic disp_busy;
+  logic [3:0] walk_state;
+  logic [EntIdxW-1:0] walk_entry;
+  logic walk_generation;
+  logic walk_port;
+  logic [EntIdxW-1:0] free_low;
+  logic [EntIdxW-1:0] free_high;
+  logic last_alloc_valid;
+  logic [EntIdxW-1:0] last_alloc_entry;
+
+  assign disp_state = u_dut.u_disp.state;
+  assign disp_entry = u_dut.u_disp.entry;
+  assign disp_busy = disp_state == 2'd1 || disp_state == 2'd2;
+  assign walk_state = u_dut.u_walk.state;
+  assign walk_entry = u_dut.u_walk.entry;
+  assign walk_generation = u_dut.u_walk.generation;
+  assign walk_port = u_dut.u_walk.port;
+  assign free_low = u_dut.u_table.free_low;
+  assign free_high = u_dut.u_table.free_high;
+  assign last_alloc_valid = u_dut.u_table.last_alloc_valid;
+  assign last_alloc_entry = u_dut.u_table.last_alloc_entry;
+
+  function automatic logic entry_current(input logic [EntIdxW-1:0] entry, input logic generation);
+    return u_dut.ent_state[entry] == EntIssued && u_dut.ent_generation[entry] == generation;
+  endfunction
+
+  always_comb begin
+    if (checking) begin
+      l_disp :
+      assert (!disp_busy || (entry_current(
+          disp_entry, u_dut.u_disp.generation
+      ) && u_dut.u_disp.key.slot == live_slot[disp_entry] && commands[disp_entry] == '0 &&
+          !issued[disp_entry] && !(u_dut.u_disp.cmd_valid && dec_cmd.cmd.entry == disp_entry)));
+      l_command :
+      assert (!u_dut.u_disp.cmd_valid || (entry_current(
+          dec_cmd.cmd.entry, dec_cmd.cmd.generation
+      ) && dec_cmd.cmd.slot == live_slot[dec_cmd.cmd.entry] && commands[dec_cmd.cmd.entry] == '0 &&
+          !issued[dec_cmd.cmd.entry]));
+      l_result0 :
+      assert (!(result0_valid && entry_current(
+          result0_data.entry, result0_data.generation
+      )) || (commands[result0_data.entry] == 2'd1 && walks[result0_data.entry] == '0));
+      l_result1 :
+      assert (!(result1_valid && entry_current(
+          result1_data.entry, result1_data.generation
+      )) || (commands[result1_data.entry] == 2'd1 && walks[result1_data.entry] == '0));
+      l_result0_held :
+      assert (!(result0_valid && result_prev_held[0] && issued[result0_data.entry]) ||
+                               issued_generation[result0_data.entry] != result0_data.generation);
+      l_result1_held :
+      assert (!(result1_valid && result_prev_held[1] && issued[result1_data.entry]) ||
+                               issued_generation[result1_data.entry] != result1_data.generation);
+      l_walk_begin :
+      assert (walk_state != 4'd1 ||
+                             (walk_port ? result1_valid && result1_data.entry == walk_entry &&
+                                          result1_data.generation == walk_generation :
+                                          result0_valid && result0_data.entry == walk_entry &&
+                                          result0_data.generation == walk_generation));
+      l_walk_entry :
+      assert (walk_state == 4'd0 || walk_state == 4'd1 ||
+                             (u_dut.ent_state[walk_entry] == EntWalking &&
+                              u_dut.u_walk.slot == u_dut.u_table.key[walk_entry].slot &&
+                              (walk_port ? result1_valid && result1_data.entry == walk_entry :
+                                           result0_valid && result0_data.entry == walk_entry)));
+      l_free_low :
+      assert (!u_dut.u_table.free_any || u_dut.ent_state[free_low] == EntFree ||
+                           (last_alloc_valid && last_alloc_entry == free_low));
+      l_free_high :
+      assert (!u_dut.u_table.free_any || u_dut.ent_state[free_high] == EntFree ||
+                            (last_alloc_valid && last_alloc_entry == free_high));
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : l_entry
+    always_comb begin
+      if (checking) begin
+        l_slot :
+        assert (!live[entry] || !prev_live[entry] || live_slot[entry] == u_dut.u_table.key[entry].slot);
+        l_counts : assert (commands[entry] <= 2'd1 && walks[entry] <= 2'd1);
+        l_pending :
+        assert (u_dut.ent_state[entry] != EntPending ||
+                             (!issued[entry] &&
+                              (!prev_live[entry] || (commands[entry] == '0 && walks[entry] == '0))));
+        l_issued : assert (u_dut.ent_state[entry] != EntIssued || walks[entry] == '0);
+        l_walking :
+        assert (u_dut.ent_state[entry] != EntWalking ||
+                             (commands[entry] == 2'd1 && walks[entry] == 2'd1 && !issued[entry] &&
+                              !(walk_state == 4'd0 || walk_state == 4'd1) &&
+                              walk_entry == EntIdxW'(entry)));
+        l_env_issued :
+        assert (!issued[entry] || (entry_current(
+            EntIdxW'(entry), issued_generation[entry]
+        ) && commands[entry] == 2'd1 && issued_slot[entry] == live_slot[entry]));
+      end
     end
   end
 
@@ -417,7 +686,7 @@ module hps_srch_formal
                                   u_dut.u_table.s1_job == reuse) &&
                                 !((u_dut.u_table.s2_valid || u_dut.u_table.s2_end) &&
                                   u_dut.u_table.s2_job == reuse));
-      p_reuse_walk : assert (walk_idle || walk_node[NodeW-1:OrdW] != reuse);
+      p_reuse_walk : assert (walk_idle || walk_node[NodeW-1:OrdinalW] != reuse);
     end
   end
 
@@ -436,12 +705,12 @@ module hps_srch_formal
       if (accept_now) begin
         p_reuse_open :
         assert (!entry_open ||
-                               (head_node[NodeW-1:OrdW] != reuse &&
-                                tail_node[NodeW-1:OrdW] != reuse));
+                               (head_node[NodeW-1:OrdinalW] != reuse &&
+                                tail_node[NodeW-1:OrdinalW] != reuse));
         p_reuse_entry :
         assert (!live[entry] ||
-                                (head_node[NodeW-1:OrdW] != reuse &&
-                                 tail_node[NodeW-1:OrdW] != reuse));
+                                (head_node[NodeW-1:OrdinalW] != reuse &&
+                                 tail_node[NodeW-1:OrdinalW] != reuse));
       end
     end
   end

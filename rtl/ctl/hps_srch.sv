@@ -3,12 +3,13 @@ module hps_srch
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    parameter  int unsigned Entries = DecEntries,
-    parameter  int unsigned Records = HitRecords,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned EntIdxW = $clog2(Entries),
-    localparam int unsigned NodeW   = JobIdxW + OrdW
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    parameter  int unsigned Entries  = DecEntries,
+    parameter  int unsigned Records  = HitRecords,
+    localparam int unsigned JobIdxW  = $clog2(Jobs),
+    localparam int unsigned EntIdxW  = $clog2(Entries),
+    localparam int unsigned NodeW    = JobIdxW + OrdinalW
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module hps_srch
     hps_srch_job_if.sink    job_in,
     hps_cons_if.client      cons,
     hps_dec_cmd_if.source   dec_cmd,
+    hps_stop_if.reader      stop_rd,
     hps_core_result_if.sink result0,
     hps_core_result_if.sink result1,
     hps_rpt_if.source       rpt
@@ -60,15 +62,18 @@ module hps_srch
   rpt_flags_t head_flags;
   logic [HitCountW-1:0] head_hits;
   logic release_valid;
+  logic [Jobs-1:0] walk_held;
 
   hps_srch_jobs #(
-      .Jobs(Jobs)
+      .Jobs    (Jobs),
+      .OrdinalW(OrdinalW)
   ) u_jobs (
       .clk          (clk),
       .rst_n        (rst_n),
       .kill         (kill),
       .space        (space),
       .tail_index   (tail_index),
+      .walk_held    (walk_held),
       .accept_valid (accept_valid),
       .accept_job   (accept_job),
       .skip_valid   (skip_valid),
@@ -106,11 +111,13 @@ module hps_srch
   logic look_valid;
   logic look_end;
   logic [JobIdxW-1:0] look_job;
-  logic [OrdW-1:0] look_ord;
+  logic [OrdinalW-1:0] look_ord;
   dec_key_t look_key;
+  logic look_parity;
 
   hps_srch_enum #(
-      .Jobs(Jobs)
+      .Jobs    (Jobs),
+      .OrdinalW(OrdinalW)
   ) u_enum (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -126,7 +133,8 @@ module hps_srch
       .look_end    (look_end),
       .look_job    (look_job),
       .look_ord    (look_ord),
-      .look_key    (look_key)
+      .look_key    (look_key),
+      .look_parity (look_parity)
   );
 
   // DECODE TABLE
@@ -134,6 +142,7 @@ module hps_srch
   logic [EntIdxW-1:0] disp_entry;
   logic disp_generation;
   dec_key_t disp_key;
+  logic disp_parity;
   logic disp_take;
   entry_state_e [Entries-1:0] ent_state;
   logic [Entries-1:0] ent_generation;
@@ -152,8 +161,9 @@ module hps_srch
   logic [NodeW-1:0] link_next;
 
   hps_srch_table #(
-      .Jobs   (Jobs),
-      .Entries(Entries)
+      .Jobs    (Jobs),
+      .OrdinalW(OrdinalW),
+      .Entries (Entries)
   ) u_table (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -163,6 +173,7 @@ module hps_srch
       .look_job       (look_job),
       .look_ord       (look_ord),
       .look_key       (look_key),
+      .look_parity    (look_parity),
       .job_status     (job_status),
       .job_table_full (job_table_full),
       .created_valid  (created_valid),
@@ -175,6 +186,7 @@ module hps_srch
       .disp_entry     (disp_entry),
       .disp_generation(disp_generation),
       .disp_key       (disp_key),
+      .disp_parity    (disp_parity),
       .disp_take      (disp_take),
       .ent_state      (ent_state),
       .ent_generation (ent_generation),
@@ -204,9 +216,11 @@ module hps_srch
       .disp_entry     (disp_entry),
       .disp_generation(disp_generation),
       .disp_key       (disp_key),
+      .disp_parity    (disp_parity),
       .disp_take      (disp_take),
       .cons           (cons),
-      .dec_cmd        (dec_cmd)
+      .dec_cmd        (dec_cmd),
+      .stop_rd        (stop_rd)
   );
 
   // RESULT WALK
@@ -220,8 +234,9 @@ module hps_srch
   hit_list_t list_data;
 
   hps_srch_walk #(
-      .Jobs   (Jobs),
-      .Entries(Entries)
+      .Jobs    (Jobs),
+      .OrdinalW(OrdinalW),
+      .Entries (Entries)
   ) u_walk (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -248,6 +263,7 @@ module hps_srch
       .job_size0     (job_size0),
       .walked_valid  (walked_valid),
       .walked_job    (walked_job),
+      .walk_held     (walk_held),
       .hit_valid     (hit_valid),
       .hit_job       (hit_job),
       .drop_valid    (drop_valid),
@@ -275,8 +291,9 @@ module hps_srch
   logic [JobIdxW-1:0] free_owner;
 
   hps_srch_hits #(
-      .Jobs   (Jobs),
-      .Records(Records)
+      .Jobs    (Jobs),
+      .OrdinalW(OrdinalW),
+      .Records (Records)
   ) u_hits (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -302,7 +319,8 @@ module hps_srch
 
   // REPORTS
   hps_srch_rpt #(
-      .Jobs(Jobs)
+      .Jobs    (Jobs),
+      .OrdinalW(OrdinalW)
   ) u_rpt (
       .clk           (clk),
       .rst_n         (rst_n),

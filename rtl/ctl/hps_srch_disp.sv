@@ -15,10 +15,12 @@ module hps_srch_disp
     input  logic     [EntIdxW-1:0] disp_entry,
     input  logic                   disp_generation,
     input  dec_key_t               disp_key,
+    input  logic                   disp_parity,
     output logic                   disp_take,
 
     hps_cons_if.client    cons,
-    hps_dec_cmd_if.source dec_cmd
+    hps_dec_cmd_if.source dec_cmd,
+    hps_stop_if.reader    stop_rd
 );
 
   typedef enum logic [1:0] {
@@ -33,14 +35,17 @@ module hps_srch_disp
   logic [EntIdxW-1:0] entry;
   logic generation;
   dec_key_t key;
+  logic parity;
+  logic [KW-1:0] k;
   logic handoff;
   logic cmd_valid;
   logic cmd_killed;
 
   assign disp_take = rst_n && state == Idle && disp_valid;
 
+  assign k = KW'(key.a) + KW'(CrcW);
   assign cons.req_valid = rst_n && state == Request;
-  assign cons.req = '{k: KW'(key.a) + KW'(CrcW), e: e_of_al(key.al)};
+  assign cons.req = '{k: k, e: e_of_al(key.al)};
   assign cons.rsp_ready = rst_n && state == Wait && (!cmd_valid || dec_cmd.ready);
   assign cons.flush = rst_n && state == Flush;
   assign handoff = state == Wait && cons.rsp_valid && cons.rsp_ready;
@@ -79,6 +84,27 @@ module hps_srch_disp
       entry <= disp_entry;
       generation <= disp_generation;
       key <= disp_key;
+      parity <= disp_parity;
+    end
+  end
+
+  // METRIC STOP
+  // The threshold address is held from the cycle after the take until the
+  // hand-off, and the table answers one cycle later. A hand-off comes at the
+  // earliest in the cycle after the request, so the thresholds are settled.
+  localparam int unsigned ProductW = KW + StopMultW;
+
+  logic [StopPoints-1:0][ProductW-1:0] stop_product;
+  logic [StopPoints-1:0][KW-1:0] stop_index;
+
+  assign stop_rd.parity = parity;
+  assign stop_rd.al = key.al;
+  assign stop_rd.k_bin = stop_k_bin(k);
+
+  always_comb begin
+    for (int unsigned point = 0; point < StopPoints; point++) begin
+      stop_product[point] = ProductW'(k) * ProductW'(StopSixteenths[point]);
+      stop_index[point]   = stop_product[point][ProductW-1:StopMultW];
     end
   end
 
@@ -108,7 +134,7 @@ module hps_srch_disp
           cce: key.cce,
           a: key.a,
           c_init: key.c_init,
-          stop: '{index: '0, threshold: {StopPoints{StopOff}}},
+          stop: '{index: stop_index, threshold: stop_rd.threshold},
           cons: cons.rsp
       };
     end

@@ -3,8 +3,9 @@ module hps_srch_enum
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    localparam int unsigned JobIdxW = $clog2(Jobs)
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    localparam int unsigned JobIdxW  = $clog2(Jobs)
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -21,11 +22,12 @@ module hps_srch_enum
     output logic      [JobIdxW-1:0] skip_job,
 
     // LOOKUPS, one a cycle
-    output logic                   look_valid,
-    output logic                   look_end,
-    output logic     [JobIdxW-1:0] look_job,
-    output logic     [   OrdW-1:0] look_ord,
-    output dec_key_t               look_key
+    output logic                    look_valid,
+    output logic                    look_end,
+    output logic     [ JobIdxW-1:0] look_job,
+    output logic     [OrdinalW-1:0] look_ord,
+    output dec_key_t                look_key,
+    output logic                    look_parity  // epoch parity of the job
 );
 
   localparam int unsigned AlCodes = 1 << AlCodeW;
@@ -40,6 +42,7 @@ module hps_srch_enum
   logic live;  // OK and not killed since intake
   logic [JobIdxW-1:0] job;
   logic [SlotW-1:0] job_slot;
+  logic job_parity;
   logic [CinitW-1:0] job_c_init;
   logic [SizeNum-1:0][AW-1:0] job_size;
   // Indexed by the 3-bit AL code, so the unused codes 5 to 7 are held at zero
@@ -114,6 +117,7 @@ module hps_srch_enum
       if (accept_valid) begin
         job <= tail_index;
         job_slot <= job_in.job.desc.slot;
+        job_parity <= job_in.job.meta.epoch[0];
         job_c_init <= c_init_of(job_in.job.meta.cfg.n_rnti, job_in.job.meta.cfg.n_id);
         job_size <= job_in.job.meta.cfg.size;
         job_count <= (AlCodes * CandCountW)'(in_count);
@@ -142,6 +146,7 @@ module hps_srch_enum
   logic cand_repeat;  // size 1 equal to size 0
   logic [JobIdxW-1:0] cand_job;
   dec_key_t cand_key;
+  logic cand_parity;
   logic first_pending;
 
   always_ff @(posedge clk) begin
@@ -165,6 +170,7 @@ module hps_srch_enum
       cand_first <= first_pending;
       cand_repeat <= size_index && job_size[1] == job_size[0];
       cand_job <= job;
+      cand_parity <= job_parity;
       cand_key <= '{
           slot: job_slot,
           al: al,
@@ -181,7 +187,7 @@ module hps_srch_enum
   logic bad_rate;
   logic cand_skip;
   logic cand_look;
-  logic [OrdW-1:0] ord_next;
+  logic [OrdinalW-1:0] ord_next;
 
   always_comb begin
     bad_size  = cand_key.a < AW'(AMin) || cand_key.a > AW'(AMax);
@@ -202,7 +208,7 @@ module hps_srch_enum
       look_end   <= cand_end;
       skip_valid <= cand_skip;
       if (cand_valid && cand_first) begin
-        ord_next <= OrdW'(cand_look);
+        ord_next <= OrdinalW'(cand_look);
       end else if (cand_look) begin
         ord_next <= ord_next + 1'b1;
       end
@@ -214,6 +220,7 @@ module hps_srch_enum
       look_job <= cand_job;
       look_ord <= cand_first ? '0 : ord_next;
       look_key <= cand_key;
+      look_parity <= cand_parity;
     end
   end
 

@@ -3,10 +3,11 @@ module hps_srch_hits
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    parameter  int unsigned Records = HitRecords,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned NodeW   = JobIdxW + OrdW
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    parameter  int unsigned Records  = HitRecords,
+    localparam int unsigned JobIdxW  = $clog2(Jobs),
+    localparam int unsigned NodeW    = JobIdxW + OrdinalW
 ) (
     input logic clk,
     input logic rst_n,

@@ -3,8 +3,9 @@ module hps_srch_jobs
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    localparam int unsigned JobIdxW = $clog2(Jobs)
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    localparam int unsigned JobIdxW  = $clog2(Jobs)
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -13,6 +14,7 @@ module hps_srch_jobs
     // INTAKE
     output logic                    space,
     output logic      [JobIdxW-1:0] tail_index,
+    input  logic      [   Jobs-1:0] walk_held,
     input  logic                    accept_valid,
     input  srch_job_t               accept_job,
 
@@ -57,8 +59,8 @@ module hps_srch_jobs
   logic [Jobs-1:0] enum_done;
   logic [Jobs-1:0] skipped;
   logic [Jobs-1:0] hits_dropped;
-  logic [Jobs-1:0][OrdW-1:0] created;
-  logic [Jobs-1:0][OrdW-1:0] walked;
+  logic [Jobs-1:0][OrdinalW-1:0] created;
+  logic [Jobs-1:0][OrdinalW-1:0] walked;
   logic [Jobs-1:0][HitCountW-1:0] hits;
   logic [Jobs-1:0][SeqW-1:0] seq;
   logic [Jobs-1:0][EpochW-1:0] epoch;
@@ -67,7 +69,7 @@ module hps_srch_jobs
   logic [JobIdxW-1:0] head;
   logic [JobIdxW-1:0] tail;
 
-  assign space = !occupied[tail];
+  assign space = !occupied[tail] && !walk_held[tail];
   assign tail_index = tail;
 
   // INTAKE STATUS

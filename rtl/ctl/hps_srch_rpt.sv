@@ -3,9 +3,10 @@ module hps_srch_rpt
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned NodeW   = JobIdxW + OrdW
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    localparam int unsigned JobIdxW  = $clog2(Jobs),
+    localparam int unsigned NodeW    = JobIdxW + OrdinalW
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -53,7 +54,7 @@ module hps_srch_rpt
   logic out_valid;
   logic [HitCountW-1:0] total;
   logic [HitCountW-1:0] sent;
-  logic [OrdW-1:0] ord;
+  logic [OrdinalW-1:0] ord;
   hit_list_t list;
   logic [HitPerNodeW-1:0] taken;
   hit_rec_t record;

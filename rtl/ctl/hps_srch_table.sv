@@ -3,22 +3,24 @@ module hps_srch_table
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    parameter  int unsigned Entries = DecEntries,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned EntIdxW = $clog2(Entries),
-    localparam int unsigned NodeW   = JobIdxW + OrdW
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    parameter  int unsigned Entries  = DecEntries,
+    localparam int unsigned JobIdxW  = $clog2(Jobs),
+    localparam int unsigned EntIdxW  = $clog2(Entries),
+    localparam int unsigned NodeW    = JobIdxW + OrdinalW
 ) (
     input logic  clk,
     input logic  rst_n,
     input kill_t kill,
 
     // LOOKUPS
-    input logic                   look_valid,
-    input logic                   look_end,
-    input logic     [JobIdxW-1:0] look_job,
-    input logic     [   OrdW-1:0] look_ord,
-    input dec_key_t               look_key,
+    input logic                    look_valid,
+    input logic                    look_end,
+    input logic     [ JobIdxW-1:0] look_job,
+    input logic     [OrdinalW-1:0] look_ord,
+    input dec_key_t                look_key,
+    input logic                    look_parity,
 
     // JOB TABLE
     input  status_e [   Jobs-1:0] job_status,
@@ -35,6 +37,7 @@ module hps_srch_table
     output logic     [EntIdxW-1:0] disp_entry,
     output logic                   disp_generation,
     output dec_key_t               disp_key,
+    output logic                   disp_parity,
     input  logic                   disp_take,
 
     // RESULT WALK
@@ -60,6 +63,7 @@ module hps_srch_table
   entry_state_e [Entries-1:0] state_next;
   logic [Entries-1:0] generation;
   dec_key_t [Entries-1:0] key;
+  logic [Entries-1:0] parity;  // epoch parity of the window
   logic [Entries-1:0][NodeW-1:0] head;
   logic [Entries-1:0][NodeW-1:0] tail;
   logic [Entries-1:0] open;
@@ -79,8 +83,9 @@ module hps_srch_table
   logic s1_valid;
   logic s1_end;
   logic [JobIdxW-1:0] s1_job;
-  logic [OrdW-1:0] s1_ord;
+  logic [OrdinalW-1:0] s1_ord;
   dec_key_t s1_key;
+  logic s1_parity;
   logic [Entries-1:0] s1_equal;
 
   always_ff @(posedge clk) begin
@@ -97,6 +102,7 @@ module hps_srch_table
     s1_job <= look_job;
     s1_ord <= look_ord;
     s1_key <= look_key;
+    s1_parity <= look_parity;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       s1_equal[entry] <= open[entry] && key[entry] == look_key;
     end
@@ -129,8 +135,9 @@ module hps_srch_table
   logic s2_valid;
   logic s2_end;
   logic [JobIdxW-1:0] s2_job;
-  logic [OrdW-1:0] s2_ord;
+  logic [OrdinalW-1:0] s2_ord;
   dec_key_t s2_key;
+  logic s2_parity;
   logic s2_match;
   logic [EntIdxW-1:0] s2_entry;
 
@@ -145,9 +152,10 @@ module hps_srch_table
   end
 
   always_ff @(posedge clk) begin
-    s2_job   <= s1_job;
-    s2_ord   <= s1_ord;
-    s2_key   <= s1_key;
+    s2_job <= s1_job;
+    s2_ord <= s1_ord;
+    s2_key <= s1_key;
+    s2_parity <= s1_parity;
     s2_match <= s1_bypass || s1_found;
     s2_entry <= s1_bypass ? last_alloc_entry : s1_found_entry;
   end
@@ -195,6 +203,7 @@ module hps_srch_table
   assign disp_entry = order_entry;
   assign disp_generation = order_generation;
   assign disp_key = key[order_entry];
+  assign disp_parity = parity[order_entry];
   assign order_pop = order_count != '0 && (!order_live || disp_take);
 
   // STAGE 3: COMMIT
@@ -294,6 +303,7 @@ module hps_srch_table
   always_ff @(posedge clk) begin
     if (commit_alloc) begin
       key[alloc_entry] <= s2_key;
+      parity[alloc_entry] <= s2_parity;
       head[alloc_entry] <= commit_node;
       tail[alloc_entry] <= commit_node;
       last_alloc_key <= s2_key;

@@ -3,11 +3,12 @@ module hps_srch_walk
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
-    parameter  int unsigned Jobs    = SrchJobs,
-    parameter  int unsigned Entries = DecEntries,
-    localparam int unsigned JobIdxW = $clog2(Jobs),
-    localparam int unsigned EntIdxW = $clog2(Entries),
-    localparam int unsigned NodeW   = JobIdxW + OrdW
+    parameter  int unsigned Jobs     = SrchJobs,
+    parameter  int unsigned OrdinalW = OrdW,
+    parameter  int unsigned Entries  = DecEntries,
+    localparam int unsigned JobIdxW  = $clog2(Jobs),
+    localparam int unsigned EntIdxW  = $clog2(Entries),
+    localparam int unsigned NodeW    = JobIdxW + OrdinalW
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -39,6 +40,7 @@ module hps_srch_walk
     input  logic [   Jobs-1:0][     AW-1:0]            job_size0,
     output logic                                       walked_valid,
     output logic [JobIdxW-1:0]                         walked_job,
+    output logic [   Jobs-1:0]                         walk_held,
     output logic                                       hit_valid,
     output logic [JobIdxW-1:0]                         hit_job,
     output logic                                       drop_valid,
@@ -167,7 +169,7 @@ module hps_srch_walk
       end
     end
 
-    node_job = node[NodeW-1:OrdW];
+    node_job = node[NodeW-1:OrdinalW];
     for (int unsigned index = 0; index < RntiNum; index++) begin
       for (int unsigned path = 0; path < ListSize; path++) begin
         match[index][path] = path_ok[path] && job_rnti_valid[node_job][index]
@@ -347,6 +349,21 @@ module hps_srch_walk
 
     if (link_capture) begin
       next_node <= link_next;
+    end
+  end
+
+  // JOBS NAMED BY THE ENTRY UNDER WALK
+  // A job whose records are all walked can report while the entry holding its
+  // last record still walks later records, and that entry's list head and the
+  // pending link read still name the job. Its index is held until the entry
+  // is freed, by the walk's end or by a kill.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_held <= '0;
+    end else if (state == Idle || state == Release || killed) begin
+      walk_held <= '0;
+    end else if (state == List) begin
+      walk_held[job] <= 1'b1;
     end
   end
 

@@ -220,7 +220,7 @@ package hps_pkg;
   localparam int unsigned StopKBinW = 2;
   localparam int unsigned StopMultW = 4;
   localparam logic [PmBaseW-1:0] StopOff = 16'hFFFF;  // never fires
-  localparam logic [StopPoints-1:0][StopMultW-1:0] StopSixteenths = {4'd14, 4'd12, 4'd7};
+  localparam logic [StopPoints-1:0][StopMultW-1:0] StopSixteenths = {4'd6, 4'd4, 4'd3};
   localparam logic [ApbAddrW-1:0] RegShadowStop = 12'h800;  // 0x40 per AL code
   localparam logic [ApbAddrW-1:0] RegActiveStop = 12'hA00;
   localparam int unsigned StopAlStride = 64;
@@ -228,16 +228,16 @@ package hps_pkg;
 
   // Reset thresholds by AL code, K bin and checkpoint
   localparam logic [PmBaseW-1:0] StopReset[AlNum][StopKBins][StopPoints] = '{
-      '{'{16'd77, 16'd80, 16'd80}, '{16'd38, 16'd41, 16'd41},
-        '{16'd13, 16'd14, 16'd14}, '{StopOff, StopOff, StopOff}},
-      '{'{16'd203, 16'd206, 16'd206}, '{16'd142, 16'd146, 16'd147},
-        '{16'd92, 16'd96, 16'd96}, '{16'd58, 16'd65, 16'd66}},
-      '{'{16'd497, 16'd500, 16'd500}, '{16'd384, 16'd393, 16'd393},
-        '{16'd297, 16'd309, 16'd309}, '{16'd256, 16'd263, 16'd263}},
-      '{'{16'd742, 16'd748, 16'd748}, '{16'd619, 16'd630, 16'd631},
-        '{16'd495, 16'd515, 16'd516}, '{16'd429, 16'd439, 16'd441}},
-      '{'{16'd1040, 16'd1048, 16'd1048}, '{16'd901, 16'd916, 16'd916},
-        '{16'd715, 16'd742, 16'd743}, '{16'd608, 16'd622, 16'd624}}
+      '{'{16'd50, 16'd69, 16'd69}, '{16'd35, 16'd36, 16'd36},
+        '{16'd12, 16'd13, 16'd13}, '{StopOff, StopOff, StopOff}},
+      '{'{16'd159, 16'd174, 16'd191}, '{16'd121, 16'd125, 16'd133},
+        '{16'd75, 16'd76, 16'd76}, '{16'd54, 16'd56, 16'd57}},
+      '{'{16'd427, 16'd451, 16'd471}, '{16'd309, 16'd365, 16'd379},
+        '{16'd259, 16'd259, 16'd297}, '{16'd216, 16'd229, 16'd250}},
+      '{'{16'd658, 16'd681, 16'd710}, '{16'd509, 16'd590, 16'd613},
+        '{16'd438, 16'd438, 16'd490}, '{16'd370, 16'd388, 16'd415}},
+      '{'{16'd943, 16'd968, 16'd1007}, '{16'd743, 16'd872, 16'd897},
+        '{16'd633, 16'd633, 16'd705}, '{16'd529, 16'd552, 16'd596}}
   };
 
   typedef struct packed {

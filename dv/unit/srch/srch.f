@@ -6,6 +6,7 @@ rtl/if/hps_cons_if.sv
 rtl/if/hps_dec_cmd_if.sv
 rtl/if/hps_core_result_if.sv
 rtl/if/hps_rpt_if.sv
+rtl/if/hps_stop_if.sv
 rtl/common/hps_ram_sp.sv
 rtl/ctl/hps_srch_pkg.sv
 rtl/ctl/hps_srch_jobs.sv
@@ -17,6 +18,8 @@ rtl/ctl/hps_srch_hits.sv
 rtl/ctl/hps_srch_rpt.sv
 rtl/ctl/hps_srch.sv
 dv/checkers/hps_srch_chk.sv
+dv/formal/hps_srch_formal_model.sv
+dv/checkers/hps_srch_formal_chk.sv
 dv/unit/srch/srch_stub_cons.sv
 dv/unit/srch/srch_stub_dec.sv
 dv/unit/srch/tb_srch.sv

@@ -34,6 +34,7 @@ typedef struct {
   int cce;
   int a;
   uint32_t c_init;
+  uint16_t threshold[HPS_M_STOP_POINTS];
   hps_m_scl_result_t result;
   int cycles;
 } cached_t;
@@ -116,13 +117,17 @@ static void synthesize(int b, int al_code, int cce, int a, uint32_t c_init,
   *cycles = (int)(next_random() & 0xFFFFu);
 }
 
-/* DECODE */
+/* DECODE
+   The metric stop takes the three thresholds given, at the checkpoints that
+   the model derives from K. */
 
-int srch_decode(int b, int al_code, int cce, int a, int c_init) {
+int srch_decode(int b, int al_code, int cce, int a, int c_init, int t0, int t1, int t2) {
+  uint16_t threshold[HPS_M_STOP_POINTS] = {(uint16_t)t0, (uint16_t)t1, (uint16_t)t2};
   for (int i = 0; i < cache_count; i++) {
     cached_t *entry = &cache[i];
     if (entry->used && entry->bank == b && entry->al_code == al_code && entry->cce == cce &&
-        entry->a == a && entry->c_init == (uint32_t)c_init)
+        entry->a == a && entry->c_init == (uint32_t)c_init &&
+        memcmp(entry->threshold, threshold, sizeof(threshold)) == 0)
       return i;
   }
 
@@ -135,6 +140,7 @@ int srch_decode(int b, int al_code, int cce, int a, int c_init) {
   }
 
   cached_t *entry = &cache[slot];
+  memcpy(entry->threshold, threshold, sizeof(threshold));
   if (synthetic[b]) {
     synthesize(b, al_code, cce, a, (uint32_t)c_init, &entry->result, &entry->cycles);
     entry->used = 1;
@@ -151,7 +157,13 @@ int srch_decode(int b, int al_code, int cce, int a, int c_init) {
   int K = a + HPS_M_CRC_LEN;
   if (hps_m_cons(K, HPS_M_LLRS_PER_CCE * al, &cons) != 0) return -1;
   if (hps_m_rate_recover(bank[b], cce, al, K, a, (uint32_t)c_init, &cons, llr) != 0) return -1;
-  if (hps_m_scl_decode(llr, &cons, a, &entry->result) < 0) return -1;
+  hps_m_scl_stop_t stop;
+  stop.count = HPS_M_STOP_POINTS;
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+    stop.after[c] = (uint16_t)((K * hps_m_stop_sixteenths[c]) >> 4);
+    stop.threshold[c] = threshold[c];
+  }
+  if (hps_m_scl_decode_stop(llr, &cons, a, &stop, &entry->result) < 0) return -1;
   entry->used = 1;
   entry->bank = b;
   entry->al_code = al_code;
@@ -166,6 +178,10 @@ int srch_res_failed(int h, int path) { return cache[h].result.path[path].failed;
 int srch_res_metric(int h, int path) { return cache[h].result.path[path].metric; }
 int srch_res_syndrome(int h, int path) { return (int)cache[h].result.path[path].syndrome; }
 int srch_res_cycles(int h) { return cache[h].cycles; }
+int srch_res_terminated(int h) { return cache[h].result.terminated; }
+
+/* Information bits decided before checkpoint c of a decode with K bits. */
+int srch_stop_after(int k, int c) { return (k * hps_m_stop_sixteenths[c]) >> 4; }
 
 /* Bit i of the result word is decided bit 32 word + i in CRC order. */
 int srch_res_bits(int h, int path, int word) {

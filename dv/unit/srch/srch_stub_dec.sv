@@ -14,6 +14,8 @@ module srch_stub_dec
     hps_core_result_if.source result1,
     output int commands,
     output int results,
+    output int all_failed,  // results with every path failed
+    output int early_end,  // of those, results shorter than a full decode
     output int errors
 );
 
@@ -35,7 +37,10 @@ module srch_stub_dec
     input int al_code,
     input int cce,
     input int a,
-    input int c_init
+    input int c_init,
+    input int t0,
+    input int t1,
+    input int t2
   );
   import "DPI-C" function int srch_res_failed(
     input int h,
@@ -76,8 +81,16 @@ module srch_stub_dec
   function automatic core_result_t decode(input dec_cmd_t cmd);
     core_result_t result;
     int handle;
-    handle =
-        srch_decode(int'(cmd.bank), int'(cmd.al), int'(cmd.cce), int'(cmd.a), int'(cmd.c_init));
+    handle = srch_decode(
+        int'(cmd.bank),
+        int'(cmd.al),
+        int'(cmd.cce),
+        int'(cmd.a),
+        int'(cmd.c_init),
+        int'(cmd.stop.threshold[0]),
+        int'(cmd.stop.threshold[1]),
+        int'(cmd.stop.threshold[2])
+    );
     result = '0;
     result.entry = cmd.entry;
     result.generation = cmd.generation;
@@ -112,6 +125,7 @@ module srch_stub_dec
   logic [1:0] core_busy;
   dec_cmd_t core_cmd[2];
   int core_countdown[2];
+  logic [NLog2W-1:0] result_n_log2[2];
 
   logic ready_roll;
 
@@ -127,6 +141,8 @@ module srch_stub_dec
       result1.valid <= 1'b0;
       commands <= 0;
       results <= 0;
+      all_failed <= 0;
+      early_end <= 0;
       errors <= 0;
     end else begin
       // intake
@@ -186,13 +202,15 @@ module srch_stub_dec
           end else if (core_countdown[core] > 0) begin
             core_countdown[core] <= core_countdown[core] - 1;
           end else if (core == 0 && !result0.valid) begin
-            result0.valid  <= 1'b1;
+            result0.valid <= 1'b1;
             result0.result <= decode(core_cmd[0]);
-            core_busy[0]   <= 1'b0;
+            result_n_log2[0] <= core_cmd[0].cons.n_log2;
+            core_busy[0] <= 1'b0;
           end else if (core == 1 && !result1.valid) begin
-            result1.valid  <= 1'b1;
+            result1.valid <= 1'b1;
             result1.result <= decode(core_cmd[1]);
-            core_busy[1]   <= 1'b0;
+            result_n_log2[1] <= core_cmd[1].cons.n_log2;
+            core_busy[1] <= 1'b0;
           end
         end
       end
@@ -205,6 +223,26 @@ module srch_stub_dec
         result1.valid <= 1'b0;
       end
       results <= results + int'(result0.valid && result0.ready) + int'(result1.valid && result1.ready);
+      begin
+        int failed_now;
+        int early_now;
+        failed_now = 0;
+        early_now  = 0;
+        for (int core = 0; core < 2; core++) begin
+          core_result_t held;
+          logic released;
+          logic [NLog2W-1:0] n_log2;
+          held = core == 0 ? result0.result : result1.result;
+          released = core == 0 ? result0.valid && result0.ready : result1.valid && result1.ready;
+          n_log2 = core == 0 ? result_n_log2[0] : result_n_log2[1];
+          if (released && held.failed == '1) begin
+            failed_now++;
+            if (int'(held.cycles) < (1 << n_log2)) early_now++;
+          end
+        end
+        all_failed <= all_failed + failed_now;
+        early_end  <= early_end + early_now;
+      end
       if (result0.ready && !result0.valid || result1.ready && !result1.valid) begin
         $error("result released while not offered");
         errors <= errors + 1;

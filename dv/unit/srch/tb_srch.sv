@@ -28,7 +28,10 @@ module tb;
     input int al_code,
     input int cce,
     input int a,
-    input int c_init
+    input int c_init,
+    input int t0,
+    input int t1,
+    input int t2
   );
   import "DPI-C" function int srch_res_failed(
     input int h,
@@ -47,6 +50,10 @@ module tb;
     input int h,
     input int path,
     input int word
+  );
+  import "DPI-C" function int srch_stop_after(
+    input int k,
+    input int c
   );
   import "DPI-C" function int srch_c_init(
     input int n_rnti,
@@ -109,6 +116,7 @@ module tb;
   hps_core_result_if result0 ();
   hps_core_result_if result1 ();
   hps_rpt_if rpt ();
+  hps_stop_if stop_rd ();
 
   // DUT
   hps_srch u_dut (
@@ -118,6 +126,7 @@ module tb;
       .job_in  (job_in.sink),
       .cons    (cons.client),
       .dec_cmd (dec_cmd.source),
+      .stop_rd (stop_rd.reader),
       .result0 (result0.sink),
       .result1 (result1.sink),
       .rpt     (rpt.source)
@@ -133,6 +142,8 @@ module tb;
   int   dec_ready_percent;
   int   stub_commands;
   int   stub_results;
+  int   stub_all_failed;
+  int   stub_early_end;
   int   stub_errors;
 
   srch_stub_cons u_cons (
@@ -157,6 +168,8 @@ module tb;
       .result1       (result1.source),
       .commands      (stub_commands),
       .results       (stub_results),
+      .all_failed    (stub_all_failed),
+      .early_end     (stub_early_end),
       .errors        (stub_errors)
   );
 
@@ -168,6 +181,60 @@ module tb;
 
   kill_t kill_drive;
   assign slot_bus.kill = kill_drive;
+
+  // METRIC-STOP TABLE
+  // Two active banks indexed by epoch parity, read one cycle after the address.
+  typedef logic [StopPoints-1:0][PmBaseW-1:0] stop_set_t;
+
+  stop_set_t stop_table[2][AlNum][StopKBins];
+  logic [EpochW-1:0] slot_epoch[int];
+
+  always @(posedge clk) begin
+    if (int'(stop_rd.al) < AlNum) begin
+      stop_rd.threshold <= stop_table[stop_rd.parity][stop_rd.al][stop_rd.k_bin];
+    end else begin
+      stop_rd.threshold <= 'x;
+    end
+  end
+
+  // Every job of one slot carries the epoch of that slot.
+  function automatic logic [EpochW-1:0] epoch_of(input int slot);
+    if (!slot_epoch.exists(slot)) slot_epoch[slot] = EpochW'($urandom);
+    return slot_epoch[slot];
+  endfunction
+
+  function automatic int k_bin_of(input int k);
+    if (k < 64) return 0;
+    if (k < 96) return 1;
+    if (k < 128) return 2;
+    return 3;
+  endfunction
+
+  function automatic stop_set_t stop_expected(input int slot, input al_code_t al,
+                                              input logic [AW-1:0] a);
+    return stop_table[epoch_of(slot)%2][al][k_bin_of(int'(a)+CrcW)];
+  endfunction
+
+  // Bank 0 holds the reset table, bank 1 a looser one with some checkpoints off.
+  // A scale below 100 tightens both.
+  task automatic load_stop_tables(input int percent);
+    for (int code = 0; code < AlNum; code++) begin
+      for (int bin = 0; bin < StopKBins; bin++) begin
+        for (int point = 0; point < StopPoints; point++) begin
+          int base;
+          base = int'(StopReset[code][bin][point]);
+          if (base == int'(StopOff)) begin
+            stop_table[0][code][bin][point] = StopOff;
+            stop_table[1][code][bin][point] = StopOff;
+          end else begin
+            stop_table[0][code][bin][point] = PmBaseW'(base * percent / 100);
+            stop_table[1][code][bin][point] = $urandom_range(5) == 0 ? StopOff :
+                PmBaseW'(base * percent / 100 + 1 + $urandom_range(40));
+          end
+        end
+      end
+    end
+  endtask
 
   // SCOREBOARD STATE
   job_rec_t recs[$];
@@ -251,8 +318,32 @@ module tb;
         decode_count[text] = 1;
       end
       decode_order.push_back(text);
+      check_stop(dec_cmd.cmd);
     end
   end
+
+  int stop_errors;
+
+  function automatic void check_stop(input dec_cmd_t cmd);
+    stop_set_t threshold;
+    threshold = stop_expected(int'(cmd.slot), cmd.al, cmd.a);
+    for (int point = 0; point < StopPoints; point++) begin
+      if (int'(cmd.stop.index[point]) != srch_stop_after(
+              int'(cmd.a) + CrcW, point
+          ) || cmd.stop.threshold[point] !== threshold[point]) begin
+        if (stop_errors < 10) begin
+          $display(
+              "ERROR %s: checkpoint %0d of slot %0d AL code %0d A %0d is index %0d threshold %0d, expected %0d and %0d",
+              phase_name, point, cmd.slot, cmd.al, cmd.a, cmd.stop.index[point],
+              cmd.stop.threshold[point], srch_stop_after(int'(cmd.a) + CrcW, point),
+              threshold[point]);
+        end
+        stop_errors++;
+        errors++;
+        break;
+      end
+    end
+  endfunction
 
   // REFERENCE
   // Candidates in enumeration order, with the skip rules applied.
@@ -295,9 +386,19 @@ module tb;
                                          inout ref_hit_t hits[$]);
     int handle;
     int c_init;
+    stop_set_t threshold;
     c_init = srch_c_init(int'(job.meta.cfg.n_rnti), int'(job.meta.cfg.n_id));
-    handle =
-        srch_decode(int'(job.desc.slot[0]), int'(cand.al), int'(cand.cce), int'(cand.a), c_init);
+    threshold = stop_expected(int'(job.desc.slot), cand.al, cand.a);
+    handle = srch_decode(
+        int'(job.desc.slot[0]),
+        int'(cand.al),
+        int'(cand.cce),
+        int'(cand.a),
+        c_init,
+        int'(threshold[0]),
+        int'(threshold[1]),
+        int'(threshold[2])
+    );
     if (handle < 0) begin
       $display("ERROR reference decode failed");
       errors++;
@@ -570,7 +671,7 @@ module tb;
     rec = '{default: 0};
     rec.job = '0;
     rec.job.meta.seq = SeqW'(seq_next);
-    rec.job.meta.epoch = EpochW'(seq_next * 7 + 3);
+    rec.job.meta.epoch = epoch_of(slot);
     rec.job.meta.status = status;
     rec.job.meta.cfg = ues[ue];
     rec.job.desc.slot = SlotW'(slot);
@@ -676,6 +777,8 @@ module tb;
     table_model = 0;
     table_relaxed = 0;
     hits_full_mode = 0;
+    slot_epoch.delete();
+    load_stop_tables(100);
     cons_hold <= 1'b0;
     cons_delay_max = 8;
     rr_delay_max = 16;
@@ -692,10 +795,12 @@ module tb;
   endtask
 
   int flushes_total;
+  int all_failed_total;
 
   task automatic end_phase();
     int found;
     flushes_total += cons_flushes;
+    all_failed_total += stub_all_failed;
     found = errors + stub_errors - phase_errors;
     if (found == 0) begin
       phases_passed++;
@@ -832,7 +937,18 @@ module tb;
     foreach (recs[0].job.desc.cce[1][i]) begin
       if (i < 2) begin
         valid_elsewhere = 0;
-        handle = srch_decode(0, 1, int'(recs[0].job.desc.cce[1][i]), 44, srch_c_init(16'h0505, 77));
+        handle = srch_decode(
+            0,
+            1,
+            int'(recs[0].job.desc.cce[1][i]),
+            44,
+            srch_c_init(
+                16'h0505, 77
+            ),
+            int'(StopOff),
+            int'(StopOff),
+            int'(StopOff)
+        );
         for (int path = 0; path < ListSize; path++) begin
           if (srch_res_failed(
                   handle, path
@@ -1059,6 +1175,48 @@ module tb;
     end_phase();
   endtask
 
+  // Tight thresholds on a noise bank end most decodes with every path failed,
+  // between reports with hits and a token, so the early end is seen to leave
+  // report order, statuses and hit fields alone.
+  task automatic phase_early_end();
+    int starts[5][$];
+    int all_failed_before;
+    int early_before;
+    int hits_before;
+    start_phase("early end");
+    load_stop_tables(60);
+    core_delay_min = 5;
+    core_delay_max = 60;
+    all_failed_before = stub_all_failed;
+    early_before = stub_early_end;
+    hits_before = hits_seen;
+    ues[0] = make_ue(16'h1234, 17, 4'b0011, {16'h0, 16'h0, 16'hFFFE, 16'h4E21}, 39, 57);
+    ues[3] = make_ue(16'h0000, 500, 4'b0011, {16'h0, 16'h0, 16'h1111, 16'hFFFF}, 40, 60);
+    srch_bank_noise(0, 11, 31);
+    srch_bank_noise(1, 12, 31);
+    void'(place(0, 1, 4, 39, 16'h4E21, 0));
+    void'(place(1, 2, 8, 40, 16'hFFFF, 3));
+    starts = '{'{0, 1, 2, 3}, '{4, 6, 10}, '{8, 12}, '{16}, '{}};
+    add_job(312, 0, starts);
+    starts = '{'{20, 21, 22, 23}, '{24, 26}, '{8, 28}, '{32}, '{48}};
+    add_job(313, 3, starts);
+    add_job(312, 0, starts, StLate);
+    starts = '{'{1, 2, 40, 41}, '{4, 42}, '{}, '{}, '{}};
+    add_job(312, 0, starts);
+    starts = '{'{50, 51, 52}, '{}, '{8}, '{}, '{}};
+    add_job(313, 3, starts);
+    wait_reports(PhaseTimeout);
+    $display("  %0d results with every path failed, %0d of them short, %0d hits",
+             stub_all_failed - all_failed_before, stub_early_end - early_before,
+             hits_seen - hits_before);
+    if (stub_early_end == early_before || hits_seen == hits_before) begin
+      $display("ERROR %s: no decode ended early, or no hit beside them", phase_name);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
   task automatic phase_reset();
     int starts[5][$];
     start_phase("reset in traffic");
@@ -1236,7 +1394,8 @@ module tb;
       end
       wait_reports(PhaseTimeout * 4);
     join
-    $display("  %0d hits", hits_seen - hits_before);
+    $display("  %0d hits, %0d results with every path failed", hits_seen - hits_before,
+             stub_all_failed);
     check_idle();
     end_phase();
   endtask
@@ -1262,7 +1421,7 @@ module tb;
     if (!$value$plusargs("test=%s", only)) only = "all";
     // a name that is not one of the cases below runs them all
     if (!(only inside {"enum", "shared", "rnti", "table_full", "hits_full", "kill_enum",
-                       "kill_cores", "ranking", "reset", "random"})) begin
+                       "kill_cores", "ranking", "early_end", "reset", "random"})) begin
       only = "all";
     end
 
@@ -1274,6 +1433,7 @@ module tb;
     if (only == "all" || only == "kill_enum") phase_kill_enum();
     if (only == "all" || only == "kill_cores") phase_kill_cores();
     if (only == "all" || only == "ranking") phase_ranking();
+    if (only == "all" || only == "early_end") phase_early_end();
     if (only == "all" || only == "reset") phase_reset();
     if (only == "all" || only == "random") begin
       phase_random(seed, 1);
@@ -1283,8 +1443,9 @@ module tb;
     end
 
     $display(
-        "reports checked %0d, hits %0d, skipped flags %0d, killed jobs %0d, table full %0d, construction flushes %0d",
-        checks, hits_seen, skipped_seen, killed_seen, table_full_seen, flushes_total);
+        "reports checked %0d, hits %0d, skipped flags %0d, killed jobs %0d, table full %0d, construction flushes %0d, all paths failed %0d",
+        checks, hits_seen, skipped_seen, killed_seen, table_full_seen, flushes_total,
+        all_failed_total);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
     if (phases_failed != 0 || phases_passed == 0) begin
       $error("search controller testbench failed");
@@ -1300,4 +1461,47 @@ bind hps_srch hps_srch_chk #(
 ) u_srch_chk (
     .*,
     .ent_key(u_table.key)
+);
+
+bind hps_srch hps_srch_formal_chk #(
+    .Jobs    (Jobs),
+    .Entries (Entries),
+    .Records (Records),
+    .OrdinalW(OrdinalW)
+) u_formal_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .kill          (kill),
+    .job_valid     (job_in.valid),
+    .job_ready     (job_in.ready),
+    .job           (job_in.job),
+    .dec_valid     (dec_cmd.valid),
+    .dec_ready     (dec_cmd.ready),
+    .dec_cmd       (dec_cmd.cmd),
+    .rpt_valid     (rpt.valid),
+    .rpt_ready     (rpt.ready),
+    .rpt_data      (rpt.data),
+    .rpt_last      (rpt.last),
+    .ent_state     (ent_state),
+    .ent_generation(ent_generation),
+    .ent_key       (u_table.key),
+    .ent_head      (u_table.head),
+    .ent_tail      (u_table.tail),
+    .walk_begin    (walk_begin),
+    .walk_end      (walk_end),
+    .walk_entry    (walk_entry),
+    .tail_index    (u_jobs.tail),
+    .look_valid    (look_valid),
+    .look_end      (look_end),
+    .look_job      (look_job),
+    .s1_valid      (u_table.s1_valid),
+    .s1_end        (u_table.s1_end),
+    .s1_job        (u_table.s1_job),
+    .s2_valid      (u_table.s2_valid),
+    .s2_end        (u_table.s2_end),
+    .s2_job        (u_table.s2_job),
+    .walk_state    (u_walk.state),
+    .walk_node     (u_walk.node),
+    .rec_used      (u_hits.used),
+    .rec_owner     (u_hits.owner)
 );
