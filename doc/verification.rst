@@ -38,12 +38,19 @@ Testbench
    * - ``hps_tb_mon_rx``
      - monitors of hps_slot, hps_regs, hps_llrbuf, hps_srch, hps_rr and both
        hps_scl cores
+   * - ``hps_tb_core_mon``
+     - load monitor bound into ``hps_top`` on the command and result
+       interfaces of both cores: decodes taken, results offered, idle cycles,
+       cycles in which both cores finish, and a bound on how long a decode or
+       an unreleased result may take
    * - ``hps_tb_axis_chk``, ``hps_tb_apb_chk``, ``hps_tb_inv_chk``
      - checkers bound into ``hps_top``: stream and APB rules and the job
        invariants
 
 Inputs change at the falling edge of ``clk`` and outputs are sampled at the
-rising edge. Every event the model needs (a completed APB access, an accepted
+rising edge. A completed APB access reaches the model before a strobe
+sampled at the same edge, since it was taken in the cycle before. Every
+event the model needs (a completed APB access, an accepted
 LLR beat, a strobe, a transferred symbol or report beat, a dispatch or a unit
 report seen by a monitor) reaches it with the number of the rising edge that
 sampled it, so the model can place it against strobe processing and abort
@@ -52,6 +59,15 @@ sinks (0 to 40 percent of cycles), the gaps of the LLR source (0 to 30
 percent) and the equalizer's noise. The block starts from a random state in
 both simulators (``+verilator+rand+reset+2`` with ``--x-initial unique`` in
 Verilator, a random two-state start of ``hps_top`` in the team's simulator).
+
+The model also predicts ``irq``, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``,
+and the testbench compares it in every cycle where the prediction is sure.
+An event that sets a status bit (a dropped beat, a strobe, an access) may
+take up to 8 cycles to reach ``irq``, so the comparison pauses for 8 cycles
+after every change the model makes, and it pauses while an enabled bit is
+uncertain (an overrun of a job already in a pipeline) until the next read of
+``IRQ_STATUS``. A bit set within 8 cycles of a write that clears it is
+uncertain in the same way.
 
 A run prints ``test NAME seed N: C cycles, K checks`` and then
 ``1 passed, 0 failed`` or ``0 passed, 1 failed``. Any failed check, bound
@@ -98,13 +114,26 @@ cycles it was given, and the scoreboard accepts exactly that set.
      - any; no hits and no ``TRUNCATED``
    * - symbol count of a killed job without ``SYM_OUT``
      - 0 to E/2
-   * - decode cycles in a hit
-     - not predicted; 1 to 20,000, and equal for every hit of one decode
-   * - ``TABLE_FULL`` and ``HITS_DROPPED``
-     - required clear while the window holds at most 128 decodes and 256
-       hits, not predicted beyond
+   * - ``TABLE_FULL``
+     - required clear while the window holds at most 128 decodes, free
+       beyond; when set, the hits must be those of a prefix of the
+       candidates
+   * - ``HITS_DROPPED``
+     - free; when set, the hits must be a subsequence of the expected hits
+       in their order
+   * - first beat of a later slot
+     - the port may take one such beat and hold it until its slot starts; a
+       second one taken before that fails
    * - undefined bits of the descriptor staging registers
      - read back as written or as zero
+
+Every decode of a search window runs through the model's decoder with the
+checkpoints of its epoch: the threshold table is held as registers (the
+shadow table, the two active banks and a copy per epoch, moved by the same
+commit as the UE records), and a decode of (AL, A) takes the active table of
+its window's epoch for its AL code and K bin. The decode cycle count in a hit
+is predicted exactly from the node list, as is the count in every core
+result.
 
 Symbols are checked exactly, noise included. The hps_chan monitor tells the
 model every symbol beat that hps_chan accepts, and the model draws one sample
@@ -134,9 +163,12 @@ Commands, plus the directives below, one statement per line (or separated by
      - writes ``SLOT_LOAD`` with ARM
    * - ``strobe [count=N every=C]``
      - N strobes C cycles apart (1, 64)
-   * - ``strobe after=N``, ``strobe on=ADDR``
-     - a strobe N cycles later while the case goes on, or in the first access
-       cycle of the next APB access to ADDR
+   * - ``strobe after=N``, ``strobe on=ADDR [lead=K]``
+     - a strobe N cycles later while the case goes on, or K cycles (0) before
+       the first access cycle of the next APB access to ADDR; K = -1 puts it
+       in the cycle after, so that the access is taken before the strobe
+   * - ``strobe measure``
+     - a strobe from which ``expect budget`` measures
    * - ``run cycles=N``, ``run idle [cycles=MAX]``
      - waits N cycles, or until every pushed job has reported and the
        streams are quiet (2,000,000 cycles at most); ``sym_stall=P``,
@@ -154,11 +186,29 @@ Commands, plus the directives below, one statement per line (or separated by
    * - ``apb read addr=A [expect=V mask=M err=E]``, ``apb write addr=A data=D [strb=S err=E]``
      - one access; the model predicts data and ``pslverr``, and the case may
        add its own expected value
-   * - ``expect decodes=N``
-     - decode commands accepted by the two cores since the last ``expect``
+   * - ``expect [decodes=N] [table_full=N] [hits_dropped=N] [hits=N] [both_finish=N]``
+     - decode commands accepted by the two cores since the last ``expect``,
+       and at least N reports with each flag, N hits, N cycles in which both
+       cores finished with a shared consumer
+   * - ``expect budget=L``
+     - the last report beat after the measured strobe came at most L cycles
+       after it; prints the figure and each core's decodes and idle cycles
+   * - ``expect after_reset=1``
+     - the first APB access after the last reset was taken in the first
+       cycle with ``rst_n`` high (it completes in the second) and the first
+       LLR beat was accepted there
+   * - ``busy=1`` on ``abort``, ``apb`` and ``reset``
+     - waits until both cores hold decodes of candidates with a CCE in
+       common (20,000 cycles at most, else the run fails), then acts
    * - ``random slots=N first=S [ues gen search period commit abort]``
      - random traffic: per slot new records for some UEs and a commit, then
        loopback jobs and searches over their candidates and others
+   * - ``load=C`` and ``measure=L`` on ``random``
+     - per slot C signal-bearing candidates on disjoint CCEs (AL 4 from the
+       top of the 75 CCEs, AL 1 below), sent on ``s_axis_llr`` and searched
+       at both sizes of their UE; generate jobs then send symbols only. With
+       ``measure`` the strobe that opens the last window is measured against
+       a budget of L cycles
    * - ``count=N`` on ``gen`` and ``search``
      - pushes the staged descriptor N times
 
@@ -204,7 +254,8 @@ Monitors
        no read of the fill bank
    * - hps_srch
      - ``dec_cmd``
-     - bank of the slot; construction record of (A, AL)
+     - bank of the slot; construction record of (A, AL); checkpoint indices
+       and thresholds from the active table of the window's epoch
    * - hps_rr
      - ``chbuf0``, ``chbuf1``, ``core_cmd0``, ``core_cmd1``
      - all N channel LLRs of a decode against rate recovery from the model's
@@ -212,7 +263,8 @@ Monitors
    * - hps_scl
      - ``core_cmd0/1`` to ``result0/1``
      - per path the failed flag, and for live paths metric, syndrome and the K
-       decided bits, against a decode of the same channel LLRs
+       decided bits, and the cycle count, against a decode of the same channel
+       LLRs with the command's checkpoints
 
 Invariants
 ----------
@@ -232,7 +284,8 @@ Invariants
 - Stream rules on all three streams (``tvalid`` held, payload stable while
   stalled, nothing offered or accepted in reset after the first edge) and APB
   rules (``pready`` low in reset, ``pslverr`` only with a completing access,
-  no access completing in strobe processing).
+  a wait state in every access, no access completing in cycles 1 to 4 of
+  strobe processing).
 
 Tests
 -----
@@ -263,10 +316,12 @@ Tests
        size with K > E at AL 1 is skipped and flagged while the other decodes
    * - regs
      - 11
-     - reset value of every register, read-write with byte enables,
-       read-only, write-one-to-clear, write-only, unmapped addresses, both
-       queues full, reset in mid-traffic with an access in the first cycle
-       after it, and a full loop after that
+     - reset value of every register and of the threshold table,
+       read-write with byte enables, read-only, write-one-to-clear,
+       write-only, unmapped addresses (word 3 of a K bin group and the gaps
+       of the threshold table among them), a threshold committed with the
+       UE records, both queues full, reset in mid-traffic with an access in
+       the first cycle after it, and a full loop after that
    * - stream
      - 13
      - a future packet waits, a past packet is dropped and counted, beats past
@@ -295,8 +350,9 @@ Tests
        beat and one truncating beat, with the symbol count in the report
    * - reconfig
      - 3
-     - 8 slots of 20,000 cycles with new records and a commit every slot, two
-       loopback jobs and two searches per slot, no overrun
+     - 3 slots of 75,000 cycles at the budget's load (48 candidates, 96
+       decodes per window) with new records and a commit every slot and two
+       symbol-only generate jobs per slot, no overrun
    * - abort_random
      - 1
      - random traffic of 8 slots with an abort of the slot whose searches run
@@ -309,20 +365,161 @@ Tests
        percent and normality over 100,224 samples per level
    * - reconfig_long
      - 1
-     - 200 slots of 75,000 cycles at full load with a commit every slot; its
-       own target, outside the CI set
+     - 200 slots of 75,000 cycles at the budget's load with a commit every
+       slot and four generate jobs per slot; its own target, outside the CI
+       set
+   * - budget
+     - 1, 2
+     - 48 signal-bearing candidates at two sizes (39 at AL 1, 9 at AL 4, six
+       UEs, 96 decodes) in the bank when the window opens; the last report
+       must leave within 60,000 cycles of the strobe. Prints the figure and
+       each core's decodes and idle cycles. Seed 2 runs with the report sink
+       stalled half the time (``+rpt_stall=50``)
+   * - both_finish
+     - 1
+     - two windows in which both cores finish in the same cycle (decode
+       lengths chosen from the model's cycle count to differ by exactly the
+       rate recovery time of the second), each decode consumed by its own UE
+       and both by a third; fails unless it happened
+   * - abort_stall
+     - 1
+     - a search report stalled at its header on ``m_axis_rpt`` across an
+       abort of its slot, the strobe that closes its window and the walks of
+       the next window; it leaves OK with its hits, the jobs behind it report
+       ABORTED, and the next window's hits do not overwrite its records
+   * - table_full
+     - 1
+     - seven jobs with 280 hits against a stopped sink reach
+       ``HITS_DROPPED``; five UEs with 160 decodes in one window reach
+       ``TABLE_FULL``; the reported hits are checked as a subsequence and as
+       a prefix
+   * - abort_cores
+     - 1
+     - abort while both cores decode nested candidates of two UEs, a search
+       of the same slot pushed after the abort, then a normal window
+   * - abort_reset
+     - 1
+     - reset of the block while both cores decode nested candidates, with an
+       APB write and an LLR beat offered during reset and taken in the first
+       cycle after it, then a full loop
+   * - strobe_apb
+     - 1
+     - APB reads, pushes and shadow writes (UE record and threshold) whose
+       first access cycle is 1 cycle before the strobe or 0 to 4 cycles after
+       it, and first beats of a later slot under 60 percent tvalid gaps
+   * - loopback512
+     - 1
+     - loopback at N = 512 with A = 140 at AL 4, 8 and 16, and codes with
+       Rate-0, REP, Rate-1 and SPC nodes, two of them through noise at 1.5
+       and 3 dB
+
+No code of the block's range holds a single-bit node under the node rules of
+*Coding conventions*: over A = 12 to 140 at every AL the classifier finds
+none, because the information set never holds an even leaf whose odd
+neighbour is frozen. loopback512 therefore covers the other four kinds.
 
 The CI set with its seeds is ``dv/tests/ci.txt``, together with the unit
 tests, the model checks, the quick decoder study and the mutants. A test runs
 with ``make test TEST=name SEED=n``, which builds the testbench once into
 ``build/ci/vl_top/`` and runs it in Verilator and then in the team's
-simulator. ``make reconfig-long`` runs the 200-slot test.
+simulator. ``SIMS=verilator`` or ``SIMS=event`` runs it in one simulator
+only, ``PLUSARGS`` adds plusargs to the run, and ``TIMEOUT`` (900 s) bounds
+each run. ``make reconfig-long`` runs the 200-slot test with a four-hour
+bound.
 
 Results
 -------
 
-Measured on the RTL as it stands, in both simulators from a random start
-state:
+The tests below ran on the RTL with the special nodes, the metric stop, the
+threshold table and the registered APB path, in both simulators from a
+random start state. The budget figure is the number of cycles from the
+measured strobe to the last report beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - cycles
+     - Verilator
+     - event simulator
+   * - budget
+     - 1
+     - 30,422 (budget figure 14,058)
+     - pass
+     - pass
+   * - budget, ``+rpt_stall=50``
+     - 2
+     - 29,391 (budget figure 13,027)
+     - pass
+     - pass
+   * - both_finish
+     - 1
+     - 10,868
+     - pass
+     - pass
+   * - abort_stall
+     - 1
+     - 28,306
+     - pass
+     - pass
+   * - table_full
+     - 1
+     - 104,489
+     - pass
+     - pass
+   * - abort_cores
+     - 1
+     - 32,467
+     - pass
+     - pass
+   * - abort_reset
+     - 1
+     - 12,218
+     - pass
+     - pass
+   * - strobe_apb
+     - 1
+     - 16,458
+     - fails
+     - fails
+   * - loopback512
+     - 1
+     - 13,072
+     - pass
+     - pass
+   * - reconfig
+     - 3
+     - 316,126
+     - pass
+     - pass
+   * - regs
+     - 11
+     - 6,025
+     - pass
+     - pass
+
+In budget (seed 1) core 0 ran 49 decodes and idled 257 cycles and core 1 ran
+47 decodes and idled 810 cycles between the strobe and the last report. The
+48 decodes at the wrong size end early, so the figure is well inside the
+60,000-cycle budget. both_finish saw both cores finish in
+one cycle in each of its two windows (cycles 3,984 and 10,197), with the
+third UE a consumer of both decodes.
+
+With the present model and testbench the older top-level tests of the CI
+set (loopback, shared, rnti, regs, stream, abort, overrun, symbols,
+abort_random and noise) pass in both simulators. abort (seed 13), listed
+as a known failure in the event simulator, passed there.
+
+strobe_apb fails in both simulators at its read of ``SLOT`` whose first
+access cycle is the cycle before the strobe. *Interface* has that read taken
+there and completed in the strobe cycle with the old slot (1105). The RTL
+completes it 4 cycles after the strobe with the new slot (1106), which is
+also an access completing in strobe processing. A copy of the case without
+that read and the push after it passes in Verilator.
+
+The table below was measured before those changes and has not been
+repeated on the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -380,11 +577,11 @@ Every test of the CI set passes in both simulators. loopback, shared, rnti,
 stream, abort, overrun and symbols also pass with seeds 1, 2 and 99 in
 Verilator.
 
-reconfig_long (seed 1) passes in the event simulator: 15,181,539 cycles over
-200 slots with slot numbers wrapping past 65,535, 1,516 generate and 1,600
-search jobs all OK, 2,185 hits, a commit every slot and no overrun. It took
-44 minutes on a loaded machine (23 minutes of processor time). It has not
-been run in Verilator.
+Before the budget's load was added to it, reconfig_long (seed 1) passed in
+the event simulator: 15,181,539 cycles over 200 slots with slot numbers
+wrapping past 65,535, 1,516 generate and 1,600 search jobs all OK, 2,185
+hits, a commit every slot and no overrun. It took 44 minutes on a loaded
+machine (23 minutes of processor time).
 
 Simulation speed of the whole block with the full testbench and its
 monitors, for reconfig (184,199 cycles): 37 s in Verilator on one thread,
@@ -398,14 +595,19 @@ Cover points
 ------------
 
 Each run ends with a summary line per queue (reports by status), the number
-of hits and the number of truncated symbol packets. Across the CI set these
-reach:
+of hits and the number of truncated symbol packets, the reports with each
+search flag, the cycles in which both cores finished with a shared consumer
+and the number of cycles in which ``irq`` was predicted and checked. Across
+the CI set these reach:
 
 - reports of every status on both queues;
 - hits at every aggregation level, every rate-matching mode and both sides
   of both puncturing and shortening boundaries;
 - a shared decode, a skipped candidate, an RNTI that is valid but not
   configured;
+- ``TABLE_FULL`` and ``HITS_DROPPED`` in OK reports, and both cores finishing
+  in one cycle;
+- a report stalled at its header across an abort and a strobe;
 - truncated symbol packets from an abort and from an overrun;
 - a commit and a push in the strobe cycle, a late commit, a push to each
   full queue, an unmapped access;
@@ -426,19 +628,22 @@ Review cases
    * - case
      - covered by
    * - R1
-     - not at the top level; the metric stop is not built
+     - every top-level decode runs with the checkpoints of its epoch and is
+       checked against the model; the decode-time figure is not measured at
+       the top level
    * - R2
      - rnti (AL 1 with sizes 39 and 100)
    * - R3
-     - loopback and reconfig run both cores with their results checked by
-       the hps_scl monitor; no test forces both to finish together
+     - both_finish (both cores finish in one cycle with shared consumers);
+       budget and reconfig keep both cores busy
    * - R4
      - shared (second half)
    * - R5
      - abort (first part), overrun
    * - R6
-     - abort (both cores busy with overlapping candidates), abort_random
-       (aborts at random cycles of random traffic)
+     - abort and abort_cores (both cores busy with overlapping candidates),
+       abort_reset, abort_random (aborts at random cycles of random
+       traffic)
    * - R7
      - reconfig, overrun
    * - R8
@@ -448,7 +653,8 @@ Review cases
    * - R10
      - stream
    * - R11
-     - reconfig_long as its own target; speed measured above
+     - reconfig_long as its own target, in either simulator; speed measured
+       above
    * - R12
      - not covered; no FER run on the RTL
    * - R13
@@ -460,16 +666,22 @@ Review cases
    * - S4
      - stream, regs
    * - S5
-     - overrun (reports held across a strobe); not yet across an abort
+     - overrun (reports held across a strobe), abort_stall (a report held
+       across an abort and a strobe while the next window stores hits)
 
 Not yet covered
 ---------------
 
-- The decode table and the hit memory are never filled; ``TABLE_FULL`` and
-  ``HITS_DROPPED`` are only checked to stay clear.
-- Both cores finishing in the same cycle and an abort during a stalled
-  report are exercised at most by chance.
-- ``irq`` is not checked against ``IRQ_STATUS`` and ``IRQ_ENABLE``.
-- No FER, decode-latency or early-termination figure is measured at the top
-  level.
-- reconfig_long has not been run in Verilator.
+- No code of the block's range holds a single-bit node, so no top-level
+  decode runs one.
+- The register map has no field for ``TABLE_FULL`` or ``HITS_DROPPED``, so
+  both flags are checked in the reports only.
+- No FER or early-termination figure is measured at the top level.
+- The budget figure is measured with the candidates that the budget names,
+  whose wrong-size decodes end early; a window of 96 full decodes at N = 512
+  is not measured.
+- reconfig_long has not been run to its end at the budget's load. A
+  Verilator run was started on the present RTL. reconfig, with the same load,
+  ran 316,124 cycles in 158 s of processor time in Verilator (about 2,000
+  cycles a second), so the 15 million cycles of the long run take about two
+  hours of processor time.

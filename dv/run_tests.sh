@@ -10,6 +10,8 @@ only=${2:-}
 build=${BUILD:-build}/ci
 python=${PY:-python3}
 jobs=${JOBS:-$(nproc)}
+# SIMS=verilator or SIMS=event runs unit and top tests in one simulator only
+sims=${SIMS:-both}
 mkdir -p "$build/logs"
 
 passed=0
@@ -59,6 +61,7 @@ record() {
 build_one() {
   local name=$1 top=$2 filelist=$3
   shift 3
+  [ "$sims" = event ] && return 0
   local dir="$build/vl_$name"
   local log="$build/logs/build_$name.log"
   local objects=() source
@@ -73,7 +76,7 @@ build_one() {
     >"$log" 2>&1
 }
 export -f build_one
-export build
+export build sims
 
 grep -Ev '^\s*(#|$)' "$list" | sed 's/#.*//' | while read -r kind name seed top dut filelist sources; do
   [ -n "$only" ] && [ "$name" != "$only" ] && continue
@@ -117,22 +120,25 @@ while read -r line; do
       [ "$kind" = top ] && plusargs="$plusargs +test=$name"
       binary=$name
       [ "$kind" = top ] && binary=top
-      if [ -x "$build/vl_$binary/tb_$binary" ]; then
-        timeout 900 "$build/vl_$binary/tb_$binary" $plusargs >"$log" 2>&1
-        code=$?
-      else
-        cp "$build/logs/build_$binary.log" "$log" 2>/dev/null
-        code=1
+      if [ "$sims" != event ]; then
+        if [ -x "$build/vl_$binary/tb_$binary" ]; then
+          timeout "${TIMEOUT:-900}" "$build/vl_$binary/tb_$binary" $plusargs >"$log" 2>&1
+          code=$?
+        else
+          cp "$build/logs/build_$binary.log" "$log" 2>/dev/null
+          code=1
+        fi
+        if ! verdict "$code" "$log"; then ok=no; else ok=yes; fi
+        record "$label" "$ok" "$reason"
       fi
-      if ! verdict "$code" "$log"; then ok=no; else ok=yes; fi
-      record "$label" "$ok" "$reason"
+      [ "$sims" = verilator ] && continue
       # Same test in the team's simulator from a random start state
       label="${kind}_${name}_s${seed}_sim2"
       log="$build/logs/$label.log"
       plusargs="+seed=$seed $extra"
       [ "$kind" = top ] && plusargs="$plusargs +test=$name"
       FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut PLUSARGS=$plusargs \
-        timeout 900 bash -c "eval \"\$SIM2_RUN\"" >"$log" 2>&1
+        timeout "${TIMEOUT:-900}" bash -c "eval \"\$SIM2_RUN\"" >"$log" 2>&1
       code=$?
       ;;
     *)

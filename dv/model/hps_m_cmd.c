@@ -1,11 +1,17 @@
 #include "hps_m_cmd.h"
 
 #include <ctype.h>
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 /* KEYWORDS AND KEYS */
+
+/* Directives of the frame error and noise-only runs. Like random they expand
+   into plain commands and never reach the testbench. */
+#define CMD_FER 100
+#define CMD_NOISE_SEARCH 101
 
 typedef struct {
   const char *name;
@@ -20,18 +26,21 @@ static const cmd_spec_t specs[] = {
     {"gen", HPS_CMD_GEN, " slot ue rnti a al cce dci snr_db loop sym count ",
      " slot ue rnti a al cce dci "},
     {"search", HPS_CMD_SEARCH, " slot ue al1 al2 al4 al8 al16 count ", " slot ue "},
-    {"abort", HPS_CMD_ABORT, " slot ", " slot "},
+    {"abort", HPS_CMD_ABORT, " slot busy ", " slot "},
     {"slot_load", HPS_CMD_SLOT_LOAD, " slot arm ", " slot "},
-    {"strobe", HPS_CMD_STROBE, " count every after on ", ""},
+    {"strobe", HPS_CMD_STROBE, " count every after on lead measure ", ""},
     {"run", HPS_CMD_RUN, " cycles idle sym_stall rpt_stall llr_gap ", ""},
     {"llr", HPS_CMD_LLR,
-     " slot ue rnti a al cce dci snr_db nid nrnti send gap first last words reset at tag ",
+     " slot ue rnti a al cce dci snr_db nid nrnti send gap first last words reset at tag noise stop ",
      " slot "},
-    {"reset", HPS_CMD_RESET, " cycles ", ""},
-    {"apb", HPS_CMD_APB, " read write addr data expect mask err strb ", " addr "},
-    {"expect", HPS_CMD_EXPECT, " decodes ", " decodes "},
-    {"random", HPS_CMD_RANDOM, " slots first ues gen search period commit abort ",
+    {"reset", HPS_CMD_RESET, " cycles busy ", ""},
+    {"apb", HPS_CMD_APB, " read write addr data expect mask err strb busy ", " addr "},
+    {"expect", HPS_CMD_EXPECT, " decodes table_full hits_dropped both_finish budget after_reset hits ", ""},
+    {"random", HPS_CMD_RANDOM, " slots first ues gen search period commit abort load measure ",
      " slots first "},
+    {"fer", CMD_FER, " slots first ue rnti nid a al snr_db ", " slots first a al snr_db "},
+    {"noise_search", CMD_NOISE_SEARCH, " slots first ue rnti nid a al snr_db signal noise stop ",
+     " slots first a al snr_db "},
 };
 
 #define SPEC_COUNT ((int)(sizeof(specs) / sizeof(specs[0])))
@@ -331,6 +340,53 @@ static void emit_cfg(int index, const random_ue_t *ue) {
 
 static int fits(int a, int al) { return a + 24 <= 108 * al; }
 
+/* Both sizes fit AL 1 and differ, so every candidate of a load decodes twice */
+static void load_sizes(random_ue_t *ue) {
+  ue->size[0] = 12 + draw_below(73);
+  do ue->size[1] = 12 + draw_below(73);
+  while (ue->size[1] == ue->size[0]);
+}
+
+/* A load of count signal-bearing candidates on disjoint CCEs of slot S: AL 4
+   candidates from the top of the 75 CCEs and AL 1 below them. Candidate k
+   belongs to UE k mod ues and carries a DCI of its size k / ues mod 2, so each
+   UE search lists its candidates at both sizes. The packet is staged here and
+   sent later by emit_load_send. */
+static void emit_load(int slot, int count, const random_ue_t *ue, int ues) {
+  char text[HPS_CMD_TEXT_LEN];
+  if (count > 75) count = 75;
+  int al4 = (75 - count) / 3;
+  int al1 = count - al4;
+  int list[8][2][8];
+  int listed[8][2] = {{0}};
+  for (int k = 0; k < count; k++) {
+    int u = k % ues;
+    int code = k < al1 ? 0 : 2;
+    int cce = k < al1 ? k : al1 + 4 * (k - al1);
+    const random_ue_t *owner = &ue[u];
+    int a = owner->size[(k / ues) % 2];
+    int rnti = owner->rnti[k % owner->rnti_count];
+    snprintf(text, sizeof text,
+             "llr slot=%d ue=%d rnti=0x%04x a=%d al=%d cce=%d dci=0x%08x%08x%08x%08x%08x", slot, u,
+             rnti, a, 1 << code, cce, (unsigned)draw(), (unsigned)draw(), (unsigned)draw(),
+             (unsigned)draw(), (unsigned)draw());
+    hps_cmd_push_text(text);
+    int side = code == 0 ? 0 : 1;
+    if (listed[u][side] < 8) list[u][side][listed[u][side]++] = cce;
+  }
+  for (int u = 0; u < ues; u++) {
+    int length = snprintf(text, sizeof text, "search slot=%d ue=%d", slot, u);
+    for (int side = 0; side < 2; side++) {
+      if (!listed[u][side]) continue;
+      length += snprintf(text + length, sizeof text - (size_t)length, " %s=", side ? "al4" : "al1");
+      for (int x = 0; x < listed[u][side]; x++)
+        length += snprintf(text + length, sizeof text - (size_t)length, "%s%d", x ? "," : "",
+                           list[u][side][x]);
+    }
+    if (listed[u][0] || listed[u][1]) hps_cmd_push_text(text);
+  }
+}
+
 /* Expands one random directive into plain commands and directives. Every slot
    gets fresh configuration for some UEs and a commit for that slot, then
    loopback generate jobs and search jobs over their candidates and a few
@@ -344,6 +400,8 @@ static void expand_random(const hps_cmd_t *cmd) {
   int period = (int)hps_cmd_int(cmd, "period", 6000);
   int commit = (int)hps_cmd_int(cmd, "commit", 1);
   int abort_percent = (int)hps_cmd_int(cmd, "abort", 0);
+  int load = (int)hps_cmd_int(cmd, "load", 0);
+  int measure = (int)hps_cmd_int(cmd, "measure", 0);
   if (ues < 1) ues = 1;
   if (ues > 8) ues = 8;
 
@@ -351,6 +409,7 @@ static void expand_random(const hps_cmd_t *cmd) {
   char text[HPS_CMD_TEXT_LEN];
   for (int u = 0; u < ues; u++) {
     random_ue(&ue[u], u);
+    if (load) load_sizes(&ue[u]);
     emit_cfg(u, &ue[u]);
   }
   snprintf(text, sizeof text, "commit slot=%d", first & 0xFFFF);
@@ -365,6 +424,7 @@ static void expand_random(const hps_cmd_t *cmd) {
       for (int c = 0; c < changes; c++) {
         int u = draw_below(ues);
         random_ue(&ue[u], u);
+        if (load) load_sizes(&ue[u]);
         emit_cfg(u, &ue[u]);
       }
       snprintf(text, sizeof text, "commit slot=%d", slot);
@@ -397,8 +457,10 @@ static void expand_random(const hps_cmd_t *cmd) {
       char dci[48];
       snprintf(dci, sizeof dci, "0x%08x%08x%08x%08x%08x", (unsigned)draw(), (unsigned)draw(),
                (unsigned)draw(), (unsigned)draw(), (unsigned)draw());
-      snprintf(text, sizeof text, "gen slot=%d ue=%d rnti=0x%04x a=%d al=%d cce=%d dci=%s sym=%d",
-               slot, u, rnti, a, al, cce, dci, draw_below(2));
+      /* under a load the stream fills the bank, so generate jobs only send symbols */
+      snprintf(text, sizeof text,
+               "gen slot=%d ue=%d rnti=0x%04x a=%d al=%d cce=%d dci=%s sym=%d%s", slot, u, rnti, a,
+               al, cce, dci, load ? 1 : draw_below(2), load ? " loop=0" : "");
       hps_cmd_push_text(text);
       cand_al[cand_count] = code;
       cand_cce[cand_count] = cce;
@@ -406,8 +468,10 @@ static void expand_random(const hps_cmd_t *cmd) {
       cand_count++;
     }
 
+    if (load) emit_load(slot, load, ue, ues);
+
     /* search jobs of this slot, run in the next one */
-    for (int s = 0; s < searches; s++) {
+    for (int s = 0; s < searches && !load; s++) {
       int u = cand_count && draw_below(4) ? cand_ue[draw_below(cand_count)] : draw_below(ues);
       int list[5][8];
       int count[5] = {0};
@@ -436,6 +500,10 @@ static void expand_random(const hps_cmd_t *cmd) {
     int split = abort_percent ? 64 + draw_below(period - 128) : period / 2;
     snprintf(text, sizeof text, "run cycles=%d", split);
     hps_cmd_push_text(text);
+    if (load) {
+      snprintf(text, sizeof text, "llr slot=%d send", slot);
+      hps_cmd_push_text(text);
+    }
     if (abort_percent && draw_below(100) < abort_percent) {
       snprintf(text, sizeof text, "abort slot=%d", (slot - 1) & 0xFFFF);
       hps_cmd_push_text(text);
@@ -448,9 +516,140 @@ static void expand_random(const hps_cmd_t *cmd) {
   /* close the last windows; under this load no slot may overrun */
   snprintf(text, sizeof text, "run cycles=%d", period);
   hps_cmd_push_text(text);
-  hps_cmd_push_text("strobe");
+  hps_cmd_push_text(measure ? "strobe measure" : "strobe");
   hps_cmd_push_text("run idle");
+  if (measure) {
+    snprintf(text, sizeof text, "expect budget=%d", measure);
+    hps_cmd_push_text(text);
+  }
   hps_cmd_push_text("apb read addr=0x02c expect=0");
+}
+
+/* FRAME RUNS */
+
+/* GAIN that puts the LLR noise at 4 steps rms for an SNR in 0.01 dB */
+static int gain_for_snr(int centi) {
+  double sigma = 8192.0 * pow(10.0, -centi / 2000.0);
+  long gain = lround(4.0 * 65536.0 / sigma);
+  return gain < 1 ? 1 : gain > 65535 ? 65535 : (int)gain;
+}
+
+typedef struct {
+  int slots;
+  int first;
+  int ue;
+  int rnti;
+  int a;
+  int al;
+  int positions;  /* candidates that fit in a bank */
+  int centi;
+  char snr[16];
+} frame_run_t;
+
+/* One UE with one size, the quantizer scale of the SNR and a commit for the
+   first slot */
+static void frame_setup(const hps_cmd_t *cmd, frame_run_t *run) {
+  char text[HPS_CMD_TEXT_LEN];
+  run->slots = (int)hps_cmd_int(cmd, "slots", 1);
+  run->first = (int)hps_cmd_int(cmd, "first", 0);
+  run->ue = (int)hps_cmd_int(cmd, "ue", 0) & 7;
+  run->rnti = (int)hps_cmd_int(cmd, "rnti", 0x4E21) & 0xFFFF;
+  run->a = (int)hps_cmd_int(cmd, "a", 57);
+  run->al = (int)hps_cmd_int(cmd, "al", 4);
+  run->positions = hps_cmd_al_code(run->al) < 0 ? 0 : 75 / run->al;
+  run->centi = hps_cmd_centi(cmd, "snr_db", 0);
+  snprintf(run->snr, sizeof run->snr, "%.2f", run->centi / 100.0);
+  /* SIZE1 equal to SIZE0 is ignored without the SKIPPED flag */
+  snprintf(text, sizeof text, "cfg ue=%d rnti=0x%04x nid=%d sizes=%d,%d nrnti=0x%04x", run->ue,
+           run->rnti, (int)hps_cmd_int(cmd, "nid", 301), run->a, run->a, run->rnti);
+  hps_cmd_push_text(text);
+  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(run->centi));
+  hps_cmd_push_text(text);
+  snprintf(text, sizeof text, "commit slot=%d", run->first & 0xFFFF);
+  hps_cmd_push_text(text);
+}
+
+static void random_dci(char *dci, int length) {
+  snprintf(dci, (size_t)length, "0x%08x%08x%08x%08x%08x", (unsigned)draw(), (unsigned)draw(),
+           (unsigned)draw(), (unsigned)draw(), (unsigned)draw());
+}
+
+/* Search jobs over the first count positions, eight starts per job */
+static void emit_searches(const frame_run_t *run, int slot, int count) {
+  static const char *names[5] = {"al1", "al2", "al4", "al8", "al16"};
+  char text[HPS_CMD_TEXT_LEN];
+  for (int start = 0; start < count; start += 8) {
+    int length = snprintf(text, sizeof text, "search slot=%d ue=%d %s=", slot & 0xFFFF, run->ue,
+                          names[hps_cmd_al_code(run->al)]);
+    for (int p = start; p < count && p < start + 8; p++)
+      length += snprintf(text + length, sizeof text - (size_t)length, "%s%d", p > start ? "," : "",
+                         p * run->al);
+    hps_cmd_push_text(text);
+  }
+}
+
+/* Each slot closes as soon as its work is done: the strobe opens the slot of
+   the pushed generate jobs or LLR packet, the previous slot's search follows
+   in its own window, and the next strobe waits until both have reported. */
+static void close_slot(const frame_run_t *run, int index, int searched) {
+  hps_cmd_push_text("run cycles=64");
+  hps_cmd_push_text("strobe");
+  if (index > 0) emit_searches(run, run->first + index - 1, searched);
+  /* The model learns of a push at the clock edge that completes it, so a few
+     cycles pass before the wait for idle looks at the outstanding jobs. */
+  hps_cmd_push_text("run cycles=8");
+  hps_cmd_push_text("run idle");
+}
+
+/* fer: loopback generate jobs with the channel unit's noise at every position
+   of the bank, each searched blind in the next slot */
+static void expand_fer(const hps_cmd_t *cmd) {
+  frame_run_t run;
+  frame_setup(cmd, &run);
+  char text[HPS_CMD_TEXT_LEN];
+  char dci[48];
+  for (int i = 0; i <= run.slots; i++) {
+    int slot = (run.first + i) & 0xFFFF;
+    for (int p = 0; i < run.slots && p < run.positions; p++) {
+      random_dci(dci, (int)sizeof dci);
+      snprintf(text, sizeof text,
+               "gen slot=%d ue=%d rnti=0x%04x a=%d al=%d cce=%d dci=%s snr_db=%s loop=1 sym=0", slot,
+               run.ue, run.rnti, run.a, run.al, p * run.al, dci, run.snr);
+      hps_cmd_push_text(text);
+    }
+    close_slot(&run, i, run.positions);
+  }
+}
+
+/* noise_search: LLR packets with signal candidates at the first positions and
+   noise-only candidates after them, all searched together. With stop the
+   run fails unless the stop ends at least one noise-only decode. */
+static void expand_noise_search(const hps_cmd_t *cmd) {
+  frame_run_t run;
+  frame_setup(cmd, &run);
+  int signals = (int)hps_cmd_int(cmd, "signal", 1);
+  int noises = (int)hps_cmd_int(cmd, "noise", 1);
+  if (signals + noises > run.positions) noises = run.positions - signals;
+  char text[HPS_CMD_TEXT_LEN];
+  char dci[48];
+  for (int i = 0; i <= run.slots; i++) {
+    int slot = (run.first + i) & 0xFFFF;
+    for (int p = 0; i < run.slots && p < signals + noises; p++) {
+      random_dci(dci, (int)sizeof dci);
+      if (p < signals)
+        snprintf(text, sizeof text, "llr slot=%d ue=%d rnti=0x%04x a=%d al=%d cce=%d dci=%s snr_db=%s",
+                 slot, run.ue, run.rnti, run.a, run.al, p * run.al, dci, run.snr);
+      else
+        snprintf(text, sizeof text, "llr slot=%d al=%d cce=%d noise snr_db=%s%s", slot, run.al,
+                 p * run.al, run.snr, hps_cmd_has(cmd, "stop") ? " stop" : "");
+      hps_cmd_push_text(text);
+    }
+    if (i < run.slots) {
+      snprintf(text, sizeof text, "llr slot=%d send", slot);
+      hps_cmd_push_text(text);
+    }
+    close_slot(&run, i, signals + noises);
+  }
 }
 
 int hps_cmd_next(void) {
@@ -468,6 +667,14 @@ int hps_cmd_next(void) {
     if (script.current.kind == HPS_CMD_RANDOM) {
       hps_cmd_t directive = script.current;
       expand_random(&directive);
+      continue;
+    }
+    if (script.current.kind == CMD_FER || script.current.kind == CMD_NOISE_SEARCH) {
+      hps_cmd_t directive = script.current;
+      if (directive.kind == CMD_FER)
+        expand_fer(&directive);
+      else
+        expand_noise_search(&directive);
       continue;
     }
     return script.current.kind;

@@ -32,6 +32,10 @@
 #define REG_SRCH_PUSH 0x170
 #define REG_SHADOW_UE 0x400
 #define REG_ACTIVE_UE 0x600
+#define REG_SHADOW_STOP 0x800
+#define REG_ACTIVE_STOP 0xA00
+#define STOP_AL_STRIDE 0x40
+#define STOP_BIN_STRIDE 0x10
 #define UE_STRIDE 0x20
 #define ID_VALUE 0x48505301u
 
@@ -41,6 +45,8 @@
 #define IRQ_OVERRUN 0x08u
 #define IRQ_ADDR_ERROR 0x10u
 #define IRQ_ALL 0x1Fu
+#define IRQ_BITS 5
+#define IRQ_SETTLE 8 /* cycles an event may take to reach IRQ_STATUS and irq */
 
 #define UE_COUNT 8
 #define UE_WORDS 5
@@ -111,6 +117,7 @@ typedef struct {
   int gain;
   int unit_status;
   int loop_applied;
+  int framed;  /* counted as a frame of a frame error run */
   int reported;
   int checked;
   int status;  /* as reported */
@@ -120,6 +127,7 @@ typedef struct {
   int sym_truncated;
   int16_t *sym_iq;  /* observed noisy I and Q, 2 per symbol */
   int16_t *chan_iq; /* noisy I and Q from the noise model, 2 per symbol drawn */
+  int32_t *chan_v;  /* the same before the 16-bit saturation, as the quantizer takes them */
   int chan_draws;
   /* report kept for a deferred check */
   long long *beats;
@@ -169,12 +177,17 @@ typedef struct {
   decode_t *list;
 } window_t;
 
+typedef uint16_t stop_table_t[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
+
 typedef struct {
   /* register file */
   uint32_t shadow[UE_COUNT][UE_WORDS];
   uint32_t active[2][UE_COUNT][UE_WORDS];
   uint32_t history[EPOCH_HISTORY][UE_COUNT][UE_WORDS];
   int history_epoch[EPOCH_HISTORY];
+  stop_table_t stop_shadow;
+  stop_table_t stop_active[2];
+  stop_table_t stop_history[EPOCH_HISTORY];
   uint32_t gen_desc[GEN_WORDS];
   uint32_t srch_desc[SRCH_WORDS];
   uint32_t gen_raw[GEN_WORDS];  /* staging words as written, undefined bits kept */
@@ -194,6 +207,8 @@ typedef struct {
   uint32_t irq_status;
   uint32_t irq_unsure;
   uint32_t irq_enable;
+  long long irq_changed;                /* last cycle the model moved IRQ_STATUS or IRQ_ENABLE */
+  long long irq_set_cycle[IRQ_BITS];
   uint32_t llr_drop_count;
   int llr_drop_unsure;
   uint32_t late_count;
@@ -215,6 +230,10 @@ typedef struct {
   int llr_slot;
   int llr_word;
   long long strobe_cycle;
+  int held;         /* a beat of a later slot taken into the port register */
+  int held_slot;
+  int held_word;
+  int8_t held_llr[4];
 
   image_t image[IMAGES];
   eq_packet_t eq[IMAGES];
@@ -249,8 +268,17 @@ static int total_hits;
 static int total_truncated;
 static int total_loop_checks;
 static int total_metric_checks;
+static int total_flag_reports[4]; /* OK search reports with SKIPPED, TABLE_FULL, HITS_DROPPED */
+static int total_both_finish;      /* both cores finishing in one cycle with a shared consumer */
+static long long total_irq_checks;
+static int total_frames;           /* loopback frames searched, and those without their hit */
+static int total_frame_errors;
+static int total_noise_decodes;    /* decodes of noise-only candidates, and those the stop ended */
+static int total_noise_stops;
+static int noise_stop_wanted;      /* a noise-only candidate was staged with stop */
 
 static void judge_ready(void);
+static void llr_drop(long long cycle, int unsure);
 
 /* MESSAGES */
 
@@ -355,6 +383,46 @@ static int epoch_of_slot(int slot) {
   return top->slot_epoch_tag[index] == slot ? top->slot_epoch[index] : -1;
 }
 
+/* INTERRUPT */
+
+static void irq_set(uint32_t bits, long long cycle, int unsure) {
+  if (unsure)
+    top->irq_unsure |= bits;
+  else
+    top->irq_status |= bits;
+  for (int b = 0; b < IRQ_BITS; b++)
+    if (bits & (1u << b)) top->irq_set_cycle[b] = cycle;
+  top->irq_changed = cycle;
+}
+
+/* Bits whose last setting event may not have reached IRQ_STATUS yet */
+static uint32_t irq_recent(long long cycle) {
+  uint32_t bits = 0;
+  for (int b = 0; b < IRQ_BITS; b++)
+    if (cycle - top->irq_set_cycle[b] < IRQ_SETTLE) bits |= 1u << b;
+  return bits;
+}
+
+/* irq is the OR of the enabled sticky bits: 1 or 0 where the model knows it,
+   -1 while a recent change may still be on its way or an enabled bit is unsure */
+int hps_top_irq_expected(long long cycle) {
+  if (!top || cycle - top->irq_changed < IRQ_SETTLE) return -1;
+  uint32_t enabled = top->irq_enable & IRQ_ALL;
+  if (top->irq_status & ~top->irq_unsure & enabled) return 1;
+  if (top->irq_unsure & enabled) return -1;
+  return 0;
+}
+
+int hps_top_irq_sample(long long cycle, int irq) {
+  int expected = hps_top_irq_expected(cycle);
+  if (expected < 0) return 0;
+  total_irq_checks++;
+  int errors = top->errors;
+  check(irq == expected, "cycle %lld: irq %d, IRQ_STATUS 0x%02x and IRQ_ENABLE 0x%02x give %d",
+        cycle, irq, top->irq_status, top->irq_enable, expected);
+  return top->errors - errors;
+}
+
 /* GENERATE DESCRIPTOR FIELDS */
 
 static int gen_a(const job_t *job) { return (int)((job->desc[5] >> 16) & 0xFFu); }
@@ -394,6 +462,7 @@ static void clear_state(void) {
   for (int i = 0; i < top->job_count; i++) {
     free(top->jobs[i].sym_iq);
     free(top->jobs[i].chan_iq);
+    free(top->jobs[i].chan_v);
     free(top->jobs[i].beats);
   }
   free(top->jobs);
@@ -429,6 +498,11 @@ static void clear_state(void) {
   top->chan_known = 1;
   for (int i = 0; i < EPOCH_HISTORY; i++) top->history_epoch[i] = -1;
   top->history_epoch[0] = 0;
+  memcpy(top->stop_shadow, hps_m_stop_reset, sizeof(stop_table_t));
+  memcpy(top->stop_active[0], hps_m_stop_reset, sizeof(stop_table_t));
+  memcpy(top->stop_active[1], hps_m_stop_reset, sizeof(stop_table_t));
+  memcpy(top->stop_history[0], hps_m_stop_reset, sizeof(stop_table_t));
+  for (int b = 0; b < IRQ_BITS; b++) top->irq_set_cycle[b] = -1000000;
   for (int i = 0; i < SLOT_HISTORY; i++) top->slot_epoch_tag[i] = -1;
   top->sym_job = -1;
   top->overrun_base_cycle = -1;
@@ -443,6 +517,14 @@ void hps_top_init(int seed) {
   total_truncated = 0;
   total_loop_checks = 0;
   total_metric_checks = 0;
+  memset(total_flag_reports, 0, sizeof total_flag_reports);
+  total_irq_checks = 0;
+  total_both_finish = 0;
+  total_frames = 0;
+  total_frame_errors = 0;
+  total_noise_decodes = 0;
+  total_noise_stops = 0;
+  noise_stop_wanted = 0;
   top->random_state = 0xA5A5000000000000ull ^ (uint64_t)(uint32_t)seed;
   for (int i = 0; i < IMAGES; i++) top->eq[i].used = 0;
   clear_state();
@@ -455,6 +537,7 @@ void hps_top_reset(long long cycle) {
                                      top->jobs[i].is_search ? "search" : "gen", top->jobs[i].seq,
                                      top->jobs[i].slot);
   clear_state();
+  top->irq_changed = cycle;
 }
 
 /* SLOT IMAGES: bank contents of one slot */
@@ -629,7 +712,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
           high);
   }
   if (pslverr) {
-    top->irq_status |= IRQ_PUSH_FULL;
+    irq_set(IRQ_PUSH_FULL, cycle, 0);
     return 0;
   }
 
@@ -689,8 +772,24 @@ static void apply_abort(int slot, long long start, long long end) {
   }
 }
 
+/* Threshold word at addr in the table starting at base: 1 and its AL code, K bin
+   and checkpoint, or 0 for an address outside it or word 3 of a bin group */
+static int stop_word(int addr, int base, int *code, int *bin, int *point) {
+  int offset = addr - base;
+  if (offset < 0 || offset >= HPS_M_STOP_AL_CODES * STOP_AL_STRIDE) return 0;
+  *code = offset / STOP_AL_STRIDE;
+  *bin = (offset % STOP_AL_STRIDE) / STOP_BIN_STRIDE;
+  *point = (offset % STOP_BIN_STRIDE) / 4;
+  return *point < HPS_M_STOP_POINTS;
+}
+
 static uint32_t reg_read(int addr, int *error) {
+  int code, bin, point;
   *error = 0;
+  if (stop_word(addr, REG_SHADOW_STOP, &code, &bin, &point))
+    return top->stop_shadow[code][bin][point];
+  if (stop_word(addr, REG_ACTIVE_STOP, &code, &bin, &point))
+    return top->stop_active[top->epoch & 1][code][bin][point];
   if (addr >= REG_SHADOW_UE && addr < REG_SHADOW_UE + UE_COUNT * UE_STRIDE &&
       (addr & (UE_STRIDE - 1)) < 4 * UE_WORDS)
     return top->shadow[(addr - REG_SHADOW_UE) / UE_STRIDE][(addr & (UE_STRIDE - 1)) / 4];
@@ -736,7 +835,7 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
   if (!write) {
     check(pslverr == error, "read of 0x%03x: pslverr %d, expected %d", addr, pslverr, error);
     if (error) {
-      top->irq_status |= IRQ_ADDR_ERROR;
+      irq_set(IRQ_ADDR_ERROR, end, 0);
       return top->errors - errors;
     }
     uint32_t got = (uint32_t)prdata;
@@ -759,11 +858,13 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
       uint32_t low = overrun_count_range(&high);
       check(got >= low && got <= high, "OVERRUN_COUNT %u outside %u..%u", got, low, high);
     } else if (addr == REG_IRQ_STATUS) {
-      uint32_t sure = ~top->irq_unsure & IRQ_ALL;
+      uint32_t recent = irq_recent(end);
+      uint32_t sure = ~top->irq_unsure & ~recent & IRQ_ALL;
       check((got & sure) == (top->irq_status & sure) && (got & ~IRQ_ALL) == 0,
             "IRQ_STATUS 0x%02x, expected 0x%02x in bits 0x%02x", got, top->irq_status, sure);
-      top->irq_status = got & IRQ_ALL;
+      top->irq_status = (got & IRQ_ALL) | (top->irq_status & recent);
       top->irq_unsure = 0;
+      top->irq_changed = end;
     } else if (addr == REG_LLR_DROP_COUNT && top->llr_drop_unsure) {
       check(got >= top->llr_drop_count && got <= top->llr_drop_count + (uint32_t)top->llr_drop_unsure,
             "LLR_DROP_COUNT %u outside %u..%u", got, top->llr_drop_count,
@@ -788,7 +889,12 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
   }
 
   /* writes */
-  if (addr >= REG_SHADOW_UE && addr < REG_SHADOW_UE + UE_COUNT * UE_STRIDE &&
+  int code, bin, point;
+  if (stop_word(addr, REG_SHADOW_STOP, &code, &bin, &point)) {
+    uint32_t reg = top->stop_shadow[code][bin][point];
+    rw_write(&reg, value, strb, 0xFFFFu);
+    top->stop_shadow[code][bin][point] = (uint16_t)reg;
+  } else if (addr >= REG_SHADOW_UE && addr < REG_SHADOW_UE + UE_COUNT * UE_STRIDE &&
       (addr & (UE_STRIDE - 1)) < 4 * UE_WORDS) {
     int word = (addr & (UE_STRIDE - 1)) / 4;
     rw_write(&top->shadow[(addr - REG_SHADOW_UE) / UE_STRIDE][word], value, strb, ue_masks[word]);
@@ -801,11 +907,15 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
     rw_write(&top->srch_desc[word], value, strb, srch_masks[word]);
     rw_write(&top->srch_raw[word], value, strb, 0xFFFFFFFFu);
   } else if (addr == REG_IRQ_STATUS) {
+    /* a bit set just before the clear may land after it and stay set */
     uint32_t clear = value & strobe_mask(strb) & IRQ_ALL;
+    uint32_t recent = irq_recent(end) & clear;
     top->irq_status &= ~clear;
-    top->irq_unsure &= ~clear;
+    top->irq_unsure = (top->irq_unsure & ~clear) | recent;
+    top->irq_changed = end;
   } else if (addr == REG_IRQ_ENABLE) {
     rw_write(&top->irq_enable, value, strb, IRQ_ALL);
+    top->irq_changed = end;
   } else if (addr == REG_SLOT_LOAD) {
     uint32_t reg = (uint32_t)top->slot_load_value | (top->slot_load_armed ? 0x80000000u : 0u);
     rw_write(&reg, value, strb, 0x8000FFFFu);
@@ -841,7 +951,7 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
     return top->errors - errors;
   }
   check(pslverr == error, "write of 0x%03x: pslverr %d, expected %d", addr, pslverr, error);
-  if (error) top->irq_status |= IRQ_ADDR_ERROR;
+  if (error) irq_set(IRQ_ADDR_ERROR, end, 0);
   return top->errors - errors;
 }
 
@@ -864,11 +974,13 @@ void hps_top_strobe(long long cycle) {
 
   /* commit */
   if (top->commit_armed && slot_diff(slot, top->commit_target) >= 0) {
-    if (slot_diff(slot, top->commit_target) > 0) top->irq_status |= IRQ_LATE_COMMIT;
+    if (slot_diff(slot, top->commit_target) > 0) irq_set(IRQ_LATE_COMMIT, cycle, 0);
     top->epoch = (top->epoch + 1) & 0xFFFF;
     memcpy(top->active[top->epoch & 1], top->shadow, sizeof top->shadow);
     int index = top->epoch & (EPOCH_HISTORY - 1);
     memcpy(top->history[index], top->shadow, sizeof top->shadow);
+    memcpy(top->stop_active[top->epoch & 1], top->stop_shadow, sizeof(stop_table_t));
+    memcpy(top->stop_history[index], top->stop_shadow, sizeof(stop_table_t));
     top->history_epoch[index] = top->epoch;
     top->commit_armed = 0;
   }
@@ -886,9 +998,9 @@ void hps_top_strobe(long long cycle) {
       add_kill(job, cycle, until, HPS_TOP_OVERRUN);
       if (job->kill_count > before && !job->reported && job->unit_cycle < 0) {
         if (before == 0 && job->dispatch_cycle < 0)
-          top->irq_status |= IRQ_OVERRUN;
+          irq_set(IRQ_OVERRUN, cycle, 0);
         else
-          top->irq_unsure |= IRQ_OVERRUN;
+          irq_set(IRQ_OVERRUN, cycle, 1);
       }
     }
     if (d == 0 && job->restamp_cycle == -2) {
@@ -898,20 +1010,26 @@ void hps_top_strobe(long long cycle) {
   }
 
   image_start(slot);
+  if (top->held && top->held_slot == slot) {
+    if (top->held_word < BANK_WORDS)
+      image_write(image_of(slot), top->held_word, top->held_llr, WORD_STREAM);
+    else
+      llr_drop(cycle + HPS_TOP_STROBE_HOLD - 1, 0);
+    top->held = 0;
+  }
   (void)previous_epoch;
 }
 
 /* LLR STREAM */
 
 static void llr_drop(long long cycle, int unsure) {
-  (void)cycle;
   if (unsure) {
     top->llr_drop_unsure++;
-    top->irq_unsure |= IRQ_LLR_DROP;
+    irq_set(IRQ_LLR_DROP, cycle, 1);
     return;
   }
   if (top->llr_drop_count != 0xFFFFFFFFu) top->llr_drop_count++;
-  top->irq_status |= IRQ_LLR_DROP;
+  irq_set(IRQ_LLR_DROP, cycle, 0);
 }
 
 int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
@@ -938,8 +1056,8 @@ int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
   int word = top->llr_word++;
   if (tlast) top->llr_open = 0;
 
-  /* beats accepted during strobe processing still belong to the old slot,
-     which the model holds as the previous one */
+  /* beats of the old packet accepted during strobe processing still belong to
+     the old slot, which the model holds as the previous one */
   int in_hold = cycle < top->strobe_cycle + HPS_TOP_STROBE_HOLD;
   int current = top->slot;
   int d = slot_diff(top->llr_slot, current);
@@ -954,19 +1072,26 @@ int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
       llr_drop(cycle, 1);
       return top->errors - errors;
     }
+    /* a beat of the new slot is held by the port until the slot starts and
+       then lands in the new fill bank after its clear */
     if (d == 0) {
-      image_t *image = image_of(current);
-      if (word < BANK_WORDS) {
-        image_write(image, word, llr, WORD_STREAM);
-        image_unsure(image, word, word);
-      }
+      if (word < BANK_WORDS)
+        image_write(image_of(current), word, llr, WORD_STREAM);
+      else
+        llr_drop(cycle, 0);
       return top->errors - errors;
     }
   }
 
+  /* the port register takes one beat of a later slot and holds it until that
+     slot starts; a second one must wait with tready low */
   if (d > 0) {
-    check(0, "LLR beat of future slot %d accepted in slot %d at cycle %lld", top->llr_slot,
-          current, cycle);
+    check(!top->held, "second LLR beat of future slot %d accepted in slot %d at cycle %lld",
+          top->llr_slot, current, cycle);
+    top->held = 1;
+    top->held_slot = top->llr_slot;
+    top->held_word = word;
+    memcpy(top->held_llr, llr, 4);
     return top->errors - errors;
   }
   if (d < 0 || word >= BANK_WORDS) {
@@ -1052,11 +1177,15 @@ void hps_top_chan_beat(int seq, int index, long long cycle) {
   }
   free(dci);
   hps_m_chan_sigma(gen_snr(job), &sigma);
-  hps_m_chan_symbol(&top->chan, &sigma, gen_noise_off(job), x, y);
+  int32_t v[2];
+  hps_m_chan_noisy(&top->chan, &sigma, gen_noise_off(job), x, v);
   if (!job->chan_iq) job->chan_iq = (int16_t *)calloc((size_t)E, sizeof(int16_t));
+  if (!job->chan_v) job->chan_v = (int32_t *)calloc((size_t)E, sizeof(int32_t));
   if (index < E / 2 && top->chan_known) {
-    job->chan_iq[2 * index] = y[0];
-    job->chan_iq[2 * index + 1] = y[1];
+    for (int part = 0; part < 2; part++) {
+      job->chan_iq[2 * index + part] = hps_m_chan_saturate(v[part]);
+      job->chan_v[2 * index + part] = v[part];
+    }
   }
   job->chan_draws++;
 }
@@ -1198,7 +1327,7 @@ static void apply_loopback(job_t *job, int epoch, int status) {
     int8_t llr[4];
     for (int j = 0; j < 4; j++) {
       int k = 4 * (w - first_word) + j;
-      int16_t x = gen_noise_off(job) ? dci->iq[k] : modelled ? job->chan_iq[k] : job->sym_iq[k];
+      int32_t x = gen_noise_off(job) ? dci->iq[k] : modelled ? job->chan_v[k] : job->sym_iq[k];
       llr[j] = hps_m_quantize(x, (uint16_t)job->gain);
     }
     image_write(image, w, llr, WORD_LOOP);
@@ -1244,7 +1373,55 @@ static int slot_settled(int slot) {
   return 1;
 }
 
-static int decode_candidate(int slot, int al_code, int cce, int a, uint32_t c_init, int *unsure) {
+/* Checkpoints of a decode from the active table of its epoch */
+static void stop_of_epoch(int epoch, int al_code, int k, hps_m_scl_stop_t *stop) {
+  int index = history_index(epoch);
+  if (index < 0) {
+    fail("model: threshold table of epoch %d is no longer held", epoch);
+    index = 0;
+  }
+  typedef const uint16_t(*table_t)[HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
+  hps_m_stop_setup((table_t)top->stop_history[index], 1 << al_code, k, stop);
+}
+
+/* NOISE-ONLY TALLY */
+
+/* CCEs that the equalizer model filled with noise, per slot image */
+typedef struct {
+  int slot;
+  int used;
+  uint8_t cce[CCE_COUNT];
+} noise_mark_t;
+
+static noise_mark_t noise_marks[IMAGES];
+
+static noise_mark_t *noise_mark_of(int slot, int create) {
+  noise_mark_t *mark = &noise_marks[slot & (IMAGES - 1)];
+  if (mark->used && mark->slot == slot) return mark;
+  if (!create) return NULL;
+  memset(mark, 0, sizeof(*mark));
+  mark->slot = slot;
+  mark->used = 1;
+  return mark;
+}
+
+/* A decode of a candidate that lies wholly on noise counts as noise-only. The
+   stop ended it when the decode without the stop ends later or not at all. */
+static void tally_noise(int slot, int al_code, int cce, int a, const decode_t *entry) {
+  noise_mark_t *mark = noise_mark_of(slot, 0);
+  if (!mark) return;
+  for (int x = cce; x < cce + (1 << al_code); x++)
+    if (!mark->cce[x]) return;
+  hps_m_scl_result_t *free_run = (hps_m_scl_result_t *)malloc(sizeof(hps_m_scl_result_t));
+  hps_m_scl_decode(entry->llr, &entry->cons, a, free_run);
+  total_noise_decodes++;
+  if (entry->result.terminated && (!free_run->terminated || free_run->leaves > entry->result.leaves))
+    total_noise_stops++;
+  free(free_run);
+}
+
+static int decode_candidate(int slot, int epoch, int al_code, int cce, int a, uint32_t c_init,
+                            int *unsure) {
   window_t *window = window_of(slot);
   int al = 1 << al_code;
   for (int i = 0; i < window->count; i++) {
@@ -1283,7 +1460,10 @@ static int decode_candidate(int slot, int al_code, int cce, int a, uint32_t c_in
   }
   hps_m_cons(a + 24, LLRS_PER_CCE * al, &entry->cons);
   hps_m_rate_recover(bank, cce, al, a + 24, a, c_init, &entry->cons, entry->llr);
-  hps_m_scl_decode(entry->llr, &entry->cons, a, &entry->result);
+  hps_m_scl_stop_t stop;
+  stop_of_epoch(epoch, al_code, a + 24, &stop);
+  hps_m_scl_decode_stop(entry->llr, &entry->cons, a, &stop, &entry->result);
+  tally_noise(slot, al_code, cce, a, entry);
   return window->count++;
 }
 
@@ -1311,7 +1491,7 @@ static void search_expect(const job_t *job, int epoch, search_expect_t *out) {
           continue;
         }
         int unsure = 0;
-        int d = decode_candidate(job->slot, code, cce, a, c_init, &unsure);
+        int d = decode_candidate(job->slot, epoch, code, cce, a, c_init, &unsure);
         out->unsure |= unsure;
         const hps_m_scl_result_t *result = &window_of(job->slot)->list[d].result;
         for (int r = 0; r < 4; r++) {
@@ -1498,6 +1678,7 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
 
   check((flags & 1) == (expect->flags & 1), "search seq %d: SKIPPED %d, expected %d", job->seq,
         flags & 1, expect->flags & 1);
+  if (flags & 1) total_flag_reports[0]++;
   if (!table_unsure)
     check((flags & 2) == 0, "search seq %d: TABLE_FULL set with %d decodes in the window",
           job->seq, window->count);
@@ -1506,10 +1687,30 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
     check(hit_count == expect->hit_count, "search seq %d of slot %d: %d hits, expected %d",
           job->seq, job->slot, hit_count, expect->hit_count);
   }
-  int shown = hit_count < expect->hit_count ? hit_count : expect->hit_count;
-  for (int h = 0; h < shown && 1 + 4 * h + 3 < count; h++) {
-    const hit_t *hit = &expect->hits[h];
+  /* After TABLE_FULL the hits are those of a prefix of the candidates. After
+     HITS_DROPPED any of them may be missing, so each reported hit is matched to
+     the next expected hit with its RNTI, AL, CCE and size. */
+  if (flags & 2)
+    check(hit_count <= expect->hit_count, "search seq %d: %d hits with TABLE_FULL, at most %d",
+          job->seq, hit_count, expect->hit_count);
+  if (flags & 2) total_flag_reports[1]++;
+  if (flags & 4) total_flag_reports[2]++;
+  int next = 0;
+  for (int h = 0; h < hit_count && 1 + 4 * h + 3 < count; h++) {
     uint64_t beat1 = (uint64_t)beats[1 + 4 * h];
+    if (flags & 4)
+      while (next < expect->hit_count &&
+             ((uint64_t)expect->hits[next].rnti != (beat1 & 0xFFFF) ||
+              (uint64_t)expect->hits[next].al_code != ((beat1 >> 16) & 7) ||
+              (uint64_t)expect->hits[next].cce != ((beat1 >> 19) & 0x7F) ||
+              (uint64_t)expect->hits[next].size_index != ((beat1 >> 34) & 1)))
+        next++;
+    if (next >= expect->hit_count) {
+      check(0, "search seq %d of slot %d: hit %d (beat 0x%016llx) matches no expected hit",
+            job->seq, job->slot, h, (unsigned long long)beat1);
+      break;
+    }
+    const hit_t *hit = &expect->hits[next++];
     uint64_t beat2 = (uint64_t)beats[2 + 4 * h];
     uint64_t beat4 = (uint64_t)beats[4 + 4 * h];
     int rnti = (int)(beat1 & 0xFFFF);
@@ -1539,9 +1740,9 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
     check(zero_above, "search seq %d hit %d: payload bits above A are not zero", job->seq, h);
     check((beat1 >> 51) == 0 && (beat4 >> 28) == 0, "search seq %d hit %d: reserved bits set",
           job->seq, h);
-    check(cycles > 0 && cycles <= HPS_TOP_CYCLES_MAX, "search seq %d hit %d: decode cycles %d",
-          job->seq, h, cycles);
     decode_t *entry = &window->list[hit->decode];
+    check(cycles == entry->result.cycles, "search seq %d hit %d: decode cycles %d, model %d",
+          job->seq, h, cycles, entry->result.cycles);
     if (entry->cycles < 0)
       entry->cycles = cycles;
     else
@@ -1550,7 +1751,7 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
             job->seq, h, cycles, entry->cycles);
     metric_invariant(job, epoch, beats, h);
   }
-  loopback_invariant(job, epoch, beats, hit_count);
+  if (!(flags & 6)) loopback_invariant(job, epoch, beats, hit_count);
   free(expect);
   return 0;
 }
@@ -1566,6 +1767,42 @@ static int report_ready(const job_t *job) {
   }
   if (gen_sym(job) && job->sym_beats > 0 && !job->sym_closed) return 0;
   return 1;
+}
+
+/* FRAME TALLY */
+
+/* A loopback generate job with noise on, of the search's slot and UE, whose
+   candidate the search covers is one frame. It is right when the report
+   holds a hit with its RNTI, candidate, size and payload. */
+static void tally_frames(const job_t *search, const long long *beats, int hit_count) {
+  for (int i = 0; i < top->job_count; i++) {
+    job_t *gen = &top->jobs[i];
+    if (gen->is_search || gen->framed || gen->slot != search->slot || gen->ue != search->ue) continue;
+    if (!gen->checked || gen->status != HPS_TOP_OK || !gen_loop(gen) || gen_noise_off(gen)) continue;
+    int code = gen_al_code(gen);
+    int covered = 0;
+    for (int index = 0; index < srch_count(search, code); index++)
+      covered |= srch_start(search, code, index) == gen_cce(gen);
+    if (!covered) continue;
+
+    gen->framed = 1;
+    total_frames++;
+    int a = gen_a(gen);
+    int right = 0;
+    for (int h = 0; h < hit_count && !right; h++) {
+      uint64_t beat1 = (uint64_t)beats[1 + 4 * h];
+      if ((int)(beat1 & 0xFFFF) != gen_rnti(gen) || (int)((beat1 >> 16) & 7) != code ||
+          (int)((beat1 >> 19) & 0x7F) != gen_cce(gen) || (int)((beat1 >> 26) & 0xFF) != a)
+        continue;
+      right = 1;
+      for (int w = 0; w < 5 && 32 * w < a; w++) {
+        int width = a - 32 * w > 32 ? 32 : a - 32 * w;
+        uint32_t mask = width == 32 ? 0xFFFFFFFFu : (1u << width) - 1u;
+        if (payload_field(beats, h, 32 * w, width) != (gen->desc[w] & mask)) right = 0;
+      }
+    }
+    total_frame_errors += !right;
+  }
 }
 
 static void judge(job_t *job) {
@@ -1638,6 +1875,7 @@ static void judge(job_t *job) {
         hit_count);
   if (status == HPS_TOP_OK) {
     compare_search_ok(job, epoch, beats, count);
+    tally_frames(job, beats, hit_count);
   } else if (status == HPS_TOP_LATE || status == HPS_TOP_INVALID) {
     check(hit_count == 0 && flags == 0, "search seq %d: %s with hits %d flags 0x%x", job->seq,
           status_name(status), hit_count, flags);
@@ -1735,8 +1973,20 @@ int hps_top_finish(long long cycle) {
          total_status[q][0], total_status[q][1], total_status[q][2], total_status[q][3],
          total_status[q][4]);
   note("%d hits, %d truncated symbol packets", total_hits, total_truncated);
+  note("search flags: %d SKIPPED, %d TABLE_FULL, %d HITS_DROPPED; %d shared finishes of both cores",
+       total_flag_reports[0], total_flag_reports[1], total_flag_reports[2], total_both_finish);
   note("invariants: %d loopback candidates found again, %d hit metrics traced", total_loop_checks,
        total_metric_checks);
+  note("irq predicted and checked in %lld cycles", total_irq_checks);
+  if (total_frames)
+    note("frames: %d through loopback and search, %d frame errors", total_frames,
+         total_frame_errors);
+  if (total_noise_decodes)
+    note("noise-only decodes: %d, %d ended by the metric stop", total_noise_decodes,
+         total_noise_stops);
+  if (noise_stop_wanted)
+    check(total_noise_stops > 0, "the metric stop ended none of %d noise-only decodes",
+          total_noise_decodes);
   return top->errors - errors;
 }
 
@@ -1763,6 +2013,28 @@ int hps_top_eq_stage(void) {
   int slot = (int)hps_cmd_int(cmd, "slot", 0) & 0xFFFF;
   eq_packet_t *packet = eq_of(slot, 1);
   if (!hps_cmd_has(cmd, "al")) return 0;
+
+  /* noise-only candidate: the noisy component is quantized whole, as the
+     channel unit's quantizer does, so the LLR noise keeps its rms */
+  if (hps_cmd_has(cmd, "noise")) {
+    int al = (int)hps_cmd_int(cmd, "al", 1);
+    int cce = (int)hps_cmd_int(cmd, "cce", 0);
+    int snr = hps_cmd_centi(cmd, "snr_db", 0);
+    double sigma = 8192.0 * pow(10.0, -snr / 2000.0);
+    if (hps_cmd_al_code(al) < 0 || cce + al > CCE_COUNT) {
+      fail("llr line %d: noise candidate al %d cce %d does not fit", hps_cmd_line(), al, cce);
+      return -1;
+    }
+    noise_mark_t *mark = noise_mark_of(slot, 1);
+    for (int x = cce; x < cce + al; x++) mark->cce[x] = 1;
+    if (hps_cmd_has(cmd, "stop")) noise_stop_wanted = 1;
+    for (int k = 0; k < LLRS_PER_CCE * al; k++)
+      packet->llr[LLRS_PER_CCE * cce + k] =
+          hps_m_quantize((int32_t)lrint(sigma * gaussian()), (uint16_t)top->gain);
+    int words_needed = (LLRS_PER_CCE * (cce + al) + 3) / 4;
+    if (words_needed > packet->words) packet->words = words_needed;
+    return 0;
+  }
 
   int ue_index = (int)hps_cmd_int(cmd, "ue", 0) & 7;
   ue_t ue = ue_decode(top->shadow[ue_index]);
@@ -1965,11 +2237,19 @@ int hps_mon_decode(int a, int n_log2) {
   if (cons_from_bitmap(128, n_log2, 0, 0, &cons) != 0 || cons.K != a + 24) return -1;
   int8_t llr[HPS_M_N_MAX];
   for (int p = 0; p < cons.N; p++) llr[p] = (int8_t)((mon_in[p / 4] >> (8 * (p % 4))) & 0xFFu);
+  /* checkpoints at mon_in[144 + c]: index in bits 31:16, threshold in 15:0 */
+  hps_m_scl_stop_t stop;
+  stop.count = HPS_M_STOP_POINTS;
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+    stop.after[c] = (uint16_t)(mon_in[144 + c] >> 16);
+    stop.threshold[c] = (uint16_t)(mon_in[144 + c] & 0xFFFFu);
+  }
   hps_m_scl_result_t *result = (hps_m_scl_result_t *)malloc(sizeof(hps_m_scl_result_t));
-  if (hps_m_scl_decode(llr, &cons, a, result) < 0) {
+  if (hps_m_scl_decode_stop(llr, &cons, a, &stop, result) < 0) {
     free(result);
     return -1;
   }
+  mon_out[9 * HPS_M_SCL_LIST] = (uint32_t)result->cycles;
   for (int l = 0; l < HPS_M_SCL_LIST; l++) {
     const hps_m_scl_path_t *path = &result->path[l];
     mon_out[9 * l] = path->failed;
@@ -1987,4 +2267,60 @@ int hps_mon_cfg(int epoch, int ue) {
   if (index < 0 || ue < 0 || ue >= UE_COUNT) return -1;
   for (int w = 0; w < UE_WORDS; w++) mon_out[w] = top->history[index][ue][w];
   return 0;
+}
+
+/* Threshold words of the decode of (AL code, K) in window slot: mon_out[c] is
+   the threshold and mon_out[3 + c] the information bit index of checkpoint c */
+int hps_mon_stop(int slot, int al_code, int k) {
+  memset(mon_out, 0, sizeof mon_out);
+  int epoch = epoch_of_slot(slot & 0xFFFF);
+  if (epoch < 0 || history_index(epoch) < 0 || al_code < 0 || al_code > 4) return -1;
+  hps_m_scl_stop_t stop;
+  stop_of_epoch(epoch, al_code, k, &stop);
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+    mon_out[c] = stop.threshold[c];
+    mon_out[HPS_M_STOP_POINTS + c] = stop.after[c];
+  }
+  return epoch;
+}
+
+/* FLAGS AND CORE EVENTS FOR THE TESTBENCH */
+
+int hps_top_flag_reports(int flag) {
+  return flag >= 0 && flag < 4 ? total_flag_reports[flag] : 0;
+}
+
+int hps_top_both_finishes(void) { return total_both_finish; }
+
+int hps_top_hits(void) { return total_hits; }
+
+static int job_consumes(const job_t *job, int code, int cce, int a, uint32_t c_init) {
+  ue_t ue = ue_of_epoch(job_epoch(job), job->ue);
+  if (hps_m_c_init((uint16_t)ue.nrnti, (uint16_t)ue.nid) != c_init) return 0;
+  for (int index = 0; index < srch_count(job, code); index++) {
+    if (srch_start(job, code, index) != cce) continue;
+    for (int size_index = 0; size_index < 2; size_index++)
+      if (ue.size[size_index] == a) return 1;
+  }
+  return 0;
+}
+
+/* Both cores offered a new result in one cycle. The event counts when one
+   search job of the window consumes both decodes. */
+int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, int c_init0,
+                        int code1, int cce1, int a1, int c_init1) {
+  int shared = 0;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *job = &top->jobs[i];
+    if (!job->is_search || job->slot != slot || job->late) continue;
+    if (job_consumes(job, code0, cce0, a0, (uint32_t)c_init0) &&
+        job_consumes(job, code1, cce1, a1, (uint32_t)c_init1))
+      shared++;
+  }
+  if (shared) {
+    total_both_finish++;
+    note("cycle %lld: both cores finished, al %d cce %d a %d and al %d cce %d a %d, %d shared "
+         "consumers", cycle, 1 << code0, cce0, a0, 1 << code1, cce1, a1, shared);
+  }
+  return shared;
 }

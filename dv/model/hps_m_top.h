@@ -13,7 +13,6 @@ extern "C" {
 #define HPS_TOP_QUEUE_DEPTH 64
 #define HPS_TOP_DECODE_TABLE 128
 #define HPS_TOP_HIT_RECORDS 256
-#define HPS_TOP_CYCLES_MAX 20000 /* plausible bound of one decode */
 
 /* STATUS CODES */
 #define HPS_TOP_OK 0
@@ -36,6 +35,15 @@ int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast);
 int hps_top_rpt_beat(long long cycle, long long data, int last);
 int hps_top_finish(long long cycle);
 void hps_top_assert_fail(const char *text);
+
+/* INTERRUPT, FLAGS AND CORE EVENTS */
+int hps_top_irq_expected(long long cycle);
+int hps_top_irq_sample(long long cycle, int irq);
+int hps_top_flag_reports(int flag);
+int hps_top_both_finishes(void);
+int hps_top_hits(void);
+int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, int c_init0,
+                        int code1, int cce1, int a1, int c_init1);
 
 /* STATE FOR THE TESTBENCH */
 int hps_top_outstanding(void);
@@ -72,6 +80,7 @@ int hps_mon_bank_word(int bank, int word, int slot);
 int hps_mon_rate_recover(int slot, int al_code, int cce, int a, int c_init);
 int hps_mon_decode(int a, int n_log2);
 int hps_mon_cfg(int epoch, int ue);
+int hps_mon_stop(int slot, int al_code, int k);
 
 #ifdef __cplusplus
 }

@@ -5,4 +5,5 @@ dv/tb/hps_tb_inv_chk.sv
 dv/tb/hps_tb_binds.sv
 dv/tb/hps_tb_mon_gen.sv
 dv/tb/hps_tb_mon_rx.sv
+dv/tb/hps_tb_core_mon.sv
 dv/tb/hps_tb.sv

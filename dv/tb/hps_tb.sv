@@ -107,18 +107,58 @@ module hps_tb;
   int tb_errors = 0;
   int decodes = 0;
   longint max_cycles = 50_000_000;
-  int strobe_on_addr = -1;  // strobe in the first access cycle of the next access there
+  int strobe_on_addr = -1;  // strobe near the next access there
+  int strobe_lead = 0;  // cycles from the strobe to the first access-phase cycle
   bit trace_llr = 1'b0;
   bit trace_cmd = 1'b0;
+  int rpt_stall_forced = -1;  // +rpt_stall=P holds the report sink at P percent
+
+  // BUDGET MEASUREMENT from a measured strobe to the last report beat
+  longint measure_start = -1;
+  bit measure_armed = 1'b0;  // the next strobe starts the measurement
+  longint last_report = -1;
+  int measure_decodes[CoreNum];
+  longint measure_idle[CoreNum];
+  longint report_idle[CoreNum];
+  int expect_base[4] = '{0, 0, 0, 0};  // flag reports, shared finishes and hits at the last expect
+
+  // FIRST TRANSFERS AFTER A RESET
+  longint reset_release = -1;  // first cycle with rst_n high after a reset
+  longint first_apb = -1;
+  longint first_llr = -1;
 
   // MODEL EVENTS AT EVERY EDGE
+  // A completed APB access goes to the model before a strobe of the same
+  // edge, because an access taken in the cycle before the strobe completes in
+  // the strobe cycle and is judged against the old slot.
   logic rst_n_before = 1'b0;
   int drained_errors = 0;
+  longint apb_start = 0;
+  longint apb_done = -1;  // cycle of the last access the model has taken
 
   always @(posedge clk) begin
+    if (rst_n && psel && !penable) apb_start = cycle;
+    if (rst_n && psel && penable && pready) begin
+      if (first_apb < 0) first_apb = cycle;
+      void'(hps_top_apb(apb_start, cycle, int'(pwrite), int'(paddr), int'(pwdata), int'(pstrb),
+                        int'(pslverr), int'(prdata)));
+      apb_done = cycle;
+    end
     if (!rst_n && rst_n_before) hps_top_reset(cycle);
+    if (rst_n && !rst_n_before) begin
+      reset_release = cycle;
+      first_apb = -1;
+      first_llr = -1;
+    end
+    if (rst_n && s_axis_llr_tvalid && s_axis_llr_tready && first_llr < 0) first_llr = cycle;
     rst_n_before <= rst_n;
     if (rst_n && slot_strobe) hps_top_strobe(cycle);
+    if (rst_n && slot_strobe && measure_armed) begin
+      measure_armed = 1'b0;
+      measure_start = cycle;
+      measure_decodes = u_dut.u_core_mon.decodes;
+      measure_idle = u_dut.u_core_mon.idle;
+    end
     if (trace_llr && (s_axis_llr_tvalid || !rst_n))
       $display("llr cycle %0d rst_n %0d tvalid %0d tready %0d tuser 0x%05x", cycle, rst_n,
                s_axis_llr_tvalid, s_axis_llr_tready, s_axis_llr_tuser);
@@ -130,8 +170,14 @@ module hps_tb;
       void'(hps_top_sym_beat(
           cycle, int'(m_axis_sym_tdata), int'(m_axis_sym_tuser), int'(m_axis_sym_tlast)
       ));
-    if (m_axis_rpt_tvalid && m_axis_rpt_tready)
+    if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
       void'(hps_top_rpt_beat(cycle, longint'(m_axis_rpt_tdata), int'(m_axis_rpt_tlast)));
+      if (m_axis_rpt_tlast) begin
+        last_report = cycle;
+        report_idle = u_dut.u_core_mon.idle;
+      end
+    end
+    if (rst_n === 1'b1 && rst_n_before === 1'b1) void'(hps_top_irq_sample(cycle, int'(irq === 1'b1)));
     if (u_dut.core_cmd0.valid && u_dut.core_cmd0.ready) decodes++;
     if (u_dut.core_cmd1.valid && u_dut.core_cmd1.ready) decodes++;
     if (hps_top_errors() != drained_errors) begin
@@ -143,7 +189,7 @@ module hps_tb;
   // SINKS WITH RANDOM BACKPRESSURE
   always @(posedge clk) begin
     m_axis_sym_tready <= ($urandom_range(99) >= sym_stall);
-    m_axis_rpt_tready <= ($urandom_range(99) >= rpt_stall);
+    m_axis_rpt_tready <= ($urandom_range(99) >= (rpt_stall_forced >= 0 ? rpt_stall_forced : rpt_stall));
   end
 
   // WATCHDOG
@@ -161,10 +207,27 @@ module hps_tb;
   // APB DRIVER: inputs change at the falling edge, outputs are sampled at the rising edge
   task automatic apb(input bit write, input int addr, input int data, input int strb,
                      output int rdata, output bit error);
-    longint start;
     longint finish;
     bit strobed = 1'b0;
-    @(negedge clk);
+    bit early = strobe_on_addr == addr && strobe_lead >= 2;
+
+    // A strobe two or more cycles ahead goes out before the setup phase, whose
+    // inputs then change at the negedge that ends the wait.
+    if (early) begin
+      @(negedge clk);
+      slot_strobe = 1'b1;
+      @(negedge clk);
+      slot_strobe = 1'b0;
+      repeat (strobe_lead - 2) @(negedge clk);
+      strobe_on_addr = -1;
+    end else begin
+      @(negedge clk);
+    end
+    if (strobe_on_addr == addr && strobe_lead == 1) begin
+      slot_strobe = 1'b1;
+      strobe_on_addr = -1;
+      strobed = 1'b1;
+    end
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -173,16 +236,25 @@ module hps_tb;
     pstrb = write ? 4'(strb) : 4'b0;
     pprot = 3'b000;
     @(posedge clk);
-    start = cycle;
     @(negedge clk);
     penable = 1'b1;
-    if (strobe_on_addr == addr) begin
+    if (strobed) begin
+      slot_strobe = 1'b0;
+      strobed = 1'b0;
+    end
+    if (strobe_on_addr == addr && strobe_lead == 0) begin
       slot_strobe = 1'b1;
       strobe_on_addr = -1;
       strobed = 1'b1;
     end
     @(posedge clk);
     if (strobed) slot_strobe <= 1'b0;
+    if (strobe_on_addr == addr && strobe_lead < 0) begin
+      strobe_on_addr = -1;
+      fork
+        strobe_after_take();
+      join_none
+    end
     while (pready !== 1'b1) @(posedge clk);
     finish = cycle;
     if (trace_cmd)
@@ -192,7 +264,7 @@ module hps_tb;
     error = pslverr;
     psel <= 1'b0;
     penable <= 1'b0;
-    void'(hps_top_apb(start, finish, int'(write), addr, data, strb, int'(error), rdata));
+    wait (apb_done == finish);
   endtask
 
   task automatic apb_write(input int addr, input int data);
@@ -260,6 +332,7 @@ module hps_tb;
     int rdata;
     bit error;
     int addr = hps_cmd_get("addr", 0);
+    expect_busy("access");
     if (has_key("write")) begin
       apb(1'b1, addr, hps_cmd_get("data", 0), hps_cmd_get("strb", 15), rdata, error);
     end else begin
@@ -278,11 +351,92 @@ module hps_tb;
     end
   endtask
 
+  // EXPECTATIONS SINCE THE LAST EXPECT
+  task automatic expect_at_least(string key, int seen);
+    if (has_key(key) && seen < hps_cmd_get(key, 0)) begin
+      $error("line %0d: %s seen %0d times, the case expects at least %0d", hps_cmd_line(), key,
+             seen, hps_cmd_get(key, 0));
+      tb_errors++;
+    end
+  endtask
+
+  task automatic do_expect();
+    int seen[4];
+    if (has_key("decodes") && decodes != hps_cmd_get("decodes", 0)) begin
+      $error("line %0d: %0d decodes ran, the case expects %0d", hps_cmd_line(), decodes,
+             hps_cmd_get("decodes", 0));
+      tb_errors++;
+    end
+    decodes = 0;
+    seen = '{
+        hps_top_flag_reports(1), hps_top_flag_reports(2), hps_top_both_finishes(), hps_top_hits()
+    };
+    expect_at_least("table_full", seen[0] - expect_base[0]);
+    expect_at_least("hits_dropped", seen[1] - expect_base[1]);
+    expect_at_least("both_finish", seen[2] - expect_base[2]);
+    expect_at_least("hits", seen[3] - expect_base[3]);
+    expect_base = seen;
+    if (has_key("budget")) check_budget(hps_cmd_get("budget", 0));
+    // an access taken in the first cycle after reset completes in the second
+    if (has_key("after_reset") &&
+        (reset_release < 0 || first_apb != reset_release + 1 || first_llr != reset_release)) begin
+      $error("line %0d: reset ended in cycle %0d, first access completed in %0d, first beat taken in %0d",
+             hps_cmd_line(), reset_release, first_apb, first_llr);
+      tb_errors++;
+    end
+  endtask
+
+  // Waits until both cores hold decodes of overlapping candidates
+  localparam int BusyWait = 20_000;
+
+  task automatic expect_busy(string what);
+    int waited = 0;
+    if (!has_key("busy")) return;
+    while (u_dut.u_core_mon.overlap !== 1'b1 && waited < BusyWait) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_dut.u_core_mon.overlap !== 1'b1) begin
+      $error("line %0d: %s waited %0d cycles without both cores on overlapping candidates",
+             hps_cmd_line(), what, BusyWait);
+      tb_errors++;
+    end
+  endtask
+
+  // The figure runs from the measured strobe to the last report beat after it
+  task automatic check_budget(int limit);
+    longint figure = last_report - measure_start;
+    if (measure_start < 0 || last_report < measure_start) begin
+      $error("line %0d: no report after a measured strobe", hps_cmd_line());
+      tb_errors++;
+      return;
+    end
+    $display("budget: last report %0d cycles after the strobe, limit %0d", figure, limit);
+    for (int core = 0; core < CoreNum; core++)
+      $display("budget: core %0d ran %0d decodes, idle %0d cycles", core,
+               u_dut.u_core_mon.decodes[core] - measure_decodes[core],
+               report_idle[core] - measure_idle[core]);
+    if (figure > limit) begin
+      $error("line %0d: last report %0d cycles after the strobe, over the %0d cycle budget",
+             hps_cmd_line(), figure, limit);
+      tb_errors++;
+    end
+    measure_start = -1;
+  endtask
+
   // STROBES AND RESET
   task automatic strobe_pulse();
     slot_strobe <= 1'b1;
     @(posedge clk);
     slot_strobe <= 1'b0;
+  endtask
+
+  // The access taken in the cycle before completes in the strobe cycle
+  task automatic strobe_after_take();
+    @(negedge clk);
+    slot_strobe = 1'b1;
+    @(negedge clk);
+    slot_strobe = 1'b0;
   endtask
 
   task automatic strobe_later(int cycles);
@@ -293,8 +447,14 @@ module hps_tb;
   task automatic do_strobe();
     int count = hps_cmd_get("count", 1);
     int every = hps_cmd_get("every", 64);
+    if (has_key("measure")) begin
+      measure_armed = 1'b1;
+      measure_start = -1;
+      last_report = -1;
+    end
     if (has_key("on")) begin
       strobe_on_addr = hps_cmd_get("on", 0);
+      strobe_lead = hps_cmd_get("lead", 0);
       return;
     end
     if (has_key("after")) begin
@@ -420,6 +580,7 @@ module hps_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cases=%s", cases));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("rpt_stall=%d", rpt_stall_forced));
     trace_llr = $test$plusargs("trace_llr");
     trace_cmd = $test$plusargs("trace_cmd");
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
@@ -451,7 +612,10 @@ module hps_tb;
         CmdCommit: apb_write(int'(RegCommit), hps_cmd_get("slot", 0) & 'hFFFF);
         CmdGen: do_gen();
         CmdSearch: do_search();
-        CmdAbort: apb_write(int'(RegAbort), hps_cmd_get("slot", 0) & 'hFFFF);
+        CmdAbort: begin
+          expect_busy("abort");
+          apb_write(int'(RegAbort), hps_cmd_get("slot", 0) & 'hFFFF);
+        end
         CmdSlotLoad:
         apb_write(int'(RegSlotLoad),
                   (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("arm", 1) & 1) << 31));
@@ -460,19 +624,13 @@ module hps_tb;
         CmdLlr: do_llr();
         CmdReset: begin
           automatic int cycles = hps_cmd_get("cycles", 4);
+          expect_busy("reset");
           fork
             reset_pulse(cycles);
           join_none
         end
         CmdApb: do_apb();
-        CmdExpect: begin
-          if (decodes != hps_cmd_get("decodes", 0)) begin
-            $error("line %0d: %0d decodes ran, the case expects %0d", hps_cmd_line(), decodes,
-                   hps_cmd_get("decodes", 0));
-            tb_errors++;
-          end
-          decodes = 0;
-        end
+        CmdExpect: do_expect();
         default: begin
           $error("line %0d: command kind %0d not handled", hps_cmd_line(), kind);
           tb_errors++;

@@ -22,7 +22,8 @@ module hps_tb_apb_chk (
     hps_tb_pkg::hps_top_assert_fail(text);
   endfunction
 
-  // A completed access is never in strobe processing, which holds StrobeHoldCycles cycles
+  // No access is taken in cycles 0 to 3 of strobe processing, so none
+  // completes in cycles 1 to 4
   logic [hps_pkg::StrobeHoldCycles-1:0] strobe_history;
 
   always_ff @(posedge clk)
@@ -42,9 +43,12 @@ module hps_tb_apb_chk (
 
   no_completion_in_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && pready |-> !(slot_strobe && slot_loaded) &&
-                                  strobe_history[hps_pkg::StrobeHoldCycles-2:0] == '0)
-  else report($sformatf("apb: access completed during strobe processing"));
+    psel && penable && pready |-> strobe_history == '0)
+  else report($sformatf("apb: access completed in cycles 1 to 4 of strobe processing"));
+
+  first_access_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
+  else report($sformatf("apb: access completed without a wait state"));
 
   waited : cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
   errored : cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);

@@ -234,6 +234,19 @@ module hps_tb_mon_rx
                                              cmd.entry, p));
         break;
       end
+
+    // checkpoints from the active threshold table of the window's epoch
+    if (hps_mon_stop(int'(cmd.slot), int'(cmd.al), int'(cmd.a) + CrcW) < 0) begin
+      expect_true(0, "hps_srch", $sformatf("entry %0d: epoch of slot %0d unknown to the model",
+                                           cmd.entry, cmd.slot));
+      return;
+    end
+    for (int c = 0; c < StopPoints; c++)
+      expect_true(int'(cmd.stop.threshold[c]) == hps_mon_get(c) &&
+                      int'(cmd.stop.index[c]) == hps_mon_get(StopPoints + c), "hps_srch",
+                  $sformatf("entry %0d (al %0d a %0d) checkpoint %0d: index %0d threshold %0d, model %0d %0d",
+                            cmd.entry, 1 << cmd.al, cmd.a, c, cmd.stop.index[c],
+                            cmd.stop.threshold[c], hps_mon_get(StopPoints + c), hps_mon_get(c)));
   endtask
 
   // HPS_RR: the channel LLRs written for each decode
@@ -281,6 +294,7 @@ module hps_tb_mon_rx
     logic [NMax-1:0] info;
     logic [NMax-1:0][LlrW-1:0] llr;
     logic [SlotW-1:0] slot;
+    stop_cfg_t stop;
   } decode_t;
   decode_t pending[CoreNum][$];
 
@@ -293,6 +307,7 @@ module hps_tb_mon_rx
     decode.n_log2 = cmd.cons.n_log2;
     decode.info = cmd.cons.info;
     decode.slot = cmd.slot;
+    decode.stop = cmd.stop;
     for (int p = 0; p < NMax; p++) decode.llr[p] = chbuf[core][p];
     pending[core].push_back(decode);
     chbuf_written[core] = '0;
@@ -316,11 +331,16 @@ module hps_tb_mon_rx
     for (int w = 0; w < NMax / 4; w++)
       hps_mon_put(w, int'({decode.llr[4*w+3], decode.llr[4*w+2], decode.llr[4*w+1], decode.llr[4*w]}));
     for (int w = 0; w < 16; w++) hps_mon_put(128 + w, int'(decode.info[32*w+:32]));
+    for (int c = 0; c < StopPoints; c++)
+      hps_mon_put(144 + c, int'({8'd0, decode.stop.index[c], decode.stop.threshold[c]}));
     if (hps_mon_decode(int'(decode.a), int'(decode.n_log2)) != 0) begin
       expect_true(0, "hps_scl", $sformatf("core %0d entry %0d: command the model cannot decode",
                                           core, decode.entry));
       return;
     end
+    expect_true(int'(result.cycles) == hps_mon_get(9 * ListSize), "hps_scl",
+                $sformatf("core %0d entry %0d: %0d decode cycles, model %0d", core, decode.entry,
+                          result.cycles, hps_mon_get(9 * ListSize)));
     for (int l = 0; l < ListSize; l++) begin
       failed = hps_mon_get(9 * l);
       expect_true(result.failed[l] == failed[0], "hps_scl",

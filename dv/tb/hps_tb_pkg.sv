@@ -64,6 +64,15 @@ package hps_tb_pkg;
   import "DPI-C" function void hps_top_eq_clear(input int slot);
   import "DPI-C" function int hps_top_noise_open(input string path);
   import "DPI-C" function void hps_top_noise_close();
+  import "DPI-C" function int hps_top_irq_sample(input longint cycle, input int irq);
+  import "DPI-C" function int hps_top_flag_reports(input int flag);
+  import "DPI-C" function int hps_top_both_finishes();
+  import "DPI-C" function int hps_top_hits();
+  import "DPI-C" function int hps_top_both_finish(input longint cycle, input int slot,
+                                                  input int code0, input int cce0, input int a0,
+                                                  input int c_init0, input int code1,
+                                                  input int cce1, input int a1,
+                                                  input int c_init1);
 
   // UNIT MODELS FOR THE MONITORS
   import "DPI-C" function void hps_mon_clear();
@@ -80,6 +89,7 @@ package hps_tb_pkg;
                                                    input int cce, input int a, input int c_init);
   import "DPI-C" function int hps_mon_decode(input int a, input int n_log2);
   import "DPI-C" function int hps_mon_cfg(input int epoch, input int ue);
+  import "DPI-C" function int hps_mon_stop(input int slot, input int al_code, input int k);
   import "DPI-C" function string hps_mon_message();
 
   // Drains the model's messages into $error, so that every simulator fails the run
