@@ -10,12 +10,17 @@ rtl/if/hps_rpt_if.sv
 rtl/common/hps_ram_tp.sv
 rtl/ctl/hps_regs_bank.sv
 rtl/ctl/hps_regs_stage.sv
+rtl/ctl/hps_regs_stop.sv
 rtl/ctl/hps_regs.sv
 rtl/ctl/hps_slot_queue.sv
 rtl/ctl/hps_slot_merge.sv
 rtl/ctl/hps_slot.sv
 dv/checkers/hps_regs_chk.sv
 dv/checkers/hps_slot_chk.sv
+dv/formal/hps_slot_formal_timeline.sv
+dv/formal/hps_slot_formal_queue.sv
+dv/formal/hps_slot_formal_reports.sv
+dv/checkers/hps_slot_formal_chk.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/slot/slot_tb_pkg.sv
 dv/unit/slot/tb_slot.sv

@@ -33,6 +33,7 @@ module tb;
   hps_host_if host ();
   hps_cfg_if cfg_gen ();
   hps_cfg_if cfg_srch ();
+  hps_stop_if stop_bus ();
   hps_csr_if csr ();
   hps_gen_job_if gen_job ();
   hps_srch_job_if srch_job ();
@@ -59,8 +60,14 @@ module tb;
       .host       (host.regs),
       .cfg_gen    (cfg_gen.bank),
       .cfg_srch   (cfg_srch.bank),
+      .stop_bank  (stop_bus.bank),
       .csr        (csr.regs)
   );
+
+  // the threshold read belongs to the search side and is idle here
+  assign stop_bus.parity = 1'b0;
+  assign stop_bus.al = '0;
+  assign stop_bus.k_bin = '0;
 
   hps_slot u_dut (
       .clk        (clk),
@@ -245,6 +252,10 @@ module tb;
 
   // MONITOR
   logic [1:0] hold_model = '0;
+  logic apb_taken = 1'b0;
+  logic apb_want_err = 1'b0;
+  logic [ApbDataW-1:0] apb_want_rdata = '0;
+  regs_ctx_t apb_ctx;
   logic kill_expected = 1'b0;
   logic reset_seen = 1'b0;
   kill_t kill_want;
@@ -271,6 +282,7 @@ module tb;
       overrun_reports = 0;
       last_served = 1;
       hold_model <= '0;
+      apb_taken = 1'b0;
       kill_expected <= 1'b0;
       expect_eq("pready in reset", pready, 1'b0);
       // Internal valids are flops, low from the second reset cycle on
@@ -353,32 +365,39 @@ module tb;
       ctx.srch_seq = 8'(model.pushes[1]);
       ctx.slot = model.slot;
       ctx.loaded = model.loaded;
-      expect_eq("pready", pready, psel && penable && !(slot_strobe || hold_model != 0));
+      // An access is taken in its first access cycle outside the strobe hold,
+      // judged there, and completes in the next cycle
+      expect_eq("pready", pready, apb_taken);
       if (pready) begin
         last_done = cycle;
         last_err  = pslverr;
-        expect_eq($sformatf("pslverr (addr 0x%0h)", paddr), pslverr, model.regs.error(
-                  paddr, pwrite, ctx));
+        expect_eq($sformatf("pslverr (addr 0x%0h)", paddr), pslverr, apb_want_err);
         if (!pwrite) begin
           last_rdata = prdata;
           if (paddr == RegStatus) begin
             checks++;
-            if (prdata[6:0] > ctx.gen_count || prdata[6:0] + 2 < ctx.gen_count ||
-                prdata[14:8] > ctx.srch_count || prdata[14:8] + 2 < ctx.srch_count) begin
+            if (prdata[6:0] > apb_ctx.gen_count || prdata[6:0] + 2 < apb_ctx.gen_count ||
+                prdata[14:8] > apb_ctx.srch_count || prdata[14:8] + 2 < apb_ctx.srch_count) begin
               fail($sformatf(
                    "STATUS counts %0d %0d, queued %0d %0d",
                    prdata[6:0],
                    prdata[14:8],
-                   ctx.gen_count,
-                   ctx.srch_count
+                   apb_ctx.gen_count,
+                   apb_ctx.srch_count
                    ));
             end
-            expect_eq("STATUS flags", prdata[31:15], model.regs.read(paddr, ctx) >> 15);
+            expect_eq("STATUS flags", prdata[31:15], apb_want_rdata >> 15);
           end else begin
-            expect_eq($sformatf("prdata (addr 0x%0h)", paddr), prdata, model.regs.read(paddr, ctx));
+            expect_eq($sformatf("prdata (addr 0x%0h)", paddr), prdata, apb_want_rdata);
           end
         end
-        if (pwrite && !pslverr && paddr == RegGenPush) begin
+      end
+      apb_taken = psel && penable && !pready && !(slot_strobe || hold_model != 0);
+      if (apb_taken) begin
+        apb_ctx = ctx;
+        apb_want_err = model.regs.error(paddr, pwrite, ctx);
+        apb_want_rdata = model.regs.read(paddr, ctx);
+        if (pwrite && !apb_want_err && paddr == RegGenPush) begin
           job = model.push(
             0,
             DescBits'(model.regs.gen_desc()),
@@ -387,7 +406,7 @@ module tb;
           );
           model.regs.events(1'b0, 1'b0, job.status == StLate);
         end
-        if (pwrite && !pslverr && paddr == RegSrchPush) begin
+        if (pwrite && !apb_want_err && paddr == RegSrchPush) begin
           job = model.push(
             1,
             DescBits'(model.regs.srch_desc()),
@@ -577,7 +596,9 @@ module tb;
         slot_strobe = 1'b0;
       end
     join
-    if (last_done >= strobe_cycle && last_done < strobe_cycle + StrobeHoldCycles) begin
+    // A registered pready can rise in the strobe cycle, for an access taken
+    // before it, but never in the StrobeHoldCycles cycles after it
+    if (last_done > strobe_cycle && last_done <= strobe_cycle + StrobeHoldCycles) begin
       fail($sformatf("access completed %0d cycles after the strobe", last_done - strobe_cycle));
     end
   endtask
@@ -1063,6 +1084,66 @@ bind hps_slot hps_slot_chk #(
     .epoch_cur      (epoch_cur),
     .epoch_prev     (epoch_prev),
     .strobe_busy    (strobe_busy),
+    .gen_issue      (u_gen_queue.issue),
+    .srch_issue     (u_srch_queue.issue)
+);
+
+bind hps_slot hps_slot_formal_chk #(
+    .Depth(Depth)
+) u_formal_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_strobe    (slot_strobe),
+    .gen_push_valid (host.gen_push_valid),
+    .gen_push_ready (host.gen_push_ready),
+    .gen_push_desc  (host.gen_push_desc),
+    .srch_push_valid(host.srch_push_valid),
+    .srch_push_ready(host.srch_push_ready),
+    .srch_push_desc (host.srch_push_desc),
+    .gen_count      (host.gen_count),
+    .srch_count     (host.srch_count),
+    .gen_seq        (host.gen_seq),
+    .srch_seq       (host.srch_seq),
+    .abort_valid    (host.abort_valid),
+    .abort_ready    (host.abort_ready),
+    .abort_slot     (host.abort_slot),
+    .slot_load_armed(host.slot_load_armed),
+    .slot_load_value(host.slot_load_value),
+    .slot_load_taken(host.slot_load_taken),
+    .begin_valid    (host.begin_valid),
+    .begin_slot     (host.begin_slot),
+    .epoch          (host.epoch),
+    .late_event     (host.late_event),
+    .overrun_event  (host.overrun_event),
+    .cfg_gen_ue     (cfg_gen.ue),
+    .cfg_gen_parity (cfg_gen.parity),
+    .cfg_gen        (cfg_gen.cfg),
+    .cfg_srch_ue    (cfg_srch.ue),
+    .cfg_srch_parity(cfg_srch.parity),
+    .cfg_srch       (cfg_srch.cfg),
+    .slot_start     (slot_bus.slot_start),
+    .slot_loaded    (slot_bus.slot_loaded),
+    .slot           (slot_bus.slot),
+    .fill_bank      (slot_bus.fill_bank),
+    .kill           (slot_bus.kill),
+    .gen_valid      (gen_job.valid),
+    .gen_ready      (gen_job.ready),
+    .gen_job        (gen_job.job),
+    .srch_valid     (srch_job.valid),
+    .srch_ready     (srch_job.ready),
+    .srch_job       (srch_job.job),
+    .gen_rpt_valid  (gen_rpt.valid),
+    .gen_rpt_ready  (gen_rpt.ready),
+    .gen_rpt_data   (gen_rpt.data),
+    .gen_rpt_last   (gen_rpt.last),
+    .srch_rpt_valid (srch_rpt.valid),
+    .srch_rpt_ready (srch_rpt.ready),
+    .srch_rpt_data  (srch_rpt.data),
+    .srch_rpt_last  (srch_rpt.last),
+    .rpt_valid      (rpt_out.valid),
+    .rpt_ready      (rpt_out.ready),
+    .rpt_data       (rpt_out.data),
+    .rpt_last       (rpt_out.last),
     .gen_issue      (u_gen_queue.issue),
     .srch_issue     (u_srch_queue.issue)
 );
