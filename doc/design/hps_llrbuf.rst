@@ -17,15 +17,15 @@ from two slots back.
 Write port
 ----------
 
-One write port serves the stream and loopback. Both are decided in the cycle
-the data is accepted and written one cycle later, with the bank latched at
-acceptance, so a write accepted just before a slot start still lands in the
-old slot's bank.
+One write port serves the stream and loopback. A loopback write is decided
+in the cycle it arrives and a stream beat in the cycle it is handled. Either
+is written one cycle later, with the bank latched in the deciding cycle, so a
+write decided just before a slot start still lands in the old slot's bank.
 
 - A loopback write (``loop_wr.valid``) is always accepted (``loop_wr.ready``
   is tied high). It goes to the fill bank at ``loop_wr.addr``.
-- In a cycle with a loopback write, ``s_axis_llr_tready`` is low and the
-  stream beat waits one cycle.
+- A stream beat that meets a loopback write is held and handled in the next
+  cycle without one.
 - When a stream beat and a loopback write reach the same word in different
   cycles, the later write holds.
 
@@ -35,13 +35,13 @@ Receive stream
 A beat carries four LLRs, LLR j in ``tdata`` bits 8j+5..8j, packed into a
 word with LLR j in bits 6j+5..6j. ``tuser[15:0]`` holds the packet's slot and
 ``tuser[16]`` marks its first beat. The framing state is one open flag and a
-12-bit word counter. Each accepted beat is judged against the slot of the
-cycle in which it is accepted:
+12-bit word counter. Each beat is judged against the slot of the cycle in
+which it is handled:
 
 .. list-table::
    :header-rows: 1
 
-   * - accepted beat
+   * - handled beat
      - outcome
    * - ``slot_loaded`` low
      - dropped
@@ -57,24 +57,41 @@ cycle in which it is accepted:
    * - ``tlast`` on a current-slot beat
      - packet closed
 
-A beat whose slot is after the current slot is not accepted. ``tready``
-stays low until that slot starts. ``slot_start`` closes any open packet, so
-the rest of a packet whose slot has ended is dropped by its slot tag, and a
-beat of the new slot needs a first beat before it is written. After reset no
+A beat whose slot is after the current slot is held until that slot starts.
+``slot_start`` closes any open packet, so the rest of a packet whose slot has
+ended is dropped by its slot tag, and a beat of the new slot needs a first
+beat before it is written. After reset no
 packet is open, so beats are dropped until a first beat arrives in a loaded
 slot. Every dropped beat gives one ``csr.llr_drop`` pulse in the following
 cycle.
 
-``s_axis_llr_tready`` is
+Held beat
+---------
+
+The port has a one-beat register behind it so that ``s_axis_llr_tready`` is
 
 ::
 
-   rst_n && !loop_wr.valid && !(tvalid && slot_loaded && slot_diff(tuser[15:0], slot) > 0)
+   rst_n && !held_q
 
-It depends on ``tuser`` in the same cycle. The path is one 16-bit subtract
-and a few gates, and we accept it in exchange for a buffer that never takes a
-beat it cannot judge. It is low during reset and may be high in the first
-cycle after reset.
+and carries no path from ``tvalid`` or ``tuser``. The framing logic sees the
+held beat when ``held_q`` is set and the port otherwise. It handles that beat
+unless the beat's slot is after the current slot or ``loop_wr.valid`` is high,
+and in those cases it loads or keeps the register. The register loads from
+the port in every cycle in which it is empty, and ``held_q`` alone says
+whether its contents count.
+
+A held beat costs one cycle of ``tready`` after it is handled. A beat that
+meets a loopback write transfers, waits one cycle and is handled, so each
+loopback write costs a busy stream one cycle. A first beat of a later slot transfers, waits, and
+is handled in the cycle of ``slot_start`` (the slot and fill bank have
+already changed), so its word lands in the new fill bank after that bank's
+clear. Reset clears ``held_q`` and discards the beat, and ``tready`` is high
+in the first cycle after reset.
+
+The slot compare starts at the held register or at ``tuser`` (through a 2:1
+multiplexer) and ends at ``held_q``, the framing state and the write
+register, all inside the unit.
 
 Valid bits
 ----------
@@ -137,24 +154,37 @@ Ports
 Verification
 ------------
 
-The unit testbench in ``dv/unit/llrbuf`` keeps a reference of both banks and
-their valid bits, applies each update on the edge given above, and checks
-``tready`` in every cycle, every ``llr_drop`` pulse and every read on the four
-ports. It covers beats before the slot is loaded, a full packet with beats
-past word 2,047, future and past packets, the remainder of a packet after the
-strobe followed by beats of the new slot without a first beat, a first beat
-in mid-packet, loopback collisions and random range clears under traffic, and
-resets in mid-packet followed by a first beat, or a stale remainder, in the
-first cycle after reset.
+The unit testbench in ``dv/unit/llrbuf`` keeps a reference of both banks,
+their valid bits and the held beat, applies each update on the edge given
+above, and checks ``tready`` in every cycle, every ``llr_drop`` pulse and
+every read on the four ports. It covers:
+
+- beats before the slot is loaded, and a full packet with beats past word
+  2,047
+- future and past packets, and first beats of later slots under ``tvalid``
+  gaps, held across the strobe that opens their window or across one strobe
+  more
+- loopback writes in the slot start cycle of a held beat and in runs of one
+  to three cycles during a packet, and random collisions and range clears
+  under traffic
+- the remainder of a packet after the strobe followed by beats of the new
+  slot without a first beat, and a first beat in mid-packet
+- resets in mid-packet and with a beat of the next slot held, followed by a
+  first beat, or a stale remainder, in the first cycle after reset
+
+The testbench counts held beats of each kind (later slot, loopback, handled
+at a slot start, loopback after a hold, discarded by reset) and fails if any
+count is zero.
 
 Decisions
 ---------
 
-- The slot test is made at acceptance, so a beat accepted before the slot
-  starts belongs to the old slot even if it is written after the start.
+- The slot test is made when the beat is handled, so a beat handled before
+  the slot starts belongs to the old slot even if it is written after the
+  start.
 - A beat of the current slot with no open packet is dropped, which covers the
   beats after reset and after a slot start until the next first beat.
-- A write accepted just before a slot start lands in the start cycle. It
+- A write decided just before a slot start lands in the start cycle. It
   reaches the bank being cleared only after a slot load that keeps the bank
   parity, and then it belongs to an older slot, so the clear wins.
 - A range clear carries its own bank (``clear_bank``), because an overrun

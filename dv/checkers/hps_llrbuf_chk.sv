@@ -39,8 +39,28 @@ module hps_llrbuf_chk
   ))
   else $error("hps_llrbuf: LLR beat changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tready |-> !beat_future)
-  else $error("hps_llrbuf: beat of a later slot accepted");
+  // HELD BEAT
+  // These antecedents test rst_n as well, because one simulator evaluates
+  // disable iff after the reset release of the same edge.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && tready && (beat_future || loop_valid) |=> !tready)
+  else $error("hps_llrbuf: held beat without tready low");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tready && !(tvalid && (beat_future || loop_valid)) |=> tready || !rst_n)
+  else $error("hps_llrbuf: tready dropped with no beat held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !tready && !beat_future && !loop_valid |-> beat_write || beat_drop)
+  else $error("hps_llrbuf: held beat not handled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !tready && (beat_write || beat_drop) |=> tready || !rst_n)
+  else $error("hps_llrbuf: tready low after the held beat was handled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_write || beat_drop) |-> !beat_future && !loop_valid)
+  else $error("hps_llrbuf: beat of a later slot or under a loopback write handled");
 
   assert property (@(posedge clk) disable iff (!rst_n) packet_word <= (WordAddrW + 1)'(BankWords))
   else $error("hps_llrbuf: packet word counter past the bank");

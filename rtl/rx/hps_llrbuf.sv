@@ -22,36 +22,68 @@ module hps_llrbuf
   localparam int unsigned LaneW = 8;
   localparam int unsigned FirstBit = SlotW;
 
+  // HELD BEAT
+  // tready comes from held_q and rst_n only. A beat that cannot be handled in
+  // its transfer cycle (a later slot, or a loopback write on the write port)
+  // is kept here, and tready stays low until it has been handled.
+  logic held_q;
+  logic [SlotW-1:0] held_slot_q;
+  logic held_first_q;
+  logic held_last_q;
+  logic [WordW-1:0] held_word_q;
+  logic [WordW-1:0] port_word;
+
+  assign s_axis_llr_tready = rst_n && !held_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LlrsPerWord; lane++) begin
+      port_word[lane*ChLlrW+:ChLlrW] = s_axis_llr_tdata[lane*LaneW+:ChLlrW];
+    end
+  end
+
   // STREAM FRAMING
+  logic beat_valid;
   logic [SlotW-1:0] beat_slot;
   logic beat_first;
+  logic beat_last;
+  logic [WordW-1:0] beat_word;
   logic signed [SlotW-1:0] beat_ahead;
   logic beat_future;
   logic beat_current;
-  logic beat_accept;
+  logic beat_take;
   logic beat_write;
   logic beat_drop;
   logic packet_open;
   logic [WordCountW-1:0] packet_word;
-  logic [WordW-1:0] beat_word;
 
-  assign beat_slot = s_axis_llr_tuser[SlotW-1:0];
-  assign beat_first = s_axis_llr_tuser[FirstBit];
+  assign beat_valid = held_q || (s_axis_llr_tvalid && s_axis_llr_tready);
+  assign beat_slot = held_q ? held_slot_q : s_axis_llr_tuser[SlotW-1:0];
+  assign beat_first = held_q ? held_first_q : s_axis_llr_tuser[FirstBit];
+  assign beat_last = held_q ? held_last_q : s_axis_llr_tlast;
+  assign beat_word = held_q ? held_word_q : port_word;
+
   assign beat_ahead = slot_diff(beat_slot, slot_bus.slot);
   assign beat_future = slot_bus.slot_loaded && (beat_ahead > 0);
   assign beat_current = slot_bus.slot_loaded && (beat_ahead == 0);
-
-  // A beat of a later slot is held at the port, and a loopback write takes
-  // the write port, so tready looks at the beat's slot in the same cycle.
-  assign s_axis_llr_tready = rst_n && !loop_wr.valid && !(s_axis_llr_tvalid && beat_future);
-  assign beat_accept = s_axis_llr_tvalid && s_axis_llr_tready;
-  assign beat_write = beat_accept && beat_current
+  assign beat_take = beat_valid && !loop_wr.valid && !beat_future;
+  assign beat_write = beat_take && beat_current
       && (beat_first || (packet_open && !packet_word[WordAddrW]));
-  assign beat_drop = beat_accept && !beat_write;
+  assign beat_drop = beat_take && !beat_write;
 
-  always_comb begin
-    for (int lane = 0; lane < LlrsPerWord; lane++) begin
-      beat_word[lane*ChLlrW+:ChLlrW] = s_axis_llr_tdata[lane*LaneW+:ChLlrW];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= beat_valid && !beat_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!held_q) begin
+      held_slot_q  <= s_axis_llr_tuser[SlotW-1:0];
+      held_first_q <= s_axis_llr_tuser[FirstBit];
+      held_last_q  <= s_axis_llr_tlast;
+      held_word_q  <= port_word;
     end
   end
 
@@ -63,12 +95,12 @@ module hps_llrbuf
       if (slot_bus.slot_start) begin
         packet_open <= 1'b0;
       end
-      if (beat_accept && beat_current) begin
+      if (beat_take && beat_current) begin
         if (beat_first) begin
-          packet_open <= !s_axis_llr_tlast;
+          packet_open <= !beat_last;
           packet_word <= WordCountW'(1);
         end else begin
-          if (s_axis_llr_tlast) begin
+          if (beat_last) begin
             packet_open <= 1'b0;
           end
           if (beat_write) begin
@@ -88,7 +120,7 @@ module hps_llrbuf
   end
 
   // WRITE PORT
-  // Loopback writes are never refused; the stream beat yields instead.
+  // Loopback writes are never refused, and a stream beat is held instead.
   logic write_valid_q;
   logic write_bank_q;
   logic [WordAddrW-1:0] write_addr_q;

@@ -74,6 +74,7 @@ module tb;
   bit vld  [2][BankWords];
   bit open;
   int word;
+  bit held;
 
   typedef struct {
     int bank;
@@ -105,6 +106,7 @@ module tb;
     int data;
   } beat_t;
   beat_t beats[$];
+  beat_t held_beat;
 
   longint cycle;
   int errors;
@@ -124,6 +126,12 @@ module tb;
   bit loaded_after_reset;
   bit sweep_active;
   int sweep_word;
+  int loop_force;
+  int held_future;
+  int held_loop;
+  int held_at_start;
+  int held_then_loop;
+  int resets_with_held;
 
   task automatic fail(string message);
     errors++;
@@ -181,6 +189,8 @@ module tb;
     drop_last_cycle = 1'b0;
 
     if (!rst_n) begin
+      if (held) resets_with_held++;
+      held = 1'b0;
       open = 1'b0;
       word = 0;
       pending_write.delete();
@@ -190,15 +200,11 @@ module tb;
         for (int w = 0; w < BankWords; w++) vld[b][w] = 1'b0;
       end
     end else begin
-      automatic bit tag_future;
-      automatic int tag = int'(s_axis_llr_tuser[SlotW-1:0]);
-      automatic int ahead = slot_ahead(tag, int'(slot_bus.slot));
-      tag_future = slot_bus.slot_loaded && ahead > 0;
+      automatic bit stage_valid = held;
+      automatic beat_t stage = held_beat;
 
-      // tready as specified
-      if (s_axis_llr_tready != (!loop_wr.valid && !(s_axis_llr_tvalid && tag_future)))
-        fail($sformatf(
-             "tready %0b with loop %0b future %0b", s_axis_llr_tready, loop_wr.valid, tag_future));
+      if (s_axis_llr_tready != !held)
+        fail($sformatf("tready %0b with a beat held %0b", s_axis_llr_tready, held));
 
       if (slot_bus.slot_start) open = 1'b0;
 
@@ -207,34 +213,55 @@ module tb;
         new_write.push_back('{int'(slot_bus.fill_bank), int'(loop_wr.addr), int'(loop_wr.data)});
       end
 
-      // Stream beat
+      // Stream beat, the held one or the one transferred in this cycle
       if (s_axis_llr_tvalid && s_axis_llr_tready) begin
-        automatic bit first = s_axis_llr_tuser[SlotW];
-        automatic bit write = 1'b0;
-        automatic int addr = 0;
-        if (slot_bus.slot_loaded && ahead == 0) begin
-          if (first) begin
-            write = 1'b1;
-            addr  = 0;
-            open  = !s_axis_llr_tlast;
-            word  = 1;
-          end else begin
-            if (open && word < BankWords) begin
+        stage_valid = 1'b1;
+        stage = '{
+            int'(s_axis_llr_tuser[SlotW-1:0]),
+            s_axis_llr_tuser[SlotW],
+            s_axis_llr_tlast,
+            int'(s_axis_llr_tdata)
+        };
+        if (beats.size() != 0) void'(beats.pop_front());
+      end
+
+      if (stage_valid) begin
+        automatic int ahead = slot_ahead(stage.slot, int'(slot_bus.slot));
+        automatic bit future = slot_bus.slot_loaded && ahead > 0;
+        if (future || loop_wr.valid) begin
+          if (!held && future) held_future++;
+          if (!held && !future) held_loop++;
+          if (held && !future) held_then_loop++;
+          held = 1'b1;
+          held_beat = stage;
+        end else begin
+          automatic bit write = 1'b0;
+          automatic int addr = 0;
+          if (held && slot_bus.slot_start) held_at_start++;
+          held = 1'b0;
+          if (slot_bus.slot_loaded && ahead == 0) begin
+            if (stage.first) begin
               write = 1'b1;
-              addr  = word;
-              word++;
+              addr  = 0;
+              open  = !stage.last;
+              word  = 1;
+            end else begin
+              if (open && word < BankWords) begin
+                write = 1'b1;
+                addr  = word;
+                word++;
+              end
+              if (stage.last) open = 1'b0;
             end
-            if (s_axis_llr_tlast) open = 1'b0;
+          end
+          if (write) begin
+            new_write.push_back('{int'(slot_bus.fill_bank), addr, pack(stage.data)});
+            words_written++;
+          end else begin
+            drop_last_cycle = 1'b1;
+            drops_expected++;
           end
         end
-        if (write) begin
-          new_write.push_back('{int'(slot_bus.fill_bank), addr, pack(int'(s_axis_llr_tdata))});
-          words_written++;
-        end else begin
-          drop_last_cycle = 1'b1;
-          drops_expected++;
-        end
-        void'(beats.pop_front());
       end
 
       // Reads issued in this cycle see the state before this edge
@@ -284,7 +311,8 @@ module tb;
     if (!rst_n && !expect_first_accept) s_axis_llr_tvalid <= 1'b0;
 
     // Loopback driver into the fill bank
-    loop_wr.valid <= rst_n && chance(p_loop);
+    loop_wr.valid <= rst_n && (loop_force != 0 || chance(p_loop));
+    if (loop_force != 0) loop_force--;
     loop_wr.addr <= WordAddrW'($urandom);
     loop_wr.data <= WordW'($urandom);
     loop_wr.clear_valid <= rst_n && chance(p_clear);
@@ -376,6 +404,7 @@ module tb;
     slot_bus.kill = '0;
     drop_last_cycle = 1'b0;
     sweep_active = 1'b0;
+    loop_force = 0;
 
     repeat (3) @(posedge clk);
     hold_reset = 1'b0;
@@ -394,9 +423,10 @@ module tb;
     next_slot();
     sweep_search_bank();
 
-    // Future packet waits for its slot, past packet is dropped
+    // Future packet is held at its first beat until its slot, past packet is dropped
     $display("phase: future and past slots");
     packet(cur_slot + 1, 30, 1'b1);
+    wait_beats(10, 29);
     expect_waiting(200);
     next_slot();
     wait_beats(1000);
@@ -421,6 +451,34 @@ module tb;
     next_slot();
     sweep_search_bank();
 
+    // First beats of later slots under tvalid gaps, held across one or two
+    // strobes, with loopback writes at the slot start and during the packet
+    $display("phase: held beats");
+    p_valid = 30;
+    for (int round = 0; round < 8; round++) begin
+      automatic int ahead = 1 + round % 2;
+      automatic int length = 20 + $urandom % 40;
+      packet(cur_slot + ahead, length, 1'b1);
+      wait_beats(1000, length - 1);
+      expect_waiting(20 + $urandom % 100);
+      if (ahead == 2) begin
+        next_slot();
+        expect_waiting(20);
+      end
+      if (round >= 4) begin
+        @(negedge clk);
+        loop_force = round - 3;
+        @(posedge clk);
+      end
+      next_slot();
+      repeat (3 + $urandom % 8) @(posedge clk);
+      @(negedge clk);
+      loop_force = 1 + $urandom % 3;
+      wait_beats(2000);
+      next_slot();
+      sweep_search_bank();
+    end
+
     // Loopback collisions, range clears and reads under traffic
     $display("phase: loopback and clears");
     p_valid = 80;
@@ -441,11 +499,19 @@ module tb;
 
     // Reset in mid-packet, then a beat in the first cycle after reset
     $display("phase: reset");
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       loaded_after_reset = !round[0];
       p_valid = 100;
       packet(cur_slot, 500, 1'b1);
       repeat (100 + $urandom % 200) @(posedge clk);
+      // Rounds 4 and 5 reset with a beat of the next slot held
+      if (round >= 4) begin
+        beats.delete();
+        repeat (2) @(posedge clk);
+        packet(cur_slot + 1, 20, 1'b1);
+        wait_beats(10, 19);
+        repeat (5) @(posedge clk);
+      end
       hold_reset = 1'b1;
       repeat (2) @(posedge clk);
       beats.delete();
@@ -465,10 +531,23 @@ module tb;
     end
 
     repeat (10) @(posedge clk);
+    if (held_future == 0 || held_loop == 0 || held_at_start == 0 || held_then_loop == 0
+        || resets_with_held == 0)
+      fail($sformatf(
+           "held beats: %0d future, %0d loopback, %0d at a slot start, %0d loopback after hold, %0d at reset",
+           held_future,
+           held_loop,
+           held_at_start,
+           held_then_loop,
+           resets_with_held
+           ));
     if (drops_seen != drops_expected)
       fail($sformatf("%0d drop pulses, %0d expected", drops_seen, drops_expected));
     $display("words %0d, drops %0d, reads %0d (%0d non-zero)", words_written, drops_seen,
              reads_checked, reads_nonzero);
+    $display(
+        "held beats: %0d future, %0d loopback, %0d at a slot start, %0d loopback after hold, %0d at reset",
+        held_future, held_loop, held_at_start, held_then_loop, resets_with_held);
     if (errors == 0) $display("PASS tb_hps_llrbuf");
     else $display("FAIL tb_hps_llrbuf: %0d errors", errors);
     $finish;
