@@ -15,6 +15,14 @@ export SIM2_BUILD = $(POPPY) sim $$FILES --top $$TOP --lint-only
 # Structural lint of the whole design by the synthesis tool
 ELAB_CMD = $(GATESYN) lint --top hps_top --rules chip --no-latches -f rtl/hps.f
 
+# TOOL CHECK
+# CI calls this before its first build, so a missing tool fails the run at once.
+.PHONY: tools-check
+tools-check:
+	@for tool in $(POPPY) $(GATESYN); do \
+	  command -v "$$tool" >/dev/null || { echo "required tool not found: $$tool"; exit 1; }; \
+	done
+
 # ---- SYNTHESIS, TIMING AND LAYOUT (build/syn) ----
 # Unit runs keep interface ports at the top, which synthesis splits into one
 # port per modport member. A run fails when the estimate misses the clock.
