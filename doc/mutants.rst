@@ -16,38 +16,36 @@ mutant ran.
 Drawing the sites
 -----------------
 
-``dv/mutants/draw.sh`` lists the candidate sites, draws from them and checks
-that each drawn fault builds.
+``dv/mutants/draw.sh`` lists the candidate lines of the RTL, draws from them
+with ``shuf`` and gives each drawn line a fault from a fixed list of
+operators. It writes the rows to a file of its own (``make mutants-draw``
+writes ``build/mutants/draw.tsv``) and never touches the table.
 
-- A site is a line of logic in ``rtl/gen``, ``rtl/rx`` or ``rtl/ctl``: an
-  assignment, a condition or a case item, or a continuation line of one.
-  Comments, blank lines, declarations, port connections, loop headers, enum
-  and struct bodies, assertion-only code and the generated noise tables are
-  not sites.
-- A site is control logic when its file is in ``rtl/ctl``, when the line
-  names valid, ready, state, phase, count, kill, status, flush, ptr, busy,
-  done, start, req, grant, tag, addr, full, empty or rst, or when it is a
-  case item of a case on such a signal. Every other site is datapath. On the
-  RTL of the draw this gave 1,646 control and 765 datapath sites.
+- A candidate is a one-line assignment (with or without ``assign``, case
+  items included) or a one-line ``if`` condition in ``rtl/gen``, ``rtl/rx`` or
+  ``rtl/ctl``. Declarations, loop headers, lines with a comment, the
+  generated tables and lines that the table already holds are left out.
+- A line is control logic when its file is in ``rtl/ctl`` or when it names
+  valid, ready, state, phase, count, kill, status, flush, ptr, busy, done,
+  start, req, grant, tag, addr, full, empty or rst. Every other line is
+  datapath.
 - Each class is shuffled with ``shuf --random-source=<(yes 20261220)``, so
-  the draw repeats exactly on the same RTL.
-- The draw takes one control and one datapath site in turn. A first pass
-  takes the first site of every unit that has none yet, and a second pass
-  fills each class to 15, with at most three sites in a unit.
-- Each fault must build in Verilator (lint of the test's file list) and in
-  the simulator. A fault that does not build is left out and the next drawn
-  site takes its row, because a build error is no kill. Three state
-  assignments tied to ``'0`` were left out this way, since an enum does not
-  take a plain zero.
+  a draw repeats exactly on the same RTL.
+- The draw takes one control and one datapath line in turn until each class
+  holds half the rows (``draw.sh FILE ROWS``, 10 rows by default), with at
+  most three rows in a unit. New ids follow the last id of the table.
+
+Rows m01 to m30 were drawn by an earlier version of the script, which parsed
+multi-line statements and checked that each fault builds. The present script
+does not reproduce them, and the table remains their record.
 
 Fault operators
 ---------------
 
-Row n (counted from 0) tries the operators from position n mod 9 onwards,
-wrapping round, and takes the first one that applies to the line. An
-operator looks only at the right-hand side of an assignment, the condition of
-an ``if`` or ``case`` and the whole of a continuation line, and it changes the
-first match there.
+Row mN tries the operators from position (N - 1) mod 7 onwards, wrapping
+round, and takes the first one that changes the line. An operator looks only
+at the right-hand side of an assignment or the condition of an ``if``, and it
+changes the first match there.
 
 .. list-table::
    :header-rows: 1
@@ -66,15 +64,14 @@ first match there.
    * - add
      - replace a binary ``+`` with ``-``, or ``-`` with ``+``
    * - const
-     - change a constant c to c + 1. A sized value wraps at its width, the
-       fill values ``'0`` and ``'1`` swap, and range-select bounds are left
-       alone.
-   * - mux
-     - swap the arms of ``?:``
-   * - or
-     - drop the term after ``||`` or ``|``
+     - swap ``'0`` and ``'1``, or ``1'b0`` and ``1'b1``
    * - stuck
-     - tie the right-hand side of an assignment to ``'0``
+     - tie the right-hand side of an assignment to ``'0``, unless it is zero
+       already or a single named constant (an enum value does not take
+       ``'0``)
+
+The first draw also had operators that bump a constant, swap the arms of
+``?:`` and drop an ``||`` term, and its rows keep them.
 
 Running the mutants
 -------------------
@@ -87,8 +84,8 @@ of the unit, eight rows at a time. Every test first runs once on an unchanged
 copy, and its rows cannot run unless it passes there.
 
 - The old text must occur exactly once on the row's line, or the row cannot
-  run. The script then prints where the text is now. A line that has moved
-  gets its new number in the table, and a row whose line is gone leaves it.
+  run. The script then prints where the text is now, and a line that has
+  moved gets its new number in the table.
 - The copy is built before the run. A build error is not a kill.
 - A row is killed when its test fails by the rule of the test runner: a
   failed check, a bound assertion or the testbench's watchdog. A run that
@@ -188,8 +185,8 @@ so it is not part of ``make mutants``.
 Maintaining the table
 ---------------------
 
-The table is the record of the draw. ``draw.sh`` refuses to overwrite it, and
-``make mutants-draw`` writes a new draw to ``build/mutants/draw.tsv``. A later
-draw only adds rows, with new ids, and they are committed before they run. A
+The table is the record of the draw and keeps every row. A later draw only
+adds rows, with new ids, and they are committed before they run. A row
+leaves the table only when its line is gone or its fault does not build. A
 new survivor gets a directed test or check in the unit's testbench, or an
 equivalence argument in its result column.
