@@ -3,13 +3,20 @@ SHELL := /bin/bash
 BUILD ?= build
 TEST ?=
 SEED ?= 1
+# both, verilator or event: the simulators that run unit and top tests
+SIMS ?= both
+PLUSARGS ?=
+# seconds allowed for one simulator run
+TIMEOUT ?= 900
 VENV := $(BUILD)/venv
 TOP_C_SOURCES := dv/model/hps_m_gen.c dv/model/hps_m_chan.c dv/model/hps_m_scl.c \
   dv/model/hps_m_top.c dv/model/hps_m_cmd.c
 PY := $(VENV)/bin/python
-export BUILD PY
+export BUILD PY SIMS TIMEOUT
 
 include tools/tools.mk
+
+.DEFAULT_GOAL := all
 
 .PHONY: all lint test elab venv clean study study-quick cycles mutants mutants-draw reconfig-long
 
@@ -30,19 +37,20 @@ lint:
 
 # TESTS
 # Without TEST the CI set runs, or its lines named UNIT; with TEST one
-# top-level test runs with SEED
+# top-level test runs with SEED and PLUSARGS
 test: venv
 ifeq ($(TEST),)
 	dv/run_tests.sh dv/tests/ci.txt $(UNIT)
 else
 	mkdir -p $(BUILD)
-	printf 'top %s %s hps_tb hps_top dv/tests/top.f %s\n' $(TEST) $(SEED) "$(TOP_C_SOURCES)" > $(BUILD)/one_test.txt
+	printf 'top %s %s hps_tb hps_top dv/tests/top.f %s %s\n' $(TEST) $(SEED) "$(TOP_C_SOURCES)" "$(PLUSARGS)" > $(BUILD)/one_test.txt
 	dv/run_tests.sh $(BUILD)/one_test.txt
 endif
 
-# 200 slots of 75,000 cycles with a commit every slot, outside the CI set
+# 200 slots of 75,000 cycles at full load with a commit every slot, outside the
+# CI set; SIMS=verilator or SIMS=event runs it in one simulator
 reconfig-long:
-	$(MAKE) test TEST=reconfig_long SEED=1
+	$(MAKE) test TEST=reconfig_long SEED=1 TIMEOUT=14400
 
 # DECODER STUDY
 STUDY_SOURCES := dv/model/hps_study.c dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/model/hps_m_fscl.c
@@ -57,7 +65,7 @@ study: $(BUILD)/study/hps_study
 study-quick: $(BUILD)/study/hps_study
 	STUDY_QUICK=1 $(BUILD)/study/hps_study
 
-# DECODE CYCLES at N = 512 for K = 36, 81 and 164
+# DECODE CYCLES at N = 512 for every A at AL 4, 8 and 16, failing past 1,000
 cycles:
 	$(MAKE) -C dv/scl cycles BUILD=$(abspath $(BUILD))/scl
 
@@ -79,8 +87,10 @@ FORMAL_SETS := hps_slot hps_srch
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_SETS))
 
+FORMAL_JOBS ?= $(shell nproc)
+
 formal:
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -j$$(nproc) $(addprefix formal-,$(FORMAL_SETS))
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_SETS))
 
 $(addprefix formal-,$(FORMAL_SETS)): formal-%:
 	mkdir -p $(BUILD)/formal
@@ -96,3 +106,64 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# METRIC STOP AND FRAME ERROR RUNS
+# Long top-level runs in Verilator, outside the CI set. et searches noise-only
+# candidates together with signal candidates and prints the mean decode cycles
+# of the noise-only ones over the longest decode of the same code. fer runs
+# 2,000 loopback frames per pair and holds each to a FER of at most 1.5e-2.
+ET_TESTS := et_reset et_above
+FER_TESTS := fer_a57_al4 fer_a39_al16
+FER_LIMIT := 0.015
+LONG_TIMEOUT := 21600
+TOP_LOG = $(BUILD)/ci/logs/top_$(1)_s$(SEED).log
+
+# Noise-only candidates are those the llr commands filled with noise; every
+# core result is matched to its command by core and entry
+define ET_CYCLES
+/: llr slot=.* noise/ {
+  al = $$0; sub(/.* al=/, "", al); sub(/ .*/, "", al)
+  cce = $$0; sub(/.* cce=/, "", cce); sub(/ .*/, "", cce)
+  noise[al " " cce] = 1
+}
+/^core [01] cycle [0-9]+: entry / { command[$$2 " " $$6] = $$8 " " $$10 " " $$12 }
+/^core [01] cycle [0-9]+: result of entry / {
+  split(command[$$2 " " $$8], field, " ")
+  code = "A " field[3] " AL " field[1]
+  if ((field[1] " " field[2]) in noise) { noise_sum[code] += $$10; noise_count[code]++ }
+  else { signal_count[code]++; if ($$10 > full[code]) full[code] = $$10 }
+}
+END {
+  if (length(noise_count) == 0) { print "no noise-only decode found"; exit 1 }
+  for (code in noise_count)
+    printf "%s: %d noise-only decodes, mean %.1f cycles, full decode %d cycles (%d signal decodes), ratio %.3f\n",
+      code, noise_count[code], noise_sum[code] / noise_count[code], full[code], signal_count[code],
+      full[code] ? noise_sum[code] / noise_count[code] / full[code] : 0
+}
+endef
+export ET_CYCLES
+
+.PHONY: et fer
+
+et:
+	status=0; \
+	for test in $(ET_TESTS); do \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) \
+	    PLUSARGS="+trace_core +trace_cmd" || status=1; \
+	  echo "$$test:"; \
+	  awk "$$ET_CYCLES" $(call TOP_LOG,$${test}) || status=1; \
+	  grep -h 'noise-only decodes:' $(call TOP_LOG,$${test}) || status=1; \
+	done; \
+	exit $$status
+
+fer:
+	status=0; \
+	for test in $(FER_TESTS); do \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) || status=1; \
+	  line=$$(grep -h 'note: frames:' $(call TOP_LOG,$${test})) || { echo "$$test: no frame count"; status=1; continue; }; \
+	  echo "$$test: $${line#note: }"; \
+	  echo "$$line" | awk -v limit=$(FER_LIMIT) '{ fer = $$8 / $$3; \
+	    printf "  FER %.4f, target at most %s: %s\n", fer, limit, fer <= limit ? "met" : "missed"; \
+	    exit fer > limit }' || status=1; \
+	done; \
+	exit $$status
