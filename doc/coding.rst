@@ -164,8 +164,9 @@ ascending leaf order, G being the polar transform of the node's size.
   bits with m_l. Candidate 2l + 1 flips bits r_t and r_0, with
   m_l + |alpha_(r_t)| + |alpha_(r_0)| when bit r_0 currently equals its hard
   decision and m_l + |alpha_(r_t)| - |alpha_(r_0)| when it does not. The
-  added term is never negative, because r_0 is the least reliable position.
-  One selection per fork.
+  term |alpha_(r_t)| +- |alpha_(r_0)| is formed first and then added with
+  saturation. It is never negative, because r_0 is the least reliable
+  position. One selection per fork.
 
 Selection
 ~~~~~~~~~
@@ -187,8 +188,8 @@ CRC checks during the decode
   the check value of p_i is fixed by bits decided earlier or in the same node.
 - A single bit or a REP node whose information bit is an unmasked CRC bit
   p_i: each live path offers only the candidate whose bit equals the path's
-  check value, with the usual metric. The other candidate fails and is never
-  offered. The correct path thus survives a wrong-sign LLR with a penalty.
+  check value, with the usual metric and its usual index (2l for bit 0,
+  2l + 1 for bit 1). The other candidate fails and is never offered. The correct path thus survives a wrong-sign LLR with a penalty.
 - A Rate-1 or SPC node that holds unmasked CRC bits: the forks run as above.
   After the node's last selection, every live path whose bits contradict the
   check of any unmasked CRC bit of the node fails. No normalisation follows
@@ -199,18 +200,20 @@ Metric stop
 
 - A decode carries three checkpoints, each an information bit index j_c and a
   threshold on the full metric. The search controller sets
-  j_c = (K m_c) >> 4 with m_c = 7, 12 and 14, and takes the thresholds from
+  j_c = (K m_c) >> 4 with m_c = 3, 4 and 6, and takes the thresholds from
   the threshold table of the job's epoch by aggregation level and K bin
   (36 to 63, 64 to 95, 96 to 127, 128 to 164).
 - Checkpoint c is taken at the start of the node that decides information
   bit j_c, after every earlier node and its selections and checks. Every live
   path whose full metric exceeds the threshold fails there. Checkpoints that
-  meet at one node are taken together. A threshold of 0xFFFF never fires.
+  meet at one node are taken together: a path fails when its full metric
+  exceeds any of their thresholds. A threshold of 0xFFFF never fires.
 
 Result
 ~~~~~~
 
 The result gives per path the failed flag, the full metric, the syndrome and
-the K decided bits in CRC order, and the decode cycle count. A decode that
-ends early reports every path failed. The syndrome recomputes the CRC of the
+the K decided bits in CRC order, and the decode cycle count. Metric,
+syndrome and bits are defined for live paths only. A decode that ends early
+reports every path failed. The syndrome recomputes the CRC of the
 path's bits as in the Payload and CRC section.

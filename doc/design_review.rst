@@ -4,7 +4,9 @@ Design review
 The plan was reviewed twice by engineers who had no part in it, working from
 the requirements and the plan alone. Each row is a failing case they could
 show, its severity, what we changed, and the test or run that covers it. Rows
-R1 to R13 come from the first review and rows S1 to S6 from the second.
+R1 to R13 come from the first review and rows S1 to S6 from the second. Rows
+T1 to T5 come from a third review of the fast-node rules, the metric stop and
+the threshold table.
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +24,9 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - high
      - CRC rule at unmasked CRC bits, plus a metric stop at checkpoints with a
        threshold table set from the floating-point model.
-     - ``make study`` (noise-only decode time 0.961 against 0.45, missed);
-       the metric stop is not built in the RTL
+     - ``make et`` (noise-only decode time in the RTL 0.936 and 0.920 with
+       the reset table, missed; 0.343 and 0.385 with a table set 3 dB above
+       the accuracy point); top test ``et``
    * - R2
      - ``sizes=39,100`` with ``al1=0,1``: (AL 1, A 100) gives K = 124 > E = 108
        and construction stalls both pipelines.
@@ -41,7 +44,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - Each core latches its result in a result register that hps_srch
        releases.
      - hps_scl unit test (back-to-back decodes with the result register
-       held); at the top level both cores finish together only by chance
+       held); top test ``both_finish`` (both cores finish in the same cycle
+       with a shared consumer, checked by the core monitor)
    * - R4
      - Two UEs on a common search space push jobs ten cycles apart; the first
        job's entry is already dispatched and the second decodes it again.
@@ -105,8 +109,9 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - high
      - Long runs are their own make targets; CI runs short versions;
        simulator speed is measured at the first top-level test.
-     - ``make reconfig-long`` (passed in the event simulator, not yet run
-       in Verilator); simulation speed in the Verification note
+     - ``make reconfig-long`` (passed in the event simulator; the Verilator
+       run did not finish in the time we had); simulation speed in the
+       Verification note
    * - R12
      - At FER 1e-2 over 2,000 frames a 30-error limit fails by chance 1.3% of
        the time for an exact match.
@@ -114,8 +119,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - SNR point from 10^5 floating-point frames; the bit-exact model at
        1.1e-2 or less over 10^5 frames; RTL frames match the model bit for
        bit.
-     - ``make study`` (10^5 frames of each model); the RTL FER run is not
-       yet covered
+     - ``make study`` (10^5 frames of each model); ``make fer`` (2,000
+       RTL frames per pair, each matched to the model)
    * - R13
      - A 16x16 multiply followed by an add does not fit 1.667 ns at the slow
        corner.
@@ -140,8 +145,9 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - high
      - The table is indexed by aggregation level and K bin; thresholds are
        derived for every level.
-     - ``make study`` (thresholds for every level); the metric stop is not
-       yet built in the RTL
+     - ``make study`` (thresholds for every level); hps_scl unit test
+       (metric stop bit-exact against the model); register and top tests
+       ``regs`` and ``et``
    * - S3
      - A push that completes in the strobe cycle is stamped with the old
        epoch, or escapes the late check.
@@ -164,8 +170,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
      - medium
      - The status is fixed when the header is offered; hit records are freed
        after ``tlast``.
-     - top test ``overrun`` (report held across a strobe); an abort during
-       a stalled report is not yet covered
+     - top tests ``overrun`` (report held across a strobe) and
+       ``abort_stall`` (abort while a search report is stalled)
    * - S6
      - AL 16 frames near the accuracy point reach path metrics above 1,023,
        every candidate saturates and the list chooses by index.
@@ -174,3 +180,52 @@ R1 to R13 come from the first review and rows S1 to S6 from the second.
        the smallest live metric after every selection.
      - ``make study`` (saturation count), hps_scl unit test (normalisation
        bit-exact against the model)
+   * - T1
+     - Checkpoints at 7, 12 and 14 sixteenths of K: the first comes after 54%
+       to 69% of a full decode's cycles, so even a stop of every noise-only
+       decode there leaves the mean above 0.45.
+     - high
+     - Checkpoints moved to 3, 4 and 6 sixteenths and the table derived
+       again with the fast-node model. At the accuracy point the noise and
+       signal metrics still overlap, so the reset table misses the target
+       (listed); a table set 3 dB higher meets it.
+     - ``make study``, ``make et``
+   * - T2
+     - K = 50 at AL 16: a single live path crosses 253 frozen leaves before
+       the first selection, its metric saturates at 1,023 and a later fork
+       loses the flip penalty.
+     - medium
+     - None. Normalisation stays tied to selections, because the bit-exact
+       FER at the AL 16 accuracy pair is within the model target with this
+       rule. Listed as a weakness.
+     - ``make study`` (saturation count)
+   * - T3
+     - SPC fork from a saturated metric with r_0 already flipped: adding
+       |alpha(r_t)| with saturation and then subtracting |alpha(r_0)| lowers
+       the metric.
+     - medium
+     - The term |alpha(r_t)| +- |alpha(r_0)| is formed first and added once
+       with saturation (Coding conventions, List decoder).
+     - hps_scl unit test (saturated LLRs, bit-exact against the model),
+       bound checker (full metrics never decrease)
+   * - T4
+     - A decode handed to code construction in the cycle of a commit copy
+       reads a threshold bank that the copy overwrites, while the Epochs
+       rule says nothing after dispatch reads the register file.
+     - medium
+     - The Epochs section names the threshold read as the one exception; a
+       hand-off that meets the copy belongs to a window that the same
+       strobe closes, so its decode is flushed with status OVERRUN.
+     - hps_srch unit test (thresholds of each command against a two-bank
+       table model), top test ``reconfig`` (commit every slot at full
+       load)
+   * - T5
+     - No code of the block's range has a single-bit node, and an SPC node
+       whose paths all break an unmasked CRC check ends the decode although
+       flipping two positions would have passed it.
+     - low
+     - Kept. The post-node check removes only paths that could never be a
+       hit. Single bits stay, because the node rules reach them on other
+       information sets.
+     - hps_scl unit test and the model check (random information sets
+       reach single bits and every node kind)

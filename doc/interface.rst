@@ -114,10 +114,12 @@ bits and queue pointers make that invisible.
 While ``rst_n`` is low, ``pready``, ``s_axis_llr_tready``,
 ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid`` are low, so no port accepts or
 offers a transfer. In the first cycle with ``rst_n`` high every port may
-transfer: an APB access completes with reset values, an LLR beat is accepted
-(and dropped, see below), and a push is queued. A reset in the middle of a
-packet ends that packet without ``tlast``; the sink must discard it. Jobs in
-the queues and in flight at a reset produce no report. The reset is the only
+transfer: an APB access whose access phase starts there is taken with reset
+values and completes in the second cycle (a push taken there is queued), and
+an LLR beat is accepted (and dropped, see below). The setup phase of that
+access may lie in the last reset cycle. A reset in the middle of a packet
+ends that packet without ``tlast``; the sink must discard it. Jobs in the
+queues and in flight at a reset produce no report. The reset is the only
 way a job ends without one.
 
 Slot timeline
@@ -152,11 +154,39 @@ Strobe processing takes ``StrobeHoldCycles`` (4) cycles, counted from the
 strobe cycle as cycle 0. In cycle 1 an armed commit copies the shadow bank and
 the overrun kill goes out to the pipelines. In cycle 2 the queued entries are
 marked and restamped. In cycle 3 the new slot starts: ``SLOT`` and the fill
-bank change and the new fill bank's valid bits clear. No APB access completes
-in cycles 0 to 3 (``pready`` is low, combinationally from ``slot_strobe`` in
-cycle 0), and no job is dispatched or pushed. An access that arrives in the
-strobe cycle therefore completes after the strobe and is judged against the
-new slot and epoch.
+bank change and the new fill bank's valid bits clear. No job is dispatched
+or pushed in cycles 0 to 3.
+
+The register file takes an APB access in one cycle of its access phase and
+completes it in the next, with ``pready`` from a flop, so every access has at
+least one wait state. Writes, pushes and aborts act at the end of the take
+cycle, and a read returns the values of the take cycle. No access is taken in
+cycles 0 to 3 of strobe processing, so an access is taken in its first access
+cycle or, if that falls in cycles 0 to 3, in cycle 4:
+
+.. list-table:: APB access near the strobe of cycle 0
+   :header-rows: 1
+
+   * - first access cycle
+     - taken in
+     - completes in
+     - judged against
+   * - t, up to -1
+     - t
+     - t + 1
+     - old slot and epoch
+   * - 0 to 3
+     - 4
+     - 5
+     - new slot and epoch
+   * - t, from 4
+     - t
+     - t + 1
+     - new slot and epoch
+
+An access taken in cycle -1 therefore completes in the strobe cycle, and no
+access completes in cycles 1 to 4. A push or abort is raised towards the slot
+sequencer in its take cycle.
 
 .. list-table:: Windows
    :header-rows: 1
@@ -193,8 +223,12 @@ slot) takes that slot's epoch at the push. Any other job takes the current
 epoch at the push and is restamped by the strobe that begins its slot.
 
 At dispatch the job's whole UE record is read from the active bank of its
-epoch's parity in one cycle and travels with the job. Nothing after dispatch
-reads the register file, so a job never mixes fields of two epochs. The bank
+epoch's parity in one cycle and travels with the job. After dispatch only the
+metric-stop thresholds are read from the register file, by the job's epoch
+parity, when the search controller hands a decode to code construction. A
+hand-off that meets the commit copy of the strobe that closes its window
+belongs to a decode that the same strobe flushes with status OVERRUN, so its
+thresholds are never used, and a job never mixes fields of two epochs. The bank
 overwritten by a commit last served an epoch whose search window has closed at
 or before that strobe.
 
@@ -235,7 +269,8 @@ read-only registers are ignored without error.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT, 3 OVERRUN, 4 ADDR_ERROR
+     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT, 3 OVERRUN (set as an OVERRUN
+       report's header leaves, like ``OVERRUN_COUNT``), 4 ADDR_ERROR
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
@@ -364,10 +399,11 @@ UE record, at offsets 0x00 to 0x10 of a record:
 The metric-stop thresholds are part of the committed configuration and
 follow the same rules as the UE records: the host writes the shadow table, a
 commit copies it into the active bank of the next epoch together with the UE
-records, and a write in the cycle of the copy belongs to the next epoch. Word
-3 of each K bin group and the addresses from 0x940 to 0x9FF and from 0xB40 to
-0xBFF are not listed and answer with ``pslverr``. K bins are K = 36 to 63, 64
-to 95, 96 to 127 and 128 to 164. The reset values, in both the shadow table
+records, and a write in the cycle of the copy belongs to the next epoch. Bits
+31:16 of a threshold word read as zero. Word 3 of each K bin group and the
+addresses from 0x940 to 0x9FF and from 0xB40 to 0xBFF are not listed and
+answer with ``pslverr``. K bins are K = 36 to 63, 64 to 95, 96 to 127 and 128
+to 164. The reset values, in both the shadow table
 and the active banks, are set for the accuracy point with ``GAIN`` =
 round(4 x 65536 / sigma) (List decoder study, Metric stop):
 
@@ -380,30 +416,30 @@ round(4 x 65536 / sigma) (List decoder study, Metric stop):
      - bin 2
      - bin 3
    * - 0 (AL 1)
-     - 77, 80, 80
-     - 38, 41, 41
-     - 13, 14, 14
+     - 50, 69, 69
+     - 35, 36, 36
+     - 12, 13, 13
      - 0xFFFF, 0xFFFF, 0xFFFF
    * - 1 (AL 2)
-     - 203, 206, 206
-     - 142, 146, 147
-     - 92, 96, 96
-     - 58, 65, 66
+     - 159, 174, 191
+     - 121, 125, 133
+     - 75, 76, 76
+     - 54, 56, 57
    * - 2 (AL 4)
-     - 497, 500, 500
-     - 384, 393, 393
-     - 297, 309, 309
-     - 256, 263, 263
+     - 427, 451, 471
+     - 309, 365, 379
+     - 259, 259, 297
+     - 216, 229, 250
    * - 3 (AL 8)
-     - 742, 748, 748
-     - 619, 630, 631
-     - 495, 515, 516
-     - 429, 439, 441
+     - 658, 681, 710
+     - 509, 590, 613
+     - 438, 438, 490
+     - 370, 388, 415
    * - 4 (AL 16)
-     - 1040, 1048, 1048
-     - 901, 916, 916
-     - 715, 742, 743
-     - 608, 622, 624
+     - 943, 968, 1007
+     - 743, 872, 897
+     - 633, 633, 705
+     - 529, 552, 596
 
 A decode takes the thresholds of its epoch's active bank when the search
 controller hands it to code construction. Every consumer of a decode belongs
@@ -511,7 +547,7 @@ to 108 cce + 108 AL - 1.
    * - packet slot equals the current slot
      - written to the fill bank
    * - packet slot after the current slot
-     - waits, ``tready`` low, until that slot starts
+     - accepted and held, ``tready`` low, until that slot starts
    * - packet slot before the current slot, including the rest of a packet
        whose slot ended while it was open
      - accepted, dropped, counted
@@ -522,13 +558,42 @@ to 108 cce + 108 AL - 1.
    * - beat without the first bit after a packet's ``tlast``
      - accepted, dropped, counted
    * - loopback write in the same cycle
-     - the loopback write goes first, the beat waits one cycle
+     - accepted and held, the loopback write goes first
 
 Every dropped beat increments ``LLR_DROP_COUNT`` and sets
 ``IRQ_STATUS.LLR_DROP``. A word of the fill bank that no beat and no loopback
 write has reached since the slot started reads as four zero LLRs. When a
 stream beat and a loopback write reach the same word in different cycles, the
 later write holds.
+
+Handshake timing
+~~~~~~~~~~~~~~~~
+
+``s_axis_llr_tready`` comes from a register and ``rst_n``, and never depends
+on ``tvalid``, ``tdata``, ``tuser`` or ``tlast`` of the same cycle. The block
+holds at most one beat that it has accepted but not yet handled, and
+``tready`` is low in exactly the cycles where ``rst_n`` is low or such a beat
+is held.
+
+A beat is handled (written or dropped) in a single cycle and is judged by the
+table above against the slot, the framing state and the loopback traffic of
+that cycle. A beat that transfers in cycle t is handled in cycle t unless, in
+that cycle:
+
+- its slot is after the current slot and the slot counter is loaded, or
+- a loopback write takes the write port.
+
+Otherwise the beat is held and is handled in the first later cycle h in which
+neither condition is true. For a beat of a later slot, h is at the earliest
+the cycle in which that slot starts (cycle 3 of strobe processing), and the
+beat is judged against the new slot. ``tready`` is low from cycle t + 1
+through cycle h and high again in cycle h + 1, which is the earliest cycle in
+which the next beat can transfer. A packet of the current slot with no
+loopback traffic streams at one beat per cycle.
+
+A reset discards a held beat, which is neither written nor counted. The first
+cycle with ``rst_n`` high never holds a beat, so ``tready`` is high in that
+cycle and a beat with ``tvalid`` high transfers there.
 
 Symbol stream
 -------------
@@ -657,21 +722,27 @@ When requests meet
    * - requests in one cycle
      - outcome
    * - ``COMMIT`` write and strobe
-     - the write completes after strobe processing, so the commit is armed for
-       a later strobe; a target equal to the slot just started applies at the
-       next strobe as a late commit
-   * - shadow write and the commit copy
-     - the write completes after the copy and belongs to the next epoch
+     - a write whose access phase starts in cycles 0 to 3 of strobe processing
+       is taken in cycle 4, so the commit is armed for a later strobe; a
+       target equal to the slot just started applies at the next strobe as a
+       late commit. A write taken in cycle -1 arms the commit for this strobe.
+   * - shadow write (UE record or threshold) and the commit copy
+     - no write is taken in the copy cycle (cycle 1); a write whose access
+       phase starts in cycles 0 to 3 is taken in cycle 4 and belongs to the
+       next epoch
    * - second ``COMMIT`` before the first applies
      - the second target replaces the first
    * - push and strobe
-     - the push completes after strobe processing and is judged against the new
-       slot and epoch
+     - a push whose access phase starts in cycles 0 to 3 is taken in cycle 4
+       and judged against the new slot and epoch; a push taken in cycle -1
+       completes in the strobe cycle and was judged against the old ones
    * - push to a full queue
      - ``pslverr``, nothing queued, ``IRQ_STATUS.PUSH_FULL`` set; a dispatch in
        the same cycle does not make room for it
    * - ``ABORT`` write and strobe
-     - the abort completes after strobe processing
+     - an abort whose access phase starts in cycles 0 to 3 is taken in cycle
+       4, after the overrun kill of that strobe; one taken in cycle -1 acts
+       before it
    * - ``ABORT`` and dispatch of a job of that slot
      - the job is aborted in the dispatch register and reports ABORTED
    * - ``ABORT`` and the last step of a job (its report already offered or its
@@ -694,4 +765,7 @@ When requests meet
    * - reset in mid-packet (symbol or report stream)
      - the packet ends without ``tlast``
    * - reset during an APB access
-     - the access is lost; the first access after reset completes normally
+     - the access does not complete and whatever it did is cleared, even when
+       it was taken in the cycle before the reset; an access whose access
+       phase starts in the first cycle after reset is taken there and
+       completes in the second

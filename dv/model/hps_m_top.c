@@ -996,12 +996,10 @@ void hps_top_strobe(long long cycle) {
     if (job->is_search ? d < -1 : d < 0) {
       int before = job->kill_count;
       add_kill(job, cycle, until, HPS_TOP_OVERRUN);
-      if (job->kill_count > before && !job->reported && job->unit_cycle < 0) {
-        if (before == 0 && job->dispatch_cycle < 0)
-          irq_set(IRQ_OVERRUN, cycle, 0);
-        else
-          irq_set(IRQ_OVERRUN, cycle, 1);
-      }
+      /* The bit is set when the OVERRUN header leaves, which the model
+         learns only at the report's last beat */
+      if (job->kill_count > before && !job->reported && job->unit_cycle < 0)
+        irq_set(IRQ_OVERRUN, cycle, 1);
     }
     if (d == 0 && job->restamp_cycle == -2) {
       job->restamp_cycle = cycle;
@@ -1934,11 +1932,14 @@ static void take_report(void) {
 }
 
 int hps_top_rpt_beat(long long cycle, long long data, int last) {
-  (void)cycle;
   int errors = top->errors;
   if (top->rpt_count < RPT_BEATS_MAX) top->rpt[top->rpt_count++] = data;
   if (last) {
     take_report();
+    if ((top->rpt[0] & 7) == HPS_TOP_OVERRUN) {
+      top->irq_unsure &= ~IRQ_OVERRUN;
+      irq_set(IRQ_OVERRUN, cycle, 0);
+    }
     top->rpt_count = 0;
   }
   return top->errors - errors;
