@@ -37,7 +37,10 @@ writes ``build/mutants/draw.tsv``) and never touches the table.
 
 Rows m01 to m30 were drawn by an earlier version of the script, which parsed
 multi-line statements and checked that each fault builds. The present script
-does not reproduce them, and the table remains their record.
+does not reproduce them, and the table remains their record. Rows m09, m13,
+m16 and m26 left the table because the register file and the decoder core
+were rewritten and their lines are gone. Rows m31 to m34 are the first four
+rows of the next draw (two control, two datapath), which took their place.
 
 Fault operators
 ---------------
@@ -121,8 +124,8 @@ Results
      - 6
      - 1 (m24)
    * - chan
+     - 4
      - 3
-     - 2
      - 1 (m20)
    * - llrbuf
      - 2
@@ -141,12 +144,12 @@ Results
      - 2
      - 0
    * - srch
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
    * - regs
-     - 3
-     - 2
+     - 1
+     - 0
      - 1 (m27)
    * - slot
      - 3
