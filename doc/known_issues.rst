@@ -5,88 +5,79 @@ Every missed target, failing test, weakness and feature not yet built is
 listed here, one line and a reason each. Figures name the make target that
 measured them.
 
-Features not yet built
-----------------------
-
-- Rate-1, REP and SPC nodes in the decoder core. The core decodes with Rate-0
-  nodes and single bits. Its node sequencer takes new node kinds as new
-  classifier trees.
-- The metric stop at checkpoints and its host-writable threshold table. The
-  reset values are derived (Decoder study, ``make study``) and held in the
-  model, but the register range 0x800 to 0xBFF is reserved and answers with
-  ``pslverr``. Without the stop, early termination cannot occur in the RTL,
-  because the CRC rule never empties the list.
-- Partial CRC checks beyond the eight unmasked CRC bits.
-- Coverage collection (line and branch coverage in Verilator) is not set up.
-  The testbench prints its cover counts but no coverage report is made.
-- The FER run of the RTL (2,000 frames per pair) and the 96-decode slot
-  budget run have not been written. The 200-slot reconfiguration run
-  (``make reconfig-long``) has passed in the event simulator only; it has not
-  been run in Verilator.
-- hps_srch is checked by formal only to a bound of 20 cycles at two jobs
-  and two entries; a full proof is not done. ``make formal`` is not yet in
-  the CI set, and the formal checkers are not yet bound in the unit
-  testbenches.
-
 Missed targets
 --------------
 
-- Decode latency at N = 512 (``make cycles``): 410, 796 and 1,373 cycles for
-  K = 36, 81 and 164 (1,400 at AL 8 and 16), against 1,000. Rate-1 and SPC
-  nodes are needed for large K. The study's cost model puts K = 164 at 551
-  cycles with them.
-- Noise-only mean decode time (``make study``): 0.961 of a full decode in the
-  bit-exact model with the metric stop, against 0.45. At the accuracy SNR the
-  best metric on noise cannot be told from the correct path's metric before
-  the first unmasked CRC bit, which comes at 26% to 57% of a decode, and the
-  CRC rule never fails a path. With the table set 3 dB above the accuracy
-  point the time falls to 0.35 and 0.37.
-- Timing of the whole design (``make synth``): 925,379 cells, -577 ps by the
-  synthesis estimate, on the Rate-0 penalty sum of ``hps_scl_pe`` (32 LLRs
-  added in one cycle), which needs a pipeline stage; the next paths, in
-  hps_regs, are to be judged again after that fix. Every unit, hps_scl
-  included (+77 ps setup), was laid out at 600 MHz with positive setup and
-  hold slack and proved equal to its RTL (``make pnr PNR_TOP=unit``, Timing
-  note). The whole design has not been laid
-  out.
+- Noise-only mean decode time with the reset threshold table (``make et``):
+  0.936 of a full decode at (A 57, AL 4) and 0.920 at (A 39, AL 16) in the
+  RTL, against 0.45. At the accuracy SNR the metrics of noise and of the
+  correct path overlap until the unmasked CRC bits, which fall late in decode
+  order. The bit-exact model agrees (0.940 and 0.925, ``make study``), and no
+  other checkpoint rule we tried in the models (``STUDY_EXPLORE=1``) came
+  below 0.903 without passing the FER target. A table set 3 dB above the
+  accuracy point meets the target at that operating point (0.343 and 0.385
+  in the RTL) but gives a FER near 0.55 if used at the accuracy point.
+- Timing of the whole design (``make synth``, 1,266,334 cells): -478 ps by the
+  synthesis estimate, the second attempt at the clock (the first gave
+  -577 ps). The worst paths are the search for the lowest free hit record in
+  hps_srch_hits (-478 ps), ``rst_n`` into the job counter of hps_chan
+  (-464 ps) and ``rst_n`` into ``pready`` (-420 ps), which is combinational
+  because ``pready`` must be low in every reset cycle. The hit search needs a
+  registered free-record candidate, and the reset paths need an internal
+  reset stage with the port gating reworked around it. The decoder core now
+  meets the clock inside the whole design (+0.3 ps).
+- Layout of hps_scl (``make pnr PNR_TOP=hps_scl``): not finished. The run was
+  stopped after 50 minutes in timing repair after global placement, where the
+  worst slack before repair was -238.56 ps, on the path from a path metric
+  through the candidate add and saturation into the sorter's compare. The
+  unit's synthesis estimate is +6.9 ps (509,954 cells, ``make synth-hps_scl``).
+  Registering the candidates would add a cycle to every selection.
+- The FER run of (A 39, AL 16) (``make fer``) reached 1,996 of the 2,000
+  frames in its first run, with 20 errors (1.00e-2), and then stopped on a
+  testbench race at the end of a run that has since been fixed.
 
 Failing tests
 -------------
 
-- ``abort`` (seed 13) fails in the event simulator: the bound hps_sort
-  latency assertion fires at an abort flush in cycle 23,913. The same run
-  passes in Verilator, and the scoreboard sees no wrong report. Whether the
-  design or the assertion's reset and flush handling is at fault has not been
-  analysed.
+None in the CI set at the time of writing.
 
-- ``make formal``: the hps_srch property ``p_reuse_entry`` fails at cycle 19.
-  A job index is reused once all its consumer records are walked, while the
-  decode entry that held its last record is still walking a later job's
-  record and its list head still names the old index. The specification says
-  the index is reused only after the last entry that names it is freed.
-  Whether the rule or the RTL changes has not been decided. The same
-  property fails in the hps_srch unit test on seeds 3, 4 and 8 when its
-  checker is bound, so that checker is not yet bound.
+Features not fully built or checked
+-----------------------------------
+
+- Formal (``make formal``): hps_slot is proved, and four of the five property
+  groups of hps_srch are proved by k-induction. The job-index reuse group of
+  hps_srch is only a bounded check of 20 cycles, because the induction needs a
+  lemma that a walk from a list head visits each counted record exactly once,
+  which is not written. ``make formal`` is not in the CI set.
+- Coverage collection (line and branch coverage in Verilator) is not set up.
+  The testbenches print their cover counts, and the core's unit test fails
+  when a node kind or size is not met, but no coverage report is made.
+- ``make reconfig-long`` (200 slots at full load with a commit every slot)
+  passed in the event simulator before the full load was added. The Verilator
+  run at full load did not finish in the time we had.
+- The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
+  range only. Random information sets at N = 512, which no PDCCH code
+  produces, take up to about 1,600 cycles by the decode schedule.
 
 Weaknesses
 ----------
 
-- False hits: because every survivor satisfies the eight unmasked CRC bits,
-  only the sixteen masked bits reject a wrong path. The study measured
-  0.86e-4 false hits per noise-only candidate and RNTI (``make study``),
-  about one false hit in 30 slots of 96 noise-only decodes checked against
-  four RNTIs.
-- N = 32 is never decoded by any test, because K >= 36 forces N >= 64. A
-  mutant on the N = 32 read row of the core survives for that reason.
-- The decode table and the hit memory are never filled at the top level, so
-  ``TABLE_FULL`` and ``HITS_DROPPED`` are checked only in the hps_srch unit
-  test.
-- Both cores finishing in the same cycle, and an abort during a stalled
-  search report, are reached at the top level only by chance.
-- ``irq`` is not checked against ``IRQ_STATUS`` and ``IRQ_ENABLE`` at the top
-  level.
-- ``pready`` depends combinationally on ``slot_strobe``, so that no access
-  completes in the strobe cycle. The port constraints must allow for this
-  path.
-- ``s_axis_llr_tready`` depends combinationally on ``s_axis_llr_tuser``,
-  because a beat of a later slot is held at the port.
+- False hits: every survivor satisfies the eight unmasked CRC bits, so only
+  the sixteen masked bits reject a wrong path. ``make study`` counted 7 false
+  hits in 285,000 noise-only decodes checked against the RNTI, about one in
+  100 slots of 96 noise-only decodes.
+- A single live path can saturate its metric at 1,023 before the first
+  selection (AL 16 with a long run of frozen leaves at low SNR), and a later
+  fork then loses the flip penalty. Normalisation follows selections only.
+- No code of the block's range has a single-bit node, so single bits, and
+  the CRC rule at a single bit, are reached only by the core's unit test on
+  random information sets. A Rate-1 or SPC node whose paths all break an
+  unmasked CRC check ends the decode, although a fork that flips two
+  positions could have passed the check.
+- N = 32 is never decoded by a top-level test, because K >= 36 forces
+  N >= 64.
+- The register map has no field for ``TABLE_FULL`` or ``HITS_DROPPED``; the
+  flags are visible in the reports only.
+- Verilator's incremental build does not relink a testbench when only a C
+  model source changes, so a local rerun in an old build folder can use a
+  stale model. CI builds from an empty folder.

@@ -61,6 +61,10 @@ make test                       # the CI set
 make test TEST=loopback SEED=7  # one top-level test
 make elab                       # structural lint by the synthesis tool
 make study                      # decoder study (long)
+make cycles                     # decode cycles of every A at N = 512
+make et                         # noise-only decode time in the RTL (long)
+make fer                        # RTL FER, 2,000 frames per pair (long)
+make formal                     # formal proofs of hps_slot and hps_srch
 ```
 
 The tool flow (simulator, synthesis, place and route, equivalence) and the
@@ -73,17 +77,19 @@ produced it.
 
 | item | target | measured | make target |
 |---|---|---|---|
-| decode cycles, N = 512, K = 36 / 81 / 164 | 1,000 | 410 / 796 / 1,373 (missed for large K) | `make cycles` |
-| bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.89e-2 / 1.00e-2 | `make study` |
-| noise-only mean decode time (model, with the metric stop) | 45% | 96% (missed; stop not in the RTL) | `make study` |
+| decode cycles, N = 512, every A from 12 to 140 at AL 4 / 8 / 16 (worst) | 1,000 | 798 / 813 / 813 | `make cycles` |
+| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,027 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
+| bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 | `make study` |
+| RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 1,996, see known issues) | `make fer` |
+| noise-only mean decode time, RTL, reset table | 45% | 93.6% / 92.0% (missed) | `make et` |
+| noise-only mean decode time, RTL, table set 3 dB above the accuracy point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
-| mutants killed | 30, at most 2 waived | 26 killed, 4 shown equivalent, 0 waived | `make mutants` |
-| unit layouts at 600 MHz, slow and fast corners | no negative slack | met for all 12 units (worst: hps_scl +77 ps setup), each routed netlist equal to its RTL | `make pnr PNR_TOP=unit` |
-| whole design, synthesis estimate at 600 MHz | no negative slack | -577 ps (Rate-0 penalty sum of the core, missed) | `make synth` |
+| unit layouts at 600 MHz, slow and fast corners, changed units | no negative slack | hps_regs +162 / +17.5 ps, hps_srch +190.7 / +14.7 ps, hps_llrbuf +211 / +18.9 ps (setup / hold), each routed netlist equal to its RTL; hps_scl not finished | `make pnr PNR_TOP=unit` |
+| hps_scl alone, synthesis estimate at 600 MHz | no negative slack | +6.9 ps (509,954 cells) | `make synth-hps_scl` |
+| whole design, synthesis estimate at 600 MHz | no negative slack | -478 ps (missed, see known issues) | `make synth` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
-The 200-slot reconfiguration run (15.2 million cycles, a commit every slot)
-passed in the event simulator with no job lost, duplicated or mixed and no
-overrun (`make reconfig-long`); it has not been run in Verilator. RTL FER over
-2,000 frames, the 96-decode slot budget and the early-termination figure of
-the RTL have not been measured yet. `doc/known_issues.rst` lists every open item.
+The layouts of the units that did not change (hps_slot, hps_dci, hps_cons,
+hps_enc, hps_rm, hps_chan, hps_rr, hps_sort) are those of the Timing note.
+The mutant results are in `doc/mutants.rst` and the formal results in
+`doc/formal.rst`. `doc/known_issues.rst` lists every open item.
