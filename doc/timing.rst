@@ -101,13 +101,12 @@ layout below routed with no violation left.
      - hold slack, layout (ps)
      - worst setup path after layout
    * - hps_regs
-     - 15,406
-     - 3
-     - 18,143
-     - 172
-     - 26
-     - ``paddr`` through the write decode into the status counter
-       ``llr_drop_count``
+     - 27,979
+     - 1
+     - 32,028
+     - 162
+     - 18
+     - ``host.begin_slot`` into ``epoch``
    * - hps_slot
      - 31,360
      - 5
@@ -156,12 +155,12 @@ layout below routed with no violation left.
      - ``u_noise.gauss_i_s14`` to ``product_i_s15``, the noise scaling
        multiply stage
    * - hps_llrbuf
-     - 28,196
-     - 23
-     - 42,139
-     - 256
-     - 22
-     - ``rd3.bank`` through the valid-bit lookup of a read port into
+     - 28,362
+     - 21
+     - 43,916
+     - 211
+     - 19
+     - ``rd0.addr`` through the valid-bit lookup of a read port into
        ``word_valid_q``
    * - hps_rr
      - 5,154
@@ -179,29 +178,30 @@ layout below routed with no violation left.
      - 26
      - ``in_metric`` into the first compare stage (``ahead``)
    * - hps_srch
-     - 89,528
-     - 5
-     - 107,715
-     - 186
+     - 90,233
+     - 1
+     - 105,802
+     - 191
      - 15
-     - ``u_table.order_read`` through the order queue read and the state
-       test of its decode-table entry into ``u_table.order_count``
+     - by the synthesis estimate before repair, ``u_table.order_read`` into
+       ``u_table.order_count`` (-231 ps unrepaired)
    * - hps_scl
-     - 347,088
-     - 4
-     - 398,694
-     - 77
-     - 17
-     - ``u_crc.cursor`` through the search for the next kept pattern entry
-       back into ``u_crc.cursor``
+     - 509,954
+     - 7
+     - not finished
+     - none
+     - none
+     - after global placement, before repair, -238.56 ps from a path metric
+       through the candidate add and saturation into the sorter's compare;
+       the run was stopped after 50 minutes in repair
    * - hps_top
-     - 925,379
-     - -577
+     - 1,266,334
+     - -478
      - not run
      - none
      - none
-     - by the synthesis estimate, ``u_scl0.step_output`` through the Rate-0
-       penalty sum into ``g_pe[7].u_pe.penalty_q``
+     - by the synthesis estimate, ``u_srch.u_hits.used`` through the search
+       for the lowest free hit record into ``u_srch.u_hits.free_low``
 
 The synthesis figures come from ``make synth-UNIT`` and ``make synth``, and
 the layout figures from ``make pnr PNR_TOP=UNIT``. The same target proves
@@ -212,14 +212,29 @@ an array), the proof lets any value stand for it.
 Open problems
 -------------
 
-- The whole design misses the clock. Its synthesis estimate puts the worst
-  path at -577 ps and the whole-design note at -685 ps, both on the Rate-0
-  penalty of ``hps_scl_pe``, which adds up to 32 negated and masked LLRs in
-  one cycle. The same path has 4 ps to spare when hps_scl is synthesized on
-  its own, so it must get a pipeline stage. Once a path is out of reach,
-  synthesis gives up time on others as well, so the next paths of the whole
-  design (``paddr`` into ``prdata`` of hps_regs at -355 ps, and ``rst_n``
-  into the counters of hps_regs at -292 ps) are to be judged again after
-  that fix.
-- Layout of the whole design (about 925,000 cells) and the run of a
+- The whole design misses the clock. By the synthesis estimate of
+  ``make synth`` the worst paths are:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - path
+       - slack (ps)
+     * - ``u_srch.u_hits.used`` into ``u_srch.u_hits.free_low``, the search
+         for the lowest free hit record
+       - -478
+     * - ``rst_n`` into ``u_chan.job_count``
+       - -464
+     * - ``rst_n`` to ``pready``
+       - -420
+     * - ``u_chan.out_read`` to ``m_axis_sym_tuser``
+       - -69
+
+  Both ``rst_n`` paths run through the fan-out of the reset, which the
+  estimate buffers as a data net. The decoder core meets the clock inside
+  the whole design, with 0.3 ps on its worst path (into
+  ``g_pe[6].u_pe.one_group_q``). Once a path is out of reach, synthesis gives up time
+  on others as well, so the rest of the design is to be judged again after
+  these paths are fixed.
+- Layout of the whole design (about 1,266,000 cells) and the run of a
   synthesized netlist from unknown values have not been done.
