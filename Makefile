@@ -89,8 +89,13 @@ FORMAL_SETS := hps_slot hps_srch
 
 FORMAL_JOBS ?= $(shell nproc)
 
+# The summary counts the tasks of both proof files by their closing line
 formal:
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_SETS))
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_SETS)); \
+	  status=$$?; logs="$(addprefix $(BUILD)/formal/,$(addsuffix .log,$(FORMAL_SETS)))"; \
+	  passed=$$(cat $$logs | grep -c 'DONE (PASS'); \
+	  failed=$$(cat $$logs | grep 'DONE (' | grep -vc 'DONE (PASS'); \
+	  echo "$$passed passed, $$failed failed"; exit $$status
 
 $(addprefix formal-,$(FORMAL_SETS)): formal-%:
 	mkdir -p $(BUILD)/formal

@@ -48,10 +48,11 @@ Features not fully built or checked
   groups of hps_srch are proved by k-induction. The job-index reuse group of
   hps_srch is only a bounded check of 20 cycles, because the induction needs a
   lemma that a walk from a list head visits each counted record exactly once,
-  which is not written. ``make formal`` is not in the CI set.
-- Coverage collection (line and branch coverage in Verilator) is not set up.
-  The testbenches print their cover counts, and the core's unit test fails
-  when a node kind or size is not met, but no coverage report is made.
+  which is not written. ``make formal`` runs in the CI set.
+- Coverage collection (line and branch coverage in Verilator) is not set up
+  and is not in the CI set, although every feature is now built. The
+  testbenches print their cover counts, and the core's unit test fails when a
+  node kind or size is not met, but no coverage report is made.
 - ``make reconfig-long`` (200 slots at full load with a commit every slot)
   passed in the event simulator before the full load was added. The Verilator
   run at full load did not finish in the time we had.

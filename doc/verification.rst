@@ -419,7 +419,9 @@ none, because the information set never holds an even leaf whose odd
 neighbour is frozen. loopback512 therefore covers the other four kinds.
 
 The CI set with its seeds is ``dv/tests/ci.txt``, together with the unit
-tests, the model checks, the quick decoder study and the mutants. A test runs
+tests, the model checks, the quick decoder study, the formal proofs
+(``make formal``, Formal note) and the mutants. Line and branch coverage is
+not collected yet. A test runs
 with ``make test TEST=name SEED=n``, which builds the testbench once into
 ``build/ci/vl_top/`` and runs it in Verilator and then in the team's
 simulator. ``SIMS=verilator`` or ``SIMS=event`` runs it in one simulator
