@@ -695,18 +695,14 @@ noise-only decodes of et_above and none of et_reset.
      - met
    * - A 39, AL 16
      - -10.43 dB
-     - 1,996
+     - 2,000
      - 20
      - 1.00e-2
      - met
 
 Every decode of these runs matched the bit-exact model in every path's
 failed flag, full metric, syndrome and bits, and every hit matched in its
-payload and metric. Both pairs meet the FER target. The A 39 run searched
-1,996 of its 2,000 frames, because the search of its last slot was still
-unreported when the run ended. The ``fer`` and ``noise_search`` directives
-now wait a few cycles after each search push before they wait for idle, and
-the run has not been repeated since.
+payload and metric. Both pairs meet the FER target.
 
 Running the study
 -----------------

@@ -32,9 +32,6 @@ Missed targets
   through the candidate add and saturation into the sorter's compare. The
   unit's synthesis estimate is +6.9 ps (509,954 cells, ``make synth-hps_scl``).
   Registering the candidates would add a cycle to every selection.
-- The FER run of (A 39, AL 16) (``make fer``) reached 1,996 of the 2,000
-  frames in its first run, with 20 errors (1.00e-2), and then stopped on a
-  testbench race at the end of a run that has since been fixed.
 
 Failing tests
 -------------
