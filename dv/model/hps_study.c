@@ -483,13 +483,16 @@ static void find_snr(code_t *code, double guess, long coarse, long fine, long fi
 
 /* Signal frames give the correct path's metric (forced decisions) and whether
    the list without the stop decodes the frame. Noise frames give the best
-   metric of the free-running list and where the CRC rule ended it. */
+   metric of the free-running list and where the CRC rule ended it. A job
+   keeps the metric at the checkpoint sixteenths, or before every information
+   bit for rules that place checkpoints anywhere. */
 typedef struct {
   const code_t *code;
   double sigma;
   int signal;
   long frames;
-  uint16_t *trace;   /* frames x SIXTEENTHS */
+  int width;         /* 0: the SIXTEENTHS checkpoints, else the first width positions */
+  uint16_t *trace;   /* frames x SIXTEENTHS or frames x width */
   uint8_t *right;
   int16_t *leaves;
 } trace_job_t;
@@ -517,18 +520,24 @@ static void trace_chunk(void *context, long chunk, rng_t *rng) {
       job->right[i] = 0;
       job->leaves[i] = (int16_t)result->leaves;
     }
-    for (int m = 0; m < SIXTEENTHS; m++) job->trace[i * SIXTEENTHS + m] = trace[sixteenth_index(code, m)];
+    if (job->width)
+      memcpy(&job->trace[i * job->width], trace, sizeof(uint16_t) * (size_t)job->width);
+    else
+      for (int m = 0; m < SIXTEENTHS; m++)
+        job->trace[i * SIXTEENTHS + m] = trace[sixteenth_index(code, m)];
   }
   free(frame);
   free(result);
 }
 
-static trace_job_t trace_run(const code_t *code, double snr, int signal, long frames) {
+static trace_job_t trace_run(const code_t *code, double snr, int signal, long frames,
+                             int width) {
   trace_job_t job = {code,
                      sigma_of(snr),
                      signal,
                      frames,
-                     malloc(sizeof(uint16_t) * (size_t)frames * SIXTEENTHS),
+                     width,
+                     malloc(sizeof(uint16_t) * (size_t)frames * (size_t)(width ? width : SIXTEENTHS)),
                      malloc((size_t)frames),
                      malloc(sizeof(int16_t) * (size_t)frames)};
   run_pool(trace_chunk, &job, (frames + CHUNK - 1) / CHUNK);
@@ -667,10 +676,10 @@ static void apply_stop(code_t *code, const points_t *points, const uint16_t *thr
 }
 
 static void build_rep(rep_t *rep, long signal_frames, long noise_frames) {
-  trace_job_t signal = trace_run(&rep->code, rep->code.snr, 1, signal_frames);
+  trace_job_t signal = trace_run(&rep->code, rep->code.snr, 1, signal_frames, 0);
   keep_tails(rep, &signal);
   trace_free(&signal);
-  rep->noise = trace_run(&rep->code, rep->code.snr, 0, noise_frames);
+  rep->noise = trace_run(&rep->code, rep->code.snr, 0, noise_frames, 0);
 }
 
 static int first_unmasked_crc(const code_t *code) {
@@ -1243,8 +1252,8 @@ static void study_separation(const code_t *pair_code, long frames) {
   uint16_t *noise_values = malloc(sizeof(uint16_t) * (size_t)frames);
   for (int p = 0; p < 2; p++) {
     const code_t *code = &pair_code[p];
-    trace_job_t signal = trace_run(code, code->snr, 1, frames);
-    trace_job_t noise = trace_run(code, code->snr, 0, frames);
+    trace_job_t signal = trace_run(code, code->snr, 1, frames, 0);
+    trace_job_t noise = trace_run(code, code->snr, 0, frames, 0);
     printf("  A %d AL %d at %.2f dB, first unmasked CRC bit is information bit %d\n", code->A,
            code->al, code->snr, first_unmasked_crc(code));
     printf("    %2s %4s | signal %5s %6s | noise %6s %6s %5s | noise above the signal 99.9%%\n", "m",
@@ -1366,69 +1375,6 @@ static int full(const sizes_t *sizes) {
 
 /* OTHER STOP RULES */
 
-/* The metric before every information bit, for rules that place checkpoints
-   anywhere. Signal frames carry the correct path's metric, noise frames the
-   best metric of the free-running list. */
-typedef struct {
-  const code_t *code;
-  double sigma;
-  int signal;
-  long frames;
-  int width;
-  uint16_t *trace;
-  uint8_t *right;
-  int16_t *leaves;
-} full_job_t;
-
-static void full_chunk(void *context, long chunk, rng_t *rng) {
-  full_job_t *job = context;
-  const code_t *code = job->code;
-  frame_t *frame = malloc(sizeof(frame_t));
-  hps_m_scl_result_t *result = malloc(sizeof(*result));
-  uint16_t trace[HPS_M_K_MAX + 1];
-  uint16_t gain = gain_for(job->sigma, NOISE_RMS);
-  long first = chunk * CHUNK;
-  long last = first + CHUNK < job->frames ? first + CHUNK : job->frames;
-
-  for (long i = first; i < last; i++) {
-    if (job->signal) make_signal(code, rng, frame);
-    channel(code, job->signal, job->sigma, gain, 0, rng, frame);
-    if (job->signal) {
-      hps_m_scl_trace(frame->llr, &code->cons, code->A, frame->c, trace, NULL);
-      hps_m_scl_decode(frame->llr, &code->cons, code->A, result);
-      job->right[i] = (uint8_t)scl_right(result, frame->c, code->K);
-      job->leaves[i] = (int16_t)code->cons.N;
-    } else {
-      hps_m_scl_trace(frame->llr, &code->cons, code->A, NULL, trace, result);
-      job->right[i] = 0;
-      job->leaves[i] = (int16_t)result->leaves;
-    }
-    memcpy(&job->trace[i * job->width], trace, sizeof(uint16_t) * (size_t)job->width);
-  }
-  free(frame);
-  free(result);
-}
-
-static full_job_t full_run(const code_t *code, double snr, int signal, long frames) {
-  int width = code->K + 1;
-  full_job_t job = {code,
-                    sigma_of(snr),
-                    signal,
-                    frames,
-                    width,
-                    malloc(sizeof(uint16_t) * (size_t)frames * (size_t)width),
-                    malloc((size_t)frames),
-                    malloc(sizeof(int16_t) * (size_t)frames)};
-  run_pool(full_chunk, &job, (frames + CHUNK - 1) / CHUNK);
-  return job;
-}
-
-static void full_free(full_job_t *job) {
-  free(job->trace);
-  free(job->right);
-  free(job->leaves);
-}
-
 /* One code at one SNR: signal metrics sorted per position over the frames the
    list decodes, and the noise traces. */
 typedef struct {
@@ -1437,8 +1383,8 @@ typedef struct {
   long signal_frames;
   long right;
   uint16_t *sorted;
-  full_job_t signal;
-  full_job_t noise;
+  trace_job_t signal;
+  trace_job_t noise;
   int stop_leaf[HPS_M_K_MAX + 1];
 } bench_t;
 
@@ -1447,8 +1393,8 @@ static void bench_build(bench_t *bench, const code_t *code, double snr, long sig
   memset(bench, 0, sizeof(*bench));
   bench->code = code;
   bench->width = code->K + 1;
-  bench->signal = full_run(code, snr, 1, signal_frames);
-  bench->noise = full_run(code, snr, 0, noise_frames);
+  bench->signal = trace_run(code, snr, 1, signal_frames, code->K + 1);
+  bench->noise = trace_run(code, snr, 0, noise_frames, code->K + 1);
   bench->signal_frames = signal_frames;
   for (long i = 0; i < signal_frames; i++) bench->right += bench->signal.right[i];
   bench->sorted = malloc(sizeof(uint16_t) * (size_t)bench->width * (size_t)(bench->right + 1));
@@ -1465,8 +1411,8 @@ static void bench_build(bench_t *bench, const code_t *code, double snr, long sig
 
 static void bench_free(bench_t *bench) {
   free(bench->sorted);
-  full_free(&bench->signal);
-  full_free(&bench->noise);
+  trace_free(&bench->signal);
+  trace_free(&bench->noise);
 }
 
 static uint16_t bench_threshold(const bench_t *bench, int position, double share) {
