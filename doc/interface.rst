@@ -270,7 +270,9 @@ read-only registers are ignored without error.
      - W1C
      - 0
      - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT, 3 OVERRUN (set as an OVERRUN
-       report's header leaves, like ``OVERRUN_COUNT``), 4 ADDR_ERROR
+       report's header leaves, like ``OVERRUN_COUNT``), 4 ADDR_ERROR,
+       5 TABLE_FULL and 6 HITS_DROPPED (each set as the header of a search
+       report with that flag leaves, like its counter)
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
@@ -330,6 +332,18 @@ read-only registers are ignored without error.
      - 0
      - 7:0 sequence number of the next generate push, 15:8 of the next search
        push
+   * - 0x038
+     - ``TABLE_FULL_COUNT``
+     - RW
+     - 0
+     - 31:0 search reports sent with TABLE_FULL set, counted as their header
+       leaves; saturating; a write loads the value
+   * - 0x03C
+     - ``HITS_DROPPED_COUNT``
+     - RW
+     - 0
+     - 31:0 search reports sent with HITS_DROPPED set, counted as their header
+       leaves; saturating; a write loads the value
    * - 0x100 to 0x11C
      - ``GEN_DESC0`` to ``GEN_DESC7``
      - RW
