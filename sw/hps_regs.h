@@ -16,6 +16,8 @@
 #define HPS_OVERRUN_COUNT     0x02Cu
 #define HPS_LATE_COUNT        0x030u
 #define HPS_SEQUENCE          0x034u
+#define HPS_TABLE_FULL_COUNT  0x038u
+#define HPS_HITS_DROPPED_COUNT 0x03Cu
 #define HPS_GEN_DESC(word)    (0x100u + 4u * (word))
 #define HPS_GEN_PUSH          0x120u
 #define HPS_SRCH_DESC(word)   (0x140u + 4u * (word))
@@ -53,7 +55,9 @@
 #define HPS_IRQ_LATE_COMMIT               (1u << 2)
 #define HPS_IRQ_OVERRUN                   (1u << 3)
 #define HPS_IRQ_ADDR_ERROR                (1u << 4)
-#define HPS_IRQ_ALL                       0x0000001Fu
+#define HPS_IRQ_TABLE_FULL                (1u << 5)
+#define HPS_IRQ_HITS_DROPPED              (1u << 6)
+#define HPS_IRQ_ALL                       0x0000007Fu
 
 /* SLOT, SLOT_LOAD, EPOCH, COMMIT, ABORT, GAIN */
 #define HPS_SLOT_VALUE_MASK               0x0000FFFFu

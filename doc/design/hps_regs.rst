@@ -140,15 +140,27 @@ Status, counters and interrupt
      - ``host.late_event`` from hps_slot, one per push marked LATE
    * - ``ADDR_ERROR``
      - an access completing with ``pslverr`` to an unmapped address
+   * - ``TABLE_FULL``, ``TABLE_FULL_COUNT``
+     - ``host.table_full_event`` from hps_slot, one per search report with
+       TABLE_FULL set as its header leaves the block
+   * - ``HITS_DROPPED``, ``HITS_DROPPED_COUNT``
+     - ``host.hits_dropped_event`` from hps_slot, one per search report with
+       HITS_DROPPED set as its header leaves the block
 
 The counters saturate at 2^32 - 1. A write loads the written value, and an
 event in the same cycle is counted on top of it. A sticky bit set in the cycle
 of a W1C write that clears it stays set, so no event is lost. ``irq`` is the OR
-of ``IRQ_STATUS`` and ``IRQ_ENABLE``, from flops through two gate levels.
+of ``IRQ_STATUS`` masked by ``IRQ_ENABLE``, from flops through two gate
+levels. The bound checker asserts that a status bit falls only in the
+completion cycle of a write to ``IRQ_STATUS`` with that bit set.
 
 Each counter computes its increment and the increment of the merged write
 value from flops, with their saturation tests. The write enable and the event
 input then only pick one of four values, and ``rst_n`` gates the result last.
+
+The three report events are decoded from the header beat at the output of
+the report merge in hps_slot, in the cycle it transfers. A header with both
+flags set pulses both events in that cycle.
 
 Timing
 ------
@@ -167,6 +179,12 @@ A few paths still cross the unit from port to port, each for a reason:
 - ``cfg_gen.ue`` and ``cfg_srch.ue`` with their parity reach ``cfg``, because
   the snapshot read is defined as same-cycle.
 - ``rst_n`` gates ``pready`` and ``pslverr`` through one AND gate.
+
+The report events are not registered. ``m_axis_rpt_tready`` reaches the
+``OVERRUN``, ``TABLE_FULL`` and ``HITS_DROPPED`` status bits and their counters
+through the header decode of the merge and the last select of each counter.
+Registering the events would move each count one cycle behind its header, and
+the Interface note counts a report in the cycle its header leaves.
 
 Reset
 -----
@@ -204,7 +222,7 @@ Ports
    * - ``host``
      - regs
      - pushes, abort, slot load, begin cycle, epoch, queue counts, sequence
-       numbers, late and overrun events
+       numbers, late, overrun and report flag events
    * - ``cfg_gen``, ``cfg_srch``
      - bank
      - one UE record of the active bank of the given parity, same cycle
@@ -239,6 +257,9 @@ Decisions
 - ``OVERRUN_COUNT`` counts reports, not marks. hps_slot cannot see which jobs
   in flight downstream a strobe ends, but every job yields one report, so the
   count is exact once the reports have left.
+- ``TABLE_FULL_COUNT`` and ``HITS_DROPPED_COUNT`` are taken at the report port
+  for the same reason. A job's flags can still be dropped by a kill before its
+  header is built, and only the header that leaves tells what the host sees.
 - The threshold read for hps_srch is registered. The search controller
   presents the row one cycle before it needs it, and the registered read keeps
   the 20-row multiplexer of each table off its paths.
@@ -270,6 +291,11 @@ The directed part covers:
   active table it must or must not reach;
 - sweeps of every row and parity of the threshold port after each commit;
 - counter saturation and the interrupt;
+- the ``TABLE_FULL`` and ``HITS_DROPPED`` counters and status bits: counting,
+  both flags in one cycle, W1C of one bit, the enable of each bit on its own,
+  write-load under byte enables, saturation, a counter write in the cycle of
+  its own event and of the other event, and a W1C write in the cycle of an
+  event;
 - a reset in the wait states of an access held by a strobe, a reset in the
   completion cycle of a taken write, and an access whose setup phase lies in
   the last reset cycle and whose access phase starts in the first cycle after

@@ -159,6 +159,9 @@ first. A two-entry buffer sits in front of ``rpt_out``, so the ready signals of
 the inputs are functions of flops only, and ``rpt_out.valid`` is low during
 reset. Every header beat that leaves with status OVERRUN pulses
 ``host.overrun_event`` for ``OVERRUN_COUNT`` and the ``OVERRUN`` interrupt bit.
+In the same way, a search report header that leaves with TABLE_FULL or
+HITS_DROPPED set pulses ``host.table_full_event`` or
+``host.hits_dropped_event``, both in one cycle when both flags are set.
 
 Ports
 -----
@@ -175,7 +178,7 @@ Ports
    * - ``host``
      - slot
      - pushes, abort, slot load, begin cycle, epoch, counts, sequence numbers,
-       late and overrun events
+       late, overrun and report flag events
    * - ``cfg_gen``, ``cfg_srch``
      - reader
      - UE record of the dispatched job

@@ -143,6 +143,26 @@ module hps_regs_chk
   irq_is_enabled_status :
   assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
+  // A sticky bit falls only by a W1C write with that bit set, seen in the
+  // cycle the write completes
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_fallen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= irq_status;
+    end
+  end
+
+  assign irq_fallen = irq_status_q & ~irq_status;
+
+  irq_cleared_by_write :
+  assert property (disable iff (!rst_n) irq_fallen != '0 |-> pready && pwrite && !pslverr &&
+                   paddr[ApbAddrW-1:2] == RegIrqStatus[ApbAddrW-1:2] &&
+                   (irq_fallen & ~pwdata[IrqW-1:0]) == '0);
+
   // STROBE SPACING
   logic [6:0] since_strobe;
   logic strobe_seen;

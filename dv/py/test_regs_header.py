@@ -128,7 +128,9 @@ def main():
         "HPS_EPOCH": "RegEpoch", "HPS_COMMIT": "RegCommit", "HPS_ABORT": "RegAbort",
         "HPS_GAIN": "RegGain", "HPS_LLR_DROP_COUNT": "RegLlrDropCount",
         "HPS_OVERRUN_COUNT": "RegOverrunCount", "HPS_LATE_COUNT": "RegLateCount",
-        "HPS_SEQUENCE": "RegSequence", "HPS_GEN_PUSH": "RegGenPush", "HPS_SRCH_PUSH": "RegSrchPush",
+        "HPS_SEQUENCE": "RegSequence", "HPS_TABLE_FULL_COUNT": "RegTableFullCount",
+        "HPS_HITS_DROPPED_COUNT": "RegHitsDroppedCount", "HPS_GEN_PUSH": "RegGenPush",
+        "HPS_SRCH_PUSH": "RegSrchPush",
     }
     for name, param in offsets.items():
         c.equal(name, c.h(name), c.p(param))
@@ -190,7 +192,8 @@ def main():
     irq_bits = {
         "HPS_IRQ_PUSH_FULL": "IrqPushFull", "HPS_IRQ_LLR_DROP": "IrqLlrDrop",
         "HPS_IRQ_LATE_COMMIT": "IrqLateCommit", "HPS_IRQ_OVERRUN": "IrqOverrun",
-        "HPS_IRQ_ADDR_ERROR": "IrqAddrError",
+        "HPS_IRQ_ADDR_ERROR": "IrqAddrError", "HPS_IRQ_TABLE_FULL": "IrqTableFull",
+        "HPS_IRQ_HITS_DROPPED": "IrqHitsDropped",
     }
     for name, param in irq_bits.items():
         c.equal(name, c.h(name), 1 << c.p(param))

@@ -68,7 +68,7 @@ module hps_regs
     ue_fits = 32'(ue_word) < UeWords;
     stop_fits = 32'(stop_al) < AlNum && 32'(stop_point) < StopPoints;
 
-    if (byte_addr <= RegSequence) return AreaCtrl;
+    if (byte_addr <= RegHitsDroppedCount) return AreaCtrl;
     if (byte_addr >= RegGenDesc && byte_addr < RegGenPush) return AreaGenDesc;
     if (byte_addr == RegGenPush) return AreaGenPush;
     if (byte_addr >= RegSrchDesc && byte_addr < RegSrchPush) return AreaSrchDesc;
@@ -188,6 +188,8 @@ module hps_regs
   logic [CountW-1:0] llr_drop_count;
   logic [CountW-1:0] overrun_count;
   logic [CountW-1:0] late_count;
+  logic [CountW-1:0] table_full_count;
+  logic [CountW-1:0] hits_dropped_count;
   logic commit_apply;
   logic commit_late;
   logic ctrl_take;
@@ -263,6 +265,8 @@ module hps_regs
     irq_set[IrqLateCommit] = commit_late;
     irq_set[IrqOverrun] = host.overrun_event;
     irq_set[IrqAddrError] = take && unmapped;
+    irq_set[IrqTableFull] = host.table_full_event;
+    irq_set[IrqHitsDropped] = host.hits_dropped_event;
   end
 
   // A bit set in the cycle of its clear stays set
@@ -297,16 +301,26 @@ module hps_regs
   logic load_llr_drop;
   logic load_overrun;
   logic load_late;
+  logic load_table_full;
+  logic load_hits_dropped;
+  logic [CountW-1:0] table_full_write;
+  logic [CountW-1:0] hits_dropped_write;
 
   assign load_llr_drop = ctrl_take && req_addr == RegLlrDropCount;
   assign load_overrun = ctrl_take && req_addr == RegOverrunCount;
   assign load_late = ctrl_take && req_addr == RegLateCount;
+  assign load_table_full = ctrl_take && req_addr == RegTableFullCount;
+  assign load_hits_dropped = ctrl_take && req_addr == RegHitsDroppedCount;
+  assign table_full_write = merge(table_full_count, req_wdata, wr_mask);
+  assign hits_dropped_write = merge(hits_dropped_count, req_wdata, wr_mask);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       llr_drop_count <= '0;
       overrun_count <= '0;
       late_count <= '0;
+      table_full_count <= '0;
+      hits_dropped_count <= '0;
     end else begin
       llr_drop_count <= count_next(
           llr_drop_count, load_llr_drop, merge(llr_drop_count, req_wdata, wr_mask), csr.llr_drop
@@ -316,6 +330,12 @@ module hps_regs
       );
       late_count <= count_next(
           late_count, load_late, merge(late_count, req_wdata, wr_mask), host.late_event
+      );
+      table_full_count <= count_next(
+          table_full_count, load_table_full, table_full_write, host.table_full_event
+      );
+      hits_dropped_count <= count_next(
+          hits_dropped_count, load_hits_dropped, hits_dropped_write, host.hits_dropped_event
       );
     end
   end
@@ -351,6 +371,8 @@ module hps_regs
       RegOverrunCount: ctrl_rd_data = overrun_count;
       RegLateCount: ctrl_rd_data = late_count;
       RegSequence: ctrl_rd_data = {16'd0, host.srch_seq, host.gen_seq};
+      RegTableFullCount: ctrl_rd_data = table_full_count;
+      RegHitsDroppedCount: ctrl_rd_data = hits_dropped_count;
       default: ctrl_rd_data = '0;
     endcase
   end

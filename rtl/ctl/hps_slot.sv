@@ -251,12 +251,14 @@ module hps_slot
 
   // REPORT MERGE
   hps_slot_merge u_merge (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .gen_rpt      (gen_rpt),
-      .srch_rpt     (srch_rpt),
-      .rpt_out      (rpt_out),
-      .overrun_event(host.overrun_event)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gen_rpt           (gen_rpt),
+      .srch_rpt          (srch_rpt),
+      .rpt_out           (rpt_out),
+      .overrun_event     (host.overrun_event),
+      .table_full_event  (host.table_full_event),
+      .hits_dropped_event(host.hits_dropped_event)
   );
 
   // SLOT BUS

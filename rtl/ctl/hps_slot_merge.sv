@@ -9,7 +9,9 @@ module hps_slot_merge
     hps_rpt_if.sink   srch_rpt,
     hps_rpt_if.source rpt_out,
 
-    output logic overrun_event
+    output logic overrun_event,
+    output logic table_full_event,
+    output logic hits_dropped_event
 );
 
   localparam int unsigned BufDepth = 2;
@@ -95,11 +97,15 @@ module hps_slot_merge
   assign rpt_out.data  = buffer[head][RptW-1:0];
   assign rpt_out.last  = buffer[head][RptW];
 
-  // OVERRUN COUNT
+  // HEADER EVENTS
   logic out_open;  // a packet is open on the output side
-  status_e out_status;
+  logic header_give;
+  // Only the status, the source and two flags of a header are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  rpt_header_t out_header;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign out_status = status_e'(rpt_out.data[$bits(status_e)-1:0]);
+  assign out_header = rpt_header_t'(rpt_out.data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,6 +115,9 @@ module hps_slot_merge
     end
   end
 
-  assign overrun_event = give && !out_open && out_status == StOverrun;
+  assign header_give = give && !out_open;
+  assign overrun_event = header_give && out_header.status == StOverrun;
+  assign table_full_event = header_give && out_header.is_search && out_header.flags.table_full;
+  assign hits_dropped_event = header_give && out_header.is_search && out_header.flags.hits_dropped;
 
 endmodule

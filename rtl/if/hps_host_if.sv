@@ -30,9 +30,11 @@ interface hps_host_if;
   // Epoch in force, updated by a commit in the begin cycle
   logic [EpochW-1:0] epoch;
 
-  // Counter events
+  // Counter events, the last three as a report header leaves the block
   logic late_event;
   logic overrun_event;
+  logic table_full_event;
+  logic hits_dropped_event;
 
   modport regs(
       output gen_push_valid,
@@ -55,7 +57,9 @@ interface hps_host_if;
       input begin_slot,
       output epoch,
       input late_event,
-      input overrun_event
+      input overrun_event,
+      input table_full_event,
+      input hits_dropped_event
   );
   modport slot(
       input gen_push_valid,
@@ -78,7 +82,9 @@ interface hps_host_if;
       output begin_slot,
       input epoch,
       output late_event,
-      output overrun_event
+      output overrun_event,
+      output table_full_event,
+      output hits_dropped_event
   );
   modport monitor(
       input gen_push_valid,
@@ -101,6 +107,8 @@ interface hps_host_if;
       input begin_slot,
       input epoch,
       input late_event,
-      input overrun_event
+      input overrun_event,
+      input table_full_event,
+      input hits_dropped_event
   );
 endinterface

@@ -100,6 +100,8 @@ package hps_pkg;
   localparam logic [ApbAddrW-1:0] RegOverrunCount = 12'h02C;
   localparam logic [ApbAddrW-1:0] RegLateCount = 12'h030;
   localparam logic [ApbAddrW-1:0] RegSequence = 12'h034;
+  localparam logic [ApbAddrW-1:0] RegTableFullCount = 12'h038;
+  localparam logic [ApbAddrW-1:0] RegHitsDroppedCount = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegGenDesc = 12'h100;  // 8 words
   localparam logic [ApbAddrW-1:0] RegGenPush = 12'h120;
   localparam logic [ApbAddrW-1:0] RegSrchDesc = 12'h140;  // 12 words
@@ -125,7 +127,9 @@ package hps_pkg;
   localparam int unsigned IrqLateCommit = 2;
   localparam int unsigned IrqOverrun = 3;
   localparam int unsigned IrqAddrError = 4;
-  localparam int unsigned IrqW = 5;
+  localparam int unsigned IrqTableFull = 5;
+  localparam int unsigned IrqHitsDropped = 6;
+  localparam int unsigned IrqW = 7;
 
   // STATUS CODES
   typedef enum logic [2:0] {

@@ -13,8 +13,8 @@ package regs_tb_pkg;
   } regs_ctx_t;
 
   class regs_model;
-    bit [4:0] irq_status;
-    bit [4:0] irq_enable;
+    bit [6:0] irq_status;
+    bit [6:0] irq_enable;
     bit [15:0] load_value;
     bit load_armed;
     bit [15:0] commit_target;
@@ -24,6 +24,8 @@ package regs_tb_pkg;
     bit [31:0] llr_drop_count;
     bit [31:0] overrun_count;
     bit [31:0] late_count;
+    bit [31:0] table_full_count;
+    bit [31:0] hits_dropped_count;
     bit [31:0] gen_words[8];
     bit [31:0] srch_words[12];
     bit [31:0] shadow[8][5];
@@ -49,6 +51,8 @@ package regs_tb_pkg;
       llr_drop_count = 0;
       overrun_count = 0;
       late_count = 0;
+      table_full_count = 0;
+      hits_dropped_count = 0;
       foreach (gen_words[word]) gen_words[word] = 0;
       foreach (srch_words[word]) srch_words[word] = 0;
       foreach (shadow[ue, word]) shadow[ue][word] = 0;
@@ -87,7 +91,7 @@ package regs_tb_pkg;
 
     function bit mapped(input bit [11:0] addr);
       addr[1:0] = 0;
-      if (addr <= 12'h034) return 1;
+      if (addr <= 12'h03C) return 1;
       if (addr >= 12'h100 && addr <= 12'h120) return 1;
       if (addr >= 12'h140 && addr <= 12'h170) return 1;
       if (in_stop(addr, 12'h800) || in_stop(addr, 12'hA00)) return 1;
@@ -118,8 +122,8 @@ package regs_tb_pkg;
         return {
           13'd0, load_armed, ctx.loaded, commit_armed, 1'b0, ctx.srch_count, 1'b0, ctx.gen_count
         };
-        12'h008: return {27'd0, irq_status};
-        12'h00C: return {27'd0, irq_enable};
+        12'h008: return {25'd0, irq_status};
+        12'h00C: return {25'd0, irq_enable};
         12'h010: return {16'd0, ctx.slot};
         12'h014: return {load_armed, 15'd0, load_value};
         12'h018: return {16'd0, epoch};
@@ -129,6 +133,8 @@ package regs_tb_pkg;
         12'h02C: return overrun_count;
         12'h030: return late_count;
         12'h034: return {16'd0, ctx.srch_seq, ctx.gen_seq};
+        12'h038: return table_full_count;
+        12'h03C: return hits_dropped_count;
         default: return 0;
       endcase
     endfunction
@@ -150,8 +156,8 @@ package regs_tb_pkg;
         srch_words[(addr-12'h140)>>2] = merged;
       end else begin
         case (addr)
-          12'h008: irq_status &= ~(data[4:0] & mask[4:0]);
-          12'h00C: irq_enable = merged[4:0];
+          12'h008: irq_status &= ~(data[6:0] & mask[6:0]);
+          12'h00C: irq_enable = merged[6:0];
           12'h014: begin
             load_value = merged[15:0];
             load_armed = merged[31];
@@ -164,6 +170,8 @@ package regs_tb_pkg;
           12'h028: llr_drop_count = merged;
           12'h02C: overrun_count = merged;
           12'h030: late_count = merged;
+          12'h038: table_full_count = merged;
+          12'h03C: hits_dropped_count = merged;
           default: ;
         endcase
       end
@@ -204,7 +212,9 @@ package regs_tb_pkg;
       return (count == 32'hFFFF_FFFF) ? count : count + 1;
     endfunction
 
-    function void events(input bit llr_drop, input bit overrun, input bit late);
+    // Events of one cycle, counted after a write of the same cycle
+    function void events(input bit llr_drop, input bit overrun, input bit late,
+                         input bit table_full = 1'b0, input bit hits_dropped = 1'b0);
       if (llr_drop) begin
         llr_drop_count = bump(llr_drop_count);
         irq_status[1]  = 1;
@@ -214,6 +224,14 @@ package regs_tb_pkg;
         irq_status[3] = 1;
       end
       if (late) late_count = bump(late_count);
+      if (table_full) begin
+        table_full_count = bump(table_full_count);
+        irq_status[5] = 1;
+      end
+      if (hits_dropped) begin
+        hits_dropped_count = bump(hits_dropped_count);
+        irq_status[6] = 1;
+      end
     endfunction
 
     function ue_cfg_t cfg(input bit parity, input int unsigned ue);

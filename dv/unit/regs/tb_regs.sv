@@ -5,6 +5,7 @@ module tb;
 
   localparam int unsigned RandomCycles = 20000;
   localparam int unsigned StrobeGap = 64;
+  localparam logic [ApbDataW-1:0] IrqAll = ApbDataW'((1 << IrqW) - 1);
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -76,6 +77,8 @@ module tb;
   logic stub_late;
   logic stub_overrun;
   logic stub_llr_drop;
+  logic stub_table_full;
+  logic stub_hits_dropped;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,6 +122,8 @@ module tb;
   assign host.srch_seq = stub_srch_seq;
   assign host.late_event = stub_late;
   assign host.overrun_event = stub_overrun;
+  assign host.table_full_event = stub_table_full;
+  assign host.hits_dropped_event = stub_hits_dropped;
   assign csr.llr_drop = stub_llr_drop;
   assign slot_bus.slot = stub_slot;
   assign slot_bus.slot_loaded = stub_loaded;
@@ -166,6 +171,8 @@ module tb;
   logic access_open = 1'b0;
   longint unsigned access_first = 0;
   longint unsigned strobe_at = 0;
+  int unsigned load_event_takes = 0;
+  int unsigned clear_event_takes = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -244,6 +251,17 @@ module tb;
         push_srch  = pwrite && paddr == RegSrchPush && !want_err;
       end
 
+      // Writes that meet a report event in their take cycle
+      if (take && pwrite) begin
+        if ((paddr == RegTableFullCount && stub_table_full) ||
+            (paddr == RegHitsDroppedCount && stub_hits_dropped)) begin
+          load_event_takes++;
+        end
+        if (paddr == RegIrqStatus && (stub_table_full || stub_hits_dropped)) begin
+          clear_event_takes++;
+        end
+      end
+
       // Host requests
       expect_eq("gen push", host.gen_push_valid && host.gen_push_ready, push_gen);
       expect_eq("srch push", host.srch_push_valid && host.srch_push_ready, push_srch);
@@ -277,7 +295,7 @@ module tb;
       if (host.slot_load_taken) begin
         model.load_armed = 1'b0;
       end
-      model.events(stub_llr_drop, stub_overrun, stub_late);
+      model.events(stub_llr_drop, stub_overrun, stub_late, stub_table_full, stub_hits_dropped);
       model_hold <= slot_strobe ? 2'd3 : (model_hold != 0 ? model_hold - 1'b1 : 2'd0);
       taken = take;
     end
@@ -351,7 +369,7 @@ module tb;
 
   // SCENARIOS
   logic [ApbAddrW-1:0] unmapped_list[] = '{
-      12'h038,
+      12'h040,
       12'h0FC,
       12'h124,
       12'h13C,
@@ -400,10 +418,14 @@ module tb;
     // W1C of sticky bits raised by the stubs
     @(negedge clk);
     stub_llr_drop = 1'b1;
-    stub_overrun  = 1'b1;
+    stub_overrun = 1'b1;
+    stub_table_full = 1'b1;
+    stub_hits_dropped = 1'b1;
     @(negedge clk);
     stub_llr_drop = 1'b0;
-    stub_overrun  = 1'b0;
+    stub_overrun = 1'b0;
+    stub_table_full = 1'b0;
+    stub_hits_dropped = 1'b0;
     rd(RegIrqStatus);
     wr(RegIrqStatus, 32'h0000_0002);
     rd(RegIrqStatus);
@@ -415,7 +437,7 @@ module tb;
     // An event in the cycle of the W1C write that clears its bit, and in the
     // cycle of a counter write
     fork
-      wr(RegIrqStatus, 32'h0000_001F);
+      wr(RegIrqStatus, IrqAll);
       begin
         repeat (2) @(negedge clk);
         stub_llr_drop = 1'b1;
@@ -436,7 +458,7 @@ module tb;
     join
     rd(RegLlrDropCount);
     if (last_rdata != 32'h11) fail("event lost to a counter write in the same cycle");
-    wr(RegIrqStatus, 32'h0000_001F);
+    wr(RegIrqStatus, IrqAll);
   endtask
 
   task automatic check_errors();
@@ -449,7 +471,7 @@ module tb;
     end
     rd(RegIrqStatus);
     if (!last_rdata[IrqAddrError]) fail("ADDR_ERROR not set");
-    wr(RegIrqStatus, 32'h1F);
+    wr(RegIrqStatus, IrqAll);
 
     // Push to a full queue, then to a queue with one free entry
     stub_gen_count  = 7'(QueueDepth);
@@ -617,7 +639,7 @@ module tb;
     sweep_stop();
     rd(RegIrqStatus);
     if (!last_rdata[IrqLateCommit]) fail("LATE_COMMIT not set");
-    wr(RegIrqStatus, 32'h1F);
+    wr(RegIrqStatus, IrqAll);
 
     // COMMIT written in the strobe cycle is armed after that strobe
     write_ue(6, 32'h0066_0006);
@@ -680,12 +702,129 @@ module tb;
     rd(RegLateCount);
     wr(RegLateCount, 32'h0000_0000);
     rd(RegLateCount);
-    wr(RegIrqEnable, 32'h1F);
+    wr(RegIrqEnable, IrqAll);
     rd(RegIrqStatus);
     if (!irq) fail("irq low with enabled sticky bits");
-    wr(RegIrqStatus, 32'h1F);
+    wr(RegIrqStatus, IrqAll);
     if (irq) fail("irq high after clearing");
     wr(RegIrqEnable, 0);
+  endtask
+
+  // REPORT FLAG COUNTERS
+  task automatic report_events(input logic table_full, input logic hits_dropped);
+    @(negedge clk);
+    stub_table_full   = table_full;
+    stub_hits_dropped = hits_dropped;
+    @(negedge clk);
+    stub_table_full   = 1'b0;
+    stub_hits_dropped = 1'b0;
+  endtask
+
+  // A full write whose take cycle carries the given events
+  task automatic write_with_events(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
+                                   input logic table_full, input logic hits_dropped);
+    fork
+      wr(addr, data);
+      begin
+        repeat (2) @(negedge clk);
+        stub_table_full   = table_full;
+        stub_hits_dropped = hits_dropped;
+        @(negedge clk);
+        stub_table_full   = 1'b0;
+        stub_hits_dropped = 1'b0;
+      end
+    join
+  endtask
+
+  task automatic expect_read(input string what, input logic [ApbAddrW-1:0] addr,
+                             input logic [ApbDataW-1:0] want);
+    rd(addr);
+    if (last_rdata != want) begin
+      fail($sformatf("%s: read 0x%08h, expected 0x%08h", what, last_rdata, want));
+    end
+  endtask
+
+  task automatic check_report_counters();
+    int unsigned load_takes;
+    int unsigned clear_takes;
+
+    wr(RegIrqEnable, 0);
+    wr(RegIrqStatus, IrqAll);
+    wr(RegTableFullCount, 0);
+    wr(RegHitsDroppedCount, 0);
+
+    // Counting, both flags in one header included
+    repeat (3) report_events(1'b1, 1'b0);
+    repeat (2) report_events(1'b0, 1'b1);
+    report_events(1'b1, 1'b1);
+    expect_read("TABLE_FULL_COUNT after four events", RegTableFullCount, 32'd4);
+    expect_read("HITS_DROPPED_COUNT after three events", RegHitsDroppedCount, 32'd3);
+    expect_read("IRQ_STATUS after both flags", RegIrqStatus,
+                (32'd1 << IrqTableFull) | (32'd1 << IrqHitsDropped));
+
+    // W1C of one bit leaves the other
+    wr(RegIrqStatus, 32'd1 << IrqTableFull);
+    expect_read("IRQ_STATUS after clearing TABLE_FULL", RegIrqStatus, 32'd1 << IrqHitsDropped);
+    wr(RegIrqStatus, 32'd1 << IrqHitsDropped);
+    expect_read("IRQ_STATUS after clearing HITS_DROPPED", RegIrqStatus, 32'd0);
+
+    // Enable gates each bit on its own
+    wr(RegIrqEnable, 32'd1 << IrqTableFull);
+    report_events(1'b0, 1'b1);
+    idle(1);
+    if (irq) fail("irq from HITS_DROPPED while only TABLE_FULL is enabled");
+    report_events(1'b1, 1'b0);
+    idle(1);
+    if (!irq) fail("irq low with TABLE_FULL set and enabled");
+    wr(RegIrqStatus, 32'd1 << IrqTableFull);
+    if (irq) fail("irq high after clearing TABLE_FULL");
+    wr(RegIrqEnable, 32'd1 << IrqHitsDropped);
+    if (!irq) fail("irq low with HITS_DROPPED set and enabled");
+    wr(RegIrqStatus, 32'd1 << IrqHitsDropped);
+    if (irq) fail("irq high after clearing HITS_DROPPED");
+    wr(RegIrqEnable, 0);
+
+    // Write-load under byte enables, and saturation
+    wr(RegTableFullCount, 32'h1234_5678);
+    wr(RegTableFullCount, 32'hAB00_0000, 4'b1000);
+    expect_read("TABLE_FULL_COUNT after a byte write", RegTableFullCount, 32'hAB34_5678);
+    wr(RegTableFullCount, 32'hFFFF_FFFE);
+    wr(RegHitsDroppedCount, 32'hFFFF_FFFD);
+    repeat (4) report_events(1'b1, 1'b1);
+    expect_read("TABLE_FULL_COUNT saturation", RegTableFullCount, 32'hFFFF_FFFF);
+    expect_read("HITS_DROPPED_COUNT saturation", RegHitsDroppedCount, 32'hFFFF_FFFF);
+
+    // A write in the cycle of an event takes the written value plus one
+    load_takes = load_event_takes;
+    write_with_events(RegTableFullCount, 32'h0000_0010, 1'b1, 1'b0);
+    expect_read("TABLE_FULL_COUNT written in its event cycle", RegTableFullCount, 32'h0000_0011);
+    write_with_events(RegHitsDroppedCount, 32'h0000_0020, 1'b0, 1'b1);
+    expect_read("HITS_DROPPED_COUNT written in its event cycle", RegHitsDroppedCount,
+                32'h0000_0021);
+    write_with_events(RegTableFullCount, 32'hFFFF_FFFF, 1'b1, 1'b1);
+    expect_read("TABLE_FULL_COUNT written at the top in its event cycle", RegTableFullCount,
+                32'hFFFF_FFFF);
+    expect_read("HITS_DROPPED_COUNT counted beside the other write", RegHitsDroppedCount,
+                32'h0000_0022);
+    write_with_events(RegHitsDroppedCount, 32'h0000_0005, 1'b1, 1'b0);
+    expect_read("HITS_DROPPED_COUNT written beside the other event", RegHitsDroppedCount,
+                32'h0000_0005);
+    load_takes = load_event_takes - load_takes;
+    if (load_takes != 3)
+      fail($sformatf("%0d counter writes met their event, expected 3", load_takes));
+
+    // A bit set in the cycle of the W1C write that clears it stays set
+    clear_takes = clear_event_takes;
+    write_with_events(RegIrqStatus, IrqAll, 1'b1, 1'b0);
+    expect_read("IRQ_STATUS with TABLE_FULL in the clear cycle", RegIrqStatus,
+                32'd1 << IrqTableFull);
+    write_with_events(RegIrqStatus, IrqAll, 1'b0, 1'b1);
+    expect_read("IRQ_STATUS with HITS_DROPPED in the clear cycle", RegIrqStatus,
+                32'd1 << IrqHitsDropped);
+    clear_takes = clear_event_takes - clear_takes;
+    if (clear_takes != 2)
+      fail($sformatf("%0d W1C writes met their event, expected 2", clear_takes));
+    wr(RegIrqStatus, IrqAll);
   endtask
 
   task automatic check_reset();
@@ -780,6 +919,8 @@ module tb;
           stub_llr_drop = ($urandom_range(0, 15) == 0);
           stub_overrun = ($urandom_range(0, 31) == 0);
           stub_late = ($urandom_range(0, 31) == 0);
+          stub_table_full = ($urandom_range(0, 31) == 0);
+          stub_hits_dropped = ($urandom_range(0, 31) == 0);
           gen_ue = UeW'($urandom());
           srch_ue = UeW'($urandom());
           gen_parity = 1'($urandom());
@@ -795,6 +936,8 @@ module tb;
         stub_llr_drop = 1'b0;
         stub_overrun = 1'b0;
         stub_late = 1'b0;
+        stub_table_full = 1'b0;
+        stub_hits_dropped = 1'b0;
       end
     join
   endtask
@@ -819,6 +962,8 @@ module tb;
     stub_late = 1'b0;
     stub_overrun = 1'b0;
     stub_llr_drop = 1'b0;
+    stub_table_full = 1'b0;
+    stub_hits_dropped = 1'b0;
     gen_ue = '0;
     srch_ue = '0;
     gen_parity = 1'b0;
@@ -848,6 +993,8 @@ module tb;
     check_commit();
     $display("counters and interrupt");
     check_counters();
+    $display("report flag counters and interrupt");
+    check_report_counters();
     $display("reset in traffic");
     check_reset();
     $display("random traffic");
