@@ -26,6 +26,8 @@
 #define REG_OVERRUN_COUNT 0x02C
 #define REG_LATE_COUNT 0x030
 #define REG_SEQUENCE 0x034
+#define REG_TABLE_FULL_COUNT 0x038
+#define REG_HITS_DROPPED_COUNT 0x03C
 #define REG_GEN_DESC 0x100
 #define REG_GEN_PUSH 0x120
 #define REG_SRCH_DESC 0x140
@@ -44,8 +46,10 @@
 #define IRQ_LATE_COMMIT 0x04u
 #define IRQ_OVERRUN 0x08u
 #define IRQ_ADDR_ERROR 0x10u
-#define IRQ_ALL 0x1Fu
-#define IRQ_BITS 5
+#define IRQ_TABLE_FULL 0x20u
+#define IRQ_HITS_DROPPED 0x40u
+#define IRQ_ALL 0x7Fu
+#define IRQ_BITS 7
 #define IRQ_SETTLE 8 /* cycles an event may take to reach IRQ_STATUS and irq */
 
 #define UE_COUNT 8
@@ -58,6 +62,15 @@
 #define BANK_WORDS 2048
 #define CCE_COUNT 75
 #define LLRS_PER_CCE 108
+
+/* REPORT HEADER FLAGS */
+#define HEADER_SEARCH_BIT 3
+#define HEADER_TABLE_FULL_BIT 49
+#define HEADER_HITS_DROPPED_BIT 50
+#define FLAG_TABLE_FULL 0
+#define FLAG_HITS_DROPPED 1
+#define FLAG_COUNTERS 2
+
 #define IMAGES 4
 #define EPOCH_HISTORY 16
 #define SLOT_HISTORY 16
@@ -179,6 +192,14 @@ typedef struct {
 
 typedef uint16_t stop_table_t[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
 
+/* Counter of search report headers with one flag. A header leaving in the
+   take cycle of an access is not yet in a read, and adds one to a write. */
+typedef struct {
+  uint32_t value;
+  uint32_t before;  /* value before the last header */
+  long long cycle;  /* cycle the last header left */
+} flag_count_t;
+
 typedef struct {
   /* register file */
   uint32_t shadow[UE_COUNT][UE_WORDS];
@@ -214,6 +235,7 @@ typedef struct {
   uint32_t late_count;
   uint32_t overrun_base;
   long long overrun_base_cycle;
+  flag_count_t flag_count[FLAG_COUNTERS];
   int gen_seq;
   int srch_seq;
 
@@ -276,6 +298,96 @@ static int total_frame_errors;
 static int total_noise_decodes;    /* decodes of noise-only candidates, and those the stop ended */
 static int total_noise_stops;
 static int noise_stop_wanted;      /* a noise-only candidate was staged with stop */
+
+/* COVER POINTS, printed one a line as "cover NAME COUNT" */
+enum {
+  COVER_GEN_OK,
+  COVER_GEN_ABORTED,
+  COVER_GEN_OVERRUN,
+  COVER_GEN_LATE,
+  COVER_GEN_INVALID,
+  COVER_SEARCH_OK,
+  COVER_SEARCH_ABORTED,
+  COVER_SEARCH_OVERRUN,
+  COVER_SEARCH_LATE,
+  COVER_SEARCH_INVALID,
+  COVER_HIT_AL1,
+  COVER_HIT_AL2,
+  COVER_HIT_AL4,
+  COVER_HIT_AL8,
+  COVER_HIT_AL16,
+  COVER_HIT_REPETITION,
+  COVER_HIT_PUNCTURING,
+  COVER_HIT_SHORTENING,
+  COVER_HIT_AL1_LAST_PUNCTURING,
+  COVER_HIT_AL1_FIRST_SHORTENING,
+  COVER_HIT_AL2_LAST_PUNCTURING,
+  COVER_HIT_AL2_FIRST_SHORTENING,
+  COVER_SHARED_DECODE,
+  COVER_SKIPPED,
+  COVER_RNTI_NOT_CONFIGURED,
+  COVER_TABLE_FULL,
+  COVER_HITS_DROPPED,
+  COVER_BOTH_FINISH,
+  COVER_TRUNCATED_ABORTED,
+  COVER_TRUNCATED_OVERRUN,
+  COVER_COMMIT_IN_STROBE,
+  COVER_PUSH_IN_STROBE,
+  COVER_LATE_COMMIT,
+  COVER_PUSH_FULL_GEN,
+  COVER_PUSH_FULL_SEARCH,
+  COVER_UNMAPPED_ACCESS,
+  COVER_LLR_DROP_BEFORE_START,
+  COVER_LLR_DROP_AFTER_LAST,
+  COVER_LLR_DROP_PAST_SLOT,
+  COVER_LLR_DROP_PAST_WORD,
+  COVER_POINTS
+};
+
+static const char *const cover_names[COVER_POINTS] = {
+    "report_gen_ok",
+    "report_gen_aborted",
+    "report_gen_overrun",
+    "report_gen_late",
+    "report_gen_invalid",
+    "report_search_ok",
+    "report_search_aborted",
+    "report_search_overrun",
+    "report_search_late",
+    "report_search_invalid",
+    "hit_al1",
+    "hit_al2",
+    "hit_al4",
+    "hit_al8",
+    "hit_al16",
+    "hit_repetition",
+    "hit_puncturing",
+    "hit_shortening",
+    "hit_al1_last_puncturing",
+    "hit_al1_first_shortening",
+    "hit_al2_last_puncturing",
+    "hit_al2_first_shortening",
+    "shared_decode",
+    "skipped_candidate",
+    "rnti_not_configured",
+    "table_full_ok",
+    "hits_dropped_ok",
+    "both_finish",
+    "truncated_aborted",
+    "truncated_overrun",
+    "commit_in_strobe",
+    "push_in_strobe",
+    "late_commit",
+    "push_full_gen",
+    "push_full_search",
+    "unmapped_access",
+    "llr_drop_before_start",
+    "llr_drop_after_last",
+    "llr_drop_past_slot",
+    "llr_drop_past_word",
+};
+
+static long long cover_count[COVER_POINTS];
 
 static void judge_ready(void);
 static void llr_drop(long long cycle, int unsure);
@@ -506,6 +618,7 @@ static void clear_state(void) {
   for (int i = 0; i < SLOT_HISTORY; i++) top->slot_epoch_tag[i] = -1;
   top->sym_job = -1;
   top->overrun_base_cycle = -1;
+  for (int f = 0; f < FLAG_COUNTERS; f++) top->flag_count[f].cycle = -1000000;
   top->strobe_cycle = -1000000;
   for (int i = 0; i < IMAGES; i++) top->image[i].slot = -1;
 }
@@ -525,6 +638,7 @@ void hps_top_init(int seed) {
   total_noise_decodes = 0;
   total_noise_stops = 0;
   noise_stop_wanted = 0;
+  memset(cover_count, 0, sizeof cover_count);
   top->random_state = 0xA5A5000000000000ull ^ (uint64_t)(uint32_t)seed;
   for (int i = 0; i < IMAGES; i++) top->eq[i].used = 0;
   clear_state();
@@ -701,6 +815,49 @@ static uint32_t overrun_count_range(uint32_t *high) {
   return low;
 }
 
+/* FLAG COUNTERS */
+
+static flag_count_t *flag_count_of(int addr) {
+  return &top->flag_count[addr == REG_TABLE_FULL_COUNT ? FLAG_TABLE_FULL : FLAG_HITS_DROPPED];
+}
+
+static const char *flag_count_name(int addr) {
+  return addr == REG_TABLE_FULL_COUNT ? "TABLE_FULL_COUNT" : "HITS_DROPPED_COUNT";
+}
+
+/* register value in the take cycle of an access */
+static uint32_t flag_count_at(const flag_count_t *count, long long take) {
+  return count->cycle == take ? count->before : count->value;
+}
+
+static void flag_count_event(flag_count_t *count, long long cycle) {
+  count->before = count->value;
+  if (count->value != 0xFFFFFFFFu) count->value++;
+  count->cycle = cycle;
+}
+
+static void flag_count_write(flag_count_t *count, uint32_t data, int strb, long long take) {
+  uint32_t reg = flag_count_at(count, take);
+  rw_write(&reg, data, strb, 0xFFFFFFFFu);
+  if (count->cycle == take && reg != 0xFFFFFFFFu) reg++;
+  count->value = reg;
+  count->before = reg;
+  count->cycle = -1000000;
+}
+
+/* A search report header counts its flags and sets their status bits */
+static void header_flags(long long cycle, uint64_t header) {
+  if (!((header >> HEADER_SEARCH_BIT) & 1)) return;
+  if ((header >> HEADER_TABLE_FULL_BIT) & 1) {
+    flag_count_event(&top->flag_count[FLAG_TABLE_FULL], cycle);
+    irq_set(IRQ_TABLE_FULL, cycle, 0);
+  }
+  if ((header >> HEADER_HITS_DROPPED_BIT) & 1) {
+    flag_count_event(&top->flag_count[FLAG_HITS_DROPPED], cycle);
+    irq_set(IRQ_HITS_DROPPED, cycle, 0);
+  }
+}
+
 static int push_job(int is_search, long long cycle, int pslverr) {
   int low = 0;
   int high = queued_jobs(is_search, &low);
@@ -712,6 +869,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
           high);
   }
   if (pslverr) {
+    cover_count[is_search ? COVER_PUSH_FULL_SEARCH : COVER_PUSH_FULL_GEN]++;
     irq_set(IRQ_PUSH_FULL, cycle, 0);
     return 0;
   }
@@ -814,6 +972,8 @@ static uint32_t reg_read(int addr, int *error) {
     case REG_GAIN: return (uint32_t)top->gain;
     case REG_LLR_DROP_COUNT: return top->llr_drop_count;
     case REG_LATE_COUNT: return top->late_count;
+    case REG_TABLE_FULL_COUNT: return top->flag_count[FLAG_TABLE_FULL].value;
+    case REG_HITS_DROPPED_COUNT: return top->flag_count[FLAG_HITS_DROPPED].value;
     case REG_SEQUENCE: return (uint32_t)(top->gen_seq | (top->srch_seq << 8));
     case REG_STATUS:
     case REG_OVERRUN_COUNT:
@@ -835,6 +995,7 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
   if (!write) {
     check(pslverr == error, "read of 0x%03x: pslverr %d, expected %d", addr, pslverr, error);
     if (error) {
+      cover_count[COVER_UNMAPPED_ACCESS]++;
       irq_set(IRQ_ADDR_ERROR, end, 0);
       return top->errors - errors;
     }
@@ -857,6 +1018,9 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
       uint32_t high;
       uint32_t low = overrun_count_range(&high);
       check(got >= low && got <= high, "OVERRUN_COUNT %u outside %u..%u", got, low, high);
+    } else if (addr == REG_TABLE_FULL_COUNT || addr == REG_HITS_DROPPED_COUNT) {
+      uint32_t want = flag_count_at(flag_count_of(addr), end - 1);
+      check(got == want, "%s %u, expected %u", flag_count_name(addr), got, want);
     } else if (addr == REG_IRQ_STATUS) {
       uint32_t recent = irq_recent(end);
       uint32_t sure = ~top->irq_unsure & ~recent & IRQ_ALL;
@@ -889,6 +1053,11 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
   }
 
   /* writes */
+  int in_strobe = start + 1 >= top->strobe_cycle &&
+                  start + 1 < top->strobe_cycle + HPS_TOP_STROBE_HOLD;
+  if (in_strobe && addr == REG_COMMIT) cover_count[COVER_COMMIT_IN_STROBE]++;
+  if (in_strobe && (addr == REG_GEN_PUSH || addr == REG_SRCH_PUSH))
+    cover_count[COVER_PUSH_IN_STROBE]++;
   int code, bin, point;
   if (stop_word(addr, REG_SHADOW_STOP, &code, &bin, &point)) {
     uint32_t reg = top->stop_shadow[code][bin][point];
@@ -943,6 +1112,8 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
     top->overrun_base_cycle = end;
   } else if (addr == REG_LATE_COUNT) {
     rw_write(&top->late_count, value, strb, 0xFFFFFFFFu);
+  } else if (addr == REG_TABLE_FULL_COUNT || addr == REG_HITS_DROPPED_COUNT) {
+    flag_count_write(flag_count_of(addr), value, strb, end - 1);
   } else if (addr == REG_GEN_PUSH) {
     push_job(0, end, pslverr);
     return top->errors - errors;
@@ -951,7 +1122,10 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
     return top->errors - errors;
   }
   check(pslverr == error, "write of 0x%03x: pslverr %d, expected %d", addr, pslverr, error);
-  if (error) irq_set(IRQ_ADDR_ERROR, end, 0);
+  if (error) {
+    cover_count[COVER_UNMAPPED_ACCESS]++;
+    irq_set(IRQ_ADDR_ERROR, end, 0);
+  }
   return top->errors - errors;
 }
 
@@ -974,7 +1148,10 @@ void hps_top_strobe(long long cycle) {
 
   /* commit */
   if (top->commit_armed && slot_diff(slot, top->commit_target) >= 0) {
-    if (slot_diff(slot, top->commit_target) > 0) irq_set(IRQ_LATE_COMMIT, cycle, 0);
+    if (slot_diff(slot, top->commit_target) > 0) {
+      cover_count[COVER_LATE_COMMIT]++;
+      irq_set(IRQ_LATE_COMMIT, cycle, 0);
+    }
     top->epoch = (top->epoch + 1) & 0xFFFF;
     memcpy(top->active[top->epoch & 1], top->shadow, sizeof top->shadow);
     int index = top->epoch & (EPOCH_HISTORY - 1);
@@ -1009,10 +1186,12 @@ void hps_top_strobe(long long cycle) {
 
   image_start(slot);
   if (top->held && top->held_slot == slot) {
-    if (top->held_word < BANK_WORDS)
+    if (top->held_word < BANK_WORDS) {
       image_write(image_of(slot), top->held_word, top->held_llr, WORD_STREAM);
-    else
+    } else {
+      cover_count[COVER_LLR_DROP_PAST_WORD]++;
       llr_drop(cycle + HPS_TOP_STROBE_HOLD - 1, 0);
+    }
     top->held = 0;
   }
   (void)previous_epoch;
@@ -1047,6 +1226,8 @@ int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
     top->llr_word = 0;
   }
   if (!top->llr_seen_first || !top->slot_loaded || !top->llr_open) {
+    cover_count[top->llr_seen_first && top->slot_loaded ? COVER_LLR_DROP_AFTER_LAST
+                                                        : COVER_LLR_DROP_BEFORE_START]++;
     llr_drop(cycle, 0);
     return top->errors - errors;
   }
@@ -1073,10 +1254,12 @@ int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
     /* a beat of the new slot is held by the port until the slot starts and
        then lands in the new fill bank after its clear */
     if (d == 0) {
-      if (word < BANK_WORDS)
+      if (word < BANK_WORDS) {
         image_write(image_of(current), word, llr, WORD_STREAM);
-      else
+      } else {
+        cover_count[COVER_LLR_DROP_PAST_WORD]++;
         llr_drop(cycle, 0);
+      }
       return top->errors - errors;
     }
   }
@@ -1093,6 +1276,7 @@ int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast) {
     return top->errors - errors;
   }
   if (d < 0 || word >= BANK_WORDS) {
+    cover_count[d < 0 ? COVER_LLR_DROP_PAST_SLOT : COVER_LLR_DROP_PAST_WORD]++;
     llr_drop(cycle, 0);
     return top->errors - errors;
   }
@@ -1471,7 +1655,28 @@ typedef struct {
   hit_t hits[HPS_TOP_HIT_RECORDS];
   int decodes;
   int unsure;
+  int shared;        /* candidates that found their decode already in the window */
+  int unconfigured;  /* decodes passing under an RNTI of another UE only */
 } search_expect_t;
+
+static int ue_has_rnti(const ue_t *ue, int rnti) {
+  for (int r = 0; r < 4; r++)
+    if ((ue->rnti_valid & (1 << r)) && ue->rnti[r] == rnti) return 1;
+  return 0;
+}
+
+/* RNTIs of the other UEs of the epoch that this UE does not have */
+static void cover_unconfigured(const ue_t *ue, int epoch, const hps_m_scl_result_t *result,
+                               search_expect_t *out) {
+  for (int other = 0; other < UE_COUNT; other++) {
+    ue_t peer = ue_of_epoch(epoch, other);
+    if (!peer.valid) continue;
+    for (int r = 0; r < 4; r++) {
+      if (!(peer.rnti_valid & (1 << r)) || ue_has_rnti(ue, peer.rnti[r])) continue;
+      if (hps_m_scl_best(result, (uint16_t)peer.rnti[r]) >= 0) out->unconfigured++;
+    }
+  }
+}
 
 static void search_expect(const job_t *job, int epoch, search_expect_t *out) {
   memset(out, 0, sizeof(*out));
@@ -1489,9 +1694,12 @@ static void search_expect(const job_t *job, int epoch, search_expect_t *out) {
           continue;
         }
         int unsure = 0;
+        int known = window_of(job->slot)->count;
         int d = decode_candidate(job->slot, epoch, code, cce, a, c_init, &unsure);
         out->unsure |= unsure;
+        if (d < known) out->shared++;
         const hps_m_scl_result_t *result = &window_of(job->slot)->list[d].result;
+        cover_unconfigured(&ue, epoch, result, out);
         for (int r = 0; r < 4; r++) {
           if (!(ue.rnti_valid & (1 << r))) continue;
           int best = hps_m_scl_best(result, (uint16_t)ue.rnti[r]);
@@ -1658,6 +1866,26 @@ static void metric_invariant(const job_t *search, int epoch, const long long *be
           1 << code, cce, metric, trace[a + 24]);
 }
 
+/* Hits by AL and rate-matching mode, and the two sides of the step from
+   puncturing to shortening, which only AL 1 and 2 reach */
+static int cons_mode(int k, int e) {
+  hps_m_cons_t cons;
+  return hps_m_cons(k, e, &cons) == 0 ? cons.mode : -1;
+}
+
+static void cover_hit(const window_t *window, const hit_t *hit) {
+  int mode = window->list[hit->decode].cons.mode;
+  int k = hit->a + 24;
+  int e = LLRS_PER_CCE << hit->al_code;
+  cover_count[COVER_HIT_AL1 + hit->al_code]++;
+  if (mode >= HPS_M_MODE_REP && mode <= HPS_M_MODE_SHORT)
+    cover_count[COVER_HIT_REPETITION + mode]++;
+  if (hit->al_code > 1) return;
+  int edge = COVER_HIT_AL1_LAST_PUNCTURING + 2 * hit->al_code;
+  if (mode == HPS_M_MODE_PUNCT && cons_mode(k + 1, e) == HPS_M_MODE_SHORT) cover_count[edge]++;
+  if (mode == HPS_M_MODE_SHORT && cons_mode(k - 1, e) == HPS_M_MODE_PUNCT) cover_count[edge + 1]++;
+}
+
 static int compare_search_ok(job_t *job, int epoch, const long long *beats, int count) {
   search_expect_t *expect = (search_expect_t *)malloc(sizeof(search_expect_t));
   search_expect(job, epoch, expect);
@@ -1670,6 +1898,8 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
          "(case error)",
          job->seq, job->slot);
   window_t *window = window_of(job->slot);
+  cover_count[COVER_SHARED_DECODE] += expect->shared;
+  cover_count[COVER_RNTI_NOT_CONFIGURED] += expect->unconfigured;
   int table_unsure = window->count > HPS_TOP_DECODE_TABLE;
   if (table_unsure) note("slot %d window holds %d decodes, table capacity not predicted", job->slot,
                           window->count);
@@ -1709,6 +1939,7 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
       break;
     }
     const hit_t *hit = &expect->hits[next++];
+    cover_hit(window, hit);
     uint64_t beat2 = (uint64_t)beats[2 + 4 * h];
     uint64_t beat4 = (uint64_t)beats[4 + 4 * h];
     int rnti = (int)(beat1 & 0xFFFF);
@@ -1831,6 +2062,8 @@ static void judge(job_t *job) {
   total_status[job->is_search][status & 7]++;
   if (job->is_search) total_hits += hit_count;
   if ((flags >> 3) & 1) total_truncated++;
+  if ((flags >> 3) & 1 && status == HPS_TOP_ABORTED) cover_count[COVER_TRUNCATED_ABORTED]++;
+  if ((flags >> 3) & 1 && status == HPS_TOP_OVERRUN) cover_count[COVER_TRUNCATED_OVERRUN]++;
 
   if (!job->is_search) {
     uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
@@ -1933,6 +2166,7 @@ static void take_report(void) {
 
 int hps_top_rpt_beat(long long cycle, long long data, int last) {
   int errors = top->errors;
+  if (top->rpt_count == 0) header_flags(cycle, (uint64_t)data);
   if (top->rpt_count < RPT_BEATS_MAX) top->rpt[top->rpt_count++] = data;
   if (last) {
     take_report();
@@ -1969,6 +2203,13 @@ int hps_top_finish(long long cycle) {
   check(top->rpt_count == 0, "report stream stopped inside a packet");
 
   /* what the run covered */
+  for (int q = 0; q < 2; q++)
+    for (int s = HPS_TOP_OK; s <= HPS_TOP_INVALID; s++)
+      cover_count[(q ? COVER_SEARCH_OK : COVER_GEN_OK) + s] = total_status[q][s];
+  cover_count[COVER_SKIPPED] = total_flag_reports[0];
+  cover_count[COVER_TABLE_FULL] = total_flag_reports[1];
+  cover_count[COVER_HITS_DROPPED] = total_flag_reports[2];
+  cover_count[COVER_BOTH_FINISH] = total_both_finish;
   for (int q = 0; q < 2; q++)
     note("%s reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID", q ? "search" : "generate",
          total_status[q][0], total_status[q][1], total_status[q][2], total_status[q][3],
@@ -2294,6 +2535,14 @@ int hps_top_flag_reports(int flag) {
 int hps_top_both_finishes(void) { return total_both_finish; }
 
 int hps_top_hits(void) { return total_hits; }
+
+int hps_top_cover_points(void) { return COVER_POINTS; }
+const char *hps_top_cover_name(int index) {
+  return index >= 0 && index < COVER_POINTS ? cover_names[index] : "";
+}
+long long hps_top_cover_count(int index) {
+  return index >= 0 && index < COVER_POINTS ? cover_count[index] : 0;
+}
 
 static int job_consumes(const job_t *job, int code, int cce, int a, uint32_t c_init) {
   ue_t ue = ue_of_epoch(job_epoch(job), job->ue);

@@ -45,6 +45,11 @@ int hps_top_hits(void);
 int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, int c_init0,
                         int code1, int cce1, int a1, int c_init1);
 
+/* COVER POINTS, filled in by hps_top_finish */
+int hps_top_cover_points(void);
+const char *hps_top_cover_name(int index);
+long long hps_top_cover_count(int index);
+
 /* STATE FOR THE TESTBENCH */
 int hps_top_outstanding(void);
 int hps_top_gain(void);

@@ -122,6 +122,12 @@ module hps_tb;
   longint report_idle[CoreNum];
   int expect_base[4] = '{0, 0, 0, 0};  // flag reports, shared finishes and hits at the last expect
 
+  // REPORT HEADER STALLED across an abort and a strobe
+  bit rpt_in_packet = 1'b0;  // a beat after the header is next
+  bit header_waited_abort = 1'b0;
+  bit header_waited_strobe = 1'b0;
+  int header_stalls = 0;
+
   // FIRST TRANSFERS AFTER A RESET
   longint reset_release = -1;  // first cycle with rst_n high after a reset
   longint first_apb = -1;
@@ -170,6 +176,7 @@ module hps_tb;
       void'(hps_top_sym_beat(
           cycle, int'(m_axis_sym_tdata), int'(m_axis_sym_tuser), int'(m_axis_sym_tlast)
       ));
+    track_header_stall();
     if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
       void'(hps_top_rpt_beat(cycle, longint'(m_axis_rpt_tdata), int'(m_axis_rpt_tlast)));
       if (m_axis_rpt_tlast) begin
@@ -185,6 +192,29 @@ module hps_tb;
       drained_errors = hps_top_errors();
     end
   end
+
+  // A header offered and not taken sees every abort write and strobe until it transfers
+  function automatic void track_header_stall();
+    bit header = m_axis_rpt_tvalid && !rpt_in_packet;
+    if (!rst_n) begin
+      rpt_in_packet = 1'b0;
+      header_waited_abort = 1'b0;
+      header_waited_strobe = 1'b0;
+      return;
+    end
+    if (header && !m_axis_rpt_tready) begin
+      if (psel && penable && pready && pwrite && paddr == RegAbort) header_waited_abort = 1'b1;
+      if (slot_strobe) header_waited_strobe = 1'b1;
+    end
+    if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
+      if (header && header_waited_abort && header_waited_strobe) header_stalls++;
+      if (header) begin
+        header_waited_abort = 1'b0;
+        header_waited_strobe = 1'b0;
+      end
+      rpt_in_packet = !m_axis_rpt_tlast;
+    end
+  endfunction
 
   // SINKS WITH RANDOM BACKPRESSURE
   always @(posedge clk) begin
@@ -538,12 +568,27 @@ module hps_tb;
   endtask
 
   // END OF RUN
+  function automatic void print_cover();
+    for (int i = 0; i < hps_top_cover_points(); i++)
+      $display("cover %s %0d", hps_top_cover_name(i), hps_top_cover_count(i));
+    $display("cover report_header_stalled %0d", header_stalls);
+    $display("cover llr_stalled %0d", u_dut.u_chk_llr.stalled_count);
+    $display("cover llr_packet_end %0d", u_dut.u_chk_llr.packet_end_count);
+    $display("cover sym_stalled %0d", u_dut.u_chk_sym.stalled_count);
+    $display("cover sym_packet_end %0d", u_dut.u_chk_sym.packet_end_count);
+    $display("cover rpt_stalled %0d", u_dut.u_chk_rpt.stalled_count);
+    $display("cover rpt_packet_end %0d", u_dut.u_chk_rpt.packet_end_count);
+    $display("cover apb_wait %0d", u_dut.u_chk_apb.wait_count);
+    $display("cover apb_error %0d", u_dut.u_chk_apb.error_count);
+  endfunction
+
   task automatic finish_run();
     int errors;
     int checks;
     void'(hps_top_finish(cycle));
     void'(drain_messages("finish"));
     for (int i = 0; i < hps_top_note_count(); i++) $display("note: %s", hps_top_note(i));
+    print_cover();
     hps_top_noise_close();
     errors = hps_top_errors() + tb_errors + int'($root.hps_tb.u_mon_gen.errors) +
         int'($root.hps_tb.u_mon_rx.errors);

@@ -50,7 +50,21 @@ module hps_tb_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> !pready)
   else report($sformatf("apb: access completed without a wait state"));
 
-  waited : cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
-  errored : cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);
+  // COVERAGE, also counted for the summary lines
+  logic wait_seen;
+  logic error_seen;
+  int wait_count = 0;
+  int error_count = 0;
+
+  assign wait_seen = psel && penable && !pready;
+  assign error_seen = psel && penable && pready && pslverr;
+
+  waited : cover property (@(posedge clk) disable iff (!rst_n) wait_seen);
+  errored : cover property (@(posedge clk) disable iff (!rst_n) error_seen);
+
+  always @(posedge clk) begin
+    if (rst_n && wait_seen) wait_count++;
+    if (rst_n && error_seen) error_count++;
+  end
 
 endmodule

@@ -53,8 +53,21 @@ module hps_tb_axis_chk #(
   assert property (@(posedge clk) powered && !rst_n |-> (BlockDrives ? !tvalid : !tready))
   else report($sformatf("%s: %s high during reset", Name, BlockDrives ? "tvalid" : "tready"));
 
-  // COVERAGE
-  stalled : cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready);
-  packet_end : cover property (@(posedge clk) disable iff (!rst_n) tvalid && tready && tlast);
+  // COVERAGE, also counted for the summary lines
+  logic stall_seen;
+  logic end_seen;
+  int stalled_count = 0;
+  int packet_end_count = 0;
+
+  assign stall_seen = tvalid && !tready;
+  assign end_seen = tvalid && tready && tlast;
+
+  stalled : cover property (@(posedge clk) disable iff (!rst_n) stall_seen);
+  packet_end : cover property (@(posedge clk) disable iff (!rst_n) end_seen);
+
+  always @(posedge clk) begin
+    if (rst_n && stall_seen) stalled_count++;
+    if (rst_n && end_seen) packet_end_count++;
+  end
 
 endmodule

@@ -68,6 +68,9 @@ package hps_tb_pkg;
   import "DPI-C" function int hps_top_flag_reports(input int flag);
   import "DPI-C" function int hps_top_both_finishes();
   import "DPI-C" function int hps_top_hits();
+  import "DPI-C" function int hps_top_cover_points();
+  import "DPI-C" function string hps_top_cover_name(input int index);
+  import "DPI-C" function longint hps_top_cover_count(input int index);
   import "DPI-C" function int hps_top_both_finish(input longint cycle, input int slot,
                                                   input int code0, input int cce0, input int a0,
                                                   input int c_init0, input int code1,
