@@ -1,9 +1,8 @@
 Formal verification
 ===================
 
-We prove the job-tracking and epoch rules of hps_slot and hps_srch with
-SymbiYosys, except the job-index reuse rules of hps_srch, which are checked
-to a stated depth. Yosys reads the RTL and the
+We prove the job-tracking, epoch and job-index reuse rules of hps_slot and
+hps_srch with SymbiYosys. Yosys reads the RTL and the
 harnesses through its built-in slang front end, which takes immediate
 assertions only, so the harnesses in ``dv/formal`` write every property as an
 immediate ``assert`` of one expression. The same properties are written again
@@ -258,19 +257,63 @@ harness carries lemmas (``l_*``) that make them inductive:
 - the registered free search names a free entry or the one allocated at
   the last edge.
 
-The lemmas are white-box facts that the solver proves together with the
+These lemmas are white-box facts that the solver proves together with the
 properties, and they are not repeated in the simulation checker.
 
-The reuse group is a bounded check of 20 cycles (Bitwuzla), and it holds to
-that depth. With the job index freed at the report, as it was before the
-walk held it (see the Search controller note, Jobs), ``p_reuse_entry`` fails
-in this check at cycle 19, and in the unit test on seed 3. The bound is not a
-proof. An inductive argument needs a lemma that a walk from
-the list head, following the link memory, reaches the tail after visiting
-every record counted for each job exactly once, and we have not written it.
-Twenty cycles reach the first reuse of a job index (the cover task reaches
-one in 10 cycles) with a shared decode, a walk and kills on the way, but a
-longer trace with more jobs in flight is not excluded.
+The reuse group is a full proof by induction of depth 1 (Bitwuzla). Its task
+takes the lemmas above as assumptions. This is sound because each of the four
+other tasks proves all of them on the same harness, and none of those tasks
+assumes anything of the reuse task. A pass of the reuse task therefore counts
+only together with passes of the other four, as ``make formal`` requires.
+
+The reuse task proves its own lemmas (``l_reuse_*``) together with the group.
+They rest on a list model, ``hps_srch_formal_lists``, which follows the
+commits, walk steps and frees of the decode table. It marks every consumer
+record that is on the list of a live entry and has not been walked, with that
+entry and its rank in the list (the number of records appended to the
+allocation before it). For each job it keeps an ordinal floor, one above the
+ordinal of the last lookup of the job that reached the commit stage. The
+lemmas state the following:
+
+- every lookup and end marker between the enumeration and the commit stage
+  names a job that is held and not fully enumerated, carries the slot of
+  that job and an ordinal at or above its floor, and follows the older
+  lookups of its job with a higher ordinal; an end marker travels with the
+  last lookup of its job;
+- a key match carried by stage 1, stage 2 or the allocation bypass still
+  names an open entry with the key of the lookup;
+- a marked record belongs to a job that is held and OK, sits on an entry
+  with the slot of that job and has an ordinal below the floor of the job,
+  so a new lookup never takes the place of a marked record;
+- for a held OK job, the lookups committed equal the records walked plus
+  the records still marked, so a job released with all its records walked
+  has none marked;
+- the marked records of an entry have the ranks from its first rank to its
+  next rank, the tail has the last of them, an open entry has rank 0 at its
+  head, and every marked record but the last links, through the link memory
+  with the registered write applied, to the record of the next rank;
+- from Eval to List the walk stands on the first marked record of its
+  entry, in Next the link of its position leads to that record, and at
+  Release none is left. A walked position is no longer marked and its job
+  is held by the walk, the link read under way returns the link of the
+  position, and no link write targets it;
+- the head and the tail of the walking entry are marked or name a job held
+  by the walk;
+- while a report is under way its job has no marked record and is fully
+  enumerated, and every hit record in use belongs to a held job;
+- a job makes at most three lookups, counted from the state of the
+  enumeration, so its ordinals and counters never wrap. These lemmas
+  (``l_reuse_shape``, ``l_reuse_budget``, ``l_reuse_budget_new`` and
+  ``l_reuse_ordinals``) depend on the job rules of the harness.
+
+When a job is taken in, its index is neither occupied in the ring nor held
+by the walk. By these lemmas no lookup, marked record, list head or tail,
+walk position or hit record can then name it, which is the reuse group.
+
+A copy of the RTL that frees the job index at the report without the hold
+by the walk (see the Search controller note, Jobs) fails ``p_reuse_entry``
+in a bounded run at cycle 19 and in the unit test on seed 3, and with it the
+induction step of the reuse task fails on ``p_reuse_entry``.
 
 .. list-table:: Runs
    :header-rows: 1
@@ -282,8 +325,8 @@ longer trace with more jobs in flight is not excluded.
      - k-induction, depth 12
      - proved
    * - ``reuse``
-     - bounded, 20 cycles
-     - no failure
+     - induction, depth 1, with the lemmas of the four tasks above assumed
+     - proved
    * - ``cover``
      - 24 cycles
      - every cover reached
@@ -299,21 +342,28 @@ Running
 the make job slots (``FORMAL_JOBS``, by default the number of cores), and
 leaves the work folders in ``build/formal`` (``hps_slot_TASK`` and
 ``hps_srch_TASK``, each with its log and any trace). The target fails when a
-task fails or ends undecided. With ``FORMAL_JOBS=2`` on a shared, heavily
-loaded 8-core machine the hps_slot tasks took 38 minutes and the hps_srch
-tasks 18, the longest being the bounded reuse check. A single task runs as
-shown below.
+task fails or ends undecided. With ``FORMAL_JOBS=3`` on a shared 8-core
+machine the whole target took 5 minutes of wall time under a load of about
+8, and 10 to 11 minutes under a load of 15 to 20, with 10 to 11 minutes of
+processor time. The longest task is ``gen4`` of hps_slot (about 7 minutes
+of processor time), and the reuse proof took 1.5 to 4 minutes. A single
+task runs as shown below.
 
 .. code-block:: none
 
    make formal
    cd dv/formal && sby -f --prefix ../../build/formal/hps_slot hps_slot.sby gen
+   cd dv/formal && sby -f --prefix ../../build/formal/hps_srch hps_srch.sby reuse
 
 Both checkers are bound in the unit testbenches of their units. In
 simulation, ``hps_slot_formal_chk`` follows every job in flight instead of
 one (128 records at the full queue depth), and ``hps_srch_formal_chk`` every
 job held, at the full sizes of the unit (16 jobs, 128 entries, 256 hit
-records, 7-bit ordinals). ``hps_slot_formal_chk`` also states the environment rules that its
+records, 7-bit ordinals). ``hps_srch_formal_chk`` also carries the list
+model and the list lemmas, except the lookup budget of the harness. At the
+full sizes the model follows 2048 record nodes, so each lemma over the whole
+table is a single assertion that loops over the records, entries or jobs.
+``hps_slot_formal_chk`` also states the environment rules that its
 models rely on (strobes not closer than strobe processing, one request a
 cycle, reload only when idle, report headers in order) as assumptions, so a
 testbench that breaks them is reported.

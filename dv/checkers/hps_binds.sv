@@ -1,4 +1,4 @@
-// Checker binds of every unit for the top-level testbench.
+// Checker binds of the top-level testbench, besides those shared with unit tests.
 
 bind hps_dci hps_dci_chk u_dci_chk (.*);
 
@@ -7,76 +7,6 @@ bind hps_cons hps_cons_chk u_cons_chk (.*);
 bind hps_enc hps_enc_chk u_enc_chk (.*);
 
 bind hps_rm hps_rm_chk u_rm_chk (.*);
-
-bind hps_regs hps_regs_chk u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .slot_strobe    (slot_strobe),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .irq            (irq),
-    .gen_push_valid (host.gen_push_valid),
-    .gen_push_ready (host.gen_push_ready),
-    .srch_push_valid(host.srch_push_valid),
-    .srch_push_ready(host.srch_push_ready),
-    .gen_count      (host.gen_count),
-    .srch_count     (host.srch_count),
-    .abort_valid    (host.abort_valid),
-    .abort_ready    (host.abort_ready),
-    .begin_valid    (host.begin_valid),
-    .slot_load_taken(host.slot_load_taken),
-    .slot_load_armed(host.slot_load_armed),
-    .irq_status     (irq_status),
-    .irq_enable     (irq_enable),
-    .epoch          (epoch),
-    .commit_apply   (commit_apply),
-    .commit_armed   (commit_armed)
-);
-
-bind hps_slot hps_slot_chk #(
-    .Depth(Depth)
-) u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .slot_strobe    (slot_strobe),
-    .slot_start     (slot_bus.slot_start),
-    .slot_loaded    (slot_bus.slot_loaded),
-    .slot           (slot_bus.slot),
-    .fill_bank      (slot_bus.fill_bank),
-    .kill           (slot_bus.kill),
-    .gen_valid      (gen_job.valid),
-    .gen_ready      (gen_job.ready),
-    .gen_job        (gen_job.job),
-    .srch_valid     (srch_job.valid),
-    .srch_ready     (srch_job.ready),
-    .srch_job       (srch_job.job),
-    .gen_rpt_valid  (gen_rpt.valid),
-    .gen_rpt_ready  (gen_rpt.ready),
-    .srch_rpt_valid (srch_rpt.valid),
-    .srch_rpt_ready (srch_rpt.ready),
-    .rpt_valid      (rpt_out.valid),
-    .rpt_ready      (rpt_out.ready),
-    .rpt_data       (rpt_out.data),
-    .rpt_last       (rpt_out.last),
-    .gen_push_valid (host.gen_push_valid),
-    .gen_push_ready (host.gen_push_ready),
-    .srch_push_valid(host.srch_push_valid),
-    .srch_push_ready(host.srch_push_ready),
-    .late_event     (host.late_event),
-    .overrun_event  (host.overrun_event),
-    .gen_count      (gen_count),
-    .srch_count     (srch_count),
-    .epoch_cur      (epoch_cur),
-    .epoch_prev     (epoch_prev),
-    .strobe_busy    (strobe_busy),
-    .gen_issue      (u_gen_queue.issue),
-    .srch_issue     (u_srch_queue.issue)
-);
 
 bind hps_chan hps_chan_chk u_chan_chk (
     .clk        (clk),
@@ -135,14 +65,6 @@ bind hps_llrbuf hps_llrbuf_chk u_llrbuf_chk (
 );
 
 bind hps_rr hps_rr_chk u_rr_chk (.*);
-
-bind hps_srch hps_srch_chk #(
-    .Jobs   (Jobs),
-    .Entries(Entries)
-) u_srch_chk (
-    .*,
-    .ent_key(u_table.key)
-);
 
 bind hps_scl hps_scl_chk u_hps_scl_chk (
     .clk          (clk),

@@ -10,7 +10,9 @@ module hps_srch_formal_chk
     localparam int unsigned JobIdxW    = $clog2(Jobs),
     localparam int unsigned EntIdxW    = $clog2(Entries),
     localparam int unsigned NodeW      = JobIdxW + OrdinalW,
-    localparam int unsigned JobRecords = 2 ** $clog2(Jobs + 1)  // every job held is followed
+    localparam int unsigned JobRecords = 2 ** $clog2(Jobs + 1),  // every job held is followed
+    localparam int unsigned Nodes      = 1 << NodeW,
+    localparam int unsigned CountW     = NodeW + 1
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -52,7 +54,62 @@ module hps_srch_formal_chk
     input logic [        3:0]              walk_state,
     input logic [  NodeW-1:0]              walk_node,
     input logic [Records-1:0]              rec_used,
-    input logic [Records-1:0][JobIdxW-1:0] rec_owner
+    input logic [Records-1:0][JobIdxW-1:0] rec_owner,
+
+    // JOB TABLE
+    input logic    [   Jobs-1:0]               job_occupied,
+    input logic    [   Jobs-1:0]               job_enum_done,
+    input status_e [   Jobs-1:0]               job_status,
+    input logic    [   Jobs-1:0][   SlotW-1:0] job_slot,
+    input logic    [   Jobs-1:0][OrdinalW-1:0] job_created,
+    input logic    [   Jobs-1:0][OrdinalW-1:0] job_walked,
+    input logic    [JobIdxW-1:0]               head_index,
+    input logic    [   Jobs-1:0]               walk_held,
+    input logic    [        2:0]               rpt_state,
+
+    // LOOKUP PIPELINE
+    input logic                    enum_run,
+    input logic                    enum_first,
+    input logic     [ JobIdxW-1:0] enum_job,
+    input logic     [   SlotW-1:0] enum_slot,
+    input logic                    cand_valid,
+    input logic                    cand_end,
+    input logic                    cand_first,
+    input logic     [ JobIdxW-1:0] cand_job,
+    input dec_key_t                cand_key,
+    input dec_key_t                look_key,
+    input logic     [OrdinalW-1:0] look_ord,
+    input logic     [OrdinalW-1:0] ord_next,
+    input dec_key_t                s1_key,
+    input logic     [OrdinalW-1:0] s1_ord,
+    input logic     [ Entries-1:0] s1_equal,
+    input logic     [ Entries-1:0] changed,
+    input dec_key_t                s2_key,
+    input logic     [OrdinalW-1:0] s2_ord,
+    input logic                    s2_match,
+    input logic     [ EntIdxW-1:0] s2_entry,
+    input logic                    last_alloc_valid,
+    input logic     [ EntIdxW-1:0] last_alloc_entry,
+    input dec_key_t                last_alloc_key,
+
+    // CONSUMER LISTS
+    input logic                       commit_alloc,
+    input logic                       commit_append,
+    input logic         [EntIdxW-1:0] alloc_entry,
+    input logic         [EntIdxW-1:0] commit_entry,
+    input logic         [  NodeW-1:0] commit_node,
+    input entry_state_e [Entries-1:0] ent_state_next,
+    input logic                       link_write,
+    input logic         [  NodeW-1:0] link_write_node,
+    input logic         [  NodeW-1:0] link_write_next,
+    input logic         [  NodeW-1:0] link_mem       [1 << NodeW],
+    input logic         [  NodeW-1:0] link_rdata,
+    input logic         [JobIdxW-1:0] walk_job,
+    input logic         [  NodeW-1:0] walk_tail,
+    input logic                       link_pending,
+    input logic                       link_capture,
+    input logic                       link_have,
+    input logic         [  NodeW-1:0] next_node
 );
 
   default clocking cb @(posedge clk);
@@ -239,5 +296,378 @@ module hps_srch_formal_chk
     p_reuse_record :
     assert property (accept |-> !(rec_used[record] && rec_owner[record] == tail_index));
   end
+
+  // CONSUMER LISTS
+  // The list lemmas of the proof, which make the reuse group inductive
+  localparam logic [3:0] WalkEval = 4'd2;
+  localparam logic [3:0] WalkList = 4'd7;
+  localparam logic [3:0] WalkNext = 4'd8;
+  localparam logic [3:0] WalkRelease = 4'd9;
+
+  logic [Nodes-1:0] member;
+  logic [Nodes-1:0][EntIdxW-1:0] member_entry;
+  logic [Nodes-1:0][CountW-1:0] rank;
+  logic [Entries-1:0][CountW-1:0] first_rank;
+  logic [Entries-1:0][CountW-1:0] next_rank;
+  logic [Jobs-1:0][OrdinalW:0] ord_floor;
+  logic [Entries-1:0][CountW-1:0] entry_records;
+  logic [Jobs-1:0][CountW-1:0] job_records;
+  logic [Entries-1:0] freed_now;
+  logic [JobIdxW-1:0] cursor_job;
+  logic walk_active;
+  logic walk_on_member;
+  logic walk_past_member;
+  logic walk_reading;
+  logic cand_any;
+  logic look_any;
+  logic s1_any;
+  logic s2_any;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      freed_now[entry] = ent_state[entry] != EntFree && ent_state_next[entry] == EntFree;
+    end
+  end
+
+  assign cursor_job = walk_node[NodeW-1:OrdinalW];
+  assign walk_active = !walk_idle;
+  assign walk_on_member = walk_state >= WalkEval && walk_state <= WalkList;
+  assign walk_past_member = walk_state == WalkNext || walk_state == WalkRelease;
+  assign walk_reading = walk_state > WalkEval && walk_state < WalkRelease;
+  assign cand_any = cand_valid || cand_end;
+  assign look_any = look_valid || look_end;
+  assign s1_any = s1_valid || s1_end;
+  assign s2_any = s2_valid || s2_end;
+
+  hps_srch_formal_lists #(
+      .Jobs    (Jobs),
+      .Entries (Entries),
+      .OrdinalW(OrdinalW)
+  ) u_lists (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (accept),
+      .accept_job   (tail_index),
+      .lookup_valid (s2_valid),
+      .lookup_job   (s2_job),
+      .lookup_ord   (s2_ord),
+      .commit_alloc (commit_alloc),
+      .commit_append(commit_append),
+      .commit_entry (commit_alloc ? alloc_entry : commit_entry),
+      .commit_node  (commit_node),
+      .freed        (freed_now),
+      .walk_list    (walk_state == WalkList),
+      .walk_entry   (walk_entry),
+      .walk_node    (walk_node),
+      .member       (member),
+      .member_entry (member_entry),
+      .rank         (rank),
+      .first_rank   (first_rank),
+      .next_rank    (next_rank),
+      .ord_floor    (ord_floor),
+      .entry_records(entry_records),
+      .job_records  (job_records)
+  );
+
+  function automatic logic [NodeW-1:0] link_of(input logic [NodeW-1:0] node);
+    return link_write && link_write_node == node ? link_write_next : link_mem[node];
+  endfunction
+
+  // The helpers read module signals, so they are called from always_comb,
+  // whose sensitivity covers what a called function reads.
+  logic [NodeW-1:0] cursor_link;
+
+  always_comb begin
+    cursor_link = link_of(walk_node);
+  end
+
+  function automatic logic job_open(input logic [JobIdxW-1:0] job);
+    return job_occupied[job] && !job_enum_done[job];
+  endfunction
+
+  function automatic logic lookup_fresh(input logic [JobIdxW-1:0] job, input logic [SlotW-1:0] slot,
+                                        input logic [OrdinalW-1:0] ordinal);
+    return slot == job_slot[job] && {1'b0, ordinal} >= ord_floor[job];
+  endfunction
+
+  function automatic logic entry_open(input logic [EntIdxW-1:0] entry);
+    return ent_state[entry] == EntPending || ent_state[entry] == EntIssued;
+  endfunction
+
+  // Lookup pipeline
+  logic enum_open;
+  logic cand_open;
+  logic look_open;
+  logic s1_open;
+  logic s2_open;
+  logic look_fresh;
+  logic s1_fresh;
+  logic s2_fresh;
+
+  always_comb begin
+    enum_open = job_open(enum_job);
+    cand_open = job_open(cand_job);
+    look_open = job_open(look_job);
+    s1_open = job_open(s1_job);
+    s2_open = job_open(s2_job);
+    look_fresh = lookup_fresh(look_job, look_key.slot, look_ord);
+    s1_fresh = lookup_fresh(s1_job, s1_key.slot, s1_ord);
+    s2_fresh = lookup_fresh(s2_job, s2_key.slot, s2_ord);
+  end
+
+  l_reuse_run :
+  assert property (enum_run |-> enum_open && enum_slot == job_slot[enum_job]);
+
+  l_reuse_cand :
+  assert property (cand_any |-> cand_open && (!cand_valid || cand_key.slot == job_slot[cand_job]));
+
+  l_reuse_look :
+  assert property (look_any |-> look_open && (!look_valid || look_fresh));
+
+  l_reuse_s1 :
+  assert property (s1_any |-> s1_open && (!s1_valid || s1_fresh));
+
+  l_reuse_s2 :
+  assert property (s2_any |-> s2_open && (!s2_valid || s2_fresh));
+
+  function automatic logic matches_current();
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (s1_equal[entry] && !changed[entry] && !(entry_open(
+              EntIdxW'(entry)
+          ) && ent_key[entry] == s1_key)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  l_reuse_equal :
+  assert property (s1_valid |-> matches_current());
+
+  l_reuse_match :
+  assert property (s2_valid && s2_match && entry_open(s2_entry) |-> ent_key[s2_entry] == s2_key);
+
+  l_reuse_bypass :
+  assert property (last_alloc_valid |-> ent_key[last_alloc_entry] == last_alloc_key);
+
+  l_reuse_order_s1 :
+  assert property (s1_valid && s2_valid && s1_job == s2_job |-> s2_ord < s1_ord);
+
+  l_reuse_order_look :
+  assert property ((look_valid && s1_valid && look_job == s1_job |-> s1_ord < look_ord) and
+                   (look_valid && s2_valid && look_job == s2_job |-> s2_ord < look_ord));
+
+  l_reuse_order_next :
+  assert property (cand_valid && !cand_first |->
+                   {1'b0, ord_next} >= ord_floor[cand_job] &&
+                   (!(look_valid && look_job == cand_job) || ord_next > look_ord) &&
+                   (!(s1_valid && s1_job == cand_job) || ord_next > s1_ord) &&
+                   (!(s2_valid && s2_job == cand_job) || ord_next > s2_ord));
+
+  l_reuse_first :
+  assert property (cand_valid && cand_first |->
+                   ord_floor[cand_job] == '0 && !(look_any && look_job == cand_job) &&
+                   !(s1_any && s1_job == cand_job) && !(s2_any && s2_job == cand_job));
+
+  l_reuse_start :
+  assert property (enum_run && enum_first |->
+                   ord_floor[enum_job] == '0 && !(cand_any && cand_job == enum_job) &&
+                   !(look_any && look_job == enum_job) && !(s1_any && s1_job == enum_job) &&
+                   !(s2_any && s2_job == enum_job));
+
+  l_reuse_running :
+  assert property (enum_run && !enum_first |-> cand_valid && !cand_end && cand_job == enum_job);
+
+  l_reuse_end_s2 :
+  assert property (s2_end |->
+                   !((s1_any && s1_job == s2_job) || (look_any && look_job == s2_job) ||
+                     (cand_any && cand_job == s2_job) || (enum_run && enum_job == s2_job)));
+
+  l_reuse_end_s1 :
+  assert property (s1_end |->
+                   !((look_any && look_job == s1_job) || (cand_any && cand_job == s1_job) ||
+                     (enum_run && enum_job == s1_job)));
+
+  l_reuse_end_look :
+  assert property (look_end |->
+                   !((cand_any && cand_job == look_job) || (enum_run && enum_job == look_job)));
+
+  l_reuse_end_cand :
+  assert property (cand_end |-> !(enum_run && enum_job == cand_job));
+
+  // Records, jobs and entries
+  // At the full sizes every lemma of this group is one assertion over the
+  // whole table, which keeps the simulation model small.
+  function automatic logic members_live();
+    logic [JobIdxW-1:0] job;
+    for (int node = 0; node < Nodes; node++) begin
+      job = JobIdxW'(node >> OrdinalW);
+      if (member[node] &&
+          !(job_occupied[job] && job_status[job] == StOk &&
+            ent_key[member_entry[node]].slot == job_slot[job] &&
+            (OrdinalW + 1)'(node & ((1 << OrdinalW) - 1)) < ord_floor[job])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic ranks_spanned();
+    for (int node = 0; node < Nodes; node++) begin
+      if (member[node] &&
+          !(first_rank[member_entry[node]] <= rank[node] &&
+            rank[node] < next_rank[member_entry[node]])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic links_followed();
+    logic [NodeW-1:0] successor;
+    for (int node = 0; node < Nodes; node++) begin
+      successor = link_of(NodeW'(node));
+      if (member[node] && rank[node] + 1'b1 != next_rank[member_entry[node]] &&
+          !(member[successor] && member_entry[successor] == member_entry[node] &&
+            rank[successor] == rank[node] + 1'b1)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic jobs_counted();
+    for (int job = 0; job < Jobs; job++) begin
+      if (job_occupied[job] && job_status[job] == StOk &&
+          CountW'(job_created[job]) != CountW'(job_walked[job]) + job_records[job]) begin
+        return 1'b0;
+      end
+      if (!(ord_floor[job] < (1 << OrdinalW) && {1'b0, job_created[job]} <= ord_floor[job])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic entries_spanned();
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (!(first_rank[entry] <= next_rank[entry] &&
+            entry_records[entry] == next_rank[entry] - first_rank[entry])) begin
+        return 1'b0;
+      end
+      if (ent_state[entry] == EntFree && entry_records[entry] != '0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic lists_headed();
+    logic [NodeW-1:0] head_node;
+    logic [NodeW-1:0] tail_node;
+    for (int entry = 0; entry < Entries; entry++) begin
+      head_node = ent_head[entry];
+      tail_node = ent_tail[entry];
+      if (entry_open(
+              EntIdxW'(entry)
+          ) && !(first_rank[entry] == '0 && entry_records[entry] != '0 && member[head_node] &&
+                 member_entry[head_node] == EntIdxW'(entry) && rank[head_node] == '0)) begin
+        return 1'b0;
+      end
+      if (entry_records[entry] != '0 &&
+          !(member[tail_node] && member_entry[tail_node] == EntIdxW'(entry) &&
+            rank[tail_node] + 1'b1 == next_rank[entry])) begin
+        return 1'b0;
+      end
+      if (ent_state[entry] == EntWalking &&
+          !(((member[head_node] && member_entry[head_node] == EntIdxW'(entry)) ||
+             walk_held[head_node[NodeW-1:OrdinalW]]) &&
+            ((member[tail_node] && member_entry[tail_node] == EntIdxW'(entry)) ||
+             walk_held[tail_node[NodeW-1:OrdinalW]]))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  l_reuse_member :
+  assert property (members_live());
+
+  l_reuse_rank :
+  assert property (ranks_spanned());
+
+  l_reuse_link :
+  assert property (links_followed());
+
+  l_reuse_count :
+  assert property (jobs_counted());
+
+  l_reuse_span :
+  assert property (entries_spanned());
+
+  l_reuse_ends :
+  assert property (lists_headed());
+
+  // The walking entry is the walk's own
+  l_reuse_walk_first :
+  assert property (walk_on_member |->
+                   ent_state[walk_entry] == EntWalking && member[walk_node] &&
+                   member_entry[walk_node] == walk_entry &&
+                   rank[walk_node] == first_rank[walk_entry]);
+
+  l_reuse_walk_next :
+  assert property (walk_state == WalkNext |->
+                   ent_state[walk_entry] == EntWalking &&
+                   entry_records[walk_entry] != '0 && member[cursor_link] &&
+                   member_entry[cursor_link] == walk_entry &&
+                   rank[cursor_link] == first_rank[walk_entry]);
+
+  l_reuse_walk_last :
+  assert property (walk_state == WalkRelease |->
+                   ent_state[walk_entry] == EntWalking &&
+                   entry_records[walk_entry] == '0);
+
+  // Walk position and link read
+  l_reuse_walk_job :
+  assert property (walk_active && walk_state != WalkEval |-> walk_job == cursor_job);
+
+  l_reuse_walk_held :
+  assert property (walk_past_member |-> walk_held[cursor_job] && !member[walk_node]);
+
+  l_reuse_walk_tail :
+  assert property (walk_active |-> walk_tail == ent_tail[walk_entry]);
+
+  l_reuse_walk_ord :
+  assert property (walk_active |-> {1'b0, walk_node[OrdinalW-1:0]} < ord_floor[cursor_job]);
+
+  l_reuse_link_last :
+  assert property (walk_active && walk_state != WalkEval && walk_node == walk_tail |->
+                   !(link_pending || link_capture || link_have));
+
+  l_reuse_link_one :
+  assert property (walk_reading && walk_node != walk_tail |->
+                   2'(link_pending) + 2'(link_capture) + 2'(link_have) == 2'd1);
+
+  l_reuse_link_data :
+  assert property ((walk_reading && link_capture |-> link_rdata == link_mem[walk_node]) and
+                   (walk_reading && link_have |-> next_node == link_mem[walk_node]));
+
+  l_reuse_link_write :
+  assert property (link_write && walk_active |-> walk_node != link_write_node);
+
+  l_reuse_report :
+  assert property (rpt_state != 3'd0 |-> job_records[head_index] == '0 && job_enum_done[head_index]);
+
+  function automatic logic records_owned();
+    for (int record = 0; record < Records; record++) begin
+      if (rec_used[record] && !job_occupied[rec_owner[record]]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  l_reuse_owner :
+  assert property (records_owned());
 
 endmodule

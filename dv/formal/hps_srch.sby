@@ -1,23 +1,22 @@
 [tasks]
-reports prove
-status prove
-framing prove
-entries prove
-reuse bmc
+reports prove deep
+status prove deep
+framing prove deep
+entries prove deep
+reuse prove
 cover
 
 [options]
 vcd_sim on
 prove: mode prove
-prove: depth 12
-bmc: mode bmc
-bmc: depth 20
+deep: depth 12
+reuse: depth 1
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc yices
-reuse: smtbmc --keep-going bitwuzla
+deep: smtbmc yices
+reuse: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -25,12 +24,18 @@ read_slang --top hps_srch_formal -f hps_srch_formal.f
 prep -top hps_srch_formal
 flatten
 
-# Each task keeps one group of properties and every lemma
+# Each of the first four tasks keeps one group of properties and every lemma
+# except the list lemmas, and proves them all
+deep: chformal -assert -remove hps_srch_formal/l_reuse_*
 reports: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_pending hps_srch_formal/p_rpt_fields %u hps_srch_formal/p_rpt_jobs %u %d
 status: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_status hps_srch_formal/p_rpt_token %u %d
 framing: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_length hps_srch_formal/p_rpt_header_last %u hps_srch_formal/p_rpt_held %u hps_srch_formal/p_rpt_reset %u %d
 entries: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/g_entry* %d
+
+# The reuse task proves its group and the list lemmas, and assumes the other
+# lemmas, which the four tasks above prove
 reuse: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_* %u %d
+reuse: chformal -assert -assert2assume hps_srch_formal/l_* hps_srch_formal/l_reuse_* %d
 ~cover: chformal -cover -remove
 cover: chformal -assert -remove
 
@@ -58,4 +63,5 @@ hps_srch_formal.f
 ../../rtl/ctl/hps_srch_rpt.sv
 ../../rtl/ctl/hps_srch.sv
 hps_srch_formal_model.sv
+hps_srch_formal_lists.sv
 hps_srch_formal.sv

@@ -17,4 +17,5 @@ hps_srch_hits.sv
 hps_srch_rpt.sv
 hps_srch.sv
 hps_srch_formal_model.sv
+hps_srch_formal_lists.sv
 hps_srch_formal.sv

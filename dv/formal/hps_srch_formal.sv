@@ -662,6 +662,424 @@ module hps_srch_formal
     end
   end
 
+  // LEMMAS ON CONSUMER LISTS
+  // The list model marks every consumer record that is on the list of a live
+  // entry and not yet walked, with its rank in that list. The lemmas below
+  // tie the marks to the job counters, the lookup pipeline, the link memory
+  // and the walk, which makes the reuse group inductive.
+  localparam int unsigned Nodes = 1 << NodeW;
+  localparam int unsigned CountW = NodeW + 1;
+
+  localparam logic [3:0] WalkIdle = 4'd0;
+  localparam logic [3:0] WalkBegin = 4'd1;
+  localparam logic [3:0] WalkEval = 4'd2;
+  localparam logic [3:0] WalkList = 4'd7;
+  localparam logic [3:0] WalkNext = 4'd8;
+  localparam logic [3:0] WalkRelease = 4'd9;
+
+  logic [Nodes-1:0] member;
+  logic [Nodes-1:0][EntIdxW-1:0] member_entry;
+  logic [Nodes-1:0][CountW-1:0] rank;
+  logic [Entries-1:0][CountW-1:0] first_rank;
+  logic [Entries-1:0][CountW-1:0] next_rank;
+  logic [Jobs-1:0][OrdinalW:0] ord_floor;
+  logic [Entries-1:0][CountW-1:0] entry_records;
+  logic [Jobs-1:0][CountW-1:0] job_records;
+  logic [Entries-1:0] freed_now;
+  logic commit_alloc;
+  logic commit_append;
+  logic [NodeW-1:0] commit_node;
+  logic [EntIdxW-1:0] commit_entry;
+  logic [3:0] walk_step;
+  logic [NodeW-1:0] cursor_node;
+  logic [JobIdxW-1:0] cursor_job;
+  logic walk_active;
+  logic walk_on_member;
+  logic walk_past_member;
+
+  assign commit_alloc = u_dut.u_table.commit_alloc;
+  assign commit_append = u_dut.u_table.commit_append;
+  assign commit_node = u_dut.u_table.commit_node;
+  assign commit_entry = commit_alloc ? u_dut.u_table.alloc_entry : u_dut.u_table.commit_entry;
+  assign walk_step = u_dut.u_walk.state;
+  assign cursor_node = u_dut.u_walk.node;
+  assign cursor_job = cursor_node[NodeW-1:OrdinalW];
+  assign walk_active = !(walk_step == WalkIdle || walk_step == WalkBegin);
+  assign walk_on_member = walk_step >= WalkEval && walk_step <= WalkList;
+  assign walk_past_member = walk_step == WalkNext || walk_step == WalkRelease;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      freed_now[entry] = u_dut.ent_state[entry] != EntFree &&
+          u_dut.u_table.state_next[entry] == EntFree;
+    end
+  end
+
+  hps_srch_formal_lists #(
+      .Jobs    (Jobs),
+      .Entries (Entries),
+      .OrdinalW(OrdinalW)
+  ) u_lists (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (job_in.valid && job_in.ready),
+      .accept_job   (u_dut.u_jobs.tail),
+      .lookup_valid (u_dut.u_table.s2_valid),
+      .lookup_job   (u_dut.u_table.s2_job),
+      .lookup_ord   (u_dut.u_table.s2_ord),
+      .commit_alloc (commit_alloc),
+      .commit_append(commit_append),
+      .commit_entry (commit_entry),
+      .commit_node  (commit_node),
+      .freed        (freed_now),
+      .walk_list    (walk_step == WalkList),
+      .walk_entry   (u_dut.u_walk.entry),
+      .walk_node    (cursor_node),
+      .member       (member),
+      .member_entry (member_entry),
+      .rank         (rank),
+      .first_rank   (first_rank),
+      .next_rank    (next_rank),
+      .ord_floor    (ord_floor),
+      .entry_records(entry_records),
+      .job_records  (job_records)
+  );
+
+  // Link seen by a walk that reads node, with the registered write applied
+  function automatic logic [NodeW-1:0] link_of(input logic [NodeW-1:0] node);
+    if (u_dut.u_table.link_write && u_dut.u_table.link_write_node == node) begin
+      return u_dut.u_table.link_write_next;
+    end
+    return u_dut.u_table.u_links.mem[node];
+  endfunction
+
+  logic [NodeW-1:0] cursor_link;
+
+  always_comb begin
+    cursor_link = link_of(cursor_node);
+  end
+
+  // Lookup pipeline, oldest stage last
+  logic enum_run;
+  logic cand_any;
+  logic look_any;
+  logic s1_any;
+  logic s2_any;
+  logic [JobIdxW-1:0] enum_job;
+  logic [JobIdxW-1:0] cand_job;
+  logic [JobIdxW-1:0] look_job;
+  logic [JobIdxW-1:0] s1_job;
+  logic [JobIdxW-1:0] s2_job;
+
+  assign enum_run = u_dut.u_enum.state == 1'b1;
+  assign cand_any = u_dut.u_enum.cand_valid || u_dut.u_enum.cand_end;
+  assign look_any = u_dut.u_enum.look_valid || u_dut.u_enum.look_end;
+  assign s1_any   = u_dut.u_table.s1_valid || u_dut.u_table.s1_end;
+  assign s2_any   = u_dut.u_table.s2_valid || u_dut.u_table.s2_end;
+  assign enum_job = u_dut.u_enum.job;
+  assign cand_job = u_dut.u_enum.cand_job;
+  assign look_job = u_dut.u_enum.look_job;
+  assign s1_job   = u_dut.u_table.s1_job;
+  assign s2_job   = u_dut.u_table.s2_job;
+
+  function automatic logic job_open(input logic [JobIdxW-1:0] job);
+    return u_dut.u_jobs.occupied[job] && !u_dut.u_jobs.enum_done[job];
+  endfunction
+
+  function automatic logic lookup_fresh(input logic [JobIdxW-1:0] job, input logic [SlotW-1:0] slot,
+                                        input logic [OrdinalW-1:0] ordinal);
+    return slot == u_dut.u_jobs.slot[job] && {1'b0, ordinal} >= ord_floor[job];
+  endfunction
+
+  logic enum_open;
+  logic cand_open;
+  logic look_open;
+  logic s1_open;
+  logic s2_open;
+  logic look_fresh;
+  logic s1_fresh;
+  logic s2_fresh;
+
+  always_comb begin
+    enum_open = job_open(enum_job);
+    cand_open = job_open(cand_job);
+    look_open = job_open(look_job);
+    s1_open = job_open(s1_job);
+    s2_open = job_open(s2_job);
+    look_fresh = lookup_fresh(look_job, u_dut.u_enum.look_key.slot, u_dut.u_enum.look_ord);
+    s1_fresh = lookup_fresh(s1_job, u_dut.u_table.s1_key.slot, u_dut.u_table.s1_ord);
+    s2_fresh = lookup_fresh(s2_job, u_dut.u_table.s2_key.slot, u_dut.u_table.s2_ord);
+  end
+
+  always_comb begin
+    if (checking) begin
+      l_reuse_run :
+      assert (!enum_run || (enum_open && u_dut.u_enum.job_slot == u_dut.u_jobs.slot[enum_job]));
+      l_reuse_cand :
+      assert (!cand_any || (cand_open &&
+          (!u_dut.u_enum.cand_valid || u_dut.u_enum.cand_key.slot == u_dut.u_jobs.slot[cand_job])));
+      l_reuse_look : assert (!look_any || (look_open && (!u_dut.u_enum.look_valid || look_fresh)));
+      l_reuse_s1 : assert (!s1_any || (s1_open && (!u_dut.u_table.s1_valid || s1_fresh)));
+      l_reuse_s2 : assert (!s2_any || (s2_open && (!u_dut.u_table.s2_valid || s2_fresh)));
+
+      // Key matches carried through the lookup stages
+      l_reuse_match :
+      assert (!(u_dut.u_table.s2_valid && u_dut.u_table.s2_match &&
+                (u_dut.ent_state[u_dut.u_table.s2_entry] == EntPending ||
+                 u_dut.ent_state[u_dut.u_table.s2_entry] == EntIssued)) ||
+              u_dut.u_table.key[u_dut.u_table.s2_entry] == u_dut.u_table.s2_key);
+      l_reuse_bypass :
+      assert (!last_alloc_valid || u_dut.u_table.key[last_alloc_entry] == u_dut.u_table.last_alloc_key);
+
+      // Ordinals rise along the pipeline
+      l_reuse_order_s1 :
+      assert (!(u_dut.u_table.s1_valid && u_dut.u_table.s2_valid && s1_job == s2_job) ||
+              u_dut.u_table.s2_ord < u_dut.u_table.s1_ord);
+      l_reuse_order_look :
+      assert ((!(u_dut.u_enum.look_valid && u_dut.u_table.s1_valid && look_job == s1_job) ||
+               u_dut.u_table.s1_ord < u_dut.u_enum.look_ord) &&
+              (!(u_dut.u_enum.look_valid && u_dut.u_table.s2_valid && look_job == s2_job) ||
+               u_dut.u_table.s2_ord < u_dut.u_enum.look_ord));
+      l_reuse_order_next :
+      assert (!(u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_first) ||
+              ({1'b0, u_dut.u_enum.ord_next} >= ord_floor[cand_job] &&
+               (!(u_dut.u_enum.look_valid && look_job == cand_job) ||
+                u_dut.u_enum.ord_next > u_dut.u_enum.look_ord) &&
+               (!(u_dut.u_table.s1_valid && s1_job == cand_job) ||
+                u_dut.u_enum.ord_next > u_dut.u_table.s1_ord) &&
+               (!(u_dut.u_table.s2_valid && s2_job == cand_job) ||
+                u_dut.u_enum.ord_next > u_dut.u_table.s2_ord)));
+      l_reuse_first :
+      assert (!(u_dut.u_enum.cand_valid && u_dut.u_enum.cand_first) ||
+              (ord_floor[cand_job] == '0 && !(look_any && look_job == cand_job) &&
+               !(s1_any && s1_job == cand_job) && !(s2_any && s2_job == cand_job)));
+      l_reuse_start :
+      assert (!(enum_run && u_dut.u_enum.first_pending) ||
+              (ord_floor[enum_job] == '0 && !(cand_any && cand_job == enum_job) &&
+               !(look_any && look_job == enum_job) && !(s1_any && s1_job == enum_job) &&
+               !(s2_any && s2_job == enum_job)));
+      l_reuse_running :
+      assert (!(enum_run && !u_dut.u_enum.first_pending) ||
+              (u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_end && cand_job == enum_job));
+
+      // The end marker travels with the last lookup of its job
+      l_reuse_end_s2 :
+      assert (!u_dut.u_table.s2_end ||
+              !((s1_any && s1_job == s2_job) || (look_any && look_job == s2_job) ||
+                (cand_any && cand_job == s2_job) || (enum_run && enum_job == s2_job)));
+      l_reuse_end_s1 :
+      assert (!u_dut.u_table.s1_end ||
+              !((look_any && look_job == s1_job) || (cand_any && cand_job == s1_job) ||
+                (enum_run && enum_job == s1_job)));
+      l_reuse_end_look :
+      assert (!u_dut.u_enum.look_end ||
+              !((cand_any && cand_job == look_job) || (enum_run && enum_job == look_job)));
+      l_reuse_end_cand : assert (!u_dut.u_enum.cand_end || !(enum_run && enum_job == cand_job));
+    end
+  end
+
+  // Lookup budget
+  // A job of this harness makes at most three lookups, which keeps its
+  // ordinals and counters from wrapping. The budget counts the lookups made
+  // so far, the one in the candidate stage and those the enumeration can
+  // still make.
+  localparam int unsigned Ordinals = 1 << OrdinalW;
+
+  logic enum_second;
+  logic [2:0] run_left;
+  logic [2:0] cand_left;
+  logic [OrdinalW+1:0] budget;
+
+  always_comb begin
+    enum_second = u_dut.u_enum.job_size[1] != '0 &&
+        u_dut.u_enum.job_size[1] != u_dut.u_enum.job_size[0];
+    run_left = 3'(!u_dut.u_enum.size_index) + 3'(enum_second);
+    if (u_dut.u_enum.al == '0 && u_dut.u_enum.job_count[1] != '0) begin
+      run_left = run_left + 3'd1 + 3'(enum_second);
+    end
+    cand_left = 3'(u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_repeat && !u_dut.u_enum.cand_skip);
+    budget = (OrdinalW + 2)'(cand_left);
+    if (u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_first) begin
+      budget = budget + (OrdinalW + 2)'(u_dut.u_enum.ord_next);
+    end
+    if (enum_run && !u_dut.u_enum.first_pending) begin
+      budget = budget + (OrdinalW + 2)'(run_left);
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      l_reuse_shape :
+      assert (!enum_run ||
+              (u_dut.u_enum.job_count[0] <= 1 && u_dut.u_enum.job_count[1] <= 1 &&
+               u_dut.u_enum.job_count[7:2] == '0 && u_dut.u_enum.index == '0 &&
+               u_dut.u_enum.al <= 1 &&
+               (!u_dut.u_enum.live || u_dut.u_enum.job_count[u_dut.u_enum.al] != '0) &&
+               !(u_dut.u_enum.job_count[0] != '0 && u_dut.u_enum.job_count[1] != '0 &&
+                 enum_second)));
+      l_reuse_budget : assert (budget < Ordinals);
+      l_reuse_budget_new :
+      assert (!(enum_run && u_dut.u_enum.first_pending) || run_left < Ordinals);
+      l_reuse_ordinals :
+      assert ((!u_dut.u_enum.look_valid || u_dut.u_enum.look_ord != OrdinalW'(Ordinals - 1)) &&
+              (!u_dut.u_table.s1_valid || u_dut.u_table.s1_ord != OrdinalW'(Ordinals - 1)) &&
+              (!u_dut.u_table.s2_valid || u_dut.u_table.s2_ord != OrdinalW'(Ordinals - 1)));
+    end
+  end
+
+  for (genvar job = 0; job < Jobs; job++) begin : l_reuse_floor
+    always_comb begin
+      if (checking) begin
+        l_reuse_floor :
+        assert (ord_floor[job] < Ordinals && {1'b0, u_dut.u_jobs.created[job]} <= ord_floor[job]);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : l_reuse_stage
+    always_comb begin
+      if (checking) begin
+        l_reuse_equal :
+        assert (!(u_dut.u_table.s1_valid && u_dut.u_table.s1_equal[entry] &&
+                  !u_dut.u_table.changed[entry]) ||
+                ((u_dut.ent_state[entry] == EntPending || u_dut.ent_state[entry] == EntIssued) &&
+                 u_dut.u_table.key[entry] == u_dut.u_table.s1_key));
+      end
+    end
+  end
+
+  // Records, jobs and entries
+  for (genvar node = 0; node < Nodes; node++) begin : l_reuse_node
+    localparam logic [JobIdxW-1:0] NodeJob = JobIdxW'(node >> OrdinalW);
+    localparam logic [OrdinalW:0] NodeOrd = (OrdinalW + 1)'(node & ((1 << OrdinalW) - 1));
+
+    logic [NodeW-1:0] successor;
+
+    always_comb begin
+      successor = link_of(NodeW'(node));
+    end
+
+    always_comb begin
+      if (checking) begin
+        l_reuse_member :
+        assert (!member[node] ||
+                (u_dut.u_jobs.occupied[NodeJob] && u_dut.u_jobs.status[NodeJob] == StOk &&
+                 u_dut.u_table.key[member_entry[node]].slot == u_dut.u_jobs.slot[NodeJob] &&
+                 NodeOrd < ord_floor[NodeJob]));
+        l_reuse_rank :
+        assert (!member[node] ||
+                (first_rank[member_entry[node]] <= rank[node] &&
+                 rank[node] < next_rank[member_entry[node]]));
+        l_reuse_link :
+        assert (!(member[node] && rank[node] + 1'b1 != next_rank[member_entry[node]]) ||
+                (member[successor] && member_entry[successor] == member_entry[node] &&
+                 rank[successor] == rank[node] + 1'b1));
+      end
+    end
+  end
+
+  for (genvar job = 0; job < Jobs; job++) begin : l_reuse_job
+    always_comb begin
+      if (checking) begin
+        l_reuse_count :
+        assert (!(u_dut.u_jobs.occupied[job] && u_dut.u_jobs.status[job] == StOk) ||
+                CountW'(u_dut.u_jobs.created[job]) ==
+                CountW'(u_dut.u_jobs.walked[job]) + job_records[job]);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : l_reuse_list
+    logic [NodeW-1:0] head_node;
+    logic [NodeW-1:0] tail_node;
+    logic [CountW-1:0] records;
+    entry_state_e state;
+
+    assign head_node = u_dut.u_table.head[entry];
+    assign tail_node = u_dut.u_table.tail[entry];
+    assign records = entry_records[entry];
+    assign state = u_dut.ent_state[entry];
+
+    always_comb begin
+      if (checking) begin
+        l_reuse_free : assert (state != EntFree || records == '0);
+        l_reuse_span :
+        assert (first_rank[entry] <= next_rank[entry] &&
+                records == next_rank[entry] - first_rank[entry]);
+        l_reuse_open :
+        assert (!(state == EntPending || state == EntIssued) ||
+                (first_rank[entry] == '0 && records != '0 && member[head_node] &&
+                 member_entry[head_node] == EntIdxW'(entry) && rank[head_node] == '0));
+        l_reuse_tail :
+        assert (records == '0 ||
+                (member[tail_node] && member_entry[tail_node] == EntIdxW'(entry) &&
+                 rank[tail_node] + 1'b1 == next_rank[entry]));
+        l_reuse_walk_first :
+        assert (!(state == EntWalking && walk_on_member) ||
+                (member[cursor_node] && member_entry[cursor_node] == EntIdxW'(entry) &&
+                 rank[cursor_node] == first_rank[entry]));
+        l_reuse_walk_next :
+        assert (!(state == EntWalking && walk_step == WalkNext) ||
+                (records != '0 && member[cursor_link] &&
+                 member_entry[cursor_link] == EntIdxW'(entry) &&
+                 rank[cursor_link] == first_rank[entry]));
+        l_reuse_walk_last :
+        assert (!(state == EntWalking && walk_step == WalkRelease) || records == '0);
+        l_reuse_ends :
+        assert (state != EntWalking ||
+                (((member[head_node] && member_entry[head_node] == EntIdxW'(entry)) ||
+                  u_dut.u_walk.walk_held[head_node[NodeW-1:OrdinalW]]) &&
+                 ((member[tail_node] && member_entry[tail_node] == EntIdxW'(entry)) ||
+                  u_dut.u_walk.walk_held[tail_node[NodeW-1:OrdinalW]])));
+      end
+    end
+  end
+
+  // Walk position and link read
+  logic walk_reading;
+
+  assign walk_reading = walk_step > WalkEval && walk_step < WalkRelease;
+
+  always_comb begin
+    if (checking) begin
+      l_reuse_walk_job :
+      assert (!(walk_active && walk_step != WalkEval) || u_dut.u_walk.job == cursor_job);
+      l_reuse_walk_held :
+      assert (!walk_past_member || (u_dut.u_walk.walk_held[cursor_job] && !member[cursor_node]));
+      l_reuse_walk_tail :
+      assert (!walk_active || u_dut.u_walk.tail == u_dut.u_table.tail[u_dut.u_walk.entry]);
+      l_reuse_walk_ord :
+      assert (!walk_active || {1'b0, cursor_node[OrdinalW-1:0]} < ord_floor[cursor_job]);
+      l_reuse_link_last :
+      assert (!(walk_active && walk_step != WalkEval && cursor_node == u_dut.u_walk.tail) ||
+              !(u_dut.u_walk.link_pending || u_dut.u_walk.link_capture || u_dut.u_walk.link_have));
+      l_reuse_link_one :
+      assert (!(walk_reading && cursor_node != u_dut.u_walk.tail) ||
+              2'(u_dut.u_walk.link_pending) + 2'(u_dut.u_walk.link_capture) +
+              2'(u_dut.u_walk.link_have) == 2'd1);
+      l_reuse_link_data :
+      assert ((!(walk_reading && u_dut.u_walk.link_capture) ||
+               u_dut.u_table.u_links.rdata == u_dut.u_table.u_links.mem[cursor_node]) &&
+              (!(walk_reading && u_dut.u_walk.link_have) ||
+               u_dut.u_walk.next_node == u_dut.u_table.u_links.mem[cursor_node]));
+      l_reuse_link_write :
+      assert (!(u_dut.u_table.link_write && walk_active) ||
+              cursor_node != u_dut.u_table.link_write_node);
+      l_reuse_report :
+      assert (rpt_state == 3'd0 ||
+              (job_records[u_dut.u_jobs.head] == '0 && u_dut.u_jobs.enum_done[u_dut.u_jobs.head]));
+    end
+  end
+
+  for (genvar record = 0; record < Records; record++) begin : l_reuse_record
+    always_comb begin
+      if (checking) begin
+        l_reuse_owner :
+        assert (!u_dut.u_hits.used[record] || u_dut.u_jobs.occupied[u_dut.u_hits.owner[record]]);
+      end
+    end
+  end
+
   // JOB INDEX REUSE
   // When intake writes a job index, nothing in the unit may still name the job
   // that held it before.

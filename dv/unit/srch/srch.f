@@ -19,7 +19,9 @@ rtl/ctl/hps_srch_rpt.sv
 rtl/ctl/hps_srch.sv
 dv/checkers/hps_srch_chk.sv
 dv/formal/hps_srch_formal_model.sv
+dv/formal/hps_srch_formal_lists.sv
 dv/checkers/hps_srch_formal_chk.sv
+dv/checkers/hps_srch_binds.sv
 dv/unit/srch/srch_stub_cons.sv
 dv/unit/srch/srch_stub_dec.sv
 dv/unit/srch/tb_srch.sv
