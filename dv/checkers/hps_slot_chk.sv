@@ -41,6 +41,8 @@ module hps_slot_chk
     input logic srch_push_ready,
     input logic late_event,
     input logic overrun_event,
+    input logic table_full_event,
+    input logic hits_dropped_event,
 
     // INTERNAL
     input logic [    IdxW:0] gen_count,
@@ -192,5 +194,24 @@ module hps_slot_chk
 
   overrun_on_header :
   assert property (overrun_event |-> rpt_valid && rpt_ready && rpt_data[2:0] == StOverrun);
+
+  // FLAG EVENTS
+  logic rpt_in_packet;  // the next beat out is not a header
+  logic header_out;
+  rpt_header_t header;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rpt_in_packet <= 1'b0;
+    else if (rpt_valid && rpt_ready) rpt_in_packet <= !rpt_last;
+  end
+
+  assign header_out = rpt_valid && rpt_ready && !rpt_in_packet;
+  assign header = rpt_header_t'(rpt_data);
+
+  table_full_on_header :
+  assert property (table_full_event == (header_out && header.is_search && header.flags.table_full));
+
+  hits_dropped_on_header :
+  assert property (hits_dropped_event == (header_out && header.is_search && header.flags.hits_dropped));
 
 endmodule
