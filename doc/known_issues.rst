@@ -41,11 +41,6 @@ None in the CI set at the time of writing.
 Features not fully built or checked
 -----------------------------------
 
-- Formal (``make formal``): hps_slot is proved, and four of the five property
-  groups of hps_srch are proved by k-induction. The job-index reuse group of
-  hps_srch is only a bounded check of 20 cycles, because the induction needs a
-  lemma that a walk from a list head visits each counted record exactly once,
-  which is not written. ``make formal`` runs in the CI set.
 - Coverage collection (line and branch coverage in Verilator) is not set up
   and is not in the CI set, although every feature is now built. The
   testbenches print their cover counts, and the core's unit test fails when a
@@ -74,8 +69,10 @@ Weaknesses
   positions could have passed the check.
 - N = 32 is never decoded by a top-level test, because K >= 36 forces
   N >= 64.
-- The register map has no field for ``TABLE_FULL`` or ``HITS_DROPPED``; the
-  flags are visible in the reports only.
+- ``TABLE_FULL_COUNT`` is checked at the top level at a count of one only,
+  and ``HITS_DROPPED_COUNT`` at two through its saturation, so a counter
+  that missed the second of two headers would pass there. The register unit
+  test counts several events of each kind.
 - Verilator's incremental build does not relink a testbench when only a C
   model source changes, so a local rerun in an old build folder can use a
   stale model. CI builds from an empty folder.
