@@ -249,7 +249,10 @@ are failed. Candidates of a single bit, a REP node and a fork are formed as in
 the Coding conventions note, every penalized metric saturating at 1023. At an
 unmasked CRC bit of a single bit or a REP node the candidate that differs from
 the path's check value is not live. The sorter holds at most one set, so
-selections are at least four cycles apart.
+selections are at least four cycles apart. Besides the saturated candidate
+metrics, the sorter receives each path's metric and each candidate's penalty
+and compares those, so the candidate adders and their saturation are not on
+the path into its compare register.
 
 When the selection comes out, survivor r takes its parent's pointer rows,
 decided bits and fork state, takes the selected metric less the metric of

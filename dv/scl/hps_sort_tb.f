@@ -1,4 +1,5 @@
 rtl/pkg/hps_pkg.sv
+rtl/rx/hps_scl_pkg.sv
 rtl/rx/hps_sort.sv
 dv/checkers/hps_sort_chk.sv
 dv/scl/hps_sort_binds.sv

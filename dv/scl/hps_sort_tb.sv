@@ -1,6 +1,7 @@
 // Path sorter testbench against the model's reference selection.
 module hps_sort_tb;
   import hps_pkg::*;
+  import hps_scl_pkg::PenaltyW;
 
   import "DPI-C" function void tb_sort_set(
     input int index,
@@ -26,6 +27,8 @@ module hps_sort_tb;
   logic in_valid;
   logic [CandNum-1:0] in_live;
   logic [CandNum-1:0][PmW-1:0] in_metric;
+  logic [ListSize-1:0][PmW-1:0] in_base;
+  logic [CandNum-1:0][PenaltyW-1:0] in_penalty;
   logic out_valid;
   logic [ListSize-1:0] out_live;
   logic [ListSize-1:0][CandW-1:0] out_index;
@@ -40,6 +43,8 @@ module hps_sort_tb;
       .in_valid  (in_valid),
       .in_live   (in_live),
       .in_metric (in_metric),
+      .in_base   (in_base),
+      .in_penalty(in_penalty),
       .out_valid (out_valid),
       .out_live  (out_live),
       .out_index (out_index),
@@ -56,21 +61,46 @@ module hps_sort_tb;
   always @(posedge clk) cycle++;
 
   // STIMULUS
-  // Metrics come from a narrow range to force ties, from the full range, or
-  // pinned at the 1023 ceiling. Live masks run from none to all sixteen.
+  // Parent metrics and penalties come from a narrow range to force ties, from
+  // the full range, near the 1023 ceiling, or large enough to saturate. A leaf
+  // split leaves one penalty of each pair at zero. Live masks run from none to
+  // all sixteen.
+  function automatic logic [PmW-1:0] saturate(input logic [PmW-1:0] base,
+                                              input logic [PenaltyW-1:0] penalty);
+    int sum = int'(base) + int'(penalty);
+    return (sum > (1 << PmW) - 1) ? '1 : PmW'(sum);
+  endfunction
+
   task automatic draw();
-    int style = $urandom_range(0, 3);
+    int style = $urandom_range(0, 4);
     int density = $urandom_range(0, 16);
+    bit leaf = $urandom_range(0, 1) != 0;
+    int zero_bit[ListSize];
+    for (int path = 0; path < ListSize; path++) begin
+      int value;
+      case (style)
+        0: value = $urandom_range(0, 3);
+        1: value = $urandom_range(0, 1023);
+        2: value = ($urandom_range(0, 1) != 0) ? 1023 : $urandom_range(990, 1023);
+        3: value = $urandom_range(0, 1023);
+        default: value = $urandom_range(0, 40);
+      endcase
+      in_base[path]  = PmW'(value);
+      zero_bit[path] = $urandom_range(0, 1);
+    end
     for (int index = 0; index < CandNum; index++) begin
       int value;
       case (style)
         0: value = $urandom_range(0, 3);
         1: value = $urandom_range(0, 1023);
-        2: value = ($urandom_range(0, 1) != 0) ? 1023 : $urandom_range(1000, 1023);
+        2: value = $urandom_range(0, 40);
+        3: value = $urandom_range(0, (1 << PenaltyW) - 1);
         default: value = $urandom_range(0, 40);
       endcase
-      in_metric[index] = PmW'(value);
-      in_live[index]   = $urandom_range(0, 15) < density;
+      if (leaf && (index % 2) == zero_bit[index/2]) value = 0;
+      in_penalty[index] = PenaltyW'(value);
+      in_metric[index]  = saturate(in_base[index/2], in_penalty[index]);
+      in_live[index]    = $urandom_range(0, 15) < density;
     end
   endtask
 
@@ -130,6 +160,8 @@ module hps_sort_tb;
     in_valid = 1'b0;
     in_live = '0;
     in_metric = '0;
+    in_base = '0;
+    in_penalty = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 

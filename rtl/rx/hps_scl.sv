@@ -237,6 +237,7 @@ module hps_scl
   logic cand_valid;
   logic [CandNum-1:0] cand_live;
   logic [CandNum-1:0][PmW-1:0] cand_metric;
+  logic [CandNum-1:0][PenaltyW-1:0] cand_penalty;
   logic sel_valid;
   logic [ListSize-1:0] sel_live;
   logic [ListSize-1:0][CandW-1:0] sel_index;
@@ -271,6 +272,7 @@ module hps_scl
       .cand_valid   (cand_valid),
       .cand_live    (cand_live),
       .cand_metric  (cand_metric),
+      .cand_penalty (cand_penalty),
       .sel_valid    (sel_valid),
       .sel_live     (sel_live),
       .sel_index    (sel_index),
@@ -294,6 +296,8 @@ module hps_scl
       .in_valid  (cand_valid),
       .in_live   (cand_live),
       .in_metric (cand_metric),
+      .in_base   (metric),
+      .in_penalty(cand_penalty),
       .out_valid (sel_valid),
       .out_live  (sel_live),
       .out_index (sel_index),

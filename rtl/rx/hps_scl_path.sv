@@ -29,6 +29,7 @@ module hps_scl_path
     output logic                                   cand_valid,
     output logic      [ CandNum-1:0]               cand_live,
     output logic      [ CandNum-1:0][     PmW-1:0] cand_metric,
+    output logic      [ CandNum-1:0][PenaltyW-1:0] cand_penalty,
     input  logic                                   sel_valid,
     input  logic      [ListSize-1:0]               sel_live,
     input  logic      [ListSize-1:0][   CandW-1:0] sel_index,
@@ -289,10 +290,12 @@ module hps_scl_path
         else one_penalty = PenaltyW'(leaf_llr[MagW-1:0]);
         live = live && !stop_fail[path];
       end
-      cand_metric[2*path]   = add_saturate(metric[path], zero_penalty);
-      cand_metric[2*path+1] = add_saturate(metric[path], one_penalty);
-      cand_live[2*path]     = live && !(forced && !fork_offer && check_value[path]);
-      cand_live[2*path+1]   = live && !(forced && !fork_offer && !check_value[path]);
+      cand_penalty[2*path]   = zero_penalty;
+      cand_penalty[2*path+1] = one_penalty;
+      cand_metric[2*path]    = add_saturate(metric[path], zero_penalty);
+      cand_metric[2*path+1]  = add_saturate(metric[path], one_penalty);
+      cand_live[2*path]      = live && !(forced && !fork_offer && check_value[path]);
+      cand_live[2*path+1]    = live && !(forced && !fork_offer && !check_value[path]);
     end
   end
 
