@@ -49,6 +49,38 @@ Hold is last repaired at global route, and the routed wires move early
 arrivals by a few ps, so the repair aims 10 ps above zero
 (``HOLD_SLACK_MARGIN``).
 
+Decoder core
+------------
+
+hps_scl has about 513,000 cells, most of them in the multi-port flop arrays
+of its LLR, partial-sum and channel memories. One layout run of that size did
+not get through timing repair after global placement in 50 minutes, so we lay
+the core out by its own units with ``make pnr PNR_TOP=UNIT``, from the same
+config and constraint file as every other unit. The units are hps_sort,
+hps_scl_path (with its eight hps_scl_order), hps_scl_llr, hps_scl_pe,
+hps_scl_chmem, hps_scl_nodes, hps_scl_seq, hps_scl_crc, hps_scl_ctrl,
+hps_scl_ps and hps_scl_result, and each one elaborates as a top with its
+default parameters. ``make synth-hps_scl`` synthesizes the whole core, and its
+estimate is what we have for the paths between the units and for the logic
+of hps_scl itself (the step pipeline registers, completion and result
+assembly), which no unit layout contains.
+
+Because a neighbour is given only a quarter of the period at each port, a
+path that crosses two ports (a register in one unit, logic in a second and a
+register in a third) is not bounded by the unit layouts, so we keep such
+paths short in the RTL. The worst of them ran from a path metric through the
+candidate add and saturation in hps_scl_path into the compare register of
+hps_sort, and missed the clock by 238.56 ps after global placement of the
+whole core, before repair. The sorter now takes the parent metric and the penalty of every
+candidate besides the saturated candidate metric, and compares those two
+(see the hps_sort note). The candidate add is then only on the path into the
+sorter's metric register. After layout, the path metric leaves hps_scl_path
+319 ps after the clock at its registers, within the 417 ps that the sorter's
+layout assumes. The penalty leaves it through a mux 380 ps after it reaches
+the input ports, so the penalty path from the registers of the step pipeline or
+of hps_scl_pe into the compare register is bounded only by the estimate of
+the whole core.
+
 Running it
 ----------
 
@@ -68,7 +100,8 @@ Running it
      - synthesizes and lays out one unit (``hps_top`` by default) in
        ``build/syn/pnr/UNIT``, then runs ``make pnr-eq``
    * - ``make pnr-units``
-     - runs ``make pnr`` for every unit in turn
+     - runs ``make pnr`` for every unit in turn, the decoder core by its
+       own units
    * - ``make pnr-eq PNR_TOP=UNIT``
      - proves the routed netlist equal to the RTL in ``build/syn/eq/UNIT``
 
@@ -171,12 +204,12 @@ layout below routed with no violation left.
      - ``rd0.data_valid`` through the repetition-combining adder into
        ``write_data``
    * - hps_sort
-     - 4,814
-     - 520
-     - 5,598
-     - 726
-     - 26
-     - ``in_metric`` into the first compare stage (``ahead``)
+     - 6,378
+     - 48
+     - 7,562
+     - 166
+     - 24
+     - ``in_base`` through the four-operand compare into ``ahead``
    * - hps_srch
      - 90,233
      - 1
@@ -186,14 +219,13 @@ layout below routed with no violation left.
      - by the synthesis estimate before repair, ``u_table.order_read`` into
        ``u_table.order_count`` (-231 ps unrepaired)
    * - hps_scl
-     - 509,954
-     - 7
-     - not finished
-     - none
-     - none
-     - after global placement, before repair, -238.56 ps from a path metric
-       through the candidate add and saturation into the sorter's compare;
-       the run was stopped after 50 minutes in repair
+     - 513,013
+     - 0
+     - by units
+     - see below
+     - see below
+     - by the synthesis estimate, ``u_nodes.leaf`` into
+       ``u_nodes.info_index``
    * - hps_top
      - 1,266,334
      - -478
@@ -202,6 +234,95 @@ layout below routed with no violation left.
      - none
      - by the synthesis estimate, ``u_srch.u_hits.used`` through the search
        for the lowest free hit record into ``u_srch.u_hits.free_low``
+
+The units of the decoder core, other than hps_sort above, gave these
+figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 9 9 9 9 9 44
+
+   * - unit
+     - cells, synthesis
+     - setup slack, synthesis (ps)
+     - cells, layout
+     - setup slack, layout (ps)
+     - hold slack, layout (ps)
+     - worst setup path after layout
+   * - hps_scl_path
+     - 138,784
+     - 2
+     - 163,160
+     - 164
+     - 14
+     - port to port, ``step_penalty`` through the candidate add into
+       ``cand_metric``
+   * - hps_scl_pe
+     - 8,405
+     - 0
+     - 10,242
+     - 19
+     - 34
+     - port to port, ``step_compute`` through the f and g elements into
+       ``result``
+   * - hps_scl_crc
+     - 29,736
+     - 1
+     - 35,116
+     - 418
+     - 11
+     - ``walk_count`` through the pattern lookup and the prefix count of
+       kept lanes into ``write_index``
+   * - hps_scl_nodes
+     - 11,160
+     - 1
+     - 12,783
+     - 298
+     - 16
+     - ``leaf`` through the choice of node into ``info_index``
+   * - hps_scl_seq
+     - 512
+     - 114
+     - 717
+     - 453
+     - 26
+     - ``node_head`` into ``stage``
+   * - hps_scl_ctrl
+     - 2,276
+     - 114
+     - 3,984
+     - 410
+     - 21
+     - port to port, ``kill`` to ``start``
+   * - hps_scl_result
+     - 5,007
+     - 519
+     - 8,877
+     - 735
+     - 20
+     - port to port, ``rst_n`` to ``valid``
+   * - hps_scl_chmem
+     - 52,595
+     - 4
+     - 59,957
+     - 162
+     - 47
+     - port to port, ``rd_half`` through the half select into ``rd_data_b``
+   * - hps_scl_ps
+     - 31,594
+     - 4
+     - 38,551
+     - 252
+     - 30
+     - ``ps_ptr`` through the pointer read of the partial sums into
+       ``beta_q``
+   * - hps_scl_llr
+     - 165,393
+     - 53
+     - 194,154
+     - 287
+     - 17
+     - ``step_cross`` through the path crossbar into ``operand_b``
 
 The synthesis figures come from ``make synth-UNIT`` and ``make synth``, and
 the layout figures from ``make pnr PNR_TOP=UNIT``. The same target proves
@@ -238,3 +359,26 @@ Open problems
   these paths are fixed.
 - Layout of the whole design (about 1,266,000 cells) and the run of a
   synthesized netlist from unknown values have not been done.
+- The paths of the decoder core that cross two unit ports are checked only by
+  the synthesis estimate of hps_scl. Composed from the unit layouts (the
+  arrival at the output port of one unit, then the delay of the next unit
+  from its input port), the paths into the sorter's compare register come
+  to:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - path
+       - slack (ps)
+     * - path metric of hps_scl_path into ``u_sort.ahead``
+       - 276
+     * - ``zero_sum_q`` of hps_scl_pe through the penalty mux of
+         hps_scl_path into ``u_sort.ahead``
+       - 255
+     * - ``result_q`` of hps_scl_pe (the leaf LLR) through the negation and
+         the penalty mux of hps_scl_path into ``u_sort.ahead``
+       - -19
+
+  The composition counts no wire between the units and takes one clock
+  latency for all of them. Registering the leaf penalties in hps_scl_pe
+  beside ``result_q`` would take the negation off the last path.
