@@ -31,6 +31,10 @@ SYN_DIR ?= build/syn
 SYN_THREADS ?= 4
 SYN_UNITS = hps_regs hps_slot hps_dci hps_cons hps_enc hps_rm hps_chan \
             hps_llrbuf hps_rr hps_scl hps_sort hps_srch
+# The decoder core is laid out by its own units, and its whole netlist only
+# gives the estimate of the paths between them.
+SCL_UNITS = hps_sort hps_scl_path hps_scl_llr hps_scl_pe hps_scl_chmem hps_scl_nodes \
+            hps_scl_seq hps_scl_crc hps_scl_ctrl hps_scl_ps hps_scl_result
 
 synth_run = mkdir -p $(SYN_DIR)/$(1) && rm -f $(SYN_DIR)/$(1)/summary.txt && \
 	$(GATESYN) tools/synth.tcl $(1) $(HPS_F) syn/hps.sdc $(SYN_DIR)/$(1) $(SYN_THREADS) \
@@ -38,14 +42,16 @@ synth_run = mkdir -p $(SYN_DIR)/$(1) && rm -f $(SYN_DIR)/$(1)/summary.txt && \
 	cat $(SYN_DIR)/$(1)/summary.txt 2>/dev/null || tail -5 $(SYN_DIR)/$(1)/log.txt; \
 	exit $$status
 
-.PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS)) pnr
+LAYOUT_UNITS = $(sort $(filter-out hps_scl,$(SYN_UNITS)) $(SCL_UNITS))
+
+.PHONY: synth synth-units $(addprefix synth-,$(sort $(SYN_UNITS) $(SCL_UNITS))) pnr
 
 synth:
 	@$(call synth_run,hps_top)
 
 synth-units: $(addprefix synth-,$(SYN_UNITS))
 
-$(addprefix synth-,$(SYN_UNITS)): synth-%:
+$(addprefix synth-,$(sort $(SYN_UNITS) $(SCL_UNITS))): synth-%:
 	@$(call synth_run,$*)
 
 # The router runs the stock flow on the netlist of one unit or of the whole
@@ -70,7 +76,7 @@ pnr:
 # The whole design is far over 40,000 cells, so release layout goes unit by unit.
 .PHONY: pnr-units
 pnr-units:
-	@for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || exit 1; done
+	@for unit in $(LAYOUT_UNITS); do $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || exit 1; done
 
 # The routed netlist against the RTL. The checker refuses inputs in its own
 # folder, so they sit one folder below it. Where the reference holds an x (a
