@@ -26,12 +26,16 @@ Missed targets
   registered free-record candidate, and the reset paths need an internal
   reset stage with the port gating reworked around it. The decoder core now
   meets the clock inside the whole design (+0.3 ps).
-- Layout of hps_scl (``make pnr PNR_TOP=hps_scl``): not finished. The run was
-  stopped after 50 minutes in timing repair after global placement, where the
-  worst slack before repair was -238.56 ps, on the path from a path metric
-  through the candidate add and saturation into the sorter's compare. The
-  unit's synthesis estimate is +6.9 ps (509,954 cells, ``make synth-hps_scl``).
-  Registering the candidates would add a cycle to every selection.
+- Layout of the decoder core, second attempt. Every one of its eleven units
+  is routed with positive setup and hold slack at both corners, no router
+  violation and a routed netlist equal to its RTL (``make pnr
+  PNR_TOP=UNIT``, Timing note). The whole core has 513,013 cells and a
+  synthesis estimate of +0.1 ps (``make synth-hps_scl``), and it is not laid
+  out whole. Composed from the unit layouts, the path from the leaf LLR of
+  hps_scl_pe through the penalty negation and mux of hps_scl_path into the
+  sorter's compare register comes to -19 ps. Registering the leaf penalties
+  in hps_scl_pe would take the negation off that path. The core's own glue
+  logic is in no unit layout.
 
 Failing tests
 -------------
