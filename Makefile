@@ -8,17 +8,19 @@ SIMS ?= both
 PLUSARGS ?=
 # seconds allowed for one simulator run
 TIMEOUT ?= 900
+# 1 or 0: Verilator binaries with or without coverage counters
+COVERAGE ?= 1
 VENV := $(BUILD)/venv
 TOP_C_SOURCES := dv/model/hps_m_gen.c dv/model/hps_m_chan.c dv/model/hps_m_scl.c \
   dv/model/hps_m_top.c dv/model/hps_m_cmd.c
 PY := $(VENV)/bin/python
-export BUILD PY SIMS TIMEOUT
+export BUILD PY SIMS TIMEOUT COVERAGE
 
 include tools/tools.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test elab venv clean study study-quick cycles mutants mutants-draw reconfig-long
+.PHONY: all lint test coverage elab venv clean study study-quick cycles mutants mutants-draw reconfig-long
 
 all: lint test elab
 
@@ -36,8 +38,8 @@ lint:
 	slang --quiet -f rtl/hps.f --top hps_top
 
 # TESTS
-# Without TEST the CI set runs, or its lines named UNIT; with TEST one
-# top-level test runs with SEED and PLUSARGS
+# Without TEST the CI set runs, JOBS lines at a time, or its lines named UNIT;
+# with TEST one top-level test runs with SEED and PLUSARGS
 test: venv
 ifeq ($(TEST),)
 	dv/run_tests.sh dv/tests/ci.txt $(UNIT)
@@ -47,10 +49,26 @@ else
 	dv/run_tests.sh $(BUILD)/one_test.txt
 endif
 
+# COVERAGE
+# Line and branch coverage of the RTL and the cover points of the plan, from
+# the counters that the Verilator runs of the last make test wrote. Fails below
+# 90 percent, on an unreached point and on a missing or unreadable input.
+COVERAGE_DIR := $(BUILD)/coverage
+
+coverage:
+	rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	runs=$$(ls $(BUILD)/ci/coverage/ci/*.dat 2>/dev/null) || { echo "coverage: no counters in $(BUILD)/ci/coverage/ci, run make test first"; exit 1; }; \
+	  verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$runs > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; exit 1; }
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
+	  > $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; exit 1; }
+	python3 dv/coverage/check.py --merged $(COVERAGE_DIR)/merged.dat --runs $(BUILD)/ci/coverage/ci \
+	  --logs $(BUILD)/ci/logs --holes $(COVERAGE_DIR)/holes.txt
+
 # 200 slots of 75,000 cycles at full load with a commit every slot, outside the
-# CI set; SIMS=verilator or SIMS=event runs it in one simulator
+# CI set; SIMS=verilator or SIMS=event runs it in one simulator. The long runs
+# build Verilator without coverage counters, which halve its speed.
 reconfig-long:
-	$(MAKE) test TEST=reconfig_long SEED=1 TIMEOUT=14400
+	$(MAKE) test TEST=reconfig_long SEED=1 TIMEOUT=14400 COVERAGE=0
 
 # DECODER STUDY
 STUDY_SOURCES := dv/model/hps_study.c dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/model/hps_m_fscl.c
@@ -153,7 +171,7 @@ export ET_CYCLES
 et:
 	status=0; \
 	for test in $(ET_TESTS); do \
-	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 \
 	    PLUSARGS="+trace_core +trace_cmd" || status=1; \
 	  echo "$$test:"; \
 	  awk "$$ET_CYCLES" $(call TOP_LOG,$${test}) || status=1; \
@@ -164,7 +182,7 @@ et:
 fer:
 	status=0; \
 	for test in $(FER_TESTS); do \
-	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) || status=1; \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 || status=1; \
 	  line=$$(grep -h 'note: frames:' $(call TOP_LOG,$${test})) || { echo "$$test: no frame count"; status=1; continue; }; \
 	  echo "$$test: $${line#note: }"; \
 	  echo "$$line" | awk -v limit=$(FER_LIMIT) '{ fer = $$8 / $$3; \

@@ -320,7 +320,8 @@ Tests
        read-write with byte enables, read-only, write-one-to-clear,
        write-only, unmapped addresses (word 3 of a K bin group and the gaps
        of the threshold table among them), a threshold committed with the
-       UE records, both queues full, reset in mid-traffic with an access in
+       UE records, both queues full, the two flag counters loaded with byte
+       enables and cleared by reset, reset in mid-traffic with an access in
        the first cycle after it, and a full loop after that
    * - stream
      - 13
@@ -392,7 +393,10 @@ Tests
      - seven jobs with 280 hits against a stopped sink reach
        ``HITS_DROPPED``; five UEs with 160 decodes in one window reach
        ``TABLE_FULL``; the reported hits are checked as a subsequence and as
-       a prefix
+       a prefix. ``IRQ_ENABLE`` holds only the two flag bits, so ``irq``
+       rises with each flag. ``HITS_DROPPED_COUNT`` starts one below its
+       limit and saturates, ``TABLE_FULL_COUNT`` counts from zero, and both
+       counters and ``IRQ_STATUS`` are read after each part
    * - abort_cores
      - 1
      - abort while both cores decode nested candidates of two UEs, a search
@@ -420,8 +424,14 @@ neighbour is frozen. loopback512 therefore covers the other four kinds.
 
 The CI set with its seeds is ``dv/tests/ci.txt``, together with the unit
 tests, the model checks, the quick decoder study, the formal proofs
-(``make formal``, Formal note) and the mutants. Line and branch coverage is
-not collected yet. A test runs
+(``make formal``, Formal note) and the mutants. ``make test`` runs the lines
+of the list ``JOBS`` at a time (by default the number of cores) and prints
+their results in list order. A line marked ``# after: NAME`` starts once the
+lines called NAME have ended (the noise statistics wait for the channel
+test), and the make lines run one at a time after the simulations, because
+they use many cores. With ``JOBS=4`` on a shared, loaded machine the whole
+set took 29.5 minutes from an empty build folder: 17.6 for the builds and
+simulations, 4 for the proofs and 12 for the mutants. A test runs
 with ``make test TEST=name SEED=n``, which builds the testbench once into
 ``build/ci/vl_top/`` and runs it in Verilator and then in the team's
 simulator. ``SIMS=verilator`` or ``SIMS=event`` runs it in one simulator
@@ -596,29 +606,169 @@ time. The Verilator build takes about 5 minutes.
 Cover points
 ------------
 
-Each run ends with a summary line per queue (reports by status), the number
-of hits and the number of truncated symbol packets, the reports with each
-search flag, the cycles in which both cores finished with a shared consumer
-and the number of cycles in which ``irq`` was predicted and checked. Across
-the CI set these reach:
+The points below must each be reached at least once across the Verilator
+runs of the CI set, or ``make coverage`` fails. A name with a dot is a
+``cover property`` of a checker bound into ``hps_top`` (instance and label),
+counted by Verilator's user coverage. Every other name is printed by the
+top-level testbench at the end of its summary as a line ``cover NAME COUNT``,
+and the counts are summed over the top-level runs. A point that no run
+prints counts as unreached.
 
-- reports of every status on both queues;
-- hits at every aggregation level, every rate-matching mode and both sides
-  of both puncturing and shortening boundaries;
-- a shared decode, a skipped candidate, an RNTI that is valid but not
-  configured;
-- ``TABLE_FULL`` and ``HITS_DROPPED`` in OK reports, and both cores finishing
-  in one cycle;
-- a report stalled at its header across an abort and a strobe;
-- truncated symbol packets from an abort and from an overrun;
-- a commit and a push in the strobe cycle, a late commit, a push to each
-  full queue, an unmapped access;
-- LLR beats dropped for each reason in *Interface*, section Receive LLR
-  stream;
-- ``cover property`` points in the bound checkers: a stalled beat and a
-  packet end on each stream, an APB wait state and an APB error.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-The counts are printed, not yet collected into a coverage report.
+   * - point
+     - counts
+   * - ``report_gen_ok``, ``report_gen_aborted``, ``report_gen_overrun``,
+       ``report_gen_late``, ``report_gen_invalid``
+     - generate reports with each status
+   * - ``report_search_ok``, ``report_search_aborted``,
+       ``report_search_overrun``, ``report_search_late``,
+       ``report_search_invalid``
+     - search reports with each status
+   * - ``hit_al1``, ``hit_al2``, ``hit_al4``, ``hit_al8``, ``hit_al16``
+     - hits at each aggregation level
+   * - ``hit_repetition``, ``hit_puncturing``, ``hit_shortening``
+     - hits of each rate-matching mode
+   * - ``hit_al1_last_puncturing``, ``hit_al1_first_shortening``,
+       ``hit_al2_last_puncturing``, ``hit_al2_first_shortening``
+     - hits at the largest A that punctures and the smallest A that
+       shortens, at AL 1 and AL 2
+   * - ``shared_decode``
+     - decodes consumed by more than one UE
+   * - ``skipped_candidate``
+     - search reports with ``SKIPPED``
+   * - ``rnti_not_configured``
+     - decodes whose CRC is valid under an RNTI that no searching UE has
+   * - ``table_full_ok``, ``hits_dropped_ok``
+     - OK search reports with ``TABLE_FULL`` and with ``HITS_DROPPED``
+   * - ``both_finish``
+     - cycles in which both cores finish with a shared consumer
+   * - ``report_header_stalled``
+     - report headers held on ``m_axis_rpt`` across an abort and a strobe
+   * - ``truncated_aborted``, ``truncated_overrun``
+     - symbol packets truncated by an abort and by an overrun
+   * - ``commit_in_strobe``, ``push_in_strobe``
+     - commits and pushes taken in the strobe cycle
+   * - ``late_commit``
+     - commits that set ``LATE_COMMIT``
+   * - ``push_full_gen``, ``push_full_search``
+     - pushes to a full generate and a full search queue
+   * - ``unmapped_access``
+     - APB accesses to an unmapped address
+   * - ``llr_drop_before_start``
+     - LLR beats dropped before the first first beat or before the slot
+       counter is loaded
+   * - ``llr_drop_past_slot``
+     - LLR beats of a slot before the current one
+   * - ``llr_drop_past_word``
+     - LLR beats past word 2,047
+   * - ``llr_drop_after_last``
+     - LLR beats without the first bit after a packet's ``tlast``
+   * - ``u_chk_llr.stalled``, ``u_chk_sym.stalled``, ``u_chk_rpt.stalled``
+     - cycles with ``tvalid`` high and ``tready`` low on each stream
+   * - ``u_chk_llr.packet_end``, ``u_chk_sym.packet_end``,
+       ``u_chk_rpt.packet_end``
+     - beats with ``tlast`` on each stream
+   * - ``u_chk_apb.waited``
+     - APB wait states
+   * - ``u_chk_apb.errored``
+     - APB accesses completed with ``pslverr``
+
+Coverage
+--------
+
+Every Verilator binary of the CI set is built with line, branch and user
+coverage (``--coverage-line --coverage-user --coverage-per-instance``), so
+``make test`` collects the counters while it runs the tests and no test runs
+twice. Sources under ``dv/`` get no line counters, because they would only
+slow the runs, but their cover properties are kept. Each unit and top-level
+run writes its own file to ``$(BUILD)/ci/coverage/ci/``, and a run of the
+whole set empties that folder first. The event simulator counts no coverage.
+``make coverage`` merges the files of the last ``make test`` into
+``$(BUILD)/coverage/merged.dat``, writes annotated sources to
+``$(BUILD)/coverage/annotated/`` and runs ``dv/coverage/check.py``.
+
+The counters roughly double the processor time of a run (loopback, seed 7,
+took 28.6 s against 15.3 s without them). ``COVERAGE=0`` builds the binaries
+without counters into folders of their own (``vl_top_plain``), and ``make
+reconfig-long``, ``make et`` and ``make fer`` use it.
+
+The figures cover the files of ``rtl/hps.f`` only. Counters of the same
+source line are summed over instances and runs.
+
+- A line is covered when a block that contains it ran at least once.
+- The branches are the arms of every ``if`` (with the implied ``else``), every
+  ``case`` item including ``default`` and both arms of every ``?:`` that
+  Verilator counts.
+
+The check prints lines and branches per file and in total, marks the files
+below 90 percent and writes the uncovered lines and branches to
+``$(BUILD)/coverage/holes.txt``. It fails when the total of lines or of
+branches is below 90 percent, when a cover point above is unreached, when a
+unit or top-level run of the list left no counters (unless the list marks it
+as a known failure, which the check prints), and when an input is missing or
+cannot be read. A failing run ends in ``$fatal`` and writes no counters, so a
+failing test also fails the coverage check.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one line or range per
+entry with the text of its first line and a reason. An entry whose first line
+no longer holds that text, or that matches no counter, fails the check, so the
+list cannot drift onto other code as the RTL changes. The entries fall into
+three groups:
+
+- constant functions that build ROM tables and jump matrices for localparams
+  and run only at elaboration;
+- ``if`` and ``case`` arms whose body is a bare ``return``. Verilator 5.052
+  never counts such an arm or its line, however often it is taken, so these
+  arms are unmeasured rather than reached;
+- ``default`` arms of cases whose other items cover every value that can
+  occur.
+
+Over the 33 Verilator runs of the CI set, ``make coverage`` measured 3,025 of
+3,037 lines (99.6 percent) and 1,219 of 1,229 branches (99.2 percent) after
+the 14 exclusions. Every file is above 90 percent on both. The check still
+fails, because the cover point ``llr_drop_after_last`` is never reached. The
+holes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - file
+     - line
+     - not reached
+   * - ``hps_regs.sv``
+     - 239
+     - a ``SLOT_LOAD`` write with the strobe of byte 3 low
+   * - ``hps_dci.sv``
+     - 256, 338
+     - a kill that hits a job in the cycle it enters the unit, and in the
+       cycle it leaves
+   * - ``hps_enc.sv``
+     - 253
+     - a kill in the cycle a job leaves
+   * - ``hps_rm.sv``
+     - 119
+     - a kill in the cycle a codeword is accepted
+   * - ``hps_chan.sv``
+     - 368
+     - a retired beat without a symbol that is not the last beat of its job,
+       which hps_rm may never send
+   * - ``hps_rr.sv``
+     - 255
+     - a combined LLR below -LlrMax
+   * - ``hps_scl_path.sv``
+     - 361
+     - the path metric base saturating at ``BaseMax``
+   * - ``hps_srch_disp.sv``
+     - 64
+     - a kill while a dispatch waits in ``Request``
+   * - ``hps_srch_walk.sv``
+     - 252
+     - a walk ended in ``Begin`` by a kill or by an entry that is no longer
+       current
 
 Review cases
 ------------
@@ -676,8 +826,10 @@ Not yet covered
 
 - No code of the block's range holds a single-bit node, so no top-level
   decode runs one.
-- The register map has no field for ``TABLE_FULL`` or ``HITS_DROPPED``, so
-  both flags are checked in the reports only.
+- ``TABLE_FULL_COUNT`` is checked only at small counts, and
+  ``HITS_DROPPED_COUNT`` only across its saturation. No test writes a flag
+  counter or clears its status bit in the cycle in which a flagged header
+  leaves, although the model handles both cases.
 - No FER or early-termination figure is measured at the top level.
 - The budget figure is measured with the candidates that the budget names,
   whose wrong-size decodes end early; a window of 96 full decodes at N = 512

@@ -58,6 +58,7 @@ design in `doc/design.rst` and `doc/design/`, and the verification plan in
 ```
 make lint                       # Verilator -Wall and slang on rtl/hps.f
 make test                       # the CI set
+make coverage                   # line, branch and cover point figures of the last make test
 make test TEST=loopback SEED=7  # one top-level test
 make elab                       # structural lint by the synthesis tool
 make study                      # decoder study (long)
