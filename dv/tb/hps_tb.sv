@@ -560,9 +560,10 @@ module hps_tb;
       @(posedge clk);
       waited++;
     end
+    // The run goes on to its summary, which names every outstanding job
     if (waited >= limit) begin
-      $error("watchdog: %0d reports still outstanding after %0d cycles", hps_top_outstanding(),
-             limit);
+      $display("watchdog: %0d reports still outstanding after %0d cycles", hps_top_outstanding(),
+               limit);
       tb_errors++;
     end
   endtask
