@@ -5,7 +5,9 @@ GATESYN ?= gatesyn
 
 # One run in the simulator from a random start state of the named module. The
 # test runner sets FILES, TOP, SEED, DUT and PLUSARGS before it expands this.
-export SIM2_RUN = $(POPPY) sim $$FILES --top $$TOP --seed $$SEED --two-state=random:$$SEED --two-state-module $$DUT $$PLUSARGS
+# A failed assertion does not end the run, so the 20th error does, before a
+# broken copy fills its log with repeats of one failure.
+export SIM2_RUN = $(POPPY) sim $$FILES --top $$TOP --seed $$SEED --two-state=random:$$SEED --two-state-module $$DUT --stop-after-errors 20 $$PLUSARGS
 
 # Build of the same sources without a run, for the mutant scripts. A build
 # error and a failed test both end SIM2_RUN with status 1, and only a failed
