@@ -808,7 +808,8 @@ Review cases
      - reconfig_long as its own target, in either simulator; speed measured
        above
    * - R12
-     - not covered; no FER run on the RTL
+     - ``make fer`` (2,000 loopback frames of each accuracy pair through the
+       whole block, each frame matched to the model), outside the CI set
    * - R13
      - not covered by simulation
    * - S1, S2, S6
@@ -830,7 +831,10 @@ Not yet covered
   ``HITS_DROPPED_COUNT`` only across its saturation. No test writes a flag
   counter or clears its status bit in the cycle in which a flagged header
   leaves, although the model handles both cases.
-- No FER or early-termination figure is measured at the top level.
+- The FER and early-termination figures are measured at the top level by
+  ``make fer`` and ``make et`` only, outside the CI set. The CI set holds the
+  short ``et`` test, which checks that the metric stop fires and matches the
+  model.
 - The budget figure is measured with the candidates that the budget names,
   whose wrong-size decodes end early; a window of 96 full decodes at N = 512
   is not measured.
