@@ -208,7 +208,7 @@ int hps_cmd_al_code(int al) {
 
 /* SCRIPT */
 
-#define PENDING_MAX 8192
+#define PENDING_START 1024
 
 typedef struct {
   FILE *file;
@@ -216,6 +216,7 @@ typedef struct {
   char rest[HPS_CMD_TEXT_LEN];  /* text after a ';' on the current line */
   int has_rest;
   char **pending;  /* generated lines, taken before the file */
+  int pending_size;
   int pending_head;
   int pending_count;
   unsigned long long random_state;
@@ -237,10 +238,12 @@ static int draw_below(int limit) { return limit <= 0 ? 0 : (int)(draw() % (unsig
 
 int hps_cmd_open(const char *path, int seed) {
   if (script.file) fclose(script.file);
-  for (int i = 0; i < script.pending_count; i++) free(script.pending[(script.pending_head + i) % PENDING_MAX]);
+  for (int i = 0; i < script.pending_count; i++)
+    free(script.pending[(script.pending_head + i) % script.pending_size]);
   free(script.pending);
   memset(&script, 0, sizeof script);
-  script.pending = (char **)calloc(PENDING_MAX, sizeof(char *));
+  script.pending_size = PENDING_START;
+  script.pending = (char **)calloc((size_t)script.pending_size, sizeof(char *));
   script.random_state = 0x5EED0000ull + (unsigned long long)(unsigned)seed;
   script.file = fopen(path, "r");
   if (!script.file) {
@@ -250,9 +253,24 @@ int hps_cmd_open(const char *path, int seed) {
   return 0;
 }
 
+/* A long random run expands to more lines than any fixed queue would hold, so
+   the queue doubles when full rather than drop the slots at its end */
 int hps_cmd_push_text(const char *text) {
-  if (script.pending_count == PENDING_MAX) return -1;
-  int slot = (script.pending_head + script.pending_count) % PENDING_MAX;
+  if (script.pending_count == script.pending_size) {
+    int size = script.pending_size * 2;
+    char **grown = (char **)calloc((size_t)size, sizeof(char *));
+    if (!grown) {
+      fprintf(stderr, "hps_cmd: out of memory for %d generated lines\n", size);
+      abort();
+    }
+    for (int i = 0; i < script.pending_count; i++)
+      grown[i] = script.pending[(script.pending_head + i) % script.pending_size];
+    free(script.pending);
+    script.pending = grown;
+    script.pending_size = size;
+    script.pending_head = 0;
+  }
+  int slot = (script.pending_head + script.pending_count) % script.pending_size;
   size_t length = strlen(text) + 1;
   script.pending[slot] = (char *)malloc(length);
   memcpy(script.pending[slot], text, length);
@@ -266,7 +284,7 @@ static int pending_pop(char *out, int out_len) {
   snprintf(out, (size_t)out_len, "%s", text);
   free(text);
   script.pending[script.pending_head] = NULL;
-  script.pending_head = (script.pending_head + 1) % PENDING_MAX;
+  script.pending_head = (script.pending_head + 1) % script.pending_size;
   script.pending_count--;
   return 1;
 }
