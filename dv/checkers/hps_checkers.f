@@ -10,6 +10,7 @@ dv/checkers/hps_scl_chk.sv
 dv/checkers/hps_slot_chk.sv
 dv/checkers/hps_sort_chk.sv
 dv/checkers/hps_srch_chk.sv
+dv/checkers/hps_regs_binds.sv
 dv/checkers/hps_slot_binds.sv
 dv/checkers/hps_srch_binds.sv
 dv/checkers/hps_binds.sv

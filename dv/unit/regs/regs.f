@@ -9,5 +9,6 @@ rtl/ctl/hps_regs_stage.sv
 rtl/ctl/hps_regs_stop.sv
 rtl/ctl/hps_regs.sv
 dv/checkers/hps_regs_chk.sv
+dv/checkers/hps_regs_binds.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/regs/tb_regs.sv

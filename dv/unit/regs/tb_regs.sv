@@ -1027,33 +1027,3 @@ module tb;
   end
 
 endmodule
-
-bind hps_regs hps_regs_chk u_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .slot_strobe    (slot_strobe),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .irq            (irq),
-    .gen_push_valid (host.gen_push_valid),
-    .gen_push_ready (host.gen_push_ready),
-    .srch_push_valid(host.srch_push_valid),
-    .srch_push_ready(host.srch_push_ready),
-    .gen_count      (host.gen_count),
-    .srch_count     (host.srch_count),
-    .abort_valid    (host.abort_valid),
-    .abort_ready    (host.abort_ready),
-    .begin_valid    (host.begin_valid),
-    .slot_load_taken(host.slot_load_taken),
-    .slot_load_armed(host.slot_load_armed),
-    .irq_status     (irq_status),
-    .irq_enable     (irq_enable),
-    .epoch          (epoch),
-    .commit_apply   (commit_apply),
-    .commit_armed   (commit_armed)
-);

@@ -21,6 +21,7 @@ dv/formal/hps_slot_formal_timeline.sv
 dv/formal/hps_slot_formal_queue.sv
 dv/formal/hps_slot_formal_reports.sv
 dv/checkers/hps_slot_formal_chk.sv
+dv/checkers/hps_regs_binds.sv
 dv/checkers/hps_slot_binds.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/slot/slot_tb_pkg.sv
