@@ -134,18 +134,18 @@ layout below routed with no violation left.
      - hold slack, layout (ps)
      - worst setup path after layout
    * - hps_regs
-     - 27,979
-     - 1
-     - 32,028
-     - 162
-     - 18
+     - 28,518
+     - 6
+     - 32,572
+     - 186
+     - 21
      - ``host.begin_slot`` into ``epoch``
    * - hps_slot
-     - 31,360
-     - 5
-     - 40,034
-     - 177
-     - 18
+     - 31,297
+     - 9
+     - 40,314
+     - 164
+     - 19
      - port to port, ``host.gen_push_desc`` through the late test of a
        pushed job into ``host.late_event``
    * - hps_dci
