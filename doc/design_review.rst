@@ -69,7 +69,8 @@ the threshold table.
        client; results carry a generation bit; a job index is reused only when
        its last entry is freed.
      - top tests ``abort`` (both cores holding overlapping candidates) and
-       ``abort_random``, hps_srch unit test (kill during enumeration)
+       ``abort_random``, hps_srch unit test (kill during enumeration), formal
+       proof of the job-index reuse group of hps_srch (``make formal``)
    * - R7
      - Commit every slot: a search job still queued two strobes later needs
        an epoch no longer held; a job aborted before its slot has no epoch;
