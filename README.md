@@ -85,12 +85,20 @@ produced it.
 | noise-only mean decode time, RTL, reset table | 45% | 93.6% / 92.0% (missed) | `make et` |
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
-| unit layouts at 600 MHz, slow and fast corners, changed units | no negative slack | hps_regs +162 / +17.5 ps, hps_srch +190.7 / +14.7 ps, hps_llrbuf +211 / +18.9 ps (setup / hold), each routed netlist equal to its RTL; hps_scl not finished | `make pnr PNR_TOP=unit` |
-| hps_scl alone, synthesis estimate at 600 MHz | no negative slack | +6.9 ps (509,954 cells) | `make synth-hps_scl` |
+| unit layouts at 600 MHz, slow and fast corners, units changed last | no negative slack | hps_regs +186 / +21 ps, hps_slot +164 / +19 ps, hps_sort +166 / +24 ps (setup / hold), each routed netlist equal to its RTL | `make pnr PNR_TOP=unit` |
+| decoder core laid out by its eleven units | no negative slack | worst hps_scl_pe +18.8 / +33.7 ps, every routed netlist equal to its RTL (Timing note) | `make pnr PNR_TOP=unit` |
+| hps_scl whole, synthesis estimate at 600 MHz | no negative slack | +0.1 ps (513,013 cells) | `make synth-hps_scl` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | -478 ps (missed, see known issues) | `make synth` |
+| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.6% / 99.2% (3,025 of 3,037 lines, 1,219 of 1,229 branches, 14 exclusions with reasons), every cover point of the plan reached | `make coverage` |
+| formal proofs of hps_slot and hps_srch | complete proofs | every task proved, none bounded | `make formal` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
-The layouts of the units that did not change (hps_slot, hps_dci, hps_cons,
-hps_enc, hps_rm, hps_chan, hps_rr, hps_sort) are those of the Timing note.
+The whole design is far over 40,000 cells, so it is laid out unit by unit
+from one config and constraint file (`make pnr-units`), and hps_scl, about
+513,000 cells, by its own units (hps_sort, hps_scl_path, hps_scl_llr,
+hps_scl_pe, hps_scl_chmem, hps_scl_nodes, hps_scl_seq, hps_scl_crc,
+hps_scl_ctrl, hps_scl_ps, hps_scl_result). Paths between those units and the
+core's own glue logic are covered only by the estimate of `make
+synth-hps_scl`. The layouts of the other units are those of the Timing note.
 The mutant results are in `doc/mutants.rst` and the formal results in
 `doc/formal.rst`. `doc/known_issues.rst` lists every open item.
