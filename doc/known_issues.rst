@@ -45,10 +45,16 @@ None in the CI set at the time of writing.
 Features not fully built or checked
 -----------------------------------
 
-- Coverage collection (line and branch coverage in Verilator) is not set up
-  and is not in the CI set, although every feature is now built. The
-  testbenches print their cover counts, and the core's unit test fails when a
-  node kind or size is not met, but no coverage report is made.
+- Coverage (``make coverage``) gives 99.6 percent of lines and 99.2 percent
+  of branches over the CI set, and these are not reached: a ``SLOT_LOAD``
+  write with the strobe of byte 3 low, a kill in the cycle a job enters or
+  leaves hps_dci, hps_enc and hps_rm, a non-last channel beat without a
+  symbol in hps_chan, a combined LLR below the negative limit in hps_rr, the
+  common metric base of hps_scl_path saturating, a kill while a dispatch
+  waits in hps_srch_disp and a walk ended in its first state in
+  hps_srch_walk. Verilator counts no arm whose body is a bare ``return``,
+  so the seven such places in the exclusion list are unmeasured rather than
+  shown reached.
 - ``make reconfig-long`` (200 slots at full load with a commit every slot)
   passed in the event simulator before the full load was added. The Verilator
   run at full load did not finish in the time we had.

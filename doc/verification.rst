@@ -429,9 +429,10 @@ of the list ``JOBS`` at a time (by default the number of cores) and prints
 their results in list order. A line marked ``# after: NAME`` starts once the
 lines called NAME have ended (the noise statistics wait for the channel
 test), and the make lines run one at a time after the simulations, because
-they use many cores. With ``JOBS=4`` on a shared, loaded machine the whole
-set took 29.5 minutes from an empty build folder: 17.6 for the builds and
-simulations, 4 for the proofs and 12 for the mutants. A test runs
+they use many cores. The whole of ``.ci/run`` (install, lint, the
+set, coverage and elab) took 19.8 minutes from a clean clone on 8 cores, of
+which 13 went to the builds and simulations, 4 to the proofs and 2 to the
+mutants. A test runs
 with ``make test TEST=name SEED=n``, which builds the testbench once into
 ``build/ci/vl_top/`` and runs it in Verilator and then in the team's
 simulator. ``SIMS=verilator`` or ``SIMS=event`` runs it in one simulator
