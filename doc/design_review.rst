@@ -110,9 +110,9 @@ the threshold table.
      - high
      - Long runs are their own make targets; CI runs short versions;
        simulator speed is measured at the first top-level test.
-     - ``make reconfig-long`` (passed in the event simulator; the Verilator
-       run did not finish in the time we had); simulation speed in the
-       Verification note
+     - ``make reconfig-long`` (200 slots at full load, passed in the event
+       simulator in 15,179,668 cycles; the Verilator run had not finished at
+       the time of writing); simulation speed in the Verification note
    * - R12
      - At FER 1e-2 over 2,000 frames a 30-error limit fails by chance 1.3% of
        the time for an exact match.

@@ -45,19 +45,22 @@ None in the CI set at the time of writing.
 Features not fully built or checked
 -----------------------------------
 
-- Coverage (``make coverage``) gives 99.6 percent of lines and 99.2 percent
-  of branches over the CI set, and these are not reached: a ``SLOT_LOAD``
-  write with the strobe of byte 3 low, a kill in the cycle a job enters or
-  leaves hps_dci, hps_enc and hps_rm, a non-last channel beat without a
-  symbol in hps_chan, a combined LLR below the negative limit in hps_rr, the
-  common metric base of hps_scl_path saturating, a kill while a dispatch
-  waits in hps_srch_disp and a walk ended in its first state in
-  hps_srch_walk. Verilator counts no arm whose body is a bare ``return``,
-  so the seven such places in the exclusion list are unmeasured rather than
-  shown reached.
+- Coverage (``make coverage``) gave 99.6 percent of lines and 99.2 percent
+  of branches over the CI set, and these were not reached: a ``SLOT_LOAD``
+  write with the strobe of byte 3 low (the regs test has written one since,
+  not yet measured), a kill in the cycle a job enters or leaves hps_dci,
+  hps_enc and hps_rm, a non-last channel beat without a symbol in hps_chan,
+  a combined LLR below the negative limit in hps_rr, the common metric base
+  of hps_scl_path saturating, a kill while a dispatch waits in
+  hps_srch_disp and a walk ended in its first state in hps_srch_walk.
+  Verilator counts no arm whose body is a bare ``return``, so the seven such
+  places in the exclusion list are unmeasured rather than shown reached.
 - ``make reconfig-long`` (200 slots at full load with a commit every slot)
-  passed in the event simulator before the full load was added. The Verilator
-  run at full load did not finish in the time we had.
+  passes in the event simulator: 15,179,668 cycles, 800 generate and 1,600
+  search reports, every one OK, no overrun. The same run in Verilator had
+  not finished at the time of writing. An earlier Verilator run stopped after
+  122 slots, because the testbench's queue of generated script lines held
+  8,192 lines and dropped the rest; the queue now grows.
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
   produces, take up to about 1,600 cycles by the decode schedule.

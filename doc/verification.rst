@@ -839,8 +839,7 @@ Not yet covered
 - The budget figure is measured with the candidates that the budget names,
   whose wrong-size decodes end early; a window of 96 full decodes at N = 512
   is not measured.
-- reconfig_long has not been run to its end at the budget's load. A
-  Verilator run was started on the present RTL. reconfig, with the same load,
-  ran 316,124 cycles in 158 s of processor time in Verilator (about 2,000
-  cycles a second), so the 15 million cycles of the long run take about two
-  hours of processor time.
+- reconfig_long ran to its end at the budget's load in the event simulator
+  (15,179,668 cycles in 43 minutes on a loaded machine). The Verilator run,
+  at about 2,000 cycles a second by the reconfig test, had not finished at
+  the time of writing.

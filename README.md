@@ -91,6 +91,7 @@ produced it.
 | whole design, synthesis estimate at 600 MHz | no negative slack | -478 ps (missed, see known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.6% / 99.2% (3,025 of 3,037 lines, 1,219 of 1,229 branches, 14 exclusions with reasons), every cover point of the plan reached | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, none bounded | `make formal` |
+| 200 slots at full load with a commit every slot | no job lost, duplicated or mixed-epoch, no overrun | passed in the event simulator (15,179,668 cycles, 2,400 reports, all OK); Verilator run not finished | `make reconfig-long` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
 The whole design is far over 40,000 cells, so it is laid out unit by unit
