@@ -104,23 +104,48 @@ transfers. ``tkeep`` and ``tstrb`` are not used; every beat is full.
 Reset
 -----
 
-``rst_n`` low for at least one cycle resets every piece of control state: the
-queues, the slot counter and its loaded flag, the epoch counter, both
-configuration banks and the shadow bank, staging registers, counters, sticky
-status, the decode table, the hit memory pointers, both cores, the LLR valid
-bits and the stream framing state. RAM contents are not reset, and the valid
-bits and queue pointers make that invisible.
+``rst_n`` resets every piece of control state: the queues, the slot counter
+and its loaded flag, the epoch counter, both configuration banks and the
+shadow bank, staging registers, counters, sticky status, the decode table,
+the hit memory pointers, both cores, the LLR valid bits and the stream
+framing state. RAM contents are not reset, and the valid bits and queue
+pointers make that invisible.
 
-While ``rst_n`` is low, ``pready``, ``s_axis_llr_tready``,
-``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid`` are low, so no port accepts or
-offers a transfer. In the first cycle with ``rst_n`` high every port may
-transfer: an APB access whose access phase starts there is taken with reset
-values and completes in the second cycle (a push taken there is queued), and
-an LLR beat is accepted (and dropped, see below). The setup phase of that
-access may lie in the last reset cycle. A reset in the middle of a packet
-ends that packet without ``tlast``; the sink must discard it. Jobs in the
-queues and in flight at a reset produce no report. The reset is the only
-way a job ends without one.
+The port is registered once at the top and then once more for each unit, so
+the units see the reset two cycles after the port. In the cycle numbers
+below, F is the first cycle in which ``rst_n`` is sampled low and R the first
+cycle in which it is sampled high again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - rule
+     - cycles
+   * - shortest reset
+     - ``rst_n`` must stay low for at least three cycles (F to F + 2)
+   * - ports quiet
+     - from F to R + 2 no port accepts or offers a transfer: ``pready``,
+       ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid``
+       are low, and ``psel``, ``s_axis_llr_tvalid`` and both output
+       ``tready`` are ignored
+   * - other outputs
+     - ``irq``, ``prdata`` and the stream data take their reset values from
+       F + 3 at the latest
+   * - first APB access
+     - an access whose access phase starts at or before R + 2 is taken in
+       R + 2 and completes in R + 3, with reset values; its setup phase may
+       lie in a reset cycle
+   * - first LLR beat
+     - ``s_axis_llr_tready`` is first high in R + 3 (the beat is dropped
+       until a first beat, see below)
+   * - strobes
+     - a strobe from F to R + 1 is ignored; strobes are also ignored until
+       ``SLOT_LOAD`` has been written, which cannot complete before R + 3
+
+A reset in the middle of a packet ends that packet without ``tlast``; the
+sink must discard it. Jobs in the queues and in flight at a reset produce no
+report. The reset is the only way a job ends without one.
 
 Slot timeline
 -------------
@@ -781,5 +806,5 @@ When requests meet
    * - reset during an APB access
      - the access does not complete and whatever it did is cleared, even when
        it was taken in the cycle before the reset; an access whose access
-       phase starts in the first cycle after reset is taken there and
-       completes in the second
+       phase starts in a reset cycle or in the two cycles after it is taken
+       in R + 2 and completes in R + 3 (see Reset)
