@@ -41,6 +41,56 @@ module hps_top
     output logic                          irq
 );
 
+  // RESET
+  // Every unit takes its own copy two cycles after the port, so the units
+  // leave reset together and no unit reads rst_n itself.
+  localparam int unsigned ResetCopies = 12;
+
+  logic [ResetCopies-1:0] unit_rst_n;
+  logic regs_rst_n;
+  logic slot_rst_n;
+  logic dci_rst_n;
+  logic cons_rst_n;
+  logic enc_rst_n;
+  logic rm_rst_n;
+  logic chan_rst_n;
+  logic llrbuf_rst_n;
+  logic srch_rst_n;
+  logic rr_rst_n;
+  logic scl0_rst_n;
+  logic scl1_rst_n;
+
+  hps_reset_stage #(
+      .Copies(ResetCopies)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n)
+  );
+
+  assign {regs_rst_n, slot_rst_n, dci_rst_n, cons_rst_n, enc_rst_n, rm_rst_n, chan_rst_n,
+          llrbuf_rst_n, srch_rst_n, rr_rst_n, scl0_rst_n, scl1_rst_n} = unit_rst_n;
+
+  // PORT GATING
+  // The units leave reset two cycles after the port, so the port handshakes
+  // are masked by rst_n itself and no transfer is offered or taken in a
+  // reset cycle.
+  logic strobe_in;
+  logic psel_in;
+  logic regs_pready;
+  logic llr_tvalid_in;
+  logic llrbuf_tready;
+  logic chan_sym_tvalid;
+  logic sym_tready_in;
+
+  assign strobe_in = rst_n && slot_strobe;
+  assign psel_in = rst_n && psel;
+  assign pready = rst_n && regs_pready;
+  assign llr_tvalid_in = rst_n && s_axis_llr_tvalid;
+  assign s_axis_llr_tready = rst_n && llrbuf_tready;
+  assign m_axis_sym_tvalid = rst_n && chan_sym_tvalid;
+  assign sym_tready_in = rst_n && m_axis_sym_tready;
+
   // INTERFACES
   hps_slot_if slot_bus ();
   hps_host_if host ();
@@ -74,9 +124,9 @@ module hps_top
   // CONTROL
   hps_regs u_regs (
       .clk        (clk),
-      .rst_n      (rst_n),
-      .slot_strobe(slot_strobe),
-      .psel       (psel),
+      .rst_n      (regs_rst_n),
+      .slot_strobe(strobe_in),
+      .psel       (psel_in),
       .penable    (penable),
       .pwrite     (pwrite),
       .paddr      (paddr),
@@ -84,7 +134,7 @@ module hps_top
       .pstrb      (pstrb),
       .pprot      (pprot),
       .prdata     (prdata),
-      .pready     (pready),
+      .pready     (regs_pready),
       .pslverr    (pslverr),
       .irq        (irq),
       .slot_bus   (slot_bus.sink),
@@ -97,8 +147,8 @@ module hps_top
 
   hps_slot u_slot (
       .clk        (clk),
-      .rst_n      (rst_n),
-      .slot_strobe(slot_strobe),
+      .rst_n      (slot_rst_n),
+      .slot_strobe(strobe_in),
       .host       (host.slot),
       .cfg_gen    (cfg_gen.reader),
       .cfg_srch   (cfg_srch.reader),
@@ -110,15 +160,15 @@ module hps_top
       .rpt_out    (rpt_out.source)
   );
 
-  assign m_axis_rpt_tvalid = rpt_out.valid;
+  assign m_axis_rpt_tvalid = rst_n && rpt_out.valid;
   assign m_axis_rpt_tdata = rpt_out.data;
   assign m_axis_rpt_tlast = rpt_out.last;
-  assign rpt_out.ready = m_axis_rpt_tready;
+  assign rpt_out.ready = rst_n && m_axis_rpt_tready;
 
   // GENERATE CHAIN
   hps_dci u_dci (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (dci_rst_n),
       .slot_bus(slot_bus.sink),
       .job_in  (gen_job.sink),
       .cons    (cons_gen.client),
@@ -127,14 +177,14 @@ module hps_top
 
   hps_cons u_cons (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (cons_rst_n),
       .gen_port (cons_gen.server),
       .srch_port(cons_srch.server)
   );
 
   hps_enc u_enc (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (enc_rst_n),
       .slot_bus(slot_bus.sink),
       .cbits   (cbits.sink),
       .codeword(codeword.source)
@@ -142,7 +192,7 @@ module hps_top
 
   hps_rm u_rm (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rm_rst_n),
       .slot_bus(slot_bus.sink),
       .codeword(codeword.sink),
       .sym     (sym.source)
@@ -150,12 +200,12 @@ module hps_top
 
   hps_chan u_chan (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (chan_rst_n),
       .slot_bus         (slot_bus.sink),
       .csr              (csr.chan),
       .sym              (sym.sink),
-      .m_axis_sym_tvalid(m_axis_sym_tvalid),
-      .m_axis_sym_tready(m_axis_sym_tready),
+      .m_axis_sym_tvalid(chan_sym_tvalid),
+      .m_axis_sym_tready(sym_tready_in),
       .m_axis_sym_tdata (m_axis_sym_tdata),
       .m_axis_sym_tuser (m_axis_sym_tuser),
       .m_axis_sym_tlast (m_axis_sym_tlast),
@@ -166,11 +216,11 @@ module hps_top
   // RECEIVE BUFFER
   hps_llrbuf u_llrbuf (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (llrbuf_rst_n),
       .slot_bus         (slot_bus.sink),
       .csr              (csr.llrbuf),
-      .s_axis_llr_tvalid(s_axis_llr_tvalid),
-      .s_axis_llr_tready(s_axis_llr_tready),
+      .s_axis_llr_tvalid(llr_tvalid_in),
+      .s_axis_llr_tready(llrbuf_tready),
       .s_axis_llr_tdata (s_axis_llr_tdata),
       .s_axis_llr_tuser (s_axis_llr_tuser),
       .s_axis_llr_tlast (s_axis_llr_tlast),
@@ -184,7 +234,7 @@ module hps_top
   // SEARCH
   hps_srch u_srch (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (srch_rst_n),
       .slot_bus(slot_bus.sink),
       .job_in  (srch_job.sink),
       .cons    (cons_srch.client),
@@ -197,7 +247,7 @@ module hps_top
 
   hps_rr u_rr (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rr_rst_n),
       .slot_bus (slot_bus.sink),
       .cmd_in   (dec_cmd.sink),
       .rd0      (llr_rd0.master),
@@ -213,7 +263,7 @@ module hps_top
   // DECODER CORES
   hps_scl u_scl0 (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (scl0_rst_n),
       .slot_bus(slot_bus.sink),
       .chbuf   (chbuf0.core),
       .cmd     (core_cmd0.sink),
@@ -222,7 +272,7 @@ module hps_top
 
   hps_scl u_scl1 (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (scl1_rst_n),
       .slot_bus(slot_bus.sink),
       .chbuf   (chbuf1.core),
       .cmd     (core_cmd1.sink),
