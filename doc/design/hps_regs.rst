@@ -18,11 +18,12 @@ Access and wait states
 ----------------------
 
 We copy ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` into request flops in
-the setup phase (``psel`` high, ``penable`` low), together with the decoded
-area of the address. APB4 holds them stable until the access completes, so
-every cycle of the access phase sees the same request from flops. The request
-flops have no reset: a setup phase in the last reset cycle must still be
-captured for an access phase in the first cycle after it.
+every cycle with ``psel`` high, together with the decoded area of the
+address. APB4 holds them stable until the access completes, so every cycle of
+the access phase sees the same request from flops. The request flops have no
+reset and load in the access phase as well, because the top masks ``psel``
+while the port ``rst_n`` is low. An access whose setup phase lies in a reset
+cycle is then still captured before it is taken.
 
 An access is taken in one cycle of its access phase and completes in the next:
 
@@ -31,8 +32,8 @@ An access is taken in one cycle of its access phase and completes in the next:
    take    = psel & penable & !ready_q & !hold & !push_wait & !abort_wait
    hold    = slot_strobe | (hold_count != 0)
    ready_q <= take             (reset to 0)
-   pready  = rst_n & ready_q
-   pslverr = rst_n & error_q
+   pready  = ready_q
+   pslverr = error_q
 
 ``hold_count`` is loaded with ``StrobeHoldCycles`` - 1 = 3 by every strobe,
 whether or not the strobe starts a slot, so no access is taken in the strobe
@@ -45,9 +46,11 @@ checker asserts that.
 In the take cycle the writes act at the closing edge, the push or abort
 request is raised towards hps_slot, and the read data are loaded into
 ``rdata_q``, which drives ``prdata``. ``prdata`` holds its value between
-reads and is meaningful only when a read completes. The gate with ``rst_n``
-keeps ``pready`` and ``pslverr`` low in every reset cycle, including the first,
-in the same way as the valid outputs of the other units.
+reads and is meaningful only when a read completes. ``pready`` and
+``pslverr`` come straight from their flops and carry no reset gate. The unit
+reset clears them at the first reset edge, and the gate with the port
+``rst_n`` at the top keeps the port ``pready`` low in the reset cycles before
+that.
 
 An access therefore costs three cycles (setup, take, completion) with no
 strobe nearby. Back-to-back accesses with ``psel`` held high are allowed, and
@@ -178,7 +181,6 @@ A few paths still cross the unit from port to port, each for a reason:
   request in its take cycle.
 - ``cfg_gen.ue`` and ``cfg_srch.ue`` with their parity reach ``cfg``, because
   the snapshot read is defined as same-cycle.
-- ``rst_n`` gates ``pready`` and ``pslverr`` through one AND gate.
 
 The report events are not registered. ``m_axis_rpt_tready`` reaches the
 ``OVERRUN``, ``TABLE_FULL`` and ``HITS_DROPPED`` status bits and their counters
@@ -193,10 +195,11 @@ Every register, both UE banks, the shadow bank, the three threshold tables,
 the staging words, the counters, the arming flags, ``ready_q``, ``error_q``
 and ``rdata_q`` are reset. The request flops and the threshold output flops
 of ``stop_bank`` are not, because they are reloaded before they are used.
-``pready`` is low while ``rst_n`` is low. An access whose access phase starts
-in the first cycle after reset is taken there with reset values and completes
-in the second cycle. An access interrupted by the reset is lost, and whatever
-it did in its take cycle is cleared.
+``pready`` is low from the first reset edge until the second cycle after
+reset. An access whose access phase starts in or before the first cycle after
+reset is taken there with reset values and completes in the second cycle,
+which is R + 3 at the port. An access interrupted by the reset is lost, and
+whatever it did in its take cycle is cleared.
 
 Ports
 -----

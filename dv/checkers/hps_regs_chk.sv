@@ -40,27 +40,30 @@ module hps_regs_chk
   endclocking
 
   // APB4 MASTER RULES
+  // In hps_top psel falls with the port reset, two cycles before this unit's
+  // reset, so an access can vanish here without completing. The rules that
+  // span two cycles are therefore checked two cycles late, where the unit
+  // reset disables them, and only after three cycles out of reset.
+  logic [2:0] run_q;  // rst_n in each of the last three cycles
+
+  always_ff @(posedge clk) begin
+    run_q <= {run_q[1:0], rst_n};
+  end
+
   apb_setup_then_access :
-  assert property (disable iff (!rst_n) psel && !penable |=> psel && penable);
+  assert property (disable iff (!rst_n)
+      &run_q && $past(psel && !penable, 3) |-> $past(psel && penable, 2));
 
   apb_stable_while_waiting :
-  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
-      pwrite
-  ) && $stable(
-      paddr
-  ) && $stable(
-      pwdata
-  ));
+  assert property (disable iff (!rst_n)
+      &run_q && $past(psel && penable && !pready, 3) |-> $past(psel && penable, 2)
+      && $past({pwrite, paddr, pwdata}, 2) == $past({pwrite, paddr, pwdata}, 3));
 
-  // The register file decodes the request it copied in the setup phase
+  // The register file decodes the request it copied before the access phase
   apb_stable_into_access :
-  assert property (disable iff (!rst_n) psel && !penable |=> $stable(
-      pwrite
-  ) && $stable(
-      paddr
-  ) && $stable(
-      pwdata
-  ));
+  assert property (disable iff (!rst_n)
+      &run_q && $past(psel && !penable, 3)
+      |-> $past({pwrite, paddr, pwdata}, 2) == $past({pwrite, paddr, pwdata}, 3));
 
   // STROBE HISTORY
   // Bit d is a strobe d cycles ago with no reset since
@@ -75,14 +78,14 @@ module hps_regs_chk
   end
 
   // APB4 SLAVE
-  no_ready_in_reset :
-  assert property (!rst_n |-> !pready);
+  no_ready_after_reset :
+  assert property (!rst_n |=> !pready);
 
   ready_only_in_access :
-  assert property (pready |-> psel && penable);
+  assert property (disable iff (!rst_n) &run_q && $past(pready, 2) |-> $past(psel && penable, 2));
 
   error_only_with_ready :
-  assert property (pslverr |-> pready);
+  assert property (disable iff (!rst_n) pslverr |-> pready);
 
   // Every access waits at least one cycle, so pready never rises in the
   // first access cycle and never stays high for two

@@ -81,10 +81,10 @@ module hps_regs
   endfunction
 
   // REQUEST CAPTURE
-  // The request is copied in the setup phase and held for the whole access,
-  // as APB4 keeps it stable, so decode and write data start from flops. These
-  // flops have no reset because a setup phase in the last reset cycle must
-  // still be captured for an access phase in the first cycle after it.
+  // The request is copied in every cycle of psel, as APB4 keeps it stable for
+  // the whole access, so decode and write data start from flops. The copy runs
+  // in the access phase as well and has no reset, because psel is masked at
+  // the top while rst_n is low and a setup phase in a reset cycle is not seen.
   logic [ReqWordW-1:0] req_word;
   logic req_write;
   logic [ApbDataW-1:0] req_wdata;
@@ -93,7 +93,7 @@ module hps_regs
   logic [ApbAddrW-1:0] req_addr;
 
   always_ff @(posedge clk) begin
-    if (psel && !penable) begin
+    if (psel) begin
       req_word  <= paddr[ApbAddrW-1:2];
       req_write <= pwrite;
       req_wdata <= pwdata;
@@ -171,9 +171,8 @@ module hps_regs
     end
   end
 
-  // Low in every reset cycle, like the valid outputs of the other units
-  assign pready  = rst_n && ready_q;
-  assign pslverr = rst_n && error_q;
+  assign pready  = ready_q;
+  assign pslverr = error_q;
 
   // CONTROL REGISTERS
   logic [IrqW-1:0] irq_status;
