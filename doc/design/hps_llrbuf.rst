@@ -68,13 +68,10 @@ cycle.
 Held beat
 ---------
 
-The port has a one-beat register behind it so that ``s_axis_llr_tready`` is
-
-::
-
-   rst_n && !held_q
-
-and carries no path from ``tvalid`` or ``tuser``. The framing logic sees the
+The port has a one-beat register behind it, and ``s_axis_llr_tready`` is a
+flop that is cleared by reset and otherwise loads the next value of
+``!held_q``. It carries no path from ``tvalid``, ``tuser`` or the reset. The
+framing logic sees the
 held beat when ``held_q`` is set and the port otherwise. It handles that beat
 unless the beat's slot is after the current slot or ``loop_wr.valid`` is high,
 and in those cases it loads or keeps the register. The register loads from
@@ -86,8 +83,8 @@ meets a loopback write transfers, waits one cycle and is handled, so each
 loopback write costs a busy stream one cycle. A first beat of a later slot transfers, waits, and
 is handled in the cycle of ``slot_start`` (the slot and fill bank have
 already changed), so its word lands in the new fill bank after that bank's
-clear. Reset clears ``held_q`` and discards the beat, and ``tready`` is high
-in the first cycle after reset.
+clear. Reset clears ``held_q`` and discards the beat. ``tready`` is low in the
+first cycle after reset and high from the second, which is R + 3 at the port.
 
 The slot compare starts at the held register or at ``tuser`` (through a 2:1
 multiplexer) and ends at ``held_q``, the framing state and the write
@@ -170,7 +167,8 @@ every read on the four ports. It covers:
 - the remainder of a packet after the strobe followed by beats of the new
   slot without a first beat, and a first beat in mid-packet
 - resets in mid-packet and with a beat of the next slot held, followed by a
-  first beat, or a stale remainder, in the first cycle after reset
+  first beat, or a stale remainder, offered in reset and taken in the second
+  cycle after it, with ``tready`` low in the first
 
 The testbench counts held beats of each kind (later slot, loopback, handled
 at a slot start, loopback after a hold, discarded by reset) and fails if any

@@ -27,16 +27,26 @@ module hps_llrbuf_chk
 );
 
   // RESET
-  assert property (@(posedge clk) !rst_n |-> !tready)
-  else $error("hps_llrbuf: tready in reset");
+  assert property (@(posedge clk) !rst_n |=> !tready)
+  else $error("hps_llrbuf: tready after a reset cycle");
 
   assert property (@(posedge clk) !rst_n |=> !llr_drop && !write_valid)
   else $error("hps_llrbuf: activity in reset");
 
   // STREAM
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
-      {tdata, tuser, tlast}
-  ))
+  // In hps_top tvalid falls with the port reset, two cycles before this
+  // unit's reset, so a stalled beat can vanish here. The rule is checked two
+  // cycles late, where the unit reset disables it, and only after three
+  // cycles out of reset.
+  logic [2:0] run_q;  // rst_n in each of the last three cycles
+
+  always_ff @(posedge clk) begin
+    run_q <= {run_q[1:0], rst_n};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &run_q && $past(tvalid && !tready, 3) |-> $past(tvalid, 2)
+      && $past({tdata, tuser, tlast}, 2) == $past({tdata, tuser, tlast}, 3))
   else $error("hps_llrbuf: LLR beat changed while stalled");
 
   // HELD BEAT
@@ -50,8 +60,9 @@ module hps_llrbuf_chk
       tready && !(tvalid && (beat_future || loop_valid)) |=> tready || !rst_n)
   else $error("hps_llrbuf: tready dropped with no beat held");
 
+  // tready is also low in the first cycle after reset, with no beat held
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !tready && !beat_future && !loop_valid |-> beat_write || beat_drop)
+      rst_n && $past(rst_n) && !tready && !beat_future && !loop_valid |-> beat_write || beat_drop)
   else $error("hps_llrbuf: held beat not handled");
 
   assert property (@(posedge clk) disable iff (!rst_n)

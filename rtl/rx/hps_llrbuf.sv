@@ -23,9 +23,11 @@ module hps_llrbuf
   localparam int unsigned FirstBit = SlotW;
 
   // HELD BEAT
-  // tready comes from held_q and rst_n only. A beat that cannot be handled in
-  // its transfer cycle (a later slot, or a loopback write on the write port)
-  // is kept here, and tready stays low until it has been handled.
+  // tready is a flop that is low in reset and then follows !held_q. A beat
+  // that cannot be handled in its transfer cycle (a later slot, or a loopback
+  // write on the write port) is kept here, and tready stays low until it has
+  // been handled.
+  logic tready_q;
   logic held_q;
   logic [SlotW-1:0] held_slot_q;
   logic held_first_q;
@@ -33,7 +35,7 @@ module hps_llrbuf
   logic [WordW-1:0] held_word_q;
   logic [WordW-1:0] port_word;
 
-  assign s_axis_llr_tready = rst_n && !held_q;
+  assign s_axis_llr_tready = tready_q;
 
   always_comb begin
     for (int lane = 0; lane < LlrsPerWord; lane++) begin
@@ -72,9 +74,11 @@ module hps_llrbuf
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q <= 1'b0;
+      tready_q <= 1'b0;
+      held_q   <= 1'b0;
     end else begin
-      held_q <= beat_valid && !beat_take;
+      tready_q <= !(beat_valid && !beat_take);
+      held_q   <= beat_valid && !beat_take;
     end
   end
 

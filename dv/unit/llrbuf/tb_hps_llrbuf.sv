@@ -122,6 +122,7 @@ module tb;
   int reads_nonzero;
   bit hold_reset;
   bit rst_n_seen;
+  bit rst_n_seen_before;
   bit expect_first_accept;
   bit loaded_after_reset;
   bit sweep_active;
@@ -161,11 +162,13 @@ module tb;
     cycle++;
     if (cycle > CycleLimit) $fatal(1, "cycle limit reached");
 
-    if (rst_n && !rst_n_seen && expect_first_accept) begin
+    // tready is low in the first cycle after reset and high in the second
+    if (rst_n && rst_n_seen && !rst_n_seen_before && expect_first_accept) begin
       if (!(s_axis_llr_tvalid && s_axis_llr_tready))
-        fail("beat in the first cycle after reset not accepted");
+        fail("beat in the second cycle after reset not accepted");
       expect_first_accept = 1'b0;
     end
+    rst_n_seen_before = rst_n_seen;
     rst_n_seen = rst_n;
 
     // Read data due in this cycle
@@ -203,7 +206,7 @@ module tb;
       automatic bit stage_valid = held;
       automatic beat_t stage = held_beat;
 
-      if (s_axis_llr_tready != !held)
+      if (s_axis_llr_tready != (!held && rst_n_seen_before))
         fail($sformatf("tready %0b with a beat held %0b", s_axis_llr_tready, held));
 
       if (slot_bus.slot_start) open = 1'b0;
@@ -389,6 +392,7 @@ module tb;
     p_clear = 0;
     hold_reset = 1'b1;
     rst_n_seen = 1'b0;
+    rst_n_seen_before = 1'b0;
     expect_first_accept = 1'b0;
     s_axis_llr_tvalid = 1'b0;
     s_axis_llr_tdata = '0;
@@ -523,7 +527,7 @@ module tb;
       packet(cur_slot, 64, 1'b1);
       expect_first_accept = 1'b1;
       hold_reset = 1'b0;
-      repeat (2) @(posedge clk);
+      repeat (4) @(posedge clk);
       if (expect_first_accept) fail("first beat after reset not offered");
       wait_beats(2000);
       next_slot();
