@@ -130,8 +130,10 @@ of the verification sweep, which holds every PDCCH pair, does so.
 Reset
 ~~~~~
 
-``req_ready`` and ``rsp_valid`` are forced low during reset. A request in
-progress at reset is lost.
+``rsp_valid`` comes from the state register and is low from the first reset
+edge. ``req_ready`` follows the request inputs in the idle state and may be
+high in reset, which is harmless because both clients are reset in the same
+cycles. A request in progress at reset is lost.
 
 Verification
 ------------

@@ -155,9 +155,11 @@ wins over INVALID, as the first status other than OK is the one kept.
 Reset
 ~~~~~
 
-``job_in.ready``, ``cbits.valid``, ``cons.req_valid``, ``cons.rsp_ready`` and
-``cons.flush`` are forced low while ``rst_n`` is low. A job in hps_dci at reset
-is lost, and the first cycle after reset can accept a new one.
+``cbits.valid``, ``cons.req_valid``, ``cons.rsp_ready`` and ``cons.flush``
+come from flops and are low from the first reset edge. ``job_in.ready`` is
+high in the idle state, reset included, and hps_slot is reset in the same
+cycles, so no job is offered then. A job in hps_dci at reset is lost, and the
+first cycle after reset can accept a new one.
 
 Verification
 ------------

@@ -60,7 +60,8 @@ changes an OK status to the kill status at the next edge, as in hps_dci. A job
 killed in the work slot drops the chunks in flight and goes to the output
 register as a token.
 
-``cbits.ready`` and ``codeword.valid`` are low during reset.
+``codeword.valid`` is low from the first reset edge. ``cbits.ready`` is high
+in the idle state, reset included, and hps_dci is reset in the same cycles.
 
 Verification
 ------------

@@ -122,8 +122,9 @@ decides itself what the job reports.
 Reset
 ~~~~~
 
-``codeword.ready`` and ``sym.valid`` are low during reset. A job in hps_rm at
-reset is lost with its partial packet.
+``sym.valid`` is low from the first reset edge, and ``codeword.ready`` is high
+in the idle state, reset included. A job in hps_rm at reset is lost with its
+partial packet.
 
 Verification
 ------------

@@ -35,9 +35,6 @@ module hps_chan_chk
   localparam int unsigned JobSlots = 4;
 
   // RESET
-  assert property (@(posedge clk) !rst_n |-> !sym_ready)
-  else $error("hps_chan: symbol input ready in reset");
-
   assert property (@(posedge clk) !rst_n |=> !sym_tvalid && !rpt_valid && !loop_valid)
   else $error("hps_chan: output valid in reset");
 

@@ -63,8 +63,7 @@ module hps_cons_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !gen_port.req_ready && !srch_port.req_ready &&
-                   !gen_port.rsp_valid && !srch_port.rsp_valid)
+  assert property (@(posedge clk) !rst_n |=> !gen_port.rsp_valid && !srch_port.rsp_valid)
   else report_failure("a_reset_quiet");
 
   // REQUESTS

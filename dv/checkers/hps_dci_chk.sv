@@ -35,8 +35,8 @@ module hps_dci_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !job_in.ready && !cbits.valid && !cons.req_valid &&
-                   !cons.rsp_ready && !cons.flush)
+  assert property (@(posedge clk) !rst_n |=> !cbits.valid && !cons.req_valid && !cons.rsp_ready &&
+                   !cons.flush)
   else report_failure("a_reset_quiet");
 
   // JOB INPUT

@@ -33,7 +33,7 @@ module hps_enc_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cbits.ready && !codeword.valid)
+  assert property (@(posedge clk) !rst_n |=> !codeword.valid)
   else report_failure("a_reset_quiet");
 
   // HANDSHAKES

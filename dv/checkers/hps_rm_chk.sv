@@ -37,7 +37,7 @@ module hps_rm_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !codeword.ready && !sym.valid)
+  assert property (@(posedge clk) !rst_n |=> !sym.valid)
   else report_failure("a_reset_quiet");
 
   // HANDSHAKE

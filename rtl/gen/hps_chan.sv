@@ -98,7 +98,7 @@ module hps_chan
   logic release_job;
 
   assign first_beat = !in_job;
-  assign sym.ready = rst_n && advance && (in_job || (job_count < JobCountW'(JobSlots)));
+  assign sym.ready = advance && (in_job || (job_count < JobCountW'(JobSlots)));
   assign accept = sym.valid && sym.ready;
   assign alloc = accept && first_beat;
   assign draw = accept && sym.beat.has_symbol;
@@ -422,7 +422,7 @@ module hps_chan
     end
   end
 
-  assign m_axis_sym_tvalid = rst_n && (out_count != '0);
+  assign m_axis_sym_tvalid = out_count != '0;
   assign m_axis_sym_tdata  = out_buffer[out_read].data;
   assign m_axis_sym_tuser  = out_buffer[out_read].user;
   assign m_axis_sym_tlast  = out_buffer[out_read].last;

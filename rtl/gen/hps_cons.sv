@@ -116,8 +116,8 @@ module hps_cons
   assign gen_request = gen_port.req_valid && !gen_port.flush;
   assign srch_request = srch_port.req_valid && !srch_port.flush;
   assign grant_srch = srch_request && (prefer_srch || !gen_request);
-  assign gen_port.req_ready = rst_n && state == Idle && gen_request && !grant_srch;
-  assign srch_port.req_ready = rst_n && state == Idle && grant_srch;
+  assign gen_port.req_ready = state == Idle && gen_request && !grant_srch;
+  assign srch_port.req_ready = state == Idle && grant_srch;
   assign accept = gen_port.req_ready || srch_port.req_ready;
   assign request = grant_srch ? srch_port.req : gen_port.req;
   assign owner_flush = owner == OwnerSrch ? srch_port.flush : gen_port.flush;
@@ -361,9 +361,9 @@ module hps_cons
   assign response.mode = mode_q;
   assign response.info = info_q;
 
-  assign gen_port.rsp_valid = rst_n && state == Respond && owner == OwnerGen;
+  assign gen_port.rsp_valid = state == Respond && owner == OwnerGen;
   assign gen_port.rsp = response;
-  assign srch_port.rsp_valid = rst_n && state == Respond && owner == OwnerSrch;
+  assign srch_port.rsp_valid = state == Respond && owner == OwnerSrch;
   assign srch_port.rsp = response;
 
 endmodule

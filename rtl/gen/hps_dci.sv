@@ -59,7 +59,7 @@ module hps_dci
   assign gen_kill = slot_bus.kill.valid && slot_bus.kill.gen_en;
   assign kill_work = phase != Idle && gen_killed(job_q, gen_kill, slot_bus.kill.gen_slot);
   assign k_wide = KWide'(job_q.desc.a) + KWide'(CrcW);
-  assign job_in.ready = rst_n && phase == Idle;
+  assign job_in.ready = phase == Idle;
 
   // DESCRIPTOR CHECK
   logic descriptor_ok;
@@ -163,11 +163,11 @@ module hps_dci
   cons_rsp_t cons_q;
   logic rsp_take;
 
-  assign cons.req_valid = rst_n && req_pending_q;
+  assign cons.req_valid = req_pending_q;
   assign cons.req.k = KW'(k_wide);
   assign cons.req.e = e_of_al(job_q.desc.al);
-  assign cons.rsp_ready = rst_n && req_out_q;
-  assign cons.flush = rst_n && flush_q;
+  assign cons.rsp_ready = req_out_q;
+  assign cons.flush = flush_q;
   assign rsp_take = cons.rsp_valid && cons.rsp_ready;
 
   always_ff @(posedge clk) begin
@@ -345,7 +345,7 @@ module hps_dci
     end
   end
 
-  assign cbits.valid = rst_n && out_valid_q;
+  assign cbits.valid = out_valid_q;
   assign cbits.job   = out_job_q;
   assign cbits.cbits = out_cbits_q;
   assign cbits.cons  = out_cons_q;

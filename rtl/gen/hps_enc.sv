@@ -76,7 +76,7 @@ module hps_enc
   assign accept = cbits.valid && cbits.ready;
   assign gen_kill = slot_bus.kill.valid && slot_bus.kill.gen_en;
   assign kill_work = phase != Idle && gen_killed(job_q, gen_kill, slot_bus.kill.gen_slot);
-  assign cbits.ready = rst_n && phase == Idle;
+  assign cbits.ready = phase == Idle;
   assign issue = phase == Place && issue_left_q != '0;
 
   // N = 32 fills half a chunk, and the zero upper half keeps the low half exact
@@ -260,7 +260,7 @@ module hps_enc
     end
   end
 
-  assign codeword.valid = rst_n && out_valid_q;
+  assign codeword.valid = out_valid_q;
   assign codeword.job = out_job_q;
   assign codeword.cons = out_cons_q;
   assign codeword.codeword = out_codeword_q;

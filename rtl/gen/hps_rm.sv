@@ -107,7 +107,7 @@ module hps_rm
   status_e out_status_q;
 
   assign accept = codeword.valid && codeword.ready;
-  assign codeword.ready = rst_n && phase == Idle;
+  assign codeword.ready = phase == Idle;
   assign gen_kill = slot_bus.kill.valid && slot_bus.kill.gen_en;
   assign kill_job = phase != Idle && gen_killed(job_q, gen_kill, slot_bus.kill.gen_slot);
   assign advance = !out_valid_q || sym.ready;
@@ -265,7 +265,7 @@ module hps_rm
   logic unused_info;
   assign unused_info = ^codeword.cons.info;
 
-  assign sym.valid = rst_n && out_valid_q;
+  assign sym.valid = out_valid_q;
   assign sym.beat.has_symbol = out_has_symbol_q;
   assign sym.beat.last = out_last_q;
   assign sym.beat.bits = out_bits_q;

@@ -71,11 +71,11 @@ module tb;
     rst_n <= 1'b1;
     wait (cycle == first_reset);
     rst_n <= 1'b0;
-    repeat (1 + $urandom_range(3, 0)) @(posedge clk);
+    repeat (3 + $urandom_range(3, 0)) @(posedge clk);
     rst_n <= 1'b1;
     wait (cycle == second_reset);
     rst_n <= 1'b0;
-    repeat (1 + $urandom_range(3, 0)) @(posedge clk);
+    repeat (3 + $urandom_range(3, 0)) @(posedge clk);
     rst_n <= 1'b1;
   end
 

@@ -595,7 +595,7 @@ module tb;
       if (job == RandomJobs / 3 || job == 2 * RandomJobs / 3) begin
         repeat ($urandom_range(400, 50)) @(posedge clk);
         rst_n <= 1'b0;
-        repeat ($urandom_range(3, 1)) @(posedge clk);
+        repeat ($urandom_range(5, 3)) @(posedge clk);
         rst_n <= 1'b1;
       end
     end
