@@ -33,8 +33,9 @@ task. The environment it allows:
      - at least 8 cycles apart (the Interface note asks for 64, so the proof
        covers more than the block will see)
    * - pushes and aborts
-     - at most one request a cycle and none in reset, because they all come
-       from one APB access; a push only while its queue has room
+     - at most one request a cycle, because they all come from one APB
+       access; a push only while its queue has room. Requests may come in
+       reset, as hps_regs is reset in the same cycles
    * - slot load
      - free before the first load; later only a strobe with no job queued or
        in the dispatch stages may take an armed load
@@ -121,7 +122,8 @@ of the proof, from push to hand-over, so every job is covered.
        offer a first beat the source not served last goes first; a beat is
        taken in every cycle after one with ``rpt_out.ready`` high
    * - ``p_rpt_held``, ``p_rpt_reset``, ``p_overrun_event``
-     - the merged stream keeps AXI4-Stream rules and is silent in reset;
+     - the merged stream keeps AXI4-Stream rules and is silent from the
+       first reset edge;
        ``overrun_event`` marks exactly the OVERRUN headers that leave
 
 All of these are full proofs by k-induction (depth 6, Yices). The harness

@@ -118,8 +118,8 @@ They are harmless, because the spare half is used only with a command, and
 the next command writes every position below its own N.
 
 Reset returns the state machine to idle and clears the pipeline valid bits.
-While ``rst_n`` is low, ``cmd_in.ready``, the read enables, the write enables
-and both ``core_cmd`` valids are low.
+From the first reset edge the read enables, the write enables and both
+``core_cmd`` valids are low, and ``cmd_in.ready`` is high in the idle state.
 
 Decisions
 ---------

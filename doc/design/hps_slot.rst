@@ -156,8 +156,8 @@ Report merge
 ``gen_rpt`` and ``srch_rpt`` are merged onto ``rpt_out`` at packet
 boundaries. When both offer a first beat, the source not served last goes
 first. A two-entry buffer sits in front of ``rpt_out``, so the ready signals of
-the inputs are functions of flops only, and ``rpt_out.valid`` is low during
-reset. Every header beat that leaves with status OVERRUN pulses
+the inputs are functions of flops only, and ``rpt_out.valid`` is low from the
+first reset edge. Every header beat that leaves with status OVERRUN pulses
 ``host.overrun_event`` for ``OVERRUN_COUNT`` and the ``OVERRUN`` interrupt bit.
 In the same way, a search report header that leaves with TABLE_FULL or
 HITS_DROPPED set pulses ``host.table_full_event`` or

@@ -392,10 +392,12 @@ Reset
 
 Reset clears the job table, the enumerator, every table entry, the dispatch
 order, the dispatch stages, the walk and its screen, the record ownership and
-report assembly. The RAMs are not reset. While ``rst_n`` is low,
-``job_in.ready``, ``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and
-both result ``ready`` outputs are low, and a job offered during reset is taken
-in the first cycle after it.
+report assembly. The RAMs are not reset. From the first reset edge
+``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and both result
+``ready`` outputs are low. ``job_in.ready`` follows the enumerator's idle
+state and space and may be high in reset. hps_slot is reset in the same
+cycles and offers no job after the first reset edge, and a job offered after
+reset is taken at once.
 
 Decisions
 ---------
@@ -472,8 +474,8 @@ its window's epoch. Its cases are:
      - thresholds at 60 % on noise, so most decodes end with every path
        failed and fewer cycles, among decodes with hits and a token
    * - ``reset``
-     - reset in traffic, a job offered during reset taken in the first cycle
-       after it
+     - reset in traffic, jobs queued during reset and taken as soon as they
+       are offered after it
    * - ``random``
      - random UEs, placements, candidate lists, tokens, kills, backpressure
        and decode latencies, two heavy runs (the table may fill) and two

@@ -20,6 +20,21 @@ module hps_rr_chk
     input dec_cmd_t cmd
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // CHANNEL MEMORY COVERAGE
   // Every position below N is written exactly once before the command is handed over.
   logic [NMax-1:0] written;
@@ -52,13 +67,12 @@ module hps_rr_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cmd_in.ready && !rd0.en && !rd1.en && !rd2.en
-                   && !rd3.en && !chbuf0.wr_en && !chbuf1.wr_en && !core_cmd0.valid
-                   && !core_cmd1.valid);
+  assert property (@(posedge clk) !rst_n |=> !rd0.en && !rd1.en && !rd2.en && !rd3.en
+                   && !chbuf0.wr_en && !chbuf1.wr_en && !core_cmd0.valid && !core_cmd1.valid);
 
   // HAND-OFF
   a_core0_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    core_cmd0.valid && !core_cmd0.ready && !killed(
       slot_bus.kill, core_cmd0.cmd
   ) |=> core_cmd0.valid && $stable(
@@ -66,7 +80,7 @@ module hps_rr_chk
   ));
 
   a_core1_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    core_cmd1.valid && !core_cmd1.ready && !killed(
       slot_bus.kill, core_cmd1.cmd
   ) |=> core_cmd1.valid && $stable(
@@ -74,48 +88,48 @@ module hps_rr_chk
   ));
 
   a_one_core :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    !(core_cmd0.valid && core_cmd1.valid) && !(chbuf0.wr_en && chbuf1.wr_en));
 
   a_filled_before_handoff :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    core_cmd0.valid || core_cmd1.valid |-> written == all_positions);
 
   a_no_rewrite :
-  assert property (@(posedge clk) disable iff (!rst_n) write |-> (written & lanes) == '0
+  assert property (@(posedge clk) disable iff (!checking) write |-> (written & lanes) == '0
                    && (lanes & ~all_positions) == '0);
 
   a_whole_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    write |-> chbuf0.wr_mask == '1 && chbuf1.wr_mask == '1);
 
   // SPARE BUFFERS
   a_spare0 :
-  assert property (@(posedge clk) disable iff (!rst_n) chbuf0.wr_en |-> chbuf0.spare_free);
+  assert property (@(posedge clk) disable iff (!checking) chbuf0.wr_en |-> chbuf0.spare_free);
 
   a_spare1 :
-  assert property (@(posedge clk) disable iff (!rst_n) chbuf1.wr_en |-> chbuf1.spare_free);
+  assert property (@(posedge clk) disable iff (!checking) chbuf1.wr_en |-> chbuf1.spare_free);
 
   // LLR READS
   a_read_latency0 :
-  assert property (@(posedge clk) disable iff (!rst_n) rd0.en |-> ##LlrReadLatency rd0.data_valid);
+  assert property (@(posedge clk) disable iff (!checking) rd0.en |-> ##LlrReadLatency rd0.data_valid);
 
   a_read_latency1 :
-  assert property (@(posedge clk) disable iff (!rst_n) rd1.en |-> ##LlrReadLatency rd1.data_valid);
+  assert property (@(posedge clk) disable iff (!checking) rd1.en |-> ##LlrReadLatency rd1.data_valid);
 
   a_read_latency2 :
-  assert property (@(posedge clk) disable iff (!rst_n) rd2.en |-> ##LlrReadLatency rd2.data_valid);
+  assert property (@(posedge clk) disable iff (!checking) rd2.en |-> ##LlrReadLatency rd2.data_valid);
 
   a_read_latency3 :
-  assert property (@(posedge clk) disable iff (!rst_n) rd3.en |-> ##LlrReadLatency rd3.data_valid);
+  assert property (@(posedge clk) disable iff (!checking) rd3.en |-> ##LlrReadLatency rd3.data_valid);
 
   a_read_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    rd0.en |-> rd0.bank == cmd.bank && (!rd1.en || rd1.bank == cmd.bank)
                    && (!rd2.en || rd2.bank == cmd.bank) && (!rd3.en || rd3.bank == cmd.bank));
 
   a_read_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    rd0.en |-> int'(rd0.addr) >= int'(cmd.cce) * (LlrPerCce / LlrsPerWord)
                    && int'(rd0.addr) < (int'(cmd.cce) + int'(al_of_code(
       cmd.al
@@ -123,7 +137,7 @@ module hps_rr_chk
 
   // COMMANDS
   a_repeat_full_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cmd_in.valid && cmd_in.ready && cmd_in.cmd.cons.mode == RmRepeat
                    |-> cmd_in.cmd.cons.n_log2 == NLog2W'(NLog2Max));
 

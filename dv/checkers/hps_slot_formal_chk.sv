@@ -633,7 +633,7 @@ module hps_slot_formal_chk
 
   // REPORT MERGE
   p_rpt_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rpt_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !rpt_valid);
 
   p_rpt_held :
   assert property (rpt_valid && !rpt_ready |=> rpt_valid && rpt_data == $past(

@@ -36,6 +36,21 @@ module hps_srch_chk
     input logic                       release_valid
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // REPORT TRACKING
   // Accepted jobs are remembered in intake order and matched against report headers.
   logic [Jobs-1:0][SeqW-1:0] intake_seq;
@@ -138,25 +153,25 @@ module hps_srch_chk
   endfunction
 
   a_window_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    accept && job_in.job.meta.status == StOk
                    |-> epoch_agrees(
       job_in.job.desc.slot, job_in.job.meta.epoch, 1'b0
   ));
 
   a_dispatch_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> epoch_agrees(
+  assert property (@(posedge clk) disable iff (!checking) disp_take |-> epoch_agrees(
       disp_key.slot, EpochW'(disp_parity), 1'b1
   ));
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !job_in.ready && !rpt.valid && !dec_cmd.valid
-                   && !cons.req_valid && !result0.ready && !result1.ready);
+  assert property (@(posedge clk) !rst_n |=> !rpt.valid && !dec_cmd.valid && !cons.req_valid
+                   && !result0.ready && !result1.ready);
 
   // HANDSHAKES
   a_rpt_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    rpt.valid && !rpt.ready |=> rpt.valid && $stable(
       rpt.data
   ) && $stable(
@@ -164,7 +179,7 @@ module hps_srch_chk
   ));
 
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    dec_cmd.valid && !dec_cmd.ready && !kill_hits(
       kill, dec_cmd.cmd.slot
   ) |=> dec_cmd.valid && $stable(
@@ -172,74 +187,74 @@ module hps_srch_chk
   ));
 
   a_cons_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid && !cons.req_ready |=> (cons.req_valid && $stable(
       cons.req
   )) || cons.flush);
 
   a_cons_flush_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) cons.flush |-> !cons.req_valid);
+  assert property (@(posedge clk) disable iff (!checking) cons.flush |-> !cons.req_valid);
 
   a_cons_k_within_e :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid |-> EW'(cons.req.k) <= cons.req.e);
 
   a_result0_release :
-  assert property (@(posedge clk) disable iff (!rst_n) result0.ready |-> result0.valid);
+  assert property (@(posedge clk) disable iff (!checking) result0.ready |-> result0.valid);
 
   a_result1_release :
-  assert property (@(posedge clk) disable iff (!rst_n) result1.ready |-> result1.valid);
+  assert property (@(posedge clk) disable iff (!checking) result1.ready |-> result1.valid);
 
   // REPORTS
   a_report_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    header_beat |-> intake_count != '0 && header.seq == intake_seq[intake_read]
                    && header.epoch == intake_epoch[intake_read] && header.is_search);
 
   a_token_status_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    header_beat && intake_status[intake_read] != StOk
                    |-> header.status == intake_status[intake_read]);
 
   a_token_no_hits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    header_beat && header.status != StOk
                    |-> header.hit_count == '0 && header.flags == '0 && rpt.last);
 
   a_hit_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    beat |-> rpt.last == (header_beat ? header.hit_count == '0 : beats_left == 1));
 
   a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) intake_count <= (JobIdxW + 1)'(Jobs));
+  assert property (@(posedge clk) disable iff (!checking) intake_count <= (JobIdxW + 1)'(Jobs));
 
   a_release_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> head_ready);
+  assert property (@(posedge clk) disable iff (!checking) release_valid |-> head_ready);
 
   // DECODE TABLE
   a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_take |-> disp_valid);
+  assert property (@(posedge clk) disable iff (!checking) disp_take |-> disp_valid);
 
   a_walk_begin_issued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    walk_begin |-> ent_state[walk_entry] == EntIssued);
 
   a_walk_end_walking :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    walk_end |-> ent_state[walk_entry] == EntWalking);
 
   a_keys_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) keys_unique(
+  assert property (@(posedge clk) disable iff (!checking) keys_unique(
       ent_state, state_before, ent_key
   ));
 
   a_killed_entries_freed :
-  assert property (@(posedge clk) disable iff (!rst_n) kill.valid && kill.srch_en |=> !slot_held(
+  assert property (@(posedge clk) disable iff (!checking) kill.valid && kill.srch_en |=> !slot_held(
       ent_state, ent_key, $past(kill.srch_slot)
   ));
 
   // HIT MEMORY
   a_hit_space :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_write |-> rec_space);
+  assert property (@(posedge clk) disable iff (!checking) rec_write |-> rec_space);
 
 endmodule

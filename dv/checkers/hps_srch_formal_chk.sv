@@ -197,7 +197,7 @@ module hps_srch_formal_chk
 
   // JOBS AND REPORTS
   p_rpt_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !rpt_valid);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> !rpt_valid);
 
   p_rpt_held :
   assert property (rpt_valid && !rpt_ready |=> rpt_valid && rpt_data == $past(

@@ -54,6 +54,14 @@ module hps_slot_formal
 
   assign checking = rst_n && reset_done;
 
+  // Outputs and inputs from flops are low from the first reset edge, but may
+  // still be high in the first reset cycle
+  logic reset_prev = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+  end
+
   always_comb begin
     if (initial_cycle) begin
       a_initial_reset : assume (!rst_n);
@@ -696,9 +704,9 @@ module hps_slot_formal
   always_comb begin
     a_strobe_gap : assume (!slot_strobe || since_strobe >= 8'(StrobeGap));
 
-    // One APB access at a time, none in reset, and no push to a full queue
+    // One APB access at a time and no push to a full queue. A request may
+    // come in reset, because hps_regs is reset in the same cycles.
     a_one_request : assume ((32'(gen_push_valid) + 32'(srch_push_valid) + 32'(abort_valid)) <= 1);
-    a_no_request_in_reset : assume (rst_n || !(gen_push_valid || srch_push_valid || abort_valid));
     a_gen_not_full : assume (!gen_push_valid || 32'(host.gen_count) < Depth);
     a_srch_not_full : assume (!srch_push_valid || 32'(host.srch_count) < Depth);
 
@@ -709,7 +717,7 @@ module hps_slot_formal
 
     // Report streams of the two pipelines: AXI4-Stream rules, one report per
     // handed job in queue order, source bit in the header
-    a_gen_rpt_reset : assume (rst_n || !gen_rpt_valid);
+    a_gen_rpt_reset : assume (!reset_prev || !gen_rpt_valid);
     a_gen_rpt_held :
     assume (!(checking && gen_rpt_prev_valid && !gen_rpt_prev_ready) ||
                              (gen_rpt_valid && gen_rpt_data == gen_rpt_prev_data &&
@@ -718,7 +726,7 @@ module hps_slot_formal
     assume (!(gen_rpt_valid && !gen_open) ||
                                (!gen_rpt_data[3] && gen_rpt_data[11:4] == gen_headers &&
                                 gen_headers != gen_handed));
-    a_srch_rpt_reset : assume (rst_n || !srch_rpt_valid);
+    a_srch_rpt_reset : assume (!reset_prev || !srch_rpt_valid);
     a_srch_rpt_held :
     assume (!(checking && srch_rpt_prev_valid && !srch_rpt_prev_ready) ||
                               (srch_rpt_valid && srch_rpt_data == srch_rpt_prev_data &&
@@ -760,7 +768,7 @@ module hps_slot_formal
 
   // REPORT MERGE
   always_comb begin
-    p_rpt_reset : assert (rst_n || !rpt_out.valid);
+    p_rpt_reset : assert (!reset_prev || !rpt_out.valid);
     if (checking) begin
       p_rpt_held :
       assert (!(out_prev_valid && !out_prev_ready) ||

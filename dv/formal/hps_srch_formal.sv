@@ -57,6 +57,14 @@ module hps_srch_formal
 
   assign checking = rst_n && reset_done;
 
+  // Outputs and inputs from flops are low from the first reset edge, but may
+  // still be high in the first reset cycle
+  logic reset_prev = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+  end
+
   always_comb begin
     if (initial_cycle) begin
       a_initial_reset : assume (!rst_n);
@@ -285,8 +293,8 @@ module hps_srch_formal
   end
 
   always_comb begin
-    a_kill_reset : assume (rst_n || !kill_valid);
-    a_job_reset : assume (rst_n || !job_valid);
+    a_kill_reset : assume (!reset_prev || !kill_valid);
+    a_job_reset : assume (!reset_prev || !job_valid);
     a_job_status : assume (!job_valid || job.meta.status <= StInvalid);
     a_job_held :
     assume (!(checking && job_prev_valid && !job_prev_ready) ||
@@ -298,14 +306,14 @@ module hps_srch_formal
                            (job_prev.meta.status == StOk &&
                             (job.meta.status == StAborted || job.meta.status == StOverrun)))));
 
-    a_cons_reset : assume (rst_n || (!cons_req_ready && !cons_rsp_valid));
+    a_cons_reset : assume (!reset_prev || (!cons_req_ready && !cons_rsp_valid));
     a_cons_idle : assume (!cons_req_ready || !cons_pending);
     a_cons_answer : assume (!cons_rsp_valid || cons_pending);
     a_cons_held :
     assume (!(checking && cons_prev_offer && !cons.flush) ||
                           (cons_rsp_valid && cons_rsp == cons_prev_rsp));
 
-    a_result_reset : assume (rst_n || (!result0_valid && !result1_valid));
+    a_result_reset : assume (!reset_prev || (!result0_valid && !result1_valid));
     a_result0_held :
     assume (!(checking && result_prev_held[0]) || (result0_valid && result0_data == result0_prev));
     a_result1_held :
@@ -392,7 +400,7 @@ module hps_srch_formal
   end
 
   always_comb begin
-    p_rpt_reset : assert (rst_n || !rpt.valid);
+    p_rpt_reset : assert (!reset_prev || !rpt.valid);
     if (checking) begin
       p_rpt_held :
       assert (!(rpt_prev_valid && !rpt_prev_ready) ||

@@ -93,7 +93,7 @@ module hps_slot_merge
     end
   end
 
-  assign rpt_out.valid = rst_n && fill != '0;
+  assign rpt_out.valid = fill != '0;
   assign rpt_out.data  = buffer[head][RptW-1:0];
   assign rpt_out.last  = buffer[head][RptW];
 

@@ -41,13 +41,13 @@ module hps_srch_disp
   logic cmd_valid;
   logic cmd_killed;
 
-  assign disp_take = rst_n && state == Idle && disp_valid;
+  assign disp_take = state == Idle && disp_valid;
 
   assign k = KW'(key.a) + KW'(CrcW);
-  assign cons.req_valid = rst_n && state == Request;
+  assign cons.req_valid = state == Request;
   assign cons.req = '{k: k, e: e_of_al(key.al)};
-  assign cons.rsp_ready = rst_n && state == Wait && (!cmd_valid || dec_cmd.ready);
-  assign cons.flush = rst_n && state == Flush;
+  assign cons.rsp_ready = state == Wait && (!cmd_valid || dec_cmd.ready);
+  assign cons.flush = state == Flush;
   assign handoff = state == Wait && cons.rsp_valid && cons.rsp_ready;
 
   always_ff @(posedge clk) begin
@@ -121,7 +121,7 @@ module hps_srch_disp
     end
   end
 
-  assign dec_cmd.valid = rst_n && cmd_valid;
+  assign dec_cmd.valid = cmd_valid;
 
   always_ff @(posedge clk) begin
     if (handoff) begin

@@ -58,7 +58,7 @@ module hps_srch_enum
   al_code_t in_first_al;
   logic intake_live;
 
-  assign job_in.ready = rst_n && state == Idle && space;
+  assign job_in.ready = state == Idle && space;
   assign accept_valid = job_in.valid && job_in.ready;
   assign accept_job   = job_in.job;
 

@@ -186,7 +186,7 @@ module hps_srch_rpt
     endcase
   end
 
-  assign rpt.valid = rst_n && out_valid;
+  assign rpt.valid = out_valid;
 
   // HIT MEMORY ACCESS
   assign list_read = state == Scan;

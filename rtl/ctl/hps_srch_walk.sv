@@ -115,7 +115,7 @@ module hps_srch_walk
         && ent_generation[result1.result.entry] == result1.result.generation;
     busy = state == Idle ? '0 : CoreNum'(1) << port;
     release_port = state == Release ? CoreNum'(1) << port : '0;
-    ready = rst_n ? drop | release_port : '0;
+    ready = drop | release_port;
   end
 
   always_ff @(posedge clk) begin

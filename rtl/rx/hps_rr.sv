@@ -44,7 +44,7 @@ module hps_rr
       && slot_bus.kill.srch_slot == cmd.slot;
 
   // COMMAND INTAKE
-  assign cmd_in.ready = rst_n && state == Idle;
+  assign cmd_in.ready = state == Idle;
 
   logic [WordAddrW-1:0] base_word;
 
@@ -103,7 +103,7 @@ module hps_rr
   logic [1:0] pipe_valid;
   logic write_valid;
 
-  assign issue = rst_n && state == Stream;
+  assign issue = state == Stream;
   assign last_beat = (BeatW + 1)'(beat) + 1'b1 == beats;
 
   always_ff @(posedge clk) begin
@@ -290,19 +290,19 @@ module hps_rr
     write_addr <= y_addr;
   end
 
-  assign chbuf0.wr_en = rst_n && write_valid && !core;
+  assign chbuf0.wr_en = write_valid && !core;
   assign chbuf0.wr_mask = '1;
   assign chbuf0.wr_addr = write_addr;
   assign chbuf0.wr_data = write_data;
-  assign chbuf1.wr_en = rst_n && write_valid && core;
+  assign chbuf1.wr_en = write_valid && core;
   assign chbuf1.wr_mask = '1;
   assign chbuf1.wr_addr = write_addr;
   assign chbuf1.wr_data = write_data;
 
   // HAND-OFF
-  assign core_cmd0.valid = rst_n && state == Offer && !core;
+  assign core_cmd0.valid = state == Offer && !core;
   assign core_cmd0.cmd = cmd;
-  assign core_cmd1.valid = rst_n && state == Offer && core;
+  assign core_cmd1.valid = state == Offer && core;
   assign core_cmd1.cmd = cmd;
 
 endmodule

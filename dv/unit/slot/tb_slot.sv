@@ -284,13 +284,13 @@ module tb;
       hold_model <= '0;
       apb_taken = 1'b0;
       kill_expected <= 1'b0;
-      expect_eq("pready in reset", pready, 1'b0);
-      // Internal valids are flops, low from the second reset cycle on
+      // pready and the valids are flops, low from the second reset cycle on
       if (reset_seen) begin
+        expect_eq("pready in reset", pready, 1'b0);
         expect_eq("gen valid in reset", gen_job.valid, 1'b0);
         expect_eq("srch valid in reset", srch_job.valid, 1'b0);
+        expect_eq("report valid in reset", rpt_out.valid, 1'b0);
       end
-      expect_eq("report valid in reset", rpt_out.valid, 1'b0);
       reset_seen = 1'b1;
     end else begin
       reset_seen = 1'b0;
