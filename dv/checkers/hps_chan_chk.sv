@@ -32,6 +32,21 @@ module hps_chan_chk
     input logic                      advance
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   localparam int unsigned JobSlots = 4;
 
   // RESET
@@ -39,33 +54,33 @@ module hps_chan_chk
   else $error("hps_chan: output valid in reset");
 
   // HANDSHAKES
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       sym_valid && !sym_ready |=> sym_valid && $stable(
       sym_beat
   ))
   else $error("hps_chan: symbol input beat changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       sym_tvalid && !sym_tready |=> sym_tvalid && $stable(
       {sym_tdata, sym_tuser, sym_tlast}
   ))
   else $error("hps_chan: m_axis_sym beat changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       rpt_valid && !rpt_ready |=> rpt_valid && $stable(
       {rpt_data, rpt_last}
   ))
   else $error("hps_chan: report beat changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) loop_valid |-> loop_ready)
+  assert property (@(posedge clk) disable iff (!checking) loop_valid |-> loop_ready)
   else $error("hps_chan: loopback write offered while refused");
 
   // STREAM CONTENT
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       sym_tvalid && sym_tuser[SeqW] |-> sym_tlast && (sym_tdata == '0))
   else $error("hps_chan: truncated beat without tlast or with data");
 
-  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> clear_first <= clear_last)
+  assert property (@(posedge clk) disable iff (!checking) clear_valid |-> clear_first <= clear_last)
   else $error("hps_chan: clear range reversed");
 
   // REPORT SHAPE
@@ -79,18 +94,18 @@ module hps_chan_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       rpt_valid && !report_phase |-> !rpt_last && !rpt_data[3])
   else $error("hps_chan: report header malformed");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rpt_valid && report_phase |-> rpt_last)
+  assert property (@(posedge clk) disable iff (!checking) rpt_valid && report_phase |-> rpt_last)
   else $error("hps_chan: generate report without tlast on beat 1");
 
   // OCCUPANCY
-  assert property (@(posedge clk) disable iff (!rst_n) job_count <= 3'(JobSlots))
+  assert property (@(posedge clk) disable iff (!checking) job_count <= 3'(JobSlots))
   else $error("hps_chan: job table overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2)
+  assert property (@(posedge clk) disable iff (!checking) out_count <= 2'd2)
   else $error("hps_chan: output buffer overflow");
 
   // AMPLITUDE READY BEFORE USE
@@ -109,7 +124,7 @@ module hps_chan_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       gauss_valid && advance |-> amp_ready[gauss_tag])
   else $error("hps_chan: noise amplitude used before it was written");
 

@@ -8,6 +8,21 @@ module hps_cons_chk
           hps_cons_if.server srch_port
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // Failures are counted so that a testbench can refuse to pass after one
   int unsigned failures = 0;
 
@@ -68,7 +83,7 @@ module hps_cons_chk
 
   // REQUESTS
   a_k_within_e :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    (gen_accept || srch_accept) |->
                    (srch_accept ? EW'(srch_port.req.k) <= srch_port.req.e && srch_port.req.k != '0 :
                     EW'(gen_port.req.k) <= gen_port.req.e && gen_port.req.k != '0) &&
@@ -76,20 +91,20 @@ module hps_cons_chk
   else report_failure("a_k_within_e");
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gen_port.req_ready && srch_port.req_ready))
+  assert property (@(posedge clk) disable iff (!checking) !(gen_port.req_ready && srch_port.req_ready))
   else report_failure("a_one_grant");
 
   a_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> !gen_port.req_ready && !srch_port.req_ready)
+  assert property (@(posedge clk) disable iff (!checking) busy_q |-> !gen_port.req_ready && !srch_port.req_ready)
   else report_failure("a_one_at_a_time");
 
   a_no_grant_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    !(gen_port.flush && gen_port.req_ready) && !(srch_port.flush && srch_port.req_ready))
   else report_failure("a_no_grant_in_flush");
 
   a_gen_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    gen_port.req_valid && !gen_port.req_ready |=>
                    (gen_port.req_valid && $stable(
       gen_port.req
@@ -97,7 +112,7 @@ module hps_cons_chk
   else report_failure("a_gen_req_held");
 
   a_srch_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    srch_port.req_valid && !srch_port.req_ready |=>
                    (srch_port.req_valid && $stable(
       srch_port.req
@@ -106,17 +121,17 @@ module hps_cons_chk
 
   // RESPONSES
   a_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n) !(gen_port.rsp_valid && srch_port.rsp_valid))
+  assert property (@(posedge clk) disable iff (!checking) !(gen_port.rsp_valid && srch_port.rsp_valid))
   else report_failure("a_one_response");
 
   a_response_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    (!gen_port.rsp_valid || (busy_q && !owner_srch_q)) &&
                    (!srch_port.rsp_valid || (busy_q && owner_srch_q)))
   else report_failure("a_response_owner");
 
   a_gen_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    gen_port.rsp_valid && !gen_port.rsp_ready && !gen_port.flush |=>
                    gen_port.rsp_valid && $stable(
       gen_port.rsp
@@ -124,7 +139,7 @@ module hps_cons_chk
   else report_failure("a_gen_rsp_held");
 
   a_srch_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    srch_port.rsp_valid && !srch_port.rsp_ready && !srch_port.flush |=>
                    srch_port.rsp_valid && $stable(
       srch_port.rsp
@@ -132,36 +147,36 @@ module hps_cons_chk
   else report_failure("a_srch_rsp_held");
 
   a_gen_flush_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    gen_port.flush && busy_q && !owner_srch_q |=> !gen_port.rsp_valid)
   else report_failure("a_gen_flush_drops");
 
   a_srch_flush_drops :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    srch_port.flush && busy_q && owner_srch_q |=> !srch_port.rsp_valid)
   else report_failure("a_srch_flush_drops");
 
   a_client_quiet_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    (!gen_port.flush || (!gen_port.req_valid && !gen_port.rsp_ready)) &&
                    (!srch_port.flush || (!srch_port.req_valid && !srch_port.rsp_ready)))
   else report_failure("a_client_quiet_in_flush");
 
   a_gen_info :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_port.rsp_valid |-> info_ok(
+  assert property (@(posedge clk) disable iff (!checking) gen_port.rsp_valid |-> info_ok(
       gen_port.rsp.n_log2, gen_port.rsp.info, k_q
   ))
   else report_failure("a_gen_info");
 
   a_srch_info :
-  assert property (@(posedge clk) disable iff (!rst_n) srch_port.rsp_valid |-> info_ok(
+  assert property (@(posedge clk) disable iff (!checking) srch_port.rsp_valid |-> info_ok(
       srch_port.rsp.n_log2, srch_port.rsp.info, k_q
   ))
   else report_failure("a_srch_info");
 
   // N / 8 + 16 cycles from acceptance to the response
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    busy_q && (gen_port.rsp_valid || srch_port.rsp_valid) && !$past(
       gen_port.rsp_valid || srch_port.rsp_valid
   ) |-> int'(age_q) + 1 <=

@@ -10,6 +10,21 @@ module hps_dci_chk
           hps_cbits_if.source cbits
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // Failures are counted so that a testbench can refuse to pass after one
   int unsigned failures = 0;
 
@@ -41,7 +56,7 @@ module hps_dci_chk
 
   // JOB INPUT
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    job_in.valid && !job_in.ready |=> job_in.valid &&
                    without_status(
       job_in.job
@@ -62,36 +77,36 @@ module hps_dci_chk
 
   // CONSTRUCTION CLIENT
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid && !cons.req_ready |=> (cons.req_valid && $stable(
       cons.req
   )) || cons.flush)
   else report_failure("a_req_held");
 
   a_flush_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.flush |-> !cons.req_valid && !cons.rsp_ready)
   else report_failure("a_flush_quiet");
 
   a_flush_single :
-  assert property (@(posedge clk) disable iff (!rst_n) cons.flush |=> !cons.flush)
+  assert property (@(posedge clk) disable iff (!checking) cons.flush |=> !cons.flush)
   else report_failure("a_flush_single");
 
   // A construction result is taken at once or flushed, so the shared unit never waits on us
   a_rsp_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) cons.rsp_valid |-> cons.rsp_ready || cons.flush)
+  assert property (@(posedge clk) disable iff (!checking) cons.rsp_valid |-> cons.rsp_ready || cons.flush)
   else report_failure("a_rsp_never_waits");
 
   // Only descriptors that pass the check reach construction
   a_req_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid |-> cons.req.k >= KW'(KMin) && cons.req.k <= KW'(KMax) &&
                    EW'(cons.req.k) <= cons.req.e)
   else report_failure("a_req_in_range");
 
   // BITS OUTPUT
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cbits.valid && !cbits.ready |=> cbits.valid &&
                    without_status(
       cbits.job
@@ -115,7 +130,7 @@ module hps_dci_chk
   else report_failure("a_out_held");
 
   a_out_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cbits.valid && cbits.job.meta.status == StOk |->
                    cbits.job.desc.a >= AW'(AMin) && cbits.job.desc.a <= AW'(AMax) &&
                    (cbits.cbits >> k_out) == '0 && $countones(

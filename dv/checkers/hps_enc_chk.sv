@@ -9,6 +9,21 @@ module hps_enc_chk
           hps_cw_if.source  codeword
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // Failures are counted so that a testbench can refuse to pass after one
   int unsigned failures = 0;
 
@@ -38,7 +53,7 @@ module hps_enc_chk
 
   // HANDSHAKES
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    codeword.valid && !codeword.ready |=> codeword.valid &&
                    without_status(
       codeword.job
@@ -63,7 +78,7 @@ module hps_enc_chk
 
   // A codeword of length N leaves every position from N upward clear
   a_codeword_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    codeword.valid && codeword.job.meta.status == StOk |->
                    (codeword.codeword & above_n) == '0)
   else report_failure("a_codeword_length");

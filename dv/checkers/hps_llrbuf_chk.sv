@@ -26,6 +26,21 @@ module hps_llrbuf_chk
     input logic [LlrReadPorts-1:0] data_valid
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // RESET
   assert property (@(posedge clk) !rst_n |=> !tready)
   else $error("hps_llrbuf: tready after a reset cycle");
@@ -44,7 +59,7 @@ module hps_llrbuf_chk
     run_q <= {run_q[1:0], rst_n};
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       &run_q && $past(tvalid && !tready, 3) |-> $past(tvalid, 2)
       && $past({tdata, tuser, tlast}, 2) == $past({tdata, tuser, tlast}, 3))
   else $error("hps_llrbuf: LLR beat changed while stalled");
@@ -52,50 +67,50 @@ module hps_llrbuf_chk
   // HELD BEAT
   // These antecedents test rst_n as well, because one simulator evaluates
   // disable iff after the reset release of the same edge.
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       tvalid && tready && (beat_future || loop_valid) |=> !tready)
   else $error("hps_llrbuf: held beat without tready low");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       tready && !(tvalid && (beat_future || loop_valid)) |=> tready || !rst_n)
   else $error("hps_llrbuf: tready dropped with no beat held");
 
   // tready is also low in the first cycle after reset, with no beat held
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && $past(rst_n) && !tready && !beat_future && !loop_valid |-> beat_write || beat_drop)
   else $error("hps_llrbuf: held beat not handled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && !tready && (beat_write || beat_drop) |=> tready || !rst_n)
   else $error("hps_llrbuf: tready low after the held beat was handled");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       (beat_write || beat_drop) |-> !beat_future && !loop_valid)
   else $error("hps_llrbuf: beat of a later slot or under a loopback write handled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) packet_word <= (WordAddrW + 1)'(BankWords))
+  assert property (@(posedge clk) disable iff (!checking) packet_word <= (WordAddrW + 1)'(BankWords))
   else $error("hps_llrbuf: packet word counter past the bank");
 
-  assert property (@(posedge clk) disable iff (!rst_n) llr_drop == $past(beat_drop))
+  assert property (@(posedge clk) disable iff (!checking) llr_drop == $past(beat_drop))
   else $error("hps_llrbuf: drop pulse without a dropped beat");
 
   // WRITE PORT
-  assert property (@(posedge clk) disable iff (!rst_n) loop_ready)
+  assert property (@(posedge clk) disable iff (!checking) loop_ready)
   else $error("hps_llrbuf: loopback write refused");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(loop_valid && beat_write))
+  assert property (@(posedge clk) disable iff (!checking) !(loop_valid && beat_write))
   else $error("hps_llrbuf: stream and loopback write in one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> clear_first <= clear_last)
+  assert property (@(posedge clk) disable iff (!checking) clear_valid |-> clear_first <= clear_last)
   else $error("hps_llrbuf: clear range reversed");
 
   // A single-port bank cannot be read and written in one cycle
   for (genvar port = 0; port < LlrReadPorts; port++) begin : g_port
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         !(write_valid && read_en[port] && (read_bank[port] == write_bank)))
     else $error("hps_llrbuf: read port %0d reads the bank being written", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!checking) $past(
         rst_n, 2
     ) |-> data_valid[port] == $past(
         read_en[port], LlrReadLatency

@@ -34,6 +34,21 @@ module hps_regs_chk
     input logic              commit_armed
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   localparam int unsigned StrobeGap = 64;
 
   default clocking cb @(posedge clk);
@@ -51,17 +66,17 @@ module hps_regs_chk
   end
 
   apb_setup_then_access :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!checking)
       &run_q && $past(psel && !penable, 3) |-> $past(psel && penable, 2));
 
   apb_stable_while_waiting :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!checking)
       &run_q && $past(psel && penable && !pready, 3) |-> $past(psel && penable, 2)
       && $past({pwrite, paddr, pwdata}, 2) == $past({pwrite, paddr, pwdata}, 3));
 
   // The register file decodes the request it copied before the access phase
   apb_stable_into_access :
-  assert property (disable iff (!rst_n)
+  assert property (disable iff (!checking)
       &run_q && $past(psel && !penable, 3)
       |-> $past({pwrite, paddr, pwdata}, 2) == $past({pwrite, paddr, pwdata}, 3));
 
@@ -82,69 +97,69 @@ module hps_regs_chk
   assert property (!rst_n |=> !pready);
 
   ready_only_in_access :
-  assert property (disable iff (!rst_n) &run_q && $past(pready, 2) |-> $past(psel && penable, 2));
+  assert property (disable iff (!checking) &run_q && $past(pready, 2) |-> $past(psel && penable, 2));
 
   error_only_with_ready :
-  assert property (disable iff (!rst_n) pslverr |-> pready);
+  assert property (disable iff (!checking) pslverr |-> pready);
 
   // Every access waits at least one cycle, so pready never rises in the
   // first access cycle and never stays high for two
   ready_after_wait :
-  assert property (disable iff (!rst_n) pready |-> $past(psel && penable && !pready));
+  assert property (disable iff (!checking) pready |-> $past(psel && penable && !pready));
 
   ready_one_cycle :
-  assert property (disable iff (!rst_n) pready |=> !pready);
+  assert property (disable iff (!checking) pready |=> !pready);
 
   // An access is never taken in the strobe cycle or the hold cycles after it,
   // so it never completes in the cycle after any of them
   no_ready_after_strobe :
-  assert property (disable iff (!rst_n) pready |-> strobe_age == '0);
+  assert property (disable iff (!checking) pready |-> strobe_age == '0);
 
   // HOST REQUESTS
   // The register file waits out the same strobe cycles as the sequencer, so a
   // request it raises is always taken at once and completes in the next cycle.
   request_outside_hold :
-  assert property (disable iff (!rst_n) gen_push_valid || srch_push_valid || abort_valid |->
+  assert property (disable iff (!checking) gen_push_valid || srch_push_valid || abort_valid |->
                    !slot_strobe && strobe_age[StrobeHoldCycles-1:1] == '0);
 
   request_then_ready :
-  assert property (disable iff (!rst_n) gen_push_valid || srch_push_valid || abort_valid |=>
+  assert property (disable iff (!checking) gen_push_valid || srch_push_valid || abort_valid |=>
                    pready);
 
   gen_push_taken :
-  assert property (disable iff (!rst_n) gen_push_valid |-> gen_push_ready);
+  assert property (disable iff (!checking) gen_push_valid |-> gen_push_ready);
 
   srch_push_taken :
-  assert property (disable iff (!rst_n) srch_push_valid |-> srch_push_ready);
+  assert property (disable iff (!checking) srch_push_valid |-> srch_push_ready);
 
   abort_taken :
-  assert property (disable iff (!rst_n) abort_valid |-> abort_ready);
+  assert property (disable iff (!checking) abort_valid |-> abort_ready);
 
   gen_push_not_full :
-  assert property (disable iff (!rst_n) gen_push_valid |-> 32'(gen_count) < QueueDepth);
+  assert property (disable iff (!checking) gen_push_valid |-> 32'(gen_count) < QueueDepth);
 
   srch_push_not_full :
-  assert property (disable iff (!rst_n) srch_push_valid |-> 32'(srch_count) < QueueDepth);
+  assert property (disable iff (!checking) srch_push_valid |-> 32'(srch_count) < QueueDepth);
 
   one_request :
-  assert property (disable iff (!rst_n) $onehot0({gen_push_valid, srch_push_valid, abort_valid}));
+  assert property (disable iff (!checking) $onehot0({gen_push_valid, srch_push_valid, abort_valid}));
 
   slot_load_taken_armed :
-  assert property (disable iff (!rst_n) slot_load_taken |-> slot_load_armed && slot_strobe);
+  assert property (disable iff (!checking) slot_load_taken |-> slot_load_armed && slot_strobe);
 
   // COMMIT AND EPOCH
   commit_at_begin :
-  assert property (disable iff (!rst_n) commit_apply |-> begin_valid && commit_armed);
+  assert property (disable iff (!checking) commit_apply |-> begin_valid && commit_armed);
 
   epoch_steps_at_commit :
-  assert property (disable iff (!rst_n) commit_apply |=> epoch == $past(epoch) + 1'b1);
+  assert property (disable iff (!checking) commit_apply |=> epoch == $past(epoch) + 1'b1);
 
   epoch_stable_otherwise :
-  assert property (disable iff (!rst_n) !commit_apply |=> epoch == $past(epoch));
+  assert property (disable iff (!checking) !commit_apply |=> epoch == $past(epoch));
 
   // INTERRUPT
   irq_is_enabled_status :
-  assert property (disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  assert property (disable iff (!checking) irq == |(irq_status & irq_enable));
 
   // A sticky bit falls only by a W1C write with that bit set, seen in the
   // cycle the write completes
@@ -162,7 +177,7 @@ module hps_regs_chk
   assign irq_fallen = irq_status_q & ~irq_status;
 
   irq_cleared_by_write :
-  assert property (disable iff (!rst_n) irq_fallen != '0 |-> pready && pwrite && !pslverr &&
+  assert property (disable iff (!checking) irq_fallen != '0 |-> pready && pwrite && !pslverr &&
                    paddr[ApbAddrW-1:2] == RegIrqStatus[ApbAddrW-1:2] &&
                    (irq_fallen & ~pwdata[IrqW-1:0]) == '0);
 
@@ -183,6 +198,6 @@ module hps_regs_chk
   end
 
   strobe_spacing :
-  assert property (disable iff (!rst_n) slot_strobe && strobe_seen |-> 32'(since_strobe) >= StrobeGap - 1);
+  assert property (disable iff (!checking) slot_strobe && strobe_seen |-> 32'(since_strobe) >= StrobeGap - 1);
 
 endmodule

@@ -9,6 +9,21 @@ module hps_rm_chk
           hps_sym_if.source sym
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // Failures are counted so that a testbench can refuse to pass after one
   int unsigned failures = 0;
 
@@ -42,7 +57,7 @@ module hps_rm_chk
 
   // HANDSHAKE
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    sym.valid && !sym.ready |=> sym.valid && $stable(
       sym.beat
   ))
@@ -50,31 +65,31 @@ module hps_rm_chk
 
   // BEATS
   a_pair_ok_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    sym.valid && sym.beat.has_symbol |-> sym.beat.job.meta.status == StOk)
   else report_failure("a_pair_ok_only");
 
   a_closing_is_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    sym.valid && !sym.beat.has_symbol |->
                    sym.beat.last && sym.beat.job.meta.status != StOk && sym.beat.bits == '0)
   else report_failure("a_closing_is_last");
 
   a_pairs_per_job :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    sym.valid && sym.beat.has_symbol |->
                    pairs_q < pairs_due && (sym.beat.last == (pairs_q + PairsW'(1) == pairs_due)))
   else report_failure("a_pairs_per_job");
 
   // A closing beat ends a job before its last pair
   a_closing_cuts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    sym.valid && !sym.beat.has_symbol && sym.beat.job.meta.status != StInvalid &&
                    sym.beat.job.meta.status != StLate |-> pairs_q < pairs_due || pairs_due == '0)
   else report_failure("a_closing_cuts");
 
   a_job_steady :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    beat_taken && !sym.beat.last |=> !sym.valid ||
                    (sym.beat.job.meta.seq == $past(
       sym.beat.job.meta.seq

@@ -42,6 +42,21 @@ module hps_scl_chk
     input logic         [ PmBaseW-1:0]            base
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   logic cmd_killed;
 
   assign cmd_killed = kill.valid && kill.srch_en && kill.srch_slot == cmd_word.slot;
@@ -51,59 +66,59 @@ module hps_scl_chk
   assert property (@(posedge clk) !rst_n |-> !result_valid && !cmd_ready && !spare_free);
 
   a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       result_valid && !result_ready |=> result_valid && $stable(
       result_word
   ));
 
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       cmd_valid && !cmd_ready && !cmd_killed |=> cmd_valid && $stable(
       cmd_word
   ));
 
   a_write_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> spare_free);
+  assert property (@(posedge clk) disable iff (!checking) wr_en |-> spare_free);
 
   // BUFFER HALVES AND LIFECYCLE
   a_halves_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       pending_valid && active_valid |-> pending_half != active_half);
 
   a_pending_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_valid |-> busy[pending_half]);
+  assert property (@(posedge clk) disable iff (!checking) pending_valid |-> busy[pending_half]);
 
   a_active_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       active_valid && !active_held |-> busy[active_half]);
 
   a_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active_valid || latch);
+  assert property (@(posedge clk) disable iff (!checking) start |-> !active_valid || latch);
 
   a_latch_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       latch |-> active_valid && (active_held || complete) && (!result_valid || result_ready));
 
   a_flush_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       flush |=> !active_valid && !step_read.valid && !combine.valid && !seq_done);
 
   a_held_done :
-  assert property (@(posedge clk) disable iff (!rst_n) active_held |-> seq_done);
+  assert property (@(posedge clk) disable iff (!checking) active_held |-> seq_done);
 
   // SEQUENCER
   a_step_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       step_read.valid |-> step_read.stage < n_log2 && step_read.row < stage_rows(
       step_read.stage
   ));
 
   a_combine_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       combine.valid |-> combine.low <= combine.high && combine.high < n_log2);
 
   a_update_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       sel_valid |-> !step_compute.valid && !combine.valid
       && !(step_penalty.valid && step_penalty.sink == SinkRate0));
 
@@ -111,11 +126,11 @@ module hps_scl_chk
   // Candidates are formed from path state that must already hold the previous
   // selection, so selections are at least four cycles apart.
   a_selection_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |=> !sel_valid [* 3]);
+  assert property (@(posedge clk) disable iff (!checking) sel_valid |=> !sel_valid [* 3]);
 
   // EARLY END
   a_dead_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       active_valid && !active_held && !start && !$past(
       start
   ) && &failed && !flush |-> complete);
@@ -146,7 +161,7 @@ module hps_scl_chk
   end
 
   a_base_between :
-  assert property (@(posedge clk) disable iff (!rst_n) !sel_valid && !start |=> $stable(base));
+  assert property (@(posedge clk) disable iff (!checking) !sel_valid && !start |=> $stable(base));
 
   // A FAILED PATH IS NEVER SELECTED
   // Two cycles before the selection the failed flags already hold every
@@ -160,7 +175,7 @@ module hps_scl_chk
   end
 
   a_survivors :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!checking) sel_valid |-> $countones(
       sel_live
   ) <= 2 * $countones(
       ~failed_2
@@ -168,29 +183,29 @@ module hps_scl_chk
 
   for (genvar path = 0; path < ListSize; path++) begin : g_path
     a_survivor_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         selected && live_before[path] |-> full[path] >= full_before[parent_before[path]]);
 
     a_metric_between :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         !sel_valid && !start && !failed[path] |=> metric[path] >= $past(
         metric[path]
     ));
 
     a_penalty_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         step_penalty.valid && step_penalty.sink == SinkRate0 && !failed[path]
         |=> metric[path] >= $past(
         metric[path]
     ));
 
     a_parent_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         sel_valid && sel_live[path] |-> !failed_2[sel_index[path][CandW-1:1]]);
   end
 
   a_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       selected && live_before[0] |-> metric[0] == '0);
 
 endmodule

@@ -14,6 +14,21 @@ module hps_sort_chk
     input logic [ListSize-1:0][  PmW-1:0] out_metric
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it, so checking
+  // starts with the first reset cycle of the unit.
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   localparam int unsigned Latency = 3;
 
   // INPUTS AS THEY WERE WHEN THE OUTPUT WAS OFFERED
@@ -46,22 +61,22 @@ module hps_sort_chk
   // flush in the offer cycle drops the set and simulators read a disable
   // condition at different points of the clock edge.
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       in_valid && !flush ##1 !flush [* Latency - 1] |=> out_valid);
 
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, Latency));
+  assert property (@(posedge clk) disable iff (!checking) out_valid |-> $past(in_valid, Latency));
 
   // SELECTION
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!checking) out_valid |-> $countones(
       out_live
   ) == live_count);
 
   // A live candidate left out ranks behind the last survivor
   for (genvar cand = 0; cand < CandNum; cand++) begin : g_cand
     a_dropped_behind :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         out_valid && live_then[cand] && !selected[cand] |->
         out_live[ListSize-1] && (metric_then[cand] > out_metric[ListSize-1]
         || (metric_then[cand] == out_metric[ListSize-1]
@@ -70,17 +85,17 @@ module hps_sort_chk
 
   for (genvar rank = 0; rank < ListSize; rank++) begin : g_rank
     a_from_input :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         out_valid && out_live[rank] |->
         live_then[out_index[rank]] && metric_then[out_index[rank]] == out_metric[rank]);
 
     if (rank > 0) begin : g_order
       a_live_first :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           out_valid && out_live[rank] |-> out_live[rank-1]);
 
       a_ascending :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           out_valid && out_live[rank] |->
           out_metric[rank-1] < out_metric[rank]
           || (out_metric[rank-1] == out_metric[rank] && out_index[rank-1] < out_index[rank]));

@@ -211,7 +211,7 @@ module tb;
 
     if (!rst_n) begin
       // The first reset cycle still completes an access taken before it
-      expect_eq("pready in reset", pready, taken);
+      if (reset_seen) expect_eq("pready in reset", pready, taken);
       model.reset();
       model_hold <= '0;
       taken = 1'b0;
