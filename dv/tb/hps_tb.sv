@@ -407,9 +407,9 @@ module hps_tb;
     expect_at_least("hits", seen[3] - expect_base[3]);
     expect_base = seen;
     if (has_key("budget")) check_budget(hps_cmd_get("budget", 0));
-    // an access taken in the first cycle after reset completes in the second
+    // the units leave reset two cycles after the port, so both complete in R + 3
     if (has_key("after_reset") &&
-        (reset_release < 0 || first_apb != reset_release + 1 || first_llr != reset_release)) begin
+        (reset_release < 0 || first_apb != reset_release + 3 || first_llr != reset_release + 3)) begin
       $error("line %0d: reset ended in cycle %0d, first access completed in %0d, first beat taken in %0d",
              hps_cmd_line(), reset_release, first_apb, first_llr);
       tb_errors++;
