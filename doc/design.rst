@@ -81,6 +81,37 @@ kit's macros when ``HPS_RAM_MACROS`` is defined for synthesis, and smaller
 ones stay flops. Every unit has a checker module in ``dv/checkers`` that is
 bound to it and carries its handshake and invariant assertions.
 
+Reset
+-----
+
+The port ``rst_n`` is registered once in hps_top and then once more for each
+unit, in the reset stage ``hps_reset_stage`` (``rtl/common``). Every unit,
+each of the two cores included, has its own copy and sees the reset exactly
+two cycles after the port. All units enter and leave reset in the same
+cycles, which the handshakes between them rely on. The copies carry the
+``keep`` attribute so that synthesis does not join them into one register,
+and each reset net stays small enough to be buffered as a reset.
+
+No unit uses its reset in combinational logic:
+
+- Valid outputs, and every handshake output that reaches a port, come from
+  flops that the reset clears. They are low from the first reset edge.
+- Ready outputs between units may be high in reset (``state == Idle``), as
+  the other end is in reset too.
+- ``s_axis_llr_tready`` is a flop of hps_llrbuf that first rises one cycle
+  after the unit leaves reset.
+
+The copies lag the port, so hps_top gates the port handshakes with the port
+``rst_n`` itself. ``pready``, ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and
+``m_axis_rpt_tvalid`` are ANDed with it on the way out, and ``psel``,
+``s_axis_llr_tvalid``, both output ``tready`` and ``slot_strobe`` on the way
+in. These gates are the only combinational use of the reset. No port then
+offers or accepts a transfer in a reset cycle, and no unit acts on a
+transfer that the port did not make. The gates cover the two cycles before
+the unit flops take their reset values, which is why the reset must last at
+least three cycles. The cycle rules at the ports are given in the Interface
+note, section Reset.
+
 Jobs and tokens
 ---------------
 

@@ -127,15 +127,17 @@ cycle in which it is sampled high again.
    * - ports quiet
      - from F to R + 2 no port accepts or offers a transfer: ``pready``,
        ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid``
-       are low, and ``psel``, ``s_axis_llr_tvalid`` and both output
-       ``tready`` are ignored
+       are low, ``s_axis_llr_tvalid`` and both output ``tready`` are ignored,
+       and ``psel`` is ignored up to R + 1
    * - other outputs
-     - ``irq``, ``prdata`` and the stream data take their reset values from
-       F + 3 at the latest
+     - ``irq`` and ``prdata`` take their reset values from F + 3 at the
+       latest; the stream data are not reset and carry no meaning while
+       ``tvalid`` is low
    * - first APB access
      - an access whose access phase starts at or before R + 2 is taken in
-       R + 2 and completes in R + 3, with reset values; its setup phase may
-       lie in a reset cycle
+       R + 2 and completes in R + 3, with reset values, unless a strobe in
+       R + 2 holds it (see Slot timeline); its setup phase may lie in a reset
+       cycle
    * - first LLR beat
      - ``s_axis_llr_tready`` is first high in R + 3 (the beat is dropped
        until a first beat, see below)

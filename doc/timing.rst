@@ -49,6 +49,12 @@ Hold is last repaired at global route, and the routed wires move early
 arrivals by a few ps, so the repair aims 10 ps above zero
 (``HOLD_SLACK_MARGIN``).
 
+Every unit takes its reset from a registered copy of its own (Design note,
+section Reset), and no reset net enters combinational logic but the port
+gates in hps_top. Before placement the synthesis estimate times the data
+pins only, because the reset nets are not yet buffered. The layout times
+every pin, the reset copies and their nets included.
+
 Decoder core
 ------------
 

@@ -404,8 +404,8 @@ Tests
    * - abort_reset
      - 1
      - reset of the block while both cores decode nested candidates, with an
-       APB write and an LLR beat offered during reset and taken in the first
-       cycle after it, then a full loop
+       APB write and an LLR beat offered during reset that both complete in
+       R + 3 (Interface note, Reset), then a full loop
    * - strobe_apb
      - 1
      - APB reads, pushes and shadow writes (UE record and threshold) whose

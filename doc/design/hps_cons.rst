@@ -149,7 +149,7 @@ is sent again, so every pair is checked once.
 
 The bound checker ``hps_cons_chk`` holds:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - K <= E, K > 0 and E <= 1,728 on every accepted request
 - one grant at a time, no grant while a request is in progress, no grant in a
   flush cycle

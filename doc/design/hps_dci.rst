@@ -168,7 +168,7 @@ hps_dci is checked with the rest of the generate front in the testbench under
 ``dv/unit/dci``, against the C reference model (see the hps_rm note). The bound
 checker ``hps_dci_chk`` holds these assertions:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - ``job_in`` and ``cbits`` held while stalled, only the status allowed to move,
   and only from OK to the status of a kill in the previous cycle
 - the construction request held until accepted or flushed, ``flush`` a single

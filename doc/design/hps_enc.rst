@@ -70,6 +70,6 @@ hps_enc is checked in the generate front testbench (see the hps_rm note),
 where every codeword of an OK job is compared with ``hps_m_polar_encode`` as
 it leaves. The bound checker ``hps_enc_chk`` holds:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - ``codeword`` held while stalled, the status moving only on a kill
 - an OK codeword clear from bit N up

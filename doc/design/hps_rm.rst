@@ -155,7 +155,7 @@ against f, plus the job fields, the status and the framing of every job.
 
 The bound checker ``hps_rm_chk`` holds:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - ``sym`` held while stalled
 - pairs only with status OK, exactly E/2 of them per OK job with ``last`` on
   the final one
