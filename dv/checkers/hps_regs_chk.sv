@@ -36,13 +36,16 @@ module hps_regs_chk
 
   // START OF CHECKING
   // In hps_top the unit reset is a registered copy of the port reset and
-  // holds no known value until the port reset has reached it, so checking
-  // starts with the first reset cycle of the unit.
+  // holds no known value until the port reset has reached it. Its first two
+  // values can make a one-cycle pulse, so checking starts after two reset
+  // cycles in a row.
+  logic reset_prev = 1'b0;
   logic reset_seen = 1'b0;
   logic checking;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    reset_prev <= !rst_n;
+    if (!rst_n && reset_prev) begin
       reset_seen <= 1'b1;
     end
   end
