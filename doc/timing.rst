@@ -53,7 +53,27 @@ Every unit takes its reset from a registered copy of its own (Design note,
 section Reset), and no reset net enters combinational logic but the port
 gates in hps_top. Before placement the synthesis estimate times the data
 pins only, because the reset nets are not yet buffered. The layout times
-every pin, the reset copies and their nets included.
+every pin, the reset copies and their nets included. In the unit runs below
+``rst_n`` now ends only at the reset logic in front of the flops, and no
+path from it reaches an output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst estimate path, reset gated in the units
+     - worst estimate path, registered reset copies
+   * - hps_regs
+     - 6.4 ps, ``rst_n`` to ``pslverr``
+     - 13.1 ps, ``cfg_srch.parity`` to ``cfg_srch.cfg``
+   * - hps_chan
+     - 2.3 ps, inside the noise pipeline (``rst_n`` to
+       ``m_axis_sym_tvalid`` at 260 ps)
+     - 1.4 ps, inside the noise pipeline (no ``rst_n`` path listed)
+
+The figures come from ``make synth-hps_regs`` and ``make synth-hps_chan``.
+The whole design has not been synthesized with the registered copies yet,
+so the open problems below still give the figures of the gated reset.
 
 Decoder core
 ------------
