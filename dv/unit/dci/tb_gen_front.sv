@@ -69,6 +69,8 @@ module tb;
   logic random_kills;
   int kill_due[$];  // scheduled kills: cycle
   logic [SlotW-1:0] kill_due_slot[$];
+  int kill_offset;  // kill of the next offered job, cycles after its offer
+  int last_beat_cycle;
   logic hold_last;
 
   // DUT
@@ -303,6 +305,7 @@ module tb;
     if (sym.beat.last) begin
       void'(inflight.pop_front());
       completed++;
+      last_beat_cycle = cycle;
     end
   endtask
 
@@ -449,6 +452,11 @@ module tb;
       gen_job.valid <= 1'b1;
       gen_job.job <= recs[pending[0]].job;
       gap <= random_gaps ? int'($urandom_range(6, 0)) : 0;
+      if (kill_offset >= 0) begin
+        kill_due.push_back(cycle + kill_offset);
+        kill_due_slot.push_back(recs[pending[0]].job.desc.slot);
+        kill_offset = -1;
+      end
     end else begin
       gen_job.valid <= 1'b0;
     end
@@ -459,7 +467,7 @@ module tb;
     sym.ready <= hold_last ? 1'b0 : random_ready ? $urandom_range(3, 0) != 0 : 1'b1;
 
     // Kills by slot: scheduled, at a held final pair, or drawn at random
-    if (rst_n && random_kills) begin
+    if (rst_n && (random_kills || kill_due.size() > 0)) begin
       kill_t kill;
       kill = '0;
       kill.status = $urandom_range(1, 0) != 0 ? StAborted : StOverrun;
@@ -474,7 +482,7 @@ module tb;
       end else if (hold_last) begin
         kill.valid = 1'b1;
         kill.gen_slot = sym.beat.job.desc.slot;
-      end else if ($urandom_range(999, 0) < 4) begin
+      end else if (random_kills && $urandom_range(999, 0) < 4) begin
         kill.valid  = 1'b1;
         kill.gen_en = $urandom_range(9, 0) != 0;
         if (inflight.size() > 0 && $urandom_range(3, 0) != 0) begin
@@ -517,6 +525,9 @@ module tb;
     int a;
     int cce;
     int draw;
+    int sweep_a;
+    int sweep_trip;
+    int sweep_killed;
     status_e status;
     cycle = 0;
     errors = 0;
@@ -528,6 +539,8 @@ module tb;
     invalid_jobs = 0;
     next_id = 0;
     gap = 0;
+    kill_offset = -1;
+    last_beat_cycle = -1;
     slot_next = SlotW'($urandom);
     overhead_max = 0;
     last_done_cycle = -1;
@@ -600,6 +613,34 @@ module tb;
       end
     end
     wait_idle();
+
+    // One job at a time, killed at every offset from its offer to its last beat,
+    // so that a kill meets a job in the cycle it enters and leaves each unit
+    random_ready = 1'b0;
+    random_gaps  = 1'b0;
+    random_kills = 1'b0;
+    repeat (200) @(posedge clk);
+    kill_due.delete();
+    kill_due_slot.delete();
+    sweep_a = $urandom_range(108 - 24, AMin);
+    add_job(sweep_a, 0, 0, StOk);
+    wait_idle();
+    sweep_trip = last_beat_cycle - recs[next_id-1].dispatch_cycle + 2;
+    sweep_killed = killed_jobs;
+    for (int offset = 0; offset <= sweep_trip; offset++) begin
+      kill_offset = offset;
+      slot_next++;
+      add_job(sweep_a, 0, $urandom_range(74, 0), StOk);
+      wait_idle();
+    end
+    sweep_killed = killed_jobs - sweep_killed;
+    $display("gen: kill sweep of A=%0d AL 1 over %0d offsets, %0d jobs killed", sweep_a,
+             sweep_trip + 1, sweep_killed);
+    if (sweep_killed < sweep_trip - 2) begin
+      $display("gen: kill sweep hit only %0d of %0d jobs", sweep_killed, sweep_trip + 1);
+      errors++;
+    end
+
     wait (srch_done || cycle > TimeoutCycles);
 
     $display(
