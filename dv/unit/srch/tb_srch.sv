@@ -1145,6 +1145,77 @@ module tb;
     end_phase();
   endtask
 
+  // One job at a time: a kill while its dispatch waits for construction, then
+  // kills 0 to 4 cycles after its first core result is offered.
+  task automatic phase_kill_edges();
+    int starts[5][$];
+    int slot;
+    int hits_before;
+    longint start;
+    start_phase("kill at dispatch and walk start");
+    job_gap_max = 0;
+    ues[2] = make_ue(16'h1234, 17, 4'b0001, {16'h0, 16'h0, 16'h0, 16'h4E21}, 39, 39);
+    srch_bank_noise(0, 13, 8);
+    void'(place(0, 1, 4, 39, 16'h4E21, 2));
+    starts = '{'{}, '{4}, '{}, '{}, '{}};
+
+    // Dispatch held in its construction request
+    cons_hold <= 1'b1;
+    add_job(330, 2, starts);
+    start = cycle;
+    while (!cons.req_valid && cycle - start < 2000) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (!cons.req_valid) begin
+      $display("ERROR %s: no dispatch waited for construction", phase_name);
+      errors++;
+    end
+    kill_slot(330, StAborted);
+    repeat (4) @(posedge clk);
+    cons_hold <= 1'b0;
+    wait_reports(PhaseTimeout);
+    if (expected_status(recs[0]) != StAborted) begin
+      $display("ERROR %s: the waiting dispatch was not caught by the kill", phase_name);
+      errors++;
+    end
+
+    // Walk start
+    for (int delay = 0; delay < 5; delay++) begin
+      slot = 332 + 2 * delay;
+      add_job(slot, 2, starts);
+      start = cycle;
+      @(posedge clk);
+      while (!(result0.valid || result1.valid) && cycle - start < PhaseTimeout) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      kill_drive <= '{
+          valid: 1'b1,
+          status: delay % 2 == 0 ? StAborted : StOverrun,
+          gen_en: 1'b0,
+          gen_slot: '0,
+          srch_en: 1'b1,
+          srch_slot: SlotW'(slot)
+      };
+      @(posedge clk);
+      kill_drive <= '0;
+      wait_reports(PhaseTimeout);
+      if (expected_status(recs[recs.size()-1]) == StOk) begin
+        $display("ERROR %s: the kill %0d cycles after the result came after the report",
+                 phase_name, delay);
+        errors++;
+      end
+    end
+
+    // A job of a later slot still hits
+    hits_before = hits_seen;
+    add_job(350, 2, starts);
+    wait_reports(PhaseTimeout);
+    if (hits_seen == hits_before) begin
+      $display("ERROR %s: no hit after the kills", phase_name);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
   // Synthetic results with ties, failed paths and unmasked syndrome bits test the
   // path ranking, which clean codewords seldom exercise.
   task automatic phase_ranking();
@@ -1421,7 +1492,8 @@ module tb;
     if (!$value$plusargs("test=%s", only)) only = "all";
     // a name that is not one of the cases below runs them all
     if (!(only inside {"enum", "shared", "rnti", "table_full", "hits_full", "kill_enum",
-                       "kill_cores", "ranking", "early_end", "reset", "random"})) begin
+                       "kill_cores", "kill_edges", "ranking", "early_end", "reset",
+                       "random"})) begin
       only = "all";
     end
 
@@ -1432,6 +1504,7 @@ module tb;
     if (only == "all" || only == "hits_full") phase_hits_full();
     if (only == "all" || only == "kill_enum") phase_kill_enum();
     if (only == "all" || only == "kill_cores") phase_kill_cores();
+    if (only == "all" || only == "kill_edges") phase_kill_edges();
     if (only == "all" || only == "ranking") phase_ranking();
     if (only == "all" || only == "early_end") phase_early_end();
     if (only == "all" || only == "reset") phase_reset();
