@@ -51,8 +51,9 @@ endif
 
 # COVERAGE
 # Line and branch coverage of the RTL and the cover points of the plan, from
-# the counters that the Verilator runs of the last make test wrote. Fails below
-# 90 percent, on an unreached point and on a missing or unreadable input.
+# the counters that the Verilator runs of the last make test wrote. The check
+# prints every hole and fails below 90 percent, on an unreached point, on a run
+# without counters and on a missing or unreadable input.
 COVERAGE_DIR := $(BUILD)/coverage
 
 coverage:
@@ -62,7 +63,7 @@ coverage:
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; exit 1; }
 	python3 dv/coverage/check.py --merged $(COVERAGE_DIR)/merged.dat --runs $(BUILD)/ci/coverage/ci \
-	  --logs $(BUILD)/ci/logs --holes $(COVERAGE_DIR)/holes.txt
+	  --logs $(BUILD)/ci/logs
 
 # 200 slots of 75,000 cycles at full load with a commit every slot, outside the
 # CI set; SIMS=verilator or SIMS=event runs it in one simulator. The long runs

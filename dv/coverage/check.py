@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
-
 import argparse
-import glob
 import os
 import re
 import sys
@@ -11,279 +9,166 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
 def fail(message):
-    print(f"coverage: {message}")
-    sys.exit(1)
+    sys.exit(f"coverage: FAIL, {message}")
 
 
-# INPUTS
-
-def rtl_files(filelist):
-    files = []
-    with open(filelist) as handle:
-        for line in handle:
-            line = line.split("//")[0].strip()
-            if line.endswith(".sv"):
-                files.append(os.path.normpath(line))
-    if not files:
-        fail(f"no source file in {filelist}")
-    return files
+def read_lines(path, encoding="utf-8"):
+    try:
+        with open(path, encoding=encoding) as handle:
+            return handle.read().split("\n")
+    except (OSError, UnicodeDecodeError) as error:
+        fail(f"cannot read {path} ({error})")
 
 
-def expected_runs(test_list):
-    """Labels of the Verilator runs of the list, with the known-failure reason if any."""
-    runs = {}
-    with open(test_list) as handle:
-        for line in handle:
-            fields = line.split("#")[0].split()
-            if len(fields) < 3 or fields[0] not in ("unit", "top"):
-                continue
-            known = line.split("# known:")[1].strip() if "# known:" in line else ""
-            runs[f"{fields[0]}_{fields[1]}_s{fields[2]}"] = known
-    if not runs:
-        fail(f"no unit or top line in {test_list}")
-    return runs
-
-
-def read_points(path):
-    """Every counter of a coverage file as a dict of its key fields and its count."""
-    points = []
-    with open(path, encoding="latin-1") as handle:
-        header = handle.readline()
-        if not header.startswith("# SystemC::Coverage"):
-            fail(f"{path} is not a coverage file")
-        for number, line in enumerate(handle, 2):
-            match = re.fullmatch(r"C '(.*)' (\d+)\n?", line)
-            if not match:
-                fail(f"{path}:{number}: line not understood")
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-            if not {"f", "l", "t"} <= fields.keys():
-                fail(f"{path}:{number}: counter without file, line or type")
-            fields["f"] = os.path.normpath(fields["f"])
-            points.append((fields, int(match.group(2))))
-    if not points:
-        fail(f"{path} holds no counter")
-    return points
-
-
-def line_set(text):
-    lines = set()
-    for part in filter(None, text.split(",")):
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return lines
-
-
-def read_exclusions(path, files):
-    """Excluded line ranges per file. Each entry gives the text of its first line,
-    so that an entry whose lines have moved fails instead of hiding others."""
-    exclusions = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            if not line.strip() or line.startswith("#"):
-                continue
-            parts = [part.strip() for part in line.split("|")]
-            if len(parts) != 3 or not all(parts):
-                fail(f"{path}:{number}: expected FILE:FIRST[-LAST] | TEXT | REASON")
-            where, text, reason = parts
-            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?", where)
-            if not match:
-                fail(f"{path}:{number}: bad place {where}")
-            name = os.path.normpath(match.group(1))
-            first = int(match.group(2))
-            last = int(match.group(3) or first)
-            if name not in files:
-                fail(f"{path}:{number}: {name} is not a file of the RTL")
-            with open(name) as source:
-                source_lines = source.read().split("\n")
-            if first > last or last > len(source_lines) or text not in source_lines[first - 1]:
-                fail(f"{path}:{number}: line {first} of {name} no longer holds '{text}'")
-            exclusions.append({"file": name, "lines": range(first, last + 1), "text": text,
-                               "reason": reason, "used": 0, "entry": number})
-    return exclusions
-
-
-# FIGURES
-
-def figures(points, files, exclusions):
-    """Hit and total lines and branches per file, after the exclusions."""
-    line_count = {name: {} for name in files}
-    branch_count = {name: {} for name in files}
-    for fields, count in points:
-        name = fields["f"]
-        if name not in line_count or fields["t"] not in ("line", "branch"):
+def read_counters(path):
+    lines = read_lines(path, "latin-1")
+    if not lines[0].startswith("# SystemC::Coverage"):
+        fail(f"{path} is not a coverage file")
+    counters = []
+    for number, line in enumerate(lines[1:], 2):
+        if not line:
             continue
-        line = int(fields["l"])
-        spread = line_set(fields.get("S", ""))
-        is_branch = fields.get("o") in BRANCH_KINDS
-        for entry in exclusions:
-            if entry["file"] != name:
-                continue
-            if spread & set(entry["lines"]) or (is_branch and line in entry["lines"]):
-                entry["used"] += 1
-            spread -= set(entry["lines"])
-            if line in entry["lines"]:
-                is_branch = False
-        for covered in spread:
-            line_count[name][covered] = line_count[name].get(covered, 0) + count
-        if is_branch:
-            key = (line, fields.get("n", ""), fields["o"])
-            branch_count[name][key] = branch_count[name].get(key, 0) + count
-    return line_count, branch_count
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
-def cell(hit, total):
-    if not total:
-        return f"{'-':>17}"
-    return f"{hit:5}/{total:5} {percent(hit, total):5.1f}"
-
-
-def ranges(numbers):
-    text = []
-    numbers = sorted(numbers)
-    start = None
-    for index, number in enumerate(numbers):
-        if start is None:
-            start = number
-        if index + 1 == len(numbers) or numbers[index + 1] != number + 1:
-            text.append(str(start) if start == number else f"{start}-{number}")
-            start = None
-    return ",".join(text)
-
-
-# COVER POINTS
-# The points are the names of the table in the section Cover points of the
-# verification plan. A name with a dot is a cover property of a bound checker
-# (instance and label), any other a line "cover NAME COUNT" of the top-level
-# testbench summary.
-
-def plan_points(plan):
-    with open(plan) as handle:
-        text = handle.read()
-    match = re.search(r"\nCover points\n-+\n(.*?)\n[^\n]+\n-+\n", text, re.S)
-    if not match:
-        fail(f"no section Cover points in {plan}")
-    names = []
-    in_first_cell = False
-    for line in match.group(1).split("\n"):
-        if re.match(r"\s*\* - ", line):
-            in_first_cell = True
-        elif re.match(r"\s*- ", line):
-            in_first_cell = False
-        if in_first_cell:
-            names += re.findall(r"``([A-Za-z0-9_.]+)``", line)
-    if not names:
-        fail(f"no point in the section Cover points of {plan}")
-    return names
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            fail(f"{path}:{number}: line not understood")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        if not {"f", "l", "t"} <= fields.keys():
+            fail(f"{path}:{number}: counter without file, line or type")
+        counters.append((fields, int(match.group(2))))
+    return counters
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--merged", required=True, help="merged coverage file")
-    parser.add_argument("--runs", required=True, help="coverage files of the runs")
-    parser.add_argument("--logs", required=True, help="logs of the runs")
+    for name in ("merged", "runs", "logs"):
+        parser.add_argument(f"--{name}", required=True)
     parser.add_argument("--list", default="dv/tests/ci.txt")
     parser.add_argument("--filelist", default="rtl/hps.f")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--plan", default="doc/verification.rst")
-    parser.add_argument("--holes", required=True, help="file for the uncovered lines and branches")
     args = parser.parse_args()
-    status = 0
+    problems = []
 
-    # Every Verilator run of the list must have written its counters
-    runs = expected_runs(args.list)
-    present = {os.path.basename(path)[:-4] for path in glob.glob(os.path.join(args.runs, "*.dat"))}
-    used_runs = []
-    for label, known in runs.items():
-        if label in present:
-            used_runs.append(label)
-        elif known:
-            print(f"coverage: no counters from {label}, a known failure ({known})")
-        else:
-            print(f"coverage: no counters from {label}")
-            status = 1
-    print(f"coverage: {len(used_runs)} of {len(runs)} Verilator runs of {args.list}")
-
-    files = rtl_files(args.filelist)
-    exclusions = read_exclusions(args.exclusions, files)
-    points = read_points(args.merged)
-    line_count, branch_count = figures(points, files, exclusions)
-    for entry in exclusions:
-        if not entry["used"]:
-            print(f"coverage: exclusion at line {entry['entry']} of {args.exclusions} matches no counter")
-            status = 1
-
-    # Per file and in total
-    print(f"{'file':34} {'lines':>17} {'branches':>17}")
-    totals = [0, 0, 0, 0]
-    with open(args.holes, "w") as holes:
-        for name in files:
-            lines = line_count[name]
-            branches = branch_count[name]
-            if not lines and not branches:
-                continue
-            row = [sum(1 for count in lines.values() if count), len(lines),
-                   sum(1 for count in branches.values() if count), len(branches)]
-            totals = [total + value for total, value in zip(totals, row)]
-            low = " *" if percent(*row[:2]) < LIMIT or percent(*row[2:]) < LIMIT else ""
-            print(f"{name:34} {cell(*row[:2])} {cell(*row[2:])}{low}")
-            missed_lines = [line for line, count in lines.items() if not count]
-            missed_branches = sorted(key for key, count in branches.items() if not count)
-            if missed_lines or missed_branches:
-                holes.write(f"{name}\n  lines: {ranges(missed_lines)}\n  branches: "
-                            + ", ".join(f"{line} {kind}" for line, _, kind in missed_branches) + "\n")
-    if totals[1] == 0 or totals[3] == 0:
-        fail("no line or branch counter of the RTL")
-    line_figure = percent(*totals[:2])
-    branch_figure = percent(*totals[2:])
-    print(f"{'total':34} {cell(*totals[:2])} {cell(*totals[2:])}")
-    print(f"coverage: {len(exclusions)} exclusions; files marked * are below {LIMIT:.0f} percent; "
-          f"uncovered lines in {args.holes}")
-
-    # Cover points of the plan, counted over the same runs
-    logged = {}
-    for label in used_runs:
-        if not label.startswith("top_"):
+    # RUNS
+    # Every unit and top line of the list must leave counters, unless it is
+    # marked as a known failure
+    runs = []
+    for line in read_lines(args.list):
+        fields = line.split("#")[0].split()
+        if len(fields) < 3 or fields[0] not in ("unit", "top"):
             continue
-        log = os.path.join(args.logs, f"{label}.log")
-        if not os.path.exists(log):
-            fail(f"no log {log}")
-        with open(log, errors="replace") as handle:
-            for line in handle:
-                match = re.match(r"\s*cover (\S+) (\d+)\s*$", line)
-                if match:
-                    logged[match.group(1)] = logged.get(match.group(1), 0) + int(match.group(2))
-    user = {}
-    for fields, count in points:
-        if fields["t"] == "user":
-            hierarchy = fields.get("h", "")
-            user[hierarchy] = user.get(hierarchy, 0) + count
-    unreached = 0
-    names = plan_points(args.plan)
-    extra = sorted(set(logged) - set(names))
-    if extra:
-        print("coverage: printed but not in the plan: " + ", ".join(extra))
-    for name in names:
-        if "." in name:
-            counts = [count for hierarchy, count in user.items() if hierarchy.endswith("." + name)]
-            count = sum(counts) if counts else None
+        label = f"{fields[0]}_{fields[1]}_s{fields[2]}"
+        path = os.path.join(args.runs, f"{label}.dat")
+        if "# known:" in line:
+            print(f"coverage: {label} not counted, a known failure")
+        elif not os.path.exists(path) or not read_counters(path):
+            problems.append(f"{label} left no counters")
         else:
-            count = logged.get(name)
-        if count is None:
-            print(f"cover {name:28} not found")
-        else:
-            print(f"cover {name:28} {count}")
-        if not count:
-            unreached += 1
+            runs.append(label)
+    if not runs:
+        fail(f"no counters from any run of {args.list}")
 
-    print(f"lines {line_figure:.1f} percent, branches {branch_figure:.1f} percent, "
-          f"{unreached} cover points unreached")
-    if line_figure < LIMIT or branch_figure < LIMIT or unreached:
-        status = 1
-    return status
+    # EXCLUSIONS
+    rtl = set()
+    for line in read_lines(args.filelist):
+        if line.split("//")[0].strip().endswith(".sv"):
+            rtl.add(os.path.normpath(line.split("//")[0].strip()))
+    exclusions = []
+    for number, line in enumerate(read_lines(args.exclusions), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|")]
+        place = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?", parts[0])
+        if len(parts) != 3 or not all(parts) or not place:
+            fail(f"{args.exclusions}:{number}: expected FILE:FIRST[-LAST] | TEXT | REASON")
+        name, first = os.path.normpath(place.group(1)), int(place.group(2))
+        last = int(place.group(3) or first)
+        if name not in rtl:
+            fail(f"{args.exclusions}:{number}: {name} is not a file of the RTL")
+        source = read_lines(name)
+        if last < first or last > len(source) or parts[1] not in source[first - 1]:
+            fail(f"{args.exclusions}:{number}: line {first} of {name} no longer holds '{parts[1]}'")
+        exclusions.append((number, name, set(range(first, last + 1))))
+
+    # LINES AND BRANCHES
+    # Counters of one source line add up over instances and runs. A line is
+    # reached when a block that spans it ran. An excluded line is taken out of
+    # every block, and a branch on it is dropped.
+    counters = read_counters(args.merged)
+    lines, branches, used = {}, {}, set()
+    for fields, count in counters:
+        name, line = os.path.normpath(fields["f"]), int(fields["l"])
+        if name not in rtl or fields["t"] not in ("line", "branch"):
+            continue
+        spread = set()
+        for part in filter(None, fields.get("S", "").split(",")):
+            low, _, high = part.partition("-")
+            spread.update(range(int(low), int(high or low) + 1))
+        is_branch = fields.get("o") in BRANCH_KINDS
+        for number, excluded_name, excluded in exclusions:
+            if excluded_name == name and (spread & excluded or line in excluded):
+                used.add(number)
+                spread -= excluded
+                is_branch = is_branch and line not in excluded
+        for covered in spread:
+            lines[name, covered] = lines.get((name, covered), 0) + count
+        if is_branch:
+            key = (name, line, fields["o"], fields.get("n", ""))
+            branches[key] = branches.get(key, 0) + count
+    for number, _, _ in exclusions:
+        if number not in used:
+            problems.append(f"exclusion at line {number} of {args.exclusions} matches no counter")
+    if not lines or not branches:
+        fail(f"no line or branch counter of the RTL in {args.merged}")
+    for kind, counts in (("lines", lines), ("branches", branches)):
+        for key in sorted(key for key, count in counts.items() if not count):
+            print(f"hole {key[0]}:{key[1]} {key[2] if kind == 'branches' else 'line'}")
+        reached = sum(1 for count in counts.values() if count)
+        figure = 100.0 * reached / len(counts)
+        print(f"coverage: {reached} of {len(counts)} {kind} reached, {figure:.1f} percent")
+        if figure < LIMIT:
+            problems.append(f"{kind} below {LIMIT:.0f} percent")
+
+    # COVER POINTS
+    # The names are those of the first column of the plan's table. A dotted
+    # name is a cover property of a bound checker (instance and label), any
+    # other a line "cover NAME COUNT" in the summary of a top-level run.
+    properties, printed = {}, {}
+    for fields, count in counters:
+        if fields["t"] == "user":
+            properties[fields.get("h", "")] = properties.get(fields.get("h", ""), 0) + count
+    for label in runs:
+        if label.startswith("top_"):
+            for line in read_lines(os.path.join(args.logs, f"{label}.log"), "latin-1"):
+                match = re.fullmatch(r"\s*cover (\S+) (\d+)\s*", line)
+                if match:
+                    printed[match.group(1)] = printed.get(match.group(1), 0) + int(match.group(2))
+    section = re.search(r"\nCover points\n-+\n(.*?)\n[^\n]+\n-+\n",
+                        "\n".join(read_lines(args.plan)), re.S)
+    points, first_column = [], False
+    for line in section.group(1).split("\n") if section else []:
+        if re.match(r"\s*\* - ", line):
+            first_column = True
+        elif re.match(r"\s*- ", line):
+            first_column = False
+        if first_column:
+            points += re.findall(r"``([A-Za-z0-9_.]+)``", line)
+    if not points:
+        fail(f"no cover point in the section Cover points of {args.plan}")
+    for point in points:
+        if "." in point:
+            count = sum(value for name, value in properties.items() if name.endswith("." + point))
+        else:
+            count = printed.get(point, 0)
+        print(f"cover {point} {count}")
+        if not count:
+            problems.append(f"cover point {point} not reached")
+
+    for problem in problems:
+        print(f"coverage: FAIL, {problem}")
+    if not problems:
+        print("coverage: PASS")
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":
