@@ -59,12 +59,12 @@ def main():
             continue
         label = f"{fields[0]}_{fields[1]}_s{fields[2]}"
         path = os.path.join(args.runs, f"{label}.dat")
-        if "# known:" in line:
-            print(f"coverage: {label} not counted, a known failure")
-        elif not os.path.exists(path) or not read_counters(path):
-            problems.append(f"{label} left no counters")
-        else:
+        if os.path.exists(path) and read_counters(path):
             runs.append(label)
+        elif "# known:" in line:
+            print(f"coverage: no counters from {label}, a known failure")
+        else:
+            problems.append(f"{label} left no counters")
     if not runs:
         fail(f"no counters from any run of {args.list}")
 
