@@ -45,14 +45,10 @@ None in the CI set at the time of writing.
 Features not fully built or checked
 -----------------------------------
 
-- Coverage (``make coverage``) gave 99.6 percent of lines and 99.2 percent
-  of branches over the CI set, and these were not reached: a ``SLOT_LOAD``
-  write with the strobe of byte 3 low (the regs test has written one since,
-  not yet measured), a kill in the cycle a job enters or leaves hps_dci,
-  hps_enc and hps_rm, a non-last channel beat without a symbol in hps_chan,
-  a combined LLR below the negative limit in hps_rr, the common metric base
-  of hps_scl_path saturating, a kill while a dispatch waits in
-  hps_srch_disp and a walk ended in its first state in hps_srch_walk.
+- Coverage (``make coverage``) gave 100.0 percent of lines and 99.9 percent
+  of branches over the CI set, with every cover point reached. The one branch
+  not reached is the common metric base of hps_scl_path saturating at
+  ``BaseMax``, which the decoder designer is to reach or show unreachable.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
 - ``make reconfig-long`` (200 slots at full load with a commit every slot)

@@ -704,20 +704,37 @@ source line are summed over instances and runs.
   ``case`` item including ``default`` and both arms of every ``?:`` that
   Verilator counts.
 
-The check prints lines and branches per file and in total, marks the files
-below 90 percent and writes the uncovered lines and branches to
-``$(BUILD)/coverage/holes.txt``. It fails when the total of lines or of
-branches is below 90 percent, when a cover point above is unreached, when a
-unit or top-level run of the list left no counters (unless the list marks it
-as a known failure, which the check prints), and when an input is missing or
-cannot be read. A failing run ends in ``$fatal`` and writes no counters, so a
-failing test also fails the coverage check.
+The check prints every line and branch that no run reached, the totals and
+the count of every cover point. It fails in these cases:
+
+- the total of lines or of branches is below 90 percent;
+- a cover point above is unreached;
+- a unit or top-level run of the list left no counters, unless the list marks
+  it as a known failure, which the check prints;
+- an exclusion has no reason, no longer holds its text or matches no counter;
+- an input is missing or cannot be read, or holds a line the check cannot
+  parse.
+
+A failing run ends in ``$fatal`` and writes no counters, so a failing test
+also fails the coverage check. We tried each failure once on copies of the
+counters of the CI set:
+
+- without the counter file of the stream test, the check named that run and
+  the three LLR drop points that only it reaches;
+- with a point added to the table that no test prints, it named the point;
+- with the counters of every sixth source line set to zero, it gave 83.7
+  percent of lines and 83.3 of branches and failed on both;
+- with a line that is not a counter, a missing merged file, an exclusion whose
+  text was changed and one without a reason, it named the line, the file or
+  the entry.
+
+Every case ended with status 1.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one line or range per
 entry with the text of its first line and a reason. An entry whose first line
 no longer holds that text, or that matches no counter, fails the check, so the
 list cannot drift onto other code as the RTL changes. The entries fall into
-three groups:
+four groups:
 
 - constant functions that build ROM tables and jump matrices for localparams
   and run only at elaboration;
@@ -725,51 +742,57 @@ three groups:
   never counts such an arm or its line, however often it is taken, so these
   arms are unmeasured rather than reached;
 - ``default`` arms of cases whose other items cover every value that can
-  occur.
+  occur;
+- arms that legal traffic never takes. hps_rm sets ``last`` on every beat
+  without a symbol, so hps_chan never retires such a beat in the middle of a
+  job. At most four channel LLRs of -31 to +31 are summed in hps_rr, so the sum
+  never falls below -127.
 
-Over the 33 Verilator runs of the CI set, ``make coverage`` measured 3,025 of
-3,037 lines (99.6 percent) and 1,219 of 1,229 branches (99.2 percent) after
-the 14 exclusions. Every file is above 90 percent on both. The check still
-fails, because the cover point ``llr_drop_after_last`` is never reached. The
-holes are listed below.
+Over the 33 Verilator runs of the CI set, ``make coverage`` measured 3,034 of
+3,034 lines (100.0 percent) and 1,224 of 1,225 branches (99.9 percent) after
+the 16 exclusions, and every cover point of the plan was reached. Twelve
+points were reached exactly once: ``report_gen_late``,
+``report_search_invalid``, ``hit_al1_last_puncturing``,
+``hit_al2_last_puncturing``, ``hit_al2_first_shortening``,
+``rnti_not_configured``, ``table_full_ok``, ``report_header_stalled``,
+``commit_in_strobe``, ``late_commit``, ``push_full_gen`` and
+``push_full_search``. Without the two exclusions of hps_chan and hps_rr, the
+same counters give 3,035 of 3,037 lines and 1,226 of 1,229 branches.
+
+The holes of the previous run were closed or placed as below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 68
+   :widths: 24 40 36
 
-   * - file
-     - line
-     - not reached
-   * - ``hps_regs.sv``
-     - 239
+   * - unit
+     - case
+     - outcome
+   * - hps_regs
      - a ``SLOT_LOAD`` write with the strobe of byte 3 low
-   * - ``hps_dci.sv``
-     - 256, 338
-     - a kill that hits a job in the cycle it enters the unit, and in the
-       cycle it leaves
-   * - ``hps_enc.sv``
-     - 253
-     - a kill in the cycle a job leaves
-   * - ``hps_rm.sv``
-     - 119
-     - a kill in the cycle a codeword is accepted
-   * - ``hps_chan.sv``
-     - 368
-     - a retired beat without a symbol that is not the last beat of its job,
-       which hps_rm may never send
-   * - ``hps_rr.sv``
-     - 255
-     - a combined LLR below -LlrMax
-   * - ``hps_scl_path.sv``
-     - 361
-     - the path metric base saturating at ``BaseMax``
-   * - ``hps_srch_disp.sv``
-     - 64
+     - reached by the top-level regs test
+   * - hps_dci, hps_enc, hps_rm
+     - a kill in the cycle a job enters or leaves the unit
+     - reached by the gen_front unit test, which kills one job at a time at
+       every cycle from its offer to its last beat
+   * - hps_chan
+     - a retired beat without a symbol that is not the last of its job
+     - excluded, because hps_rm never sends one
+   * - hps_rr
+     - a combined LLR below -127
+     - excluded, because legal LLRs sum to at least -124
+   * - hps_srch_disp
      - a kill while a dispatch waits in ``Request``
-   * - ``hps_srch_walk.sv``
-     - 252
+     - reached by the srch unit test, with the construction stand-in held
+   * - hps_srch_walk
      - a walk ended in ``Begin`` by a kill or by an entry that is no longer
        current
+     - reached by the srch unit test, with kills 0 to 4 cycles after the
+       first core result
+   * - hps_scl_path
+     - the common metric base saturating at ``BaseMax``
+     - not reached, and left to the decoder designer, who decides whether
+       it can occur
 
 Review cases
 ------------
