@@ -625,7 +625,7 @@ module tb;
     sweep_a = $urandom_range(108 - 24, AMin);
     add_job(sweep_a, 0, 0, StOk);
     wait_idle();
-    sweep_trip = last_beat_cycle - recs[next_id-1].dispatch_cycle + 2;
+    sweep_trip   = last_beat_cycle - recs[next_id-1].dispatch_cycle + 2;
     sweep_killed = killed_jobs;
     for (int offset = 0; offset <= sweep_trip; offset++) begin
       kill_offset = offset;
