@@ -63,8 +63,9 @@ Rate matching, scrambling and mapping
 Channel LLRs
 ------------
 
-- Channel LLRs are 6-bit signed values from -31 to +31; -32 never occurs.
-  Positive means bit 0. The LLR of f_2i comes from I of symbol i and the LLR
+- The channel unit writes 6-bit signed LLRs from -31 to +31. A stream
+  source may also send -32, which rate recovery combines like any other
+  value. Positive means bit 0. The LLR of f_2i comes from I of symbol i and the LLR
   of f_2i+1 from Q.
 - The quantizer computes clamp((v GAIN + 2^15) >>> 16, -31, 31) for a noisy
   component v and the 16-bit unsigned ``GAIN`` register. v is the clean

@@ -66,7 +66,8 @@ Ports
    * - ``s_axis_llr_tdata``
      - in
      - 32
-     - four 6-bit LLRs, LLR j in bits 8j+5..8j
+     - four 6-bit signed LLRs, LLR j in bits 8j+5..8j; positive means
+       bit 0, and -32 is taken as it is
    * - ``s_axis_llr_tuser``
      - in
      - 17

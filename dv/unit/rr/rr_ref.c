@@ -21,7 +21,8 @@ static uint32_t next_random(void) {
   return state;
 }
 
-/* Fill 0 random, 1 all +31, 2 all -31, 3 random extremes. */
+/* Fill 0 random, 1 all +31, 2 all -31, 3 random extremes, 4 all -32, which a
+   stream source can send although the channel unit never does. */
 void rr_bank_fill(int b, int seed, int fill) {
   state = (uint32_t)seed * 2654435761u + 7u;
   for (int i = 0; i < HPS_M_BANK_LLRS; i++) {
@@ -32,6 +33,8 @@ void rr_bank_fill(int b, int seed, int fill) {
       value = -HPS_M_CHAN_LLR_MAX;
     else if (fill == 3)
       value = (next_random() & 1u) ? HPS_M_CHAN_LLR_MAX : -HPS_M_CHAN_LLR_MAX;
+    else if (fill == 4)
+      value = -HPS_M_CHAN_LLR_MAX - 1;
     else
       value = (int)(next_random() % 63u) - HPS_M_CHAN_LLR_MAX;
     bank[b][i] = (int8_t)value;

@@ -442,7 +442,7 @@ module tb;
 
   task automatic phase_extremes();
     start_phase("saturated LLRs and repetition");
-    for (int fill = 1; fill <= 3; fill++) begin
+    for (int fill = 1; fill <= 4; fill++) begin
       rr_bank_fill(0, 20 + fill, fill);
       rr_bank_fill(1, 30 + fill, 3 - fill % 3);
       load_banks();
