@@ -581,6 +581,13 @@ module hps_tb;
     $display("cover rpt_packet_end %0d", u_dut.u_chk_rpt.packet_end_count);
     $display("cover apb_wait %0d", u_dut.u_chk_apb.wait_count);
     $display("cover apb_error %0d", u_dut.u_chk_apb.error_count);
+    $display("cover reset_mid_symbols %0d", u_dut.u_chk_reset.cut_sym_count);
+    $display("cover reset_mid_report %0d", u_dut.u_chk_reset.cut_rpt_count);
+    $display("cover reset_mid_llr %0d", u_dut.u_chk_reset.cut_llr_count);
+    $display("cover reset_apb_held %0d", u_dut.u_chk_reset.held_apb_count);
+    $display("cover reset_shortest %0d", u_dut.u_chk_reset.shortest_count);
+    $display("cover reset_strobe_r1 %0d", u_dut.u_chk_reset.strobe_r1_count);
+    $display("cover reset_strobe_r2 %0d", u_dut.u_chk_reset.strobe_r2_count);
   endfunction
 
   task automatic finish_run();

@@ -74,3 +74,23 @@ bind hps_top hps_tb_inv_chk u_chk_inv (
     .slot             (slot_bus.slot),
     .epoch            (host.epoch)
 );
+
+bind hps_top hps_tb_reset_chk u_chk_reset (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .slot_strobe      (slot_strobe),
+    .psel             (psel),
+    .penable          (penable),
+    .pwrite           (pwrite),
+    .pready           (pready),
+    .s_axis_llr_tvalid(s_axis_llr_tvalid),
+    .s_axis_llr_tready(s_axis_llr_tready),
+    .s_axis_llr_tlast (s_axis_llr_tlast),
+    .m_axis_sym_tvalid(m_axis_sym_tvalid),
+    .m_axis_sym_tready(m_axis_sym_tready),
+    .m_axis_sym_tlast (m_axis_sym_tlast),
+    .m_axis_rpt_tvalid(m_axis_rpt_tvalid),
+    .m_axis_rpt_tready(m_axis_rpt_tready),
+    .m_axis_rpt_tlast (m_axis_rpt_tlast),
+    .irq              (irq)
+);
