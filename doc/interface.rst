@@ -94,7 +94,8 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level, OR of the enabled sticky bits of ``IRQ_STATUS``
+     - level, OR of the enabled sticky bits of ``IRQ_STATUS``, within 8
+       cycles of the event or write that changes them
 
 All three streams follow AXI4-Stream: a beat transfers in a cycle where
 ``tvalid`` and ``tready`` are both high, and once ``tvalid`` is high it stays
@@ -287,15 +288,17 @@ read-only registers are ignored without error.
      - ``STATUS``
      - RO
      - 0
-     - 6:0 GEN_COUNT (generate jobs in the queue, not counting the dispatch
-       stages), 14:8 SRCH_COUNT, 16 COMMIT_ARMED,
-       17 SLOT_LOADED, 18 SLOT_LOAD_ARMED
+     - 6:0 GEN_COUNT (generate jobs in the queue, a job waiting for its
+       window included, not counting the dispatch stages), 14:8 SRCH_COUNT,
+       16 COMMIT_ARMED, 17 SLOT_LOADED, 18 SLOT_LOAD_ARMED
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT, 3 OVERRUN (set as an OVERRUN
-       report's header leaves, like ``OVERRUN_COUNT``), 4 ADDR_ERROR,
+     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT (set when a commit applies
+       at a strobe that starts a slot after its target), 3 OVERRUN (set as
+       an OVERRUN report's header leaves, like ``OVERRUN_COUNT``),
+       4 ADDR_ERROR,
        5 TABLE_FULL and 6 HITS_DROPPED (each set as the header of a search
        report with that flag leaves, like its counter)
    * - 0x00C
@@ -611,8 +614,8 @@ Handshake timing
 ``s_axis_llr_tready`` comes from a register and ``rst_n``, and never depends
 on ``tvalid``, ``tdata``, ``tuser`` or ``tlast`` of the same cycle. The block
 holds at most one beat that it has accepted but not yet handled, and
-``tready`` is low in exactly the cycles where ``rst_n`` is low or such a beat
-is held.
+``tready`` is low in exactly the cycles from F to R + 2 of a reset (see Reset)
+and the cycles in which such a beat is held.
 
 A beat is handled (written or dropped) in a single cycle and is judged by the
 table above against the slot, the framing state and the loopback traffic of
@@ -630,9 +633,9 @@ through cycle h and high again in cycle h + 1, which is the earliest cycle in
 which the next beat can transfer. A packet of the current slot with no
 loopback traffic streams at one beat per cycle.
 
-A reset discards a held beat, which is neither written nor counted. The first
-cycle with ``rst_n`` high never holds a beat, so ``tready`` is high in that
-cycle and a beat with ``tvalid`` high transfers there.
+A reset discards a held beat, which is neither written nor counted. Cycle
+R + 3 never holds a beat, so ``tready`` is high in that cycle and a beat with
+``tvalid`` high transfers there.
 
 Symbol stream
 -------------
@@ -641,11 +644,12 @@ A generate job with SYM_OUT set sends one packet of E / 2 symbols, symbol i
 carrying the QPSK pair (f_2i, f_2i+1) with I = 8192 (1 - 2 f_2i) and
 Q = 8192 (1 - 2 f_2i+1) plus noise unless NOISE_OFF, saturated to 16 bits.
 ``tuser[7:0]`` is the job's sequence number on every beat and ``tlast`` marks
-the last symbol. A job that is aborted or overrun after its packet has started
-delivers the beat it holds, then one extra beat with ``tlast`` and
-``tuser[8]`` set and ``tdata`` zero, and no further symbols. A job that did not
-start its packet sends none. Backpressure on the stream stalls the generate
-chain.
+the last symbol. A job that is aborted or overrun after the first beat of its
+packet has transferred delivers the beat it holds, then one extra beat with
+``tlast`` and ``tuser[8]`` set and ``tdata`` zero, and no further symbols. A
+job that did not start its packet sends none. The report of such a job
+counts the symbols its packet carried, the held beat included and the extra
+beat not. Backpressure on the stream stalls the generate chain.
 
 Report stream
 -------------
@@ -685,7 +689,9 @@ Beat 0 is the header.
      - zero
 
 A generate report has one more beat: bits 15:0 the number of symbols produced,
-31:16 RNTI, 39:32 A, 42:40 AL code, 49:43 CCE. Its ``tlast`` is on that beat.
+31:16 RNTI, 39:32 A, 42:40 AL code, 49:43 CCE, and zero above. The RNTI, A, AL
+code and CCE repeat the descriptor whatever the status. Its ``tlast`` is on
+that beat.
 
 A search report has four beats per hit after the header. With no hits the
 header carries ``tlast``.
@@ -709,7 +715,9 @@ header carries ``tlast``.
      - 27:0
      - payload bits 139:112
 
-The payload is the decoded DCI in the descriptor's form (a_0 is bit A - 1).
+The payload is the decoded DCI in the descriptor's form (a_0 is bit A - 1),
+and its bits from A up are zero. Bits 63:51 of beat 1 and 63:28 of beat 4 are
+zero.
 Hits are ordered by candidate enumeration order, then by RNTI index. For each
 candidate and each valid RNTI of the UE, the hit is the path with the smallest
 full metric (ties to the lower path index) that has not failed and whose

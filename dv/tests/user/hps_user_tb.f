@@ -1,0 +1,2 @@
+-f rtl/hps.f
+dv/tests/user/hps_user_tb.sv
