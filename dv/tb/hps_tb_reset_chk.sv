@@ -26,6 +26,7 @@ module hps_tb_reset_chk (
   localparam int MinLow = 3;
   localparam int QuietAfter = 2;  // R to R + 2 stay quiet
   localparam int IrqAfter = 3;  // irq low from F + 3
+  localparam int StrobeHold = hps_pkg::StrobeHoldCycles;
   localparam int Saturate = 1000;
 
   // Failures go to the model's error count as well as the simulator's
@@ -98,10 +99,16 @@ module hps_tb_reset_chk (
   else
     report($sformatf("reset: m_axis_rpt_tvalid high %s", where($sampled(rst_n), $sampled(high_run))));
 
-  // An access phase open in R + 2 is taken there and completes in R + 3
+  // An access phase open in R + 2 is taken there and completes in R + 3. A
+  // strobe in R + 2 holds it through strobe processing to R + 7.
   first_access :
-  assert property (@(posedge clk) powered && in_r2 && psel && penable |=> pready)
+  assert property (@(posedge clk) powered && in_r2 && psel && penable && !slot_strobe |=> pready)
   else report("reset: an access pending in R + 2 did not complete in R + 3");
+
+  first_access_held :
+  assert property (@(posedge clk) powered && in_r2 && psel && penable && slot_strobe
+                   |=> !pready [* StrobeHold] ##1 pready)
+  else report("reset: an access pending in R + 2 behind a strobe did not complete in R + 7");
 
   first_llr_ready :
   assert property (@(posedge clk) powered && in_r3 |-> s_axis_llr_tready)
