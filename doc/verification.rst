@@ -46,6 +46,9 @@ Testbench
    * - ``hps_tb_axis_chk``, ``hps_tb_apb_chk``, ``hps_tb_inv_chk``
      - checkers bound into ``hps_top``: stream and APB rules and the job
        invariants
+   * - ``hps_tb_reset_chk``
+     - checker bound into ``hps_top`` on its ports only: the rules of
+       *Interface*, section Reset, in every reset of every top-level run
 
 Inputs change at the falling edge of ``clk`` and outputs are sampled at the
 rising edge. A completed APB access reaches the model before a strobe
@@ -286,6 +289,16 @@ Invariants
   rules (``pready`` low in reset, ``pslverr`` only with a completing access,
   a wait state in every access, no access completing in cycles 1 to 4 of
   strobe processing).
+- Port rules around every reset (``hps_tb_reset_chk``). F is the first cycle
+  in which ``rst_n`` is sampled low and R the first in which it is sampled
+  high again. ``rst_n`` stays low for at least three cycles. ``pready``,
+  ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid`` are
+  low from F to R + 2, so no transfer completes there. An access phase open
+  in R + 2 completes in R + 3, or in R + 7 when a strobe in R + 2 holds it,
+  and ``s_axis_llr_tready`` is high in R + 3.
+  ``irq`` is low from F + 3 until the first write access after the reset,
+  because ``IRQ_ENABLE`` resets to zero. The edge at power-up is skipped as
+  in the other checkers.
 
 Tests
 -----
@@ -391,12 +404,14 @@ Tests
    * - table_full
      - 1
      - seven jobs with 280 hits against a stopped sink reach
-       ``HITS_DROPPED``; five UEs with 160 decodes in one window reach
-       ``TABLE_FULL``; the reported hits are checked as a subsequence and as
-       a prefix. ``IRQ_ENABLE`` holds only the two flag bits, so ``irq``
-       rises with each flag. ``HITS_DROPPED_COUNT`` starts one below its
-       limit and saturates, ``TABLE_FULL_COUNT`` counts from zero, and both
-       counters and ``IRQ_STATUS`` are read after each part
+       ``HITS_DROPPED`` in three windows, and five UEs with 160 decodes
+       reach ``TABLE_FULL`` on the fifth job in three more. The reported hits
+       are checked as a subsequence and as a prefix. ``IRQ_ENABLE`` holds
+       only the two flag bits, so ``irq`` rises with each flag. Both counters
+       and ``IRQ_STATUS`` are read after every window, ``TABLE_FULL_COUNT``
+       against 1, 2 and 3 and ``HITS_DROPPED_COUNT`` against the model's
+       count of flagged headers. ``HITS_DROPPED_COUNT`` is set one below its
+       limit before the third window and saturates
    * - abort_cores
      - 1
      - abort while both cores decode nested candidates of two UEs, a search
@@ -406,6 +421,18 @@ Tests
      - reset of the block while both cores decode nested candidates, with an
        APB write and an LLR beat offered during reset and taken in the first
        cycle after it, then a full loop
+   * - reset_traffic
+     - 1
+     - three resets in the middle of traffic, each followed by a new
+       configuration and a full loop with hits. The first (6 cycles) comes
+       while both cores decode, two symbol packets leave at 90 percent
+       backpressure, a report of 24 hits leaves at 95 percent, an LLR packet
+       of the current slot is half sent and an ``IRQ_ENABLE`` write waits.
+       The second and third are the shortest (3 cycles) with symbols
+       leaving, a ``SLOT_LOAD`` write waiting and a first beat offered, and
+       a strobe in R + 1 and in R + 2, which must be ignored. The strobe in
+       R + 2 holds the write to R + 7. Every reset is checked by
+       ``hps_tb_reset_chk``, and the first two by ``expect after_reset``
    * - strobe_apb
      - 1
      - APB reads, pushes and shadow writes (UE record and threshold) whose
@@ -416,6 +443,21 @@ Tests
      - loopback at N = 512 with A = 140 at AL 4, 8 and 16, and codes with
        Rate-0, REP, Rate-1 and SPC nodes, two of them through noise at 1.5
        and 3 dB
+
+The CI line ``unit user`` runs a test of the whole block written as a new
+user would write it, from *Interface* and ``sw/hps_regs.h`` alone
+(``dv/tests/user/hps_user_tb.sv``, top ``hps_user_tb``). It drives the flat
+ports of ``hps_top`` with plain APB and AXI4-Stream transactions, without
+the model, the monitors or the bound checkers, and decodes the report
+packets by their documented format. It configures one UE, loads the slot
+counter and commits, runs a loopback generate job without noise (its 216
+symbols compared with ``hps_m_encode_dci``, the only figure taken from the
+C model) and a search job whose hit returns the payload and RNTI, then
+LATE jobs of both queues, an abort of a slot whose jobs wait, an overrun of
+a symbol packet held by the sink (held beat, truncating beat and symbol
+count), a late commit, a dropped LLR beat and an unmapped read. It checks
+every header field, ``STATUS``, ``SEQUENCE``, the counters, ``IRQ_STATUS``
+and ``irq`` against the values the document gives.
 
 No code of the block's range holds a single-bit node under the node rules of
 *Coding conventions*: over A = 12 to 140 at every AL the classifier finds
@@ -676,6 +718,12 @@ prints counts as unreached.
      - APB wait states
    * - ``u_chk_apb.errored``
      - APB accesses completed with ``pslverr``
+   * - ``reset_mid_symbols``, ``reset_mid_report``, ``reset_mid_llr``
+     - resets with a symbol, report or LLR packet open at F
+   * - ``reset_apb_held``, ``reset_shortest``
+     - resets with an access phase open in R + 2, and resets of three cycles
+   * - ``reset_strobe_r1``, ``reset_strobe_r2``
+     - strobes in R + 1 and R + 2
 
 Coverage
 --------
@@ -828,8 +876,11 @@ Not yet covered
 
 - No code of the block's range holds a single-bit node, so no top-level
   decode runs one.
-- ``TABLE_FULL_COUNT`` is checked only at small counts, and
-  ``HITS_DROPPED_COUNT`` only across its saturation. No test writes a flag
+- ``TABLE_FULL_COUNT`` is checked only up to 3, and ``HITS_DROPPED_COUNT``
+  from 0 over two windows and then across its saturation. The number of
+  reports flagged ``HITS_DROPPED`` in a window depends on the order in which
+  shared decodes store their hits, so the case gives no exact figure and
+  the model counts the flagged headers. No test writes a flag
   counter or clears its status bit in the cycle in which a flagged header
   leaves, although the model handles both cases.
 - The FER and early-termination figures are measured at the top level by
