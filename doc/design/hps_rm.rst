@@ -122,8 +122,9 @@ decides itself what the job reports.
 Reset
 ~~~~~
 
-``codeword.ready`` and ``sym.valid`` are low during reset. A job in hps_rm at
-reset is lost with its partial packet.
+``sym.valid`` is low from the first reset edge, and ``codeword.ready`` is high
+in the idle state, reset included. A job in hps_rm at reset is lost with its
+partial packet.
 
 Verification
 ------------
@@ -154,7 +155,7 @@ against f, plus the job fields, the status and the framing of every job.
 
 The bound checker ``hps_rm_chk`` holds:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - ``sym`` held while stalled
 - pairs only with status OK, exactly E/2 of them per OK job with ``last`` on
   the final one
