@@ -197,9 +197,8 @@ Commands, plus the directives below, one statement per line (or separated by
      - the last report beat after the measured strobe came at most L cycles
        after it; prints the figure and each core's decodes and idle cycles
    * - ``expect after_reset=1``
-     - the first APB access after the last reset was taken in the first
-       cycle with ``rst_n`` high (it completes in the second) and the first
-       LLR beat was accepted there
+     - the first APB access after the last reset completed in R + 3 and the
+       first LLR beat was accepted there (*Interface*, section Reset)
    * - ``busy=1`` on ``abort``, ``apb`` and ``reset``
      - waits until both cores hold decodes of candidates with a CCE in
        common (20,000 cycles at most, else the run fails), then acts
@@ -572,6 +571,73 @@ there and completed in the strobe cycle with the old slot (1105). The RTL
 completes it 4 cycles after the strobe with the new slot (1106), which is
 also an access completing in strobe processing. A copy of the case without
 that read and the push after it passes in Verilator.
+
+After the registered internal reset was merged, we ran the new and changed
+tests and the tests with resets in both simulators, with
+``hps_tb_reset_chk`` bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - cycles, Verilator / event simulator
+     - Verilator
+     - event simulator
+   * - reset_traffic
+     - 1
+     - 29,307 / 29,321
+     - pass
+     - pass
+   * - abort_reset
+     - 1
+     - 12,220 / 12,220
+     - pass
+     - pass
+   * - table_full
+     - 1
+     - 149,186 / 149,185
+     - pass
+     - pass
+   * - regs
+     - 11
+     - 6,071 / 5,838
+     - pass
+     - pass
+   * - stream
+     - 13
+     - 18,075 / 18,065
+     - pass
+     - pass
+   * - strobe_apb
+     - 1
+     - 16,451 / 16,450
+     - pass
+     - pass
+   * - user (``unit user``)
+     - 1
+     - 2,364 / 2,354
+     - pass
+     - pass
+
+strobe_apb, which failed as described above, passed in this run. The other
+top-level tests were not run after the merge. reset_traffic reached every reset cover point: symbols open in all three
+resets, a report and an LLR packet open in the first, an access phase held
+in R + 2 in every reset, two resets of three cycles, and one strobe each in
+R + 1 and R + 2. table_full saw 3 ``TABLE_FULL`` and 6 ``HITS_DROPPED``
+reports, two of the latter in each window.
+
+We showed that each new check fails when it is broken. Before the merge the
+checker failed every top-level run at the power-up reset
+(``s_axis_llr_tready`` high in R). Changed copies of the checker, run in the
+event simulator, failed for an access expected one cycle later, a strobe
+holding the access one cycle longer, a minimum reset of four cycles, an
+``irq`` rule never released by a write, the inverted LLR rule, and each
+quiet rule extended past R + 2. In table_full, a ``TABLE_FULL_COUNT``
+expected as 3 after the second window and a model that missed the third
+``HITS_DROPPED`` header each failed the run. The user test failed with one
+symbol, one payload bit, the symbol count of the cut packet or the epoch
+after the late commit changed in its expectations.
 
 The table below was measured before those changes and has not been
 repeated on the present RTL:
