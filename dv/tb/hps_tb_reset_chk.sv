@@ -65,6 +65,7 @@ module hps_tb_reset_chk (
     high_run <= !rst_n ? 0 : high_run < Saturate ? high_run + 1 : high_run;
     low_run <= rst_n ? 0 : low_run + 1;
     since_fall <= from_fall < Saturate ? from_fall : Saturate;
+    // A write ends the irq rule in its take cycle, R + 2 at the earliest
     if (!rst_n) irq_quiet <= 1'b1;
     else if (psel && penable && pwrite && (high_run >= QuietAfter || pready)) irq_quiet <= 1'b0;
   end
