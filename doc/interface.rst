@@ -699,6 +699,16 @@ that beat.
 A search report has four beats per hit after the header. With no hits the
 header carries ``tlast``.
 
+The search controller has two shared stores. Its decode table holds 128
+distinct candidates (a candidate is an AL, a CCE, a size A and a c_init) from
+the candidate's first lookup until its result walk ends, and a lookup that
+finds no free entry skips that candidate and every later one of the job,
+which sets TABLE_FULL. Its hit memory holds 256 hit records from the walk that
+finds a hit until the report that carries it has left, and a hit that finds no
+free record is dropped, which sets HITS_DROPPED. Candidates that meet in the
+table are decoded once, and the order in which the hits of one decode fill the
+memory is free.
+
 .. list-table:: Hit beats
    :header-rows: 1
 
@@ -817,5 +827,5 @@ When requests meet
    * - reset during an APB access
      - the access does not complete and whatever it did is cleared, even when
        it was taken in the cycle before the reset; an access whose access
-       phase starts in a reset cycle or in the two cycles after it is taken
-       in R + 2 and completes in R + 3 (see Reset)
+       phase starts at or before R + 2 is taken in R + 2 and completes in
+       R + 3, unless a strobe in R + 2 holds it (see Reset)
