@@ -179,6 +179,7 @@ module hps_scl
   llr_row_t [ListSize-1:0] operand_b;
   llr_row_t [ListSize-1:0] pe_result;
   llr_row_t [ListSize-1:0] pe_result_q;
+  logic [ListSize-1:0][MagW-1:0] leaf_penalty;
   ps_row_t [ListSize-1:0] beta_q;
   logic [ListSize-1:0][PenaltyW-1:0] zero_sum;
   logic [ListSize-1:0][PenaltyW-1:0] one_sum;
@@ -200,17 +201,18 @@ module hps_scl
 
   for (genvar path = 0; path < ListSize; path++) begin : g_pe
     hps_scl_pe u_pe (
-        .clk         (clk),
-        .step_compute(step_compute),
-        .step_output (step_output),
-        .step_sum    (step_sum),
-        .operand_a   (operand_a[path]),
-        .operand_b   (operand_b[path]),
-        .beta        (beta_q[path]),
-        .result      (pe_result[path]),
-        .result_q    (pe_result_q[path]),
-        .zero_sum_q  (zero_sum[path]),
-        .one_sum_q   (one_sum[path])
+        .clk           (clk),
+        .step_compute  (step_compute),
+        .step_output   (step_output),
+        .step_sum      (step_sum),
+        .operand_a     (operand_a[path]),
+        .operand_b     (operand_b[path]),
+        .beta          (beta_q[path]),
+        .result        (pe_result[path]),
+        .result_q      (pe_result_q[path]),
+        .leaf_penalty_q(leaf_penalty[path]),
+        .zero_sum_q    (zero_sum[path]),
+        .one_sum_q     (one_sum[path])
     );
   end
 
@@ -265,6 +267,7 @@ module hps_scl
       .step_penalty (step_penalty),
       .node         (node_out),
       .alpha        (pe_result_q),
+      .leaf_penalty (leaf_penalty),
       .zero_sum     (zero_sum),
       .one_sum      (one_sum),
       .window       (window),

@@ -20,6 +20,7 @@ module hps_scl_path
     input  node_t                                  node,
     /* verilator lint_on UNUSEDSIGNAL */
     input  llr_row_t  [ListSize-1:0]               alpha,
+    input  logic      [ListSize-1:0][    MagW-1:0] leaf_penalty,
     input  logic      [ListSize-1:0][PenaltyW-1:0] zero_sum,
     input  logic      [ListSize-1:0][PenaltyW-1:0] one_sum,
     // CRC
@@ -263,20 +264,13 @@ module hps_scl_path
   assign fork_offer = fork_state == ForkOffer;
   assign cand_valid = leaf_offer || rep_offer || fork_offer;
 
-  // Candidates of any kind are offered, as seen by the testbench's metric trace
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic leaf_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign leaf_valid = cand_valid;
-
   always_comb begin
     for (int path = 0; path < ListSize; path++) begin
-      logic [LlrW-1:0] leaf_llr;
+      logic leaf_negative;
       logic [PenaltyW-1:0] zero_penalty;
       logic [PenaltyW-1:0] one_penalty;
       logic live;
-      leaf_llr = alpha[path][0];
+      leaf_negative = alpha[path][0][LlrW-1];
       zero_penalty = '0;
       one_penalty = '0;
       live = !failed[path];
@@ -286,8 +280,8 @@ module hps_scl_path
         zero_penalty = zero_sum[path];
         one_penalty  = one_sum[path];
       end else begin
-        if (leaf_llr[LlrW-1]) zero_penalty = PenaltyW'(MagW'(-leaf_llr));
-        else one_penalty = PenaltyW'(leaf_llr[MagW-1:0]);
+        if (leaf_negative) zero_penalty = PenaltyW'(leaf_penalty[path]);
+        else one_penalty = PenaltyW'(leaf_penalty[path]);
         live = live && !stop_fail[path];
       end
       cand_penalty[2*path]   = zero_penalty;

@@ -15,6 +15,7 @@ module hps_scl_pe
     input  ps_row_t                 beta,
     output llr_row_t                result,
     output llr_row_t                result_q,
+    output logic     [    MagW-1:0] leaf_penalty_q,
     output logic     [PenaltyW-1:0] zero_sum_q,
     output logic     [PenaltyW-1:0] one_sum_q
 );
@@ -74,9 +75,16 @@ module hps_scl_pe
     end
   end
 
+  // The leaf penalty is formed before the register, so the leaf candidates
+  // of hps_scl_path start from a register and not from a negation.
+  logic [MagW-1:0] leaf_penalty;
+
+  assign leaf_penalty = result[0][LlrW-1] ? MagW'(-result[0]) : result[0][MagW-1:0];
+
   always_ff @(posedge clk) begin
     if (step_compute.valid) begin
       result_q <= result;
+      leaf_penalty_q <= leaf_penalty;
     end
   end
 
