@@ -102,13 +102,30 @@ Arithmetic
   u_0 to u_(N-1) at stage 0 in natural order. The left child gets f, the right
   child g with the left child's partial sums, and partial sums combine as
   (beta_left XOR beta_right, beta_right).
-- Path metrics are 10 bits. A penalty is added to a path metric with
-  saturation at 1023. After every selection the smallest live metric is
-  subtracted from every live path and added to a common 16-bit base, which
-  saturates at 65535. The full metric of a path is the base plus its metric,
-  saturated at 65535. It is the value reported, and it never decreases along a
-  decode.
+- A path metric is a 10-bit difference above a common 16-bit base. The full
+  metric of a path is the base plus its metric, saturated at 65535. It is the
+  value reported, and it never decreases along a decode.
 - At the start only path 0 is live, with metric 0 and base 0.
+- Penalties are added without saturation. After every metric update the least
+  live metric moves into the base: it is added to the base, which saturates
+  at 65535, and subtracted from every live path. A difference above 1023
+  saturates at 1023, and no other value does. The updates are:
+
+  * A selection. The sorter ranks the candidate metrics saturated at 1023.
+    The saturated metric of rank 0 moves into the base, and every survivor
+    keeps its candidate metric before saturation less that amount.
+  * A Rate-0 node. Every live path adds the penalty of the whole node, and
+    then the least of these sums moves into the base.
+  * The parity correction of an SPC node. Every live path adds its parity
+    penalty (0 for even parity), and then the least sum moves into the base.
+
+- The least live path thus holds 0 after every update. The one exception is a
+  selection in which every live candidate metric is 1023 or more: rank 0 then
+  keeps its excess over 1023. Failing paths at a checkpoint or a CRC check is
+  no metric update and is not followed by normalisation.
+- The base never saturates. Every node input is at most 127 in magnitude, so a
+  path gains at most 127 per leaf, and the base never exceeds the full metric
+  of the least live path, at most 127 N = 65,024 at N = 512.
 
 Nodes
 ~~~~~
@@ -164,9 +181,8 @@ ascending leaf order, G being the polar transform of the node's size.
   bits with m_l. Candidate 2l + 1 flips bits r_t and r_0, with
   m_l + |alpha_(r_t)| + |alpha_(r_0)| when bit r_0 currently equals its hard
   decision and m_l + |alpha_(r_t)| - |alpha_(r_0)| when it does not. The
-  term |alpha_(r_t)| +- |alpha_(r_0)| is formed first and then added with
-  saturation. It is never negative, because r_0 is the least reliable
-  position. One selection per fork.
+  term |alpha_(r_t)| +- |alpha_(r_0)| is formed first and then added. It is
+  never negative, because r_0 is the least reliable position. One selection per fork.
 
 Selection
 ~~~~~~~~~

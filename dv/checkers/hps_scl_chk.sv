@@ -39,7 +39,8 @@ module hps_scl_chk
     input logic         [ListSize-1:0][  PmW-1:0] sel_metric,
     input logic         [ListSize-1:0]            failed,
     input logic         [ListSize-1:0][  PmW-1:0] metric,
-    input logic         [ PmBaseW-1:0]            base
+    input logic         [ PmBaseW-1:0]            base,
+    input logic                                   normalize
 );
 
   logic cmd_killed;
@@ -122,31 +123,46 @@ module hps_scl_chk
 
   // METRICS NEVER DECREASE
   // Each survivor's full metric after a selection is compared with its
-  // parent's before it. Between selections a live path's metric only grows,
-  // by a Rate-0 penalty or an SPC parity correction, and the base is fixed.
+  // parent's before it. Between selections a live path's full metric only
+  // grows, by a Rate-0 node or an SPC parity correction, whose normalisation
+  // moves the least live metric into the base.
   logic [ListSize-1:0][PmBaseW-1:0] full;
   logic [ListSize-1:0][PmBaseW-1:0] full_before;
   logic [ListSize-1:0][PathW-1:0] parent_before;
   logic [ListSize-1:0] live_before;
+  logic [PmW-1:0] least_before;
   logic selected;
+  logic normalized;
+  logic least_zero;
 
   always_comb begin
+    least_zero = 1'b0;
     for (int path = 0; path < ListSize; path++) begin
       logic [PmBaseW:0] sum;
       sum = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
       full[path] = sum[PmBaseW] ? '1 : sum[PmBaseW-1:0];
+      if (!failed[path] && metric[path] == '0) least_zero = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     selected <= rst_n && sel_valid;
+    normalized <= rst_n && normalize && !sel_valid && !start;
     full_before <= full;
     live_before <= sel_live;
+    least_before <= sel_metric[0];
     for (int rank = 0; rank < ListSize; rank++) parent_before[rank] <= sel_index[rank][CandW-1:1];
   end
 
   a_base_between :
-  assert property (@(posedge clk) disable iff (!rst_n) !sel_valid && !start |=> $stable(base));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sel_valid && !start && !normalize |=> $stable(base));
+
+  a_normalize_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) normalize |-> !sel_valid);
+
+  a_normalized_least :
+  assert property (@(posedge clk) disable iff (!rst_n) normalized && !(&failed) |-> least_zero);
 
   // A FAILED PATH IS NEVER SELECTED
   // Two cycles before the selection the failed flags already hold every
@@ -171,17 +187,10 @@ module hps_scl_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         selected && live_before[path] |-> full[path] >= full_before[parent_before[path]]);
 
-    a_metric_between :
+    a_full_between :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !sel_valid && !start && !failed[path] |=> metric[path] >= $past(
-        metric[path]
-    ));
-
-    a_penalty_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        step_penalty.valid && step_penalty.sink == SinkRate0 && !failed[path]
-        |=> metric[path] >= $past(
-        metric[path]
+        !sel_valid && !start && !failed[path] |=> full[path] >= $past(
+        full[path]
     ));
 
     a_parent_live :
@@ -189,8 +198,9 @@ module hps_scl_chk
         sel_valid && sel_live[path] |-> !failed_2[sel_index[path][CandW-1:1]]);
   end
 
+  // Rank 0 holds 0 unless every candidate reached the ceiling
   a_normalized :
   assert property (@(posedge clk) disable iff (!rst_n)
-      selected && live_before[0] |-> metric[0] == '0);
+      selected && live_before[0] && least_before != '1 |-> metric[0] == '0);
 
 endmodule

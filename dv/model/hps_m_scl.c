@@ -130,6 +130,11 @@ typedef struct {
   uint32_t base;
   int saturations;
   int cycles;
+  int selections;
+  int node_first;  /* first leaf of the node in progress */
+  int mark;        /* leaf from which the next selection is recorded, or -1 */
+  uint32_t prior;  /* base after the last selection */
+  hps_m_scl_split_t split;
 
   /* node in progress, per path */
   uint8_t word[LIST][NODE_MAX];   /* partial sums at the node's stage */
@@ -269,19 +274,46 @@ static int checked_crc_bit(const scl_t *d, int info_index) {
 
 /* SELECTION */
 
-static void offer(hps_m_cand_t *in, uint8_t *clipped, int c, int live, uint32_t metric) {
-  clipped[c] = (uint8_t)(live && metric > HPS_M_SCL_PM_MAX);
+/* A difference to the least live metric saturates at 1023 and is counted. */
+static uint16_t clip(scl_t *d, uint32_t difference) {
+  if (difference <= HPS_M_SCL_PM_MAX) return (uint16_t)difference;
+  d->saturations++;
+  return HPS_M_SCL_PM_MAX;
+}
+
+/* The sorter ranks the saturated metric; wide keeps the sum before saturation. */
+static void offer(hps_m_cand_t *in, uint32_t *wide, int c, int live, uint32_t metric) {
+  wide[c] = metric;
   in[c].live = (uint8_t)live;
   in[c].metric = (uint16_t)(metric > HPS_M_SCL_PM_MAX ? HPS_M_SCL_PM_MAX : metric);
   in[c].index = (uint8_t)c;
 }
 
+static void record_split(scl_t *d, const hps_m_cand_t *in, const uint32_t *wide,
+                         const hps_m_cand_t *out) {
+  hps_m_scl_split_t *split = &d->split;
+  split->selection = d->selections;
+  split->leaf = d->node_first;
+  split->base = d->base;
+  split->prior = d->prior;
+  split->least = out[0].live ? out[0].metric : 0;
+  for (int c = 0; c < HPS_M_SCL_CANDS; c++) {
+    split->live[c] = in[c].live;
+    split->wide[c] = (uint16_t)wide[c];
+  }
+  d->mark = -1;
+}
+
 /* Survivor r takes its parent's pointer rows, decided bits and node state,
-   and choice[r] receives the candidate's bit. Returns the live count. */
-static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint8_t *clipped,
+   and choice[r] receives the candidate's bit. The saturated metric of rank 0
+   moves into the base, and each survivor keeps its candidate metric before
+   saturation less that amount. Returns the live count. */
+static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint32_t *wide,
                         uint8_t *choice) {
   hps_m_cand_t out[LIST];
   hps_m_sort16(in, out);
+  if (d->mark >= 0 && d->node_first >= d->mark) record_split(d, in, wide, out);
+  d->selections++;
 
   uint8_t old_alpha_ptr[LIST][STAGES];
   uint8_t old_beta_ptr[LIST][STAGES];
@@ -296,6 +328,7 @@ static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint8_t *clipped
   memcpy(old_hard, d->hard, sizeof(old_hard));
   memcpy(old_order, d->order, sizeof(old_order));
 
+  uint16_t least = out[0].live ? out[0].metric : 0;
   int live = 0;
   for (int r = 0; r < LIST; r++) {
     choice[r] = 0;
@@ -311,44 +344,48 @@ static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint8_t *clipped
     memcpy(d->word[r], old_word[parent], NODE_MAX);
     memcpy(d->hard[r], old_hard[parent], NODE_MAX);
     memcpy(d->order[r], old_order[parent], NODE_MAX);
-    d->metric[r] = out[r].metric;
+    d->metric[r] = clip(d, wide[out[r].index] - least);
     d->failed[r] = 0;
-    if (clipped[out[r].index]) d->saturations++;
     live++;
   }
   if (live == 0) return 0;
 
-  /* normalisation */
-  uint16_t smallest = out[0].metric;
-  for (int r = 0; r < LIST; r++)
-    if (!d->failed[r]) d->metric[r] = (uint16_t)(d->metric[r] - smallest);
-  d->base += smallest;
+  d->base += least;
   if (d->base > HPS_M_SCL_FULL_MAX) d->base = HPS_M_SCL_FULL_MAX;
+  d->prior = d->base;
   return live;
 }
 
-static void add_penalty(scl_t *d, int path, uint32_t penalty) {
-  uint32_t sum = d->metric[path] + penalty;
-  if (sum > HPS_M_SCL_PM_MAX) {
-    sum = HPS_M_SCL_PM_MAX;
-    d->saturations++;
+/* After penalties without a selection, sum[l] holds each live path's metric
+   plus its penalty, unsaturated. The least live sum moves into the base. */
+static void normalise(scl_t *d, const uint32_t *sum) {
+  uint32_t least = 0;
+  int found = 0;
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    if (!found || sum[l] < least) least = sum[l];
+    found = 1;
   }
-  d->metric[path] = (uint16_t)sum;
+  for (int l = 0; l < LIST; l++)
+    if (!d->failed[l]) d->metric[l] = clip(d, sum[l] - least);
+  d->base += least;
+  if (d->base > HPS_M_SCL_FULL_MAX) d->base = HPS_M_SCL_FULL_MAX;
 }
 
 /* NODE KINDS */
 
 static void rate0(scl_t *d, int stage) {
   int size = 1 << stage;
+  uint32_t sum[LIST];
   for (int l = 0; l < LIST; l++) {
+    sum[l] = d->metric[l];
     if (d->failed[l]) continue;
     const int8_t *alpha = stage_alpha(d, l, stage);
-    uint32_t penalty = 0;
     for (int i = 0; i < size; i++)
-      if (alpha[i] < 0) penalty += (uint32_t)(-alpha[i]);
-    add_penalty(d, l, penalty);
+      if (alpha[i] < 0) sum[l] += (uint32_t)(-alpha[i]);
     memset(d->word[l], 0, (size_t)size);
   }
+  normalise(d, sum);
 }
 
 /* Single bits and REP nodes decide information bit j with one selection.
@@ -359,7 +396,7 @@ static int one_bit(scl_t *d, int stage, int info_index, const uint8_t *force,
   int crc_bit = checked_crc_bit(d, info_index);
 
   hps_m_cand_t in[HPS_M_SCL_CANDS];
-  uint8_t clipped[HPS_M_SCL_CANDS];
+  uint32_t wide[HPS_M_SCL_CANDS];
   for (int l = 0; l < LIST; l++) {
     int want = -1;
     if (force)
@@ -367,12 +404,12 @@ static int one_bit(scl_t *d, int stage, int info_index, const uint8_t *force,
     else if (crc_bit >= 0 && !d->failed[l])
       want = crc_value(d, l, crc_bit);
     for (int b = 0; b < 2; b++)
-      offer(in, clipped, 2 * l + b, !d->failed[l] && (want < 0 || want == b),
+      offer(in, wide, 2 * l + b, !d->failed[l] && (want < 0 || want == b),
             d->metric[l] + cost[l][b]);
   }
 
   uint8_t choice[LIST];
-  int live = select_paths(d, in, clipped, choice);
+  int live = select_paths(d, in, wide, choice);
   for (int r = 0; r < LIST; r++) {
     if (d->failed[r]) continue;
     put_bit(d->bits[r], crc_index, choice[r]);
@@ -426,7 +463,7 @@ static void prepare(scl_t *d, int stage) {
 /* flip_zero selects the SPC fork, which also flips position r_0 */
 static int fork_step(scl_t *d, int stage, int t, int flip_zero) {
   hps_m_cand_t in[HPS_M_SCL_CANDS];
-  uint8_t clipped[HPS_M_SCL_CANDS];
+  uint32_t wide[HPS_M_SCL_CANDS];
   for (int l = 0; l < LIST; l++) {
     uint32_t penalty = 0;
     if (!d->failed[l]) {
@@ -441,12 +478,12 @@ static int fork_step(scl_t *d, int stage, int t, int flip_zero) {
           penalty -= (uint32_t)magnitude_of(alpha[zero]);
       }
     }
-    offer(in, clipped, 2 * l, !d->failed[l], d->metric[l]);
-    offer(in, clipped, 2 * l + 1, !d->failed[l], d->metric[l] + penalty);
+    offer(in, wide, 2 * l, !d->failed[l], d->metric[l]);
+    offer(in, wide, 2 * l + 1, !d->failed[l], d->metric[l] + penalty);
   }
 
   uint8_t choice[LIST];
-  int live = select_paths(d, in, clipped, choice);
+  int live = select_paths(d, in, wide, choice);
   for (int r = 0; r < LIST; r++) {
     if (d->failed[r] || !choice[r]) continue;
     d->word[r][d->order[r][t]] ^= 1u;
@@ -468,15 +505,18 @@ static int spc(scl_t *d, int stage) {
   int size = 1 << stage;
   int forks = (size < HPS_M_SPC_FORKS + 1 ? size : HPS_M_SPC_FORKS + 1) - 1;
   prepare(d, stage);
+  uint32_t sum[LIST];
   for (int l = 0; l < LIST; l++) {
+    sum[l] = d->metric[l];
     if (d->failed[l]) continue;
     int parity = 0;
     for (int i = 0; i < size; i++) parity ^= d->hard[l][i];
     if (!parity) continue;
     int zero = d->order[l][0];
     d->word[l][zero] ^= 1u;
-    add_penalty(d, l, (uint32_t)magnitude_of(stage_alpha(d, l, stage)[zero]));
+    sum[l] += (uint32_t)magnitude_of(stage_alpha(d, l, stage)[zero]);
   }
+  normalise(d, sum);
   int live = 1;
   for (int t = 1; t <= forks && live; t++) live = fork_step(d, stage, t, 1);
   return live;
@@ -492,7 +532,7 @@ static int forced(scl_t *d, int stage, int info_index, int frozen_first, const u
   polar_transform(target, size);
 
   hps_m_cand_t in[HPS_M_SCL_CANDS];
-  uint8_t clipped[HPS_M_SCL_CANDS];
+  uint32_t wide[HPS_M_SCL_CANDS];
   for (int l = 0; l < LIST; l++) {
     uint32_t penalty = 0;
     if (!d->failed[l]) {
@@ -500,11 +540,11 @@ static int forced(scl_t *d, int stage, int info_index, int frozen_first, const u
       for (int i = 0; i < size; i++)
         if (target[i] != (alpha[i] < 0)) penalty += (uint32_t)magnitude_of(alpha[i]);
     }
-    offer(in, clipped, 2 * l, !d->failed[l], d->metric[l] + penalty);
-    offer(in, clipped, 2 * l + 1, 0, 0);
+    offer(in, wide, 2 * l, !d->failed[l], d->metric[l] + penalty);
+    offer(in, wide, 2 * l + 1, 0, 0);
   }
   uint8_t choice[LIST];
-  int live = select_paths(d, in, clipped, choice);
+  int live = select_paths(d, in, wide, choice);
   for (int r = 0; r < LIST; r++)
     if (!d->failed[r]) memcpy(d->word[r], target, (size_t)size);
   return live;
@@ -640,6 +680,12 @@ static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A,
   d->base = 0;
   d->saturations = 0;
   d->cycles = 0;
+  d->selections = 0;
+  d->node_first = 0;
+  d->mark = -1;
+  d->prior = 0;
+  memset(&d->split, 0, sizeof(d->split));
+  d->split.selection = -1;
   return 0;
 }
 
@@ -676,6 +722,7 @@ static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uin
 
     for (int l = 0; l < LIST; l++)
       if (!d->failed[l]) descend(d, l, stage, first);
+    d->node_first = first;
 
     int live = 1;
     int frozen_first = node->type == HPS_M_NODE_SPC;
@@ -722,6 +769,7 @@ static void report(const scl_t *d, int leaves, hps_m_scl_result_t *out) {
   out->leaves = leaves;
   out->saturations = d->saturations;
   out->cycles = d->cycles;
+  out->split = d->split;
   int live = 0;
   for (int l = 0; l < LIST; l++) {
     hps_m_scl_path_t *path = &out->path[l];
@@ -735,10 +783,11 @@ static void report(const scl_t *d, int leaves, hps_m_scl_result_t *out) {
   out->terminated = live == 0;
 }
 
-int hps_m_scl_decode_nodes(const int8_t *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
-                           const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out) {
+static int decode_marked(const int8_t *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
+                         const hps_m_scl_stop_t *stop, int mark, hps_m_scl_result_t *out) {
   scl_t *d = &scl_state;
   if (setup(d, llr, cons, A, node_set) != 0) return -1;
+  d->mark = mark;
   int leaves;
   run(d, stop, NULL, NULL, &leaves);
   report(d, leaves, out);
@@ -746,6 +795,16 @@ int hps_m_scl_decode_nodes(const int8_t *llr, const hps_m_cons_t *cons, int A, u
   int live = 0;
   for (int l = 0; l < LIST; l++) live += !out->path[l].failed;
   return live;
+}
+
+int hps_m_scl_decode_nodes(const int8_t *llr, const hps_m_cons_t *cons, int A, unsigned node_set,
+                           const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out) {
+  return decode_marked(llr, cons, A, node_set, stop, -1, out);
+}
+
+int hps_m_scl_decode_split(const int8_t *llr, const hps_m_cons_t *cons, int A,
+                           const hps_m_scl_stop_t *stop, int leaf, hps_m_scl_result_t *out) {
+  return decode_marked(llr, cons, A, HPS_M_NODES_FAST, stop, leaf, out);
 }
 
 int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,

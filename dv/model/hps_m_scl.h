@@ -68,6 +68,20 @@ extern const uint8_t hps_m_stop_sixteenths[HPS_M_STOP_POINTS];
 extern const uint16_t
     hps_m_stop_reset[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS];
 
+/* SPLIT RECORD
+   Candidates of the first selection at or after a given leaf: metrics before
+   saturation above the base, the base before that selection and after the
+   one before it, and rank 0's saturated metric */
+typedef struct {
+  int selection;  /* number of the selection in the decode, or -1 */
+  int leaf;       /* first leaf of its node */
+  uint32_t base;
+  uint32_t prior;
+  uint16_t least;
+  uint8_t live[HPS_M_SCL_CANDS];
+  uint16_t wide[HPS_M_SCL_CANDS];
+} hps_m_scl_split_t;
+
 /* RESULT */
 typedef struct {
   uint8_t failed;
@@ -80,8 +94,9 @@ typedef struct {
   hps_m_scl_path_t path[HPS_M_SCL_LIST];
   int leaves;       /* N, or where an early end stopped the decode */
   int terminated;   /* every path failed */
-  int saturations;  /* path metrics clipped at 1023 */
+  int saturations;  /* differences clipped at 1023 */
   int cycles;       /* decode cycle count of the core */
+  hps_m_scl_split_t split;
 } hps_m_scl_result_t;
 
 int hps_m_scl_classify(const hps_m_cons_t *cons, unsigned node_set, hps_m_node_t *nodes);
@@ -97,6 +112,8 @@ int hps_m_scl_decode_nodes(const int8_t *llr, const hps_m_cons_t *cons, int A, u
                            const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out);
 int hps_m_scl_decode_stop(const int8_t *llr, const hps_m_cons_t *cons, int A,
                           const hps_m_scl_stop_t *stop, hps_m_scl_result_t *out);
+int hps_m_scl_decode_split(const int8_t *llr, const hps_m_cons_t *cons, int A,
+                           const hps_m_scl_stop_t *stop, int leaf, hps_m_scl_result_t *out);
 int hps_m_scl_trace(const int8_t *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,
                     uint16_t *trace, hps_m_scl_result_t *out);
 int hps_m_scl_best(const hps_m_scl_result_t *result, uint16_t rnti);

@@ -33,7 +33,8 @@ bind hps_scl hps_scl_chk u_hps_scl_chk (
     .sel_metric   (sel_metric),
     .failed       (failed),
     .metric       (metric),
-    .base         (base)
+    .base         (base),
+    .normalize    (u_path.normalize)
 );
 
 bind hps_sort hps_sort_chk u_hps_sort_chk (

@@ -16,6 +16,7 @@ module hps_scl_path
     // NODE INPUTS, of which the sinks read only the fields they need
     /* verilator lint_off UNUSEDSIGNAL */
     input  step_t                                  step_output,
+    input  step_t                                  step_sum,
     input  step_t                                  step_penalty,
     input  node_t                                  node,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,7 +35,10 @@ module hps_scl_path
     input  logic                                   sel_valid,
     input  logic      [ListSize-1:0]               sel_live,
     input  logic      [ListSize-1:0][   CandW-1:0] sel_index,
+    // Survivors take their metrics from the candidate sums, so only rank 0 is read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [ListSize-1:0][     PmW-1:0] sel_metric,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                   split_done,
     output logic                                   fork_busy,
     // STATE
@@ -51,6 +55,8 @@ module hps_scl_path
   localparam logic [PmW-1:0] PmMax = '1;
   localparam logic [PmBaseW-1:0] BaseMax = '1;
   localparam int unsigned SortLatency = 3;
+  localparam int unsigned SumW = PmBaseW;  // a Rate-0 node's sums, up to 33,535
+  localparam int unsigned CandSumW = PenaltyW + 1;  // candidate metric before saturation
 
   function automatic ptr_row_t own_row(input logic [PathW-1:0] path);
     ptr_row_t row;
@@ -63,6 +69,10 @@ module hps_scl_path
     logic [PmW+PenaltyW-1:0] sum;
     sum = (PmW + PenaltyW)'(value) + (PmW + PenaltyW)'(penalty);
     return (sum > (PmW + PenaltyW)'(PmMax)) ? PmMax : sum[PmW-1:0];
+  endfunction
+
+  function automatic logic [PmW-1:0] clip(input logic [SumW-1:0] value);
+    return (value > SumW'(PmMax)) ? PmMax : value[PmW-1:0];
   endfunction
 
   function automatic logic [LaneNum-1:0] polar_transform(input logic [LaneNum-1:0] beta);
@@ -304,28 +314,165 @@ module hps_scl_path
   assign sel_fork   = fork_pipe[SortLatency-1];
   assign split_done = sel_valid && !sel_fork;
 
+  // CANDIDATE METRICS BEFORE SATURATION
+  // The sorter ranks the saturated metrics. A survivor keeps its metric before
+  // saturation, so that only its difference to rank 0 saturates.
+  logic [CandNum-1:0][CandSumW-1:0] cand_sum;
+
+  always_ff @(posedge clk) begin
+    if (cand_valid) begin
+      for (int cand = 0; cand < CandNum; cand++) begin
+        cand_sum[cand] <= CandSumW'(metric[cand>>1]) + CandSumW'(cand_penalty[cand]);
+      end
+    end
+  end
+
   // SELECTION
   logic [ListSize-1:0][PathW-1:0] parent;
   logic [ListSize-1:0] choice;
+  logic [ListSize-1:0][PmW-1:0] survivor_metric;
   logic [PmW-1:0] metric_min;
   logic [PmBaseW:0] base_sum;
 
   always_comb begin
-    for (int rank = 0; rank < ListSize; rank++) begin
-      parent[rank] = sel_index[rank][CandW-1:1];
-      choice[rank] = sel_index[rank][0];
-    end
     metric_min = sel_live[0] ? sel_metric[0] : '0;
     base_sum   = {1'b0, base} + (PmBaseW + 1)'(metric_min);
+    for (int rank = 0; rank < ListSize; rank++) begin
+      logic [CandSumW-1:0] difference;
+      parent[rank] = sel_index[rank][CandW-1:1];
+      choice[rank] = sel_index[rank][0];
+      difference = cand_sum[sel_index[rank]] - CandSumW'(metric_min);
+      survivor_metric[rank] = clip(SumW'(difference));
+    end
+  end
+
+  // PARITY PENALTY OF AN SPC NODE
+  // The least magnitude of the node's inputs is found here as well as in the
+  // order units, two cycles earlier, so that the penalty can be normalised by
+  // the time the forks begin.
+  localparam int unsigned ParityGroups = 4;
+  localparam int unsigned ParityLanes = LaneNum / ParityGroups;
+
+  logic [ListSize-1:0][ParityGroups-1:0][MagW-1:0] parity_least;
+  logic [ListSize-1:0] parity_odd;
+  logic [ListSize-1:0][MagW-1:0] parity_penalty;
+
+  always_ff @(posedge clk) begin
+    if (fork_start) begin
+      for (int path = 0; path < ListSize; path++) begin
+        logic odd;
+        odd = 1'b0;
+        for (int group = 0; group < ParityGroups; group++) begin
+          logic [MagW-1:0] least;
+          least = '1;
+          for (int member = 0; member < ParityLanes; member++) begin
+            int lane;
+            logic [LlrW-1:0] value;
+            logic [MagW-1:0] size;
+            lane = group * ParityLanes + member;
+            value = alpha[path][lane];
+            size = value[LlrW-1] ? MagW'(-value) : value[MagW-1:0];
+            if (step_output.stage >= StageW'(LaneLog2) || lane < (1 << step_output.stage)) begin
+              odd = odd ^ value[LlrW-1];
+              if (size < least) least = size;
+            end
+          end
+          parity_least[path][group] <= least;
+        end
+        parity_odd[path] <= odd;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int path = 0; path < ListSize; path++) begin
+      logic [MagW-1:0] least;
+      least = parity_least[path][0];
+      for (int group = 1; group < ParityGroups; group++) begin
+        if (parity_least[path][group] < least) least = parity_least[path][group];
+      end
+      parity_penalty[path] <= parity_odd[path] ? least : '0;
+    end
+  end
+
+  // NORMALISATION
+  // The rows of a Rate-0 node add up in norm_sum from the metrics at its first
+  // row, and an SPC node adds its parity penalty two cycles before its first
+  // fork, both without saturation. With the last addition every pair of sums
+  // is ordered, and in the next cycle the least live sum moves into the base
+  // and each live path keeps its difference, saturated at 1023. A min over
+  // the eight sums followed by the subtraction does not fit one cycle.
+  localparam int unsigned OrderW = SumW + 2;
+
+  logic rate0_row;
+  logic rate0_first;
+  logic rate0_last;
+  logic parity_add;
+  logic [ListSize-1:0][SumW-1:0] norm_from;
+  logic [ListSize-1:0][PenaltyW-1:0] norm_add;
+  logic [ListSize-1:0][SumW-1:0] norm_next;
+  logic [ListSize-1:0][ListSize-1:0] norm_before_next;  // [i][j], i < j: sum i <= sum j
+  logic [ListSize-1:0][SumW-1:0] norm_sum;
+  logic [ListSize-1:0][ListSize-1:0] norm_before;
+  logic normalize;
+  logic [ListSize-1:0] norm_least;
+  logic [SumW-1:0] least_sum;
+  logic [ListSize-1:0][PmW-1:0] norm_metric;
+  logic [PmBaseW:0] norm_base;
+
+  assign rate0_row = step_sum.valid && step_sum.sink == SinkRate0;
+  assign rate0_first = step_sum.row == '0;
+  assign rate0_last = step_sum.row == stage_rows(step_sum.stage) - RowW'(1);
+  assign parity_add = fork_spc && fork_state == ForkSort && fork_timer == 2'd1;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      norm_from[path] = (parity_add || rate0_first) ? SumW'(metric[path]) : norm_sum[path];
+      norm_add[path]  = parity_add ? PenaltyW'(parity_penalty[path]) : zero_sum[path];
+      norm_next[path] = norm_from[path] + SumW'(norm_add[path]);
+    end
+    norm_before_next = '0;
+    for (int first = 0; first < ListSize; first++) begin
+      for (int second = first + 1; second < ListSize; second++) begin
+        logic [OrderW-1:0] difference;
+        difference = OrderW'(norm_from[second]) + OrderW'(norm_add[second])
+                     - OrderW'(norm_from[first]) - OrderW'(norm_add[first]);
+        norm_before_next[first][second] = !difference[OrderW-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rate0_row || parity_add) begin
+      norm_sum    <= norm_next;
+      norm_before <= norm_before_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || start) normalize <= 1'b0;
+    else normalize <= parity_add || (rate0_row && rate0_last);
+  end
+
+  always_comb begin
+    least_sum = '0;
+    for (int path = 0; path < ListSize; path++) begin
+      norm_least[path] = !failed[path];
+      for (int other = 0; other < ListSize; other++) begin
+        if (other < path && !failed[other] && norm_before[other][path]) norm_least[path] = 1'b0;
+        if (other > path && !failed[other] && !norm_before[path][other]) norm_least[path] = 1'b0;
+      end
+      if (norm_least[path]) least_sum = least_sum | norm_sum[path];
+    end
+    for (int path = 0; path < ListSize; path++) begin
+      norm_metric[path] = clip(norm_sum[path] - least_sum);
+    end
+    norm_base = {1'b0, base} + (PmBaseW + 1)'(least_sum);
   end
 
   // CONTROL STATE
-  logic rate0_penalty;
-  logic fork_load;
   logic fork_check;
 
-  assign rate0_penalty = step_penalty.valid && step_penalty.sink == SinkRate0;
-  assign fork_load = fork_state == ForkLoad;
   assign fork_check = fork_state == ForkCheck;
 
   always_ff @(posedge clk) begin
@@ -348,26 +495,20 @@ module hps_scl_path
     end else if (sel_valid) begin
       for (int rank = 0; rank < ListSize; rank++) begin
         failed[rank]  <= !sel_live[rank];
-        metric[rank]  <= sel_metric[rank] - metric_min;
+        metric[rank]  <= survivor_metric[rank];
         llr_ptr[rank] <= llr_ptr[parent[rank]];
         ps_ptr[rank]  <= ps_ptr[parent[rank]];
       end
       base <= base_sum[PmBaseW] ? BaseMax : base_sum[PmBaseW-1:0];
     end else begin
       for (int path = 0; path < ListSize; path++) begin
-        logic parity_odd;
         if (llr_own_valid) llr_ptr[path][llr_own_stage] <= PathW'(path);
         if (ps_own_valid) ps_ptr[path][ps_own_stage] <= PathW'(path);
-        if (rate0_penalty && !failed[path]) begin
-          metric[path] <= add_saturate(metric[path], zero_sum[path]);
-        end
-        parity_odd = fork_spc && order_parity[path];
-        if (fork_load && parity_odd && !failed[path]) begin
-          metric[path] <= add_saturate(metric[path], PenaltyW'(order_magnitude[path][0]));
-        end
+        if (normalize && !failed[path]) metric[path] <= norm_metric[path];
         if (stop_fail[path]) failed[path] <= 1'b1;
         if (fork_check && check_fail[path]) failed[path] <= 1'b1;
       end
+      if (normalize) base <= norm_base[PmBaseW] ? BaseMax : norm_base[PmBaseW-1:0];
     end
   end
 
@@ -393,7 +534,7 @@ module hps_scl_path
           node_bits[rank] <= {LaneNum{choice[rank]}};
         end
       end
-    end else if (fork_load) begin
+    end else if (fork_state == ForkLoad) begin
       for (int path = 0; path < ListSize; path++) begin
         logic odd;
         odd = fork_spc && order_parity[path];

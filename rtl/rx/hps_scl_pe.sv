@@ -8,7 +8,6 @@ module hps_scl_pe
     /* verilator lint_off UNUSEDSIGNAL */
     input  step_t                   step_compute,
     input  step_t                   step_output,
-    input  step_t                   step_sum,
     /* verilator lint_on UNUSEDSIGNAL */
     input  llr_row_t                operand_a,
     input  llr_row_t                operand_b,
@@ -91,18 +90,24 @@ module hps_scl_pe
   // ROW SUMS
   // zero_sum is the sum of -alpha over alpha < 0, the Rate-0 penalty and the
   // all-zero REP candidate. one_sum is the sum of alpha over alpha > 0. Both
-  // take two cycles, groups of four lanes first.
+  // are registered one cycle after the result, so that a Rate-0 node's
+  // metrics can be normalised before the next node reads them. The negative
+  // lanes are summed signed and negated once.
   localparam int unsigned GroupLanes = LaneNum / GroupNum;
+  localparam int unsigned SignedW = PenaltyW + 1;
 
-  logic [GroupNum-1:0][GroupW-1:0] zero_group;
-  logic [GroupNum-1:0][GroupW-1:0] one_group;
-  logic [GroupNum-1:0][GroupW-1:0] zero_group_q;
-  logic [GroupNum-1:0][GroupW-1:0] one_group_q;
+  logic [GroupNum-1:0][GroupW:0] negative_group;
+  logic [GroupNum-1:0][GroupW-1:0] positive_group;
+  logic [PenaltyW-1:0] zero_total;
+  logic [PenaltyW-1:0] one_total;
 
   always_comb begin
+    logic [SignedW-1:0] negative_total;
+    negative_total = '0;
+    one_total = '0;
     for (int group = 0; group < GroupNum; group++) begin
-      zero_group[group] = '0;
-      one_group[group]  = '0;
+      negative_group[group] = '0;
+      positive_group[group] = '0;
       for (int member = 0; member < GroupLanes; member++) begin
         int lane;
         logic [LlrW-1:0] value;
@@ -111,36 +116,21 @@ module hps_scl_pe
         value = result_q[lane];
         in_node = step_output.stage >= StageW'(LaneLog2) || lane < (1 << step_output.stage);
         if (in_node && value[LlrW-1]) begin
-          zero_group[group] = zero_group[group] + GroupW'(MagW'(-value));
+          negative_group[group] = negative_group[group] + {{(GroupW + 1 - LlrW) {1'b1}}, value};
         end
         if (in_node && !value[LlrW-1]) begin
-          one_group[group] = one_group[group] + GroupW'(value[MagW-1:0]);
+          positive_group[group] = positive_group[group] + GroupW'(value[MagW-1:0]);
         end
       end
+      negative_total = negative_total + {{(SignedW - GroupW - 1) {negative_group[group][GroupW]}},
+                                         negative_group[group]};
+      one_total = one_total + PenaltyW'(positive_group[group]);
     end
+    zero_total = PenaltyW'(-negative_total);
   end
 
   always_ff @(posedge clk) begin
     if (step_output.valid && (step_output.sink == SinkRate0 || step_output.sink == SinkRep)) begin
-      zero_group_q <= zero_group;
-      one_group_q  <= one_group;
-    end
-  end
-
-  logic [PenaltyW-1:0] zero_total;
-  logic [PenaltyW-1:0] one_total;
-
-  always_comb begin
-    zero_total = '0;
-    one_total  = '0;
-    for (int group = 0; group < GroupNum; group++) begin
-      zero_total = zero_total + PenaltyW'(zero_group_q[group]);
-      one_total  = one_total + PenaltyW'(one_group_q[group]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_sum.valid && (step_sum.sink == SinkRate0 || step_sum.sink == SinkRep)) begin
       zero_sum_q <= zero_total;
       one_sum_q  <= one_total;
     end
