@@ -49,3 +49,16 @@ bind hps_sort hps_sort_chk u_hps_sort_chk (
     .out_index (out_index),
     .out_metric(out_metric)
 );
+
+bind hps_scl_path hps_scl_trace u_trace (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .cand_valid(cand_valid),
+    .cand_live (cand_live),
+    .sel_valid (sel_valid),
+    .sel_live  (sel_live),
+    .sel_index (sel_index),
+    .metric    (metric),
+    .base      (base)
+);

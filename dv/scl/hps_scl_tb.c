@@ -35,6 +35,7 @@ typedef struct {
   int8_t llr[HPS_M_N_MAX];
   uint8_t c[HPS_M_K_MAX];
   hps_m_scl_stop_t stop;
+  int mark;  /* leaf from which the model records a split */
   hps_m_scl_result_t ref;
   int node_count;
   hps_m_node_t node[HPS_M_N_MAX];
@@ -225,7 +226,7 @@ static int finish_case(tb_case_t *t) {
       if (pattern[q] >= t->A && pattern[q] < t->A + HPS_M_CRC_UNMASKED) t->node_crc[k] = 1;
     j += count;
   }
-  if (hps_m_scl_decode_stop(t->llr, &t->cons, t->A, &t->stop, &t->ref) < 0) return -1;
+  if (hps_m_scl_decode_split(t->llr, &t->cons, t->A, &t->stop, t->mark, &t->ref) < 0) return -1;
   t->valid = 1;
   return t->cons.n;
 }
@@ -258,12 +259,101 @@ int tb_case_free(int id, int A, int n, int upper, int kind, int noise_milli) {
   return finish_case(t);
 }
 
+/* PENALTIES PAST THE METRIC RANGE
+   style 0: AL 16 repetition at low SNR, so that the frozen leaves ahead of the
+   first information bit add up on the one live path.
+   style 1: the same run from a directed pattern. The first 64 channel LLRs
+   are -127 and the others large and positive, so every f below the root
+   keeps the first 64 positions negative.
+   style 2: N = 512 with information leaves 120 to 127, a frozen run from
+   leaf 128 to 511 - (K - 8) and information to the end. Stage 8 takes -90
+   to -110 at positions 128 to 255, so the Rate-0 node at leaf 128 reads
+   about -100 on every lane for every path, and small values elsewhere in the lower
+   half, so the forks at leaf 120 keep several paths. Channel LLRs 256 to 383
+   are large and positive, 384 to 511 are 127. Stage 8 stays above -127 so
+   that g does not clip, which would give every path the same full metric.
+   The model records the first split at or after leaf 0, or 256 for style 2.
+   Returns n, or -1 when the draw has no code. */
+int tb_case_split(int id, int A, int style, int noise_milli) {
+  tb_case_t *t = case_of(id);
+  memset(t, 0, sizeof(*t));
+  t->A = A;
+  t->K = A + HPS_M_CRC_LEN;
+  if (style == 2) {
+    int N = HPS_M_N_MAX;
+    memset(&t->cons, 0, sizeof(t->cons));
+    t->cons.n = HPS_M_N_MAX_LOG;
+    t->cons.N = N;
+    t->cons.K = t->K;
+    t->cons.E = N;
+    t->cons.mode = HPS_M_MODE_SHORT;
+    for (int i = 120; i < 128; i++) t->cons.info[i] = 1;
+    for (int i = N - (t->K - 8); i < N; i++) t->cons.info[i] = 1;
+    for (int i = 0, j = 0; i < N; i++)
+      if (t->cons.info[i]) t->cons.info_pos[j++] = (uint16_t)i;
+    t->E = N;
+    for (int i = 0; i < N / 4; i++) t->llr[i] = (int8_t)(rng_below(41) - 20);
+    for (int i = N / 4; i < N / 2; i++) t->llr[i] = (int8_t)(-90 - rng_below(21));
+    for (int i = N / 2; i < 3 * N / 4; i++) t->llr[i] = (int8_t)(21 + rng_below(20));
+    for (int i = 3 * N / 4; i < N; i++) t->llr[i] = (int8_t)(20 + rng_below(41));
+    t->mark = 256;
+  } else {
+    t->E = HPS_M_LLRS_PER_CCE * 16;
+    if (hps_m_cons(t->K, t->E, &t->cons) != 0 || t->cons.n != HPS_M_N_MAX_LOG) return -1;
+    if (style == 0) {
+      codeword_llr(t, 20.0, noise_milli / 1000.0);
+    } else {
+      for (int i = 0; i < t->cons.N; i++)
+        t->llr[i] = (int8_t)(i < 64 ? -HPS_M_LLR_MAX : 60 + rng_below(68));
+    }
+    t->mark = 0;
+  }
+  default_stop(t);
+  return finish_case(t);
+}
+
+/* A split is usable when the run ahead of it moved more than 1023 into the
+   base and some parent keeps both children, each within 1023 of rank 0 and
+   with different metrics. */
+int tb_split_usable(int id) {
+  const hps_m_scl_split_t *split = &case_of(id)->ref.split;
+  hps_m_cand_t in[HPS_M_SCL_CANDS];
+  hps_m_cand_t out[HPS_M_SCL_LIST];
+  uint8_t survives[HPS_M_SCL_CANDS] = {0};
+  if (split->selection < 0 || split->base - split->prior <= HPS_M_SCL_PM_MAX) return 0;
+  for (int c = 0; c < HPS_M_SCL_CANDS; c++) {
+    in[c].live = split->live[c];
+    in[c].metric = split->wide[c] > HPS_M_SCL_PM_MAX ? HPS_M_SCL_PM_MAX : split->wide[c];
+    in[c].index = (uint8_t)c;
+  }
+  hps_m_sort16(in, out);
+  for (int r = 0; r < HPS_M_SCL_LIST; r++)
+    if (out[r].live) survives[out[r].index] = 1;
+  for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+    int keep = 2 * l, flip = 2 * l + 1;
+    if (!survives[keep] || !survives[flip]) continue;
+    if (split->wide[keep] == split->wide[flip]) continue;
+    if (split->wide[keep] - split->least >= HPS_M_SCL_PM_MAX) continue;
+    if (split->wide[flip] - split->least >= HPS_M_SCL_PM_MAX) continue;
+    return 1;
+  }
+  return 0;
+}
+
+int tb_split_selection(int id) { return case_of(id)->ref.split.selection; }
+int tb_split_leaf(int id) { return case_of(id)->ref.split.leaf; }
+int tb_split_base(int id) { return (int)case_of(id)->ref.split.base; }
+int tb_split_prior(int id) { return (int)case_of(id)->ref.split.prior; }
+int tb_split_least(int id) { return case_of(id)->ref.split.least; }
+int tb_split_live(int id, int c) { return case_of(id)->ref.split.live[c]; }
+int tb_split_wide(int id, int c) { return case_of(id)->ref.split.wide[c]; }
+
 /* Sets a checkpoint and decodes the case again */
 int tb_case_stop(int id, int point, int index, int threshold) {
   tb_case_t *t = case_of(id);
   t->stop.after[point] = (uint16_t)index;
   t->stop.threshold[point] = (uint16_t)threshold;
-  return hps_m_scl_decode_stop(t->llr, &t->cons, t->A, &t->stop, &t->ref);
+  return hps_m_scl_decode_split(t->llr, &t->cons, t->A, &t->stop, t->mark, &t->ref);
 }
 
 int tb_case_stop_index(int id, int point) { return case_of(id)->stop.after[point]; }

@@ -20,5 +20,7 @@ rtl/rx/hps_scl_result.sv
 rtl/rx/hps_scl.sv
 dv/checkers/hps_sort_chk.sv
 dv/checkers/hps_scl_chk.sv
+dv/scl/hps_scl_trace_pkg.sv
+dv/scl/hps_scl_trace.sv
 dv/scl/hps_scl_binds.sv
 dv/scl/hps_scl_tb.sv

@@ -1,6 +1,7 @@
 // Decoder core testbench, checked path by path against the C list decoder model.
 module hps_scl_tb;
   import hps_pkg::*;
+  import hps_scl_trace_pkg::*;
 
   // MODEL
   import "DPI-C" function void tb_seed(input int seed);
@@ -18,6 +19,26 @@ module hps_scl_tb;
     input int upper,
     input int kind,
     input int noise_milli
+  );
+  import "DPI-C" function int tb_case_split(
+    input int id,
+    input int a,
+    input int style,
+    input int noise_milli
+  );
+  import "DPI-C" function int tb_split_usable(input int id);
+  import "DPI-C" function int tb_split_selection(input int id);
+  import "DPI-C" function int tb_split_leaf(input int id);
+  import "DPI-C" function int tb_split_base(input int id);
+  import "DPI-C" function int tb_split_prior(input int id);
+  import "DPI-C" function int tb_split_least(input int id);
+  import "DPI-C" function int tb_split_live(
+    input int id,
+    input int cand
+  );
+  import "DPI-C" function int tb_split_wide(
+    input int id,
+    input int cand
   );
   import "DPI-C" function int tb_case_stop(
     input int id,
@@ -186,6 +207,7 @@ module hps_scl_tb;
   int cover_stop_kept = 0;  // stopped decodes with live paths
   int cover_flush[NodeKinds];
   int cover_n512 = 0;  // standard decodes at N = 512, held to the cycle bound
+  int cover_split[3];  // splits checked after a penalty past 1,023, by style
   int worst_cycles[AlNum];
   int worst_a[AlNum];
 
@@ -798,6 +820,99 @@ module hps_scl_tb;
     wait_results();
   endtask
 
+  // PENALTIES PAST THE METRIC RANGE
+  // The model's split record names the selection after the long frozen run.
+  // Its base must have grown by more than 1,023 since the selection before,
+  // and for every parent whose two children both survive within 1,023 of rank
+  // 0, the children's metrics must differ by the model's flip penalty. The
+  // trace of the selection also holds the base before it.
+  task automatic check_split(input int id, input int style);
+    int k = tb_split_selection(id);
+    int checked = 0;
+    int mismatches = 0;
+    split_t got;
+    if (k < 0 || k >= splits.size()) begin
+      fail($sformatf("split %0d: selection %0d not in the trace of %0d", id, k, splits.size()));
+      return;
+    end
+    got = splits[k];
+    if (tb_split_base(id) - tb_split_prior(id) <= 1023) begin
+      fail($sformatf("split %0d: run adds only %0d", id, tb_split_base(id) - tb_split_prior(id)));
+    end
+    if (int'(got.base_before) != tb_split_base(id)) begin
+      $display("  base before the split %0d, model %0d", got.base_before, tb_split_base(id));
+      mismatches++;
+    end
+    for (int cand = 0; cand < CandNum; cand++) begin
+      if (got.offered[cand] != 1'(tb_split_live(id, cand))) begin
+        $display("  candidate %0d offered %0d, model %0d", cand, got.offered[cand],
+                 tb_split_live(id, cand));
+        mismatches++;
+      end
+    end
+    for (int parent = 0; parent < ListSize; parent++) begin
+      int keep = -1;
+      int flip = -1;
+      int least = tb_split_least(id);
+      int keep_wide = tb_split_wide(id, 2 * parent);
+      int flip_wide = tb_split_wide(id, 2 * parent + 1);
+      for (int rank = 0; rank < ListSize; rank++) begin
+        if (got.live[rank] && int'(got.index[rank]) == 2 * parent) keep = rank;
+        if (got.live[rank] && int'(got.index[rank]) == 2 * parent + 1) flip = rank;
+      end
+      if (keep < 0 || flip < 0 || keep_wide == flip_wide) continue;
+      if (keep_wide - least >= 1023 || flip_wide - least >= 1023) continue;
+      checked++;
+      if (int'(got.metric[flip]) - int'(got.metric[keep]) != flip_wide - keep_wide) begin
+        $display("  parent %0d: children %0d and %0d, flip penalty %0d by the model", parent,
+                 got.metric[keep], got.metric[flip], flip_wide - keep_wide);
+        mismatches++;
+      end
+    end
+    if (checked == 0) mismatches++;
+    if (mismatches != 0) begin
+      fail($sformatf("split %0d (style %0d, selection %0d at leaf %0d, %0d pairs) differs: %s", id,
+                     style, k, tb_split_leaf(id), checked, describe(id)));
+    end else begin
+      cover_split[style]++;
+    end
+  endtask
+
+  // Style 0 draws AL 16 repetition at low SNR, style 1 a directed LLR pattern
+  // with the same long frozen run, style 2 a Rate-0 node of 128 leaves between
+  // two forks. Draws whose run stays within the range are skipped.
+  task automatic test_metric(input int rounds);
+    ready_mode = 0;
+    for (int style = 0; style < 3; style++) begin
+      for (int round = 0; round < rounds; round++) begin
+        case_t one;
+        int guard = 0;
+        int n_log2;
+        one = blank_case(new_id(), KindCodeword);
+        do begin
+          one.a = $urandom_range(AMin, AMax);
+          one.noise = $urandom_range(30000, 70000);
+          n_log2 = tb_case_split(one.id, one.a, style, one.noise);
+          guard++;
+        end while ((n_log2 < 0 || tb_split_usable(one.id) == 0) && guard < 200);
+        if (n_log2 < 0 || tb_split_usable(one.id) == 0) begin
+          fail($sformatf("metric: no usable draw of style %0d in 200", style));
+          continue;
+        end
+        one.k = one.a + CrcW;
+        one.e = (style == 2) ? NMax : LlrPerCce * 16;
+        one.n_log2 = n_log2;
+        one.free_set = style == 2;
+        wait_results();
+        run_case(one);
+        wait_results();
+        check_split(one.id, style);
+      end
+    end
+    $display("cover split: %0d noise, %0d pattern, %0d Rate-0 gap", cover_split[0], cover_split[1],
+             cover_split[2]);
+  endtask
+
   // Every A at AL 4, 8 and 16 where N = 512, back to back
   task automatic test_cycles();
     int skipped = 0;
@@ -899,6 +1014,7 @@ module hps_scl_tb;
     if (test_name == "hold" || run_all) test_hold();
     if (test_name == "flush" || run_all) test_flush();
     if (test_name == "reset" || run_all) test_reset();
+    if (test_name == "metric" || run_all) test_metric(4);
     if (test_name == "cycles") test_cycles();
 
     finish_run();
