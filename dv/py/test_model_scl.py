@@ -28,6 +28,18 @@ class Path(ctypes.Structure):
     ]
 
 
+class Split(ctypes.Structure):
+    _fields_ = [
+        ("selection", ctypes.c_int),
+        ("leaf", ctypes.c_int),
+        ("base", ctypes.c_uint32),
+        ("prior", ctypes.c_uint32),
+        ("least", ctypes.c_uint16),
+        ("live", ctypes.c_uint8 * (2 * LIST)),
+        ("wide", ctypes.c_uint16 * (2 * LIST)),
+    ]
+
+
 class Result(ctypes.Structure):
     _fields_ = [
         ("path", Path * LIST),
@@ -35,6 +47,7 @@ class Result(ctypes.Structure):
         ("terminated", ctypes.c_int),
         ("saturations", ctypes.c_int),
         ("cycles", ctypes.c_int),
+        ("split", Split),
     ]
 
 
@@ -209,19 +222,29 @@ def reference_decode(root, info, A, stop=()):
         return crc_bit if 0 <= crc_bit < 8 else -1
 
     def select(candidates):
-        # candidates: (metric, index, new path)
-        ranked = sorted((min(metric, PM_MAX), index, path) for metric, index, path in candidates)[:LIST]
+        # candidates: (metric, index, new path), ranked by the saturated metric
+        ranked = sorted((min(metric, PM_MAX), index, metric, path)
+                        for metric, index, path in candidates)[:LIST]
         new = [None] * LIST
-        for rank, (metric, _, path) in enumerate(ranked):
+        for rank, (_, _, metric, path) in enumerate(ranked):
             path.metric = metric
             new[rank] = path
         if ranked:
             smallest = ranked[0][0]
             for path in new:
                 if path is not None:
-                    path.metric -= smallest
+                    path.metric = min(path.metric - smallest, PM_MAX)
             state["base"] = min(state["base"] + smallest, FULL_MAX)
         return new
+
+    def normalise(paths):
+        # metrics hold unsaturated sums; the least live one moves into the base
+        live = [p for p in paths if p is not None]
+        if live:
+            smallest = min(p.metric for p in live)
+            for p in live:
+                p.metric = min(p.metric - smallest, PM_MAX)
+            state["base"] = min(state["base"] + smallest, FULL_MAX)
 
     def full(path):
         return min(state["base"] + path.metric, FULL_MAX)
@@ -241,7 +264,8 @@ def reference_decode(root, info, A, stop=()):
         if kind == "rate0":
             for p, alpha in zip(paths, alphas):
                 if p is not None:
-                    p.metric = min(p.metric + int(-alpha[alpha < 0].sum()), PM_MAX)
+                    p.metric += int(-alpha[alpha < 0].sum())
+            normalise(paths)
             continue
 
         if kind in ("bit", "rep"):
@@ -278,7 +302,8 @@ def reference_decode(root, info, A, stop=()):
                 if p is not None and p.word.sum() % 2:
                     zero = p.order[0]
                     p.word[zero] ^= 1
-                    p.metric = min(p.metric + int(p.magnitude[zero]), PM_MAX)
+                    p.metric += int(p.magnitude[zero])
+            normalise(paths)
         for t in forks:
             candidates = []
             for l, p in enumerate(paths):
