@@ -54,8 +54,10 @@ List decoder section. We add the points below, which verification needs.
 - The result counts the leaves reached: N after a full decode, the end of
   the node after which no path is live, or the first leaf of the checkpoint's
   node when the stop ends the decode.
-- Normalisation follows selections only, so until the first split the full
-  metric is path 0's own metric and cannot pass 1,023.
+- Every metric update (a selection, a Rate-0 node, an SPC parity correction)
+  moves the least live metric into the base, so a full metric saturates
+  only where a path trails the least live path by more than 1,023. The
+  result counts these clipped differences.
 - Decoder (b) takes frozen subtrees whole as Rate-0 nodes. Under min-sum this
   gives the same list and metrics as decoding them leaf by leaf, which the
   quick check confirms on 300 noisy frames.
@@ -105,7 +107,7 @@ Q to 16 bits before the quantizer doubles the FER at AL 16.
      - 0.83e-2
      - 0.97e-2
      - 0.93e-2
-     - 1.37e-2
+     - 1.19e-2
    * - A 39, AL 16, I and Q clipped to 16 bits first
      - 3.31e-2
      - 2.04e-2
@@ -422,7 +424,9 @@ Other stop rules
 
 ``STUDY_EXPLORE=1`` runs the two pairs at their accuracy points with 20,000
 signal and 2,000 noise-only frames each and searches three kinds of rule for
-the shortest noise-only time within a loss budget:
+the shortest noise-only time within a loss budget. The figures of this
+section come from a run made before normalisation followed every metric
+update, and that run was not repeated. The rules it searches:
 
 - the three sixteenths and a split of the budget over them (eight splits
   from equal thirds to all on one checkpoint);
@@ -563,7 +567,7 @@ We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.33 dB, over
      - FER
      - best full metric above 1,023
      - largest best full metric
-     - decoded frames with a clipped path metric
+     - decoded frames with a clipped difference
    * - 4
      - 0.85e-2
      - none
@@ -573,12 +577,16 @@ We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.33 dB, over
      - 0.99e-2
      - 99% of frames
      - 2,099
-     - 493 of 49,504
+     - 0 of 49,504
 
 At a noise rms of 10 a plain 10-bit metric would saturate in nearly every
-frame, and even the normalised metric clipped a path in 1% of the decoded
-frames. At the scale we chose no path clipped and the best full metric of
-this code stayed below 1,023. The correct path's full metric does pass 1,023
+frame. With normalisation after every metric update no path of a decoded
+frame trailed the least live path by more than 1,023, at either scale.
+Before, when normalisation followed selections only, the same run clipped a
+path metric in 493 of the decoded frames at a noise rms of 10, and the
+bit-exact FER of A 39 at AL 16 at that scale was 1.37e-2 against 1.19e-2
+now. At the scale we chose the best full metric of
+this code stays below 1,023. The correct path's full metric does pass 1,023
 at AL 16 with short payloads. At K = 36 its 99.9% point at the end of the
 decode is 1,017, and the last threshold of that cell is 1,007.
 
@@ -708,8 +716,8 @@ Running the study
 -----------------
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
-number of threads). It took 30 minutes on two threads of a shared 8-core
-machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
+number of threads). It took 29 minutes on two threads of a loaded, shared
+8-core machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
 less. ``STUDY_EXPLORE=1`` runs the search for other stop rules above.
 ``make study-quick`` runs the same program with ``STUDY_QUICK=1`` in a few
 seconds and checks:

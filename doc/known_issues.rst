@@ -51,7 +51,8 @@ Features not fully built or checked
   not yet measured), a kill in the cycle a job enters or leaves hps_dci,
   hps_enc and hps_rm, a non-last channel beat without a symbol in hps_chan,
   a combined LLR below the negative limit in hps_rr, the common metric base
-  of hps_scl_path saturating, a kill while a dispatch waits in
+  of hps_scl_path saturating (which cannot happen, by the bound in the
+  Coding conventions, List decoder), a kill while a dispatch waits in
   hps_srch_disp and a walk ended in its first state in hps_srch_walk.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
@@ -72,9 +73,6 @@ Weaknesses
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false
   hits in 285,000 noise-only decodes checked against the RNTI, about one in
   100 slots of 96 noise-only decodes.
-- A single live path can saturate its metric at 1,023 before the first
-  selection (AL 16 with a long run of frozen leaves at low SNR), and a later
-  fork then loses the flip penalty. Normalisation follows selections only.
 - No code of the block's range has a single-bit node, so single bits, and
   the CRC rule at a single bit, are reached only by the core's unit test on
   random information sets. A Rate-1 or SPC node whose paths all break an

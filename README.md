@@ -82,8 +82,8 @@ produced it.
 | 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,027 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
 | bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 | `make study` |
 | RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 2,000), every frame matched to the model | `make fer` |
-| noise-only mean decode time, RTL, reset table | 45% | 93.6% / 92.0% (missed) | `make et` |
-| noise-only mean decode time, RTL, table set 3 dB above the accuracy point | 45% | 34.3% / 38.5% | `make et` |
+| noise-only mean decode time, RTL, reset table, at the accuracy point | 45% | 93.6% / 92.0% (missed) | `make et` |
+| noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | unit layouts at 600 MHz, slow and fast corners, units changed last | no negative slack | hps_regs +186 / +21 ps, hps_slot +164 / +19 ps, hps_sort +166 / +24 ps (setup / hold), each routed netlist equal to its RTL | `make pnr PNR_TOP=unit` |
 | decoder core laid out by its eleven units | no negative slack | worst hps_scl_pe +18.8 / +33.7 ps, every routed netlist equal to its RTL (Timing note) | `make pnr PNR_TOP=unit` |
