@@ -75,15 +75,26 @@ module hps_scl_pe
   end
 
   // The leaf penalty is formed before the register, so the leaf candidates
-  // of hps_scl_path start from a register and not from a negation.
+  // of hps_scl_path start from a register and not from a negation. The lanes
+  // of the node are registered beside the result, to keep the stage decode
+  // off the one-cycle row sums.
   logic [MagW-1:0] leaf_penalty;
+  logic [LaneNum-1:0] in_node;
+  logic [LaneNum-1:0] in_node_q;
 
   assign leaf_penalty = result[0][LlrW-1] ? MagW'(-result[0]) : result[0][MagW-1:0];
+
+  always_comb begin
+    for (int lane = 0; lane < LaneNum; lane++) begin
+      in_node[lane] = step_compute.stage >= StageW'(LaneLog2) || lane < (1 << step_compute.stage);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (step_compute.valid) begin
       result_q <= result;
       leaf_penalty_q <= leaf_penalty;
+      in_node_q <= in_node;
     end
   end
 
@@ -111,14 +122,12 @@ module hps_scl_pe
       for (int member = 0; member < GroupLanes; member++) begin
         int lane;
         logic [LlrW-1:0] value;
-        logic in_node;
         lane = group * GroupLanes + member;
         value = result_q[lane];
-        in_node = step_output.stage >= StageW'(LaneLog2) || lane < (1 << step_output.stage);
-        if (in_node && value[LlrW-1]) begin
+        if (in_node_q[lane] && value[LlrW-1]) begin
           negative_group[group] = negative_group[group] + {{(GroupW + 1 - LlrW) {1'b1}}, value};
         end
-        if (in_node && !value[LlrW-1]) begin
+        if (in_node_q[lane] && !value[LlrW-1]) begin
           positive_group[group] = positive_group[group] + GroupW'(value[MagW-1:0]);
         end
       end
