@@ -182,7 +182,8 @@ ascending leaf order, G being the polar transform of the node's size.
   m_l + |alpha_(r_t)| + |alpha_(r_0)| when bit r_0 currently equals its hard
   decision and m_l + |alpha_(r_t)| - |alpha_(r_0)| when it does not. The
   term |alpha_(r_t)| +- |alpha_(r_0)| is formed first and then added. It is
-  never negative, because r_0 is the least reliable position. One selection per fork.
+  never negative, because r_0 is the least reliable position. One selection
+  per fork.
 
 Selection
 ~~~~~~~~~
