@@ -33,7 +33,8 @@ bind hps_scl hps_scl_chk u_hps_scl_chk (
     .sel_metric   (sel_metric),
     .failed       (failed),
     .metric       (metric),
-    .base         (base)
+    .base         (base),
+    .normalize    (u_path.normalize)
 );
 
 bind hps_sort hps_sort_chk u_hps_sort_chk (
@@ -47,4 +48,17 @@ bind hps_sort hps_sort_chk u_hps_sort_chk (
     .out_live  (out_live),
     .out_index (out_index),
     .out_metric(out_metric)
+);
+
+bind hps_scl_path hps_scl_trace u_trace (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .cand_valid(cand_valid),
+    .cand_live (cand_live),
+    .sel_valid (sel_valid),
+    .sel_live  (sel_live),
+    .sel_index (sel_index),
+    .metric    (metric),
+    .base      (base)
 );
