@@ -47,8 +47,14 @@ module hps_scl_chk
   assign cmd_killed = kill.valid && kill.srch_en && kill.srch_slot == cmd_word.slot;
 
   // RESET AND HANDSHAKES
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !result_valid && !cmd_ready && !spare_free);
+  // Its neighbours are reset in the same cycles as the core, so only the
+  // result register is cleared, and the core is ready in the first cycle
+  // after the reset.
+  a_reset_clear :
+  assert property (@(posedge clk) !rst_n |=> !result_valid);
+
+  a_reset_ready :
+  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> cmd_ready && spare_free);
 
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)

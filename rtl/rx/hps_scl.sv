@@ -15,12 +15,21 @@ module hps_scl
   logic spare_half;
   logic active_half;
   logic start;
-  // The datapath takes A and the construction, the control keeps the rest.
+  // The units take their own fields of the command at the start.
   /* verilator lint_off UNUSEDSIGNAL */
   dec_cmd_t start_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic flush;
-  logic complete;
+  logic dead;
+  logic drop;
+  logic sort_flush;
+  logic seq_running;
+  logic seq_done;
+  logic seq_busy;
+  logic fork_busy;
+  logic store_change;
+  logic crc_settling;
+  logic [ListSize-1:0] failed;
   logic result_full;
   logic latch;
   logic [DecIdxW-1:0] latch_entry;
@@ -40,7 +49,16 @@ module hps_scl
       .start           (start),
       .start_cmd       (start_cmd),
       .flush           (flush),
-      .complete        (complete),
+      .dead            (dead),
+      .drop            (drop),
+      .sort_flush      (sort_flush),
+      .seq_running     (seq_running),
+      .seq_done        (seq_done),
+      .seq_busy        (seq_busy),
+      .fork_busy       (fork_busy),
+      .store_change    (store_change),
+      .crc_settling    (crc_settling),
+      .failed          (failed),
       .result_full     (result_full),
       .result_release  (result.ready),
       .latch           (latch),
@@ -77,18 +95,8 @@ module hps_scl
   logic table_ready;
   window_t window;
   logic split_done;
-  logic dead;
-  logic drop;
-  logic seq_running;
-  logic [ListSize-1:0] failed;
   store_t [ListSize-1:0] store;
-  logic store_change;
   logic [ListSize-1:0][CrcW-1:0] syndrome;
-  logic crc_settling;
-
-  // Every path failed: the decode ends at once and the pipelines are dropped.
-  assign dead = seq_running && &failed;
-  assign drop = flush || dead;
 
   hps_scl_nodes u_nodes (
       .clk       (clk),
@@ -103,11 +111,6 @@ module hps_scl
   );
 
   // SEQUENCER AND STEP PIPELINE
-  // A step is read in stage 1, crossed to the paths in stage 2, and computed
-  // and stored in stage 3. Stage 4 holds the result register and the first
-  // half of the row sums, stage 5 the row sums, and stage 6 adds the Rate-0
-  // penalty or offers the REP candidates.
-  logic [NLog2W-1:0] n_log2;
   step_t step_read;
   step_t step_cross;
   step_t step_compute;
@@ -115,29 +118,30 @@ module hps_scl
   step_t step_sum;
   step_t step_penalty;
   combine_t combine;
-  logic seq_done;
-
-  always_ff @(posedge clk) begin
-    if (start) n_log2 <= start_cmd.cons.n_log2;
-  end
 
   hps_scl_seq u_seq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .flush      (flush),
-      .n_log2     (n_log2),
-      .node_head  (node_head),
-      .node_valid (node_valid),
-      .node_pop   (node_pop),
-      .table_ready(table_ready),
-      .split_done (split_done),
-      .dead       (dead),
-      .step       (step_read),
-      .node_out   (node_out),
-      .combine    (combine),
-      .done       (seq_done),
-      .running    (seq_running)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .flush       (flush),
+      .start_n_log2(start_cmd.cons.n_log2),
+      .node_head   (node_head),
+      .node_valid  (node_valid),
+      .node_pop    (node_pop),
+      .table_ready (table_ready),
+      .split_done  (split_done),
+      .dead        (dead),
+      .step_read   (step_read),
+      .step_cross  (step_cross),
+      .step_compute(step_compute),
+      .step_output (step_output),
+      .step_sum    (step_sum),
+      .step_penalty(step_penalty),
+      .node_out    (node_out),
+      .combine     (combine),
+      .busy        (seq_busy),
+      .done        (seq_done),
+      .running     (seq_running)
   );
 
   hps_scl_crc u_crc (
@@ -145,10 +149,9 @@ module hps_scl
       .rst_n       (rst_n),
       .start       (start),
       .flush       (drop),
-      .a           (start_cmd.a),
-      .k           (start_cmd.a + KW'(CrcW)),
+      .start_a     (start_cmd.a),
       .table_ready (table_ready),
-      .window_load (step_read.valid && step_read.sink != SinkStore),
+      .step_read   (step_read),
       .node        (node_out),
       .window      (window),
       .store       (store),
@@ -156,21 +159,6 @@ module hps_scl
       .syndrome    (syndrome),
       .settling    (crc_settling)
   );
-
-  always_ff @(posedge clk) begin
-    step_cross   <= step_read;
-    step_compute <= step_cross;
-    step_output  <= step_compute;
-    step_sum     <= step_output;
-    step_penalty <= step_sum;
-    if (!rst_n || drop) begin
-      step_cross.valid   <= 1'b0;
-      step_compute.valid <= 1'b0;
-      step_output.valid  <= 1'b0;
-      step_sum.valid     <= 1'b0;
-      step_penalty.valid <= 1'b0;
-    end
-  end
 
   // LLR ARRAYS AND PROCESSING ELEMENTS
   ptr_row_t [ListSize-1:0] llr_ptr;
@@ -216,19 +204,12 @@ module hps_scl
 
   // PARTIAL SUMS
   logic [ListSize-1:0][LaneNum-1:0] node_bits;
-  logic [ListSize-1:0][  BetaW-1:0] combine_beta;
-
-  always_comb begin
-    for (int path = 0; path < ListSize; path++) begin
-      combine_beta[path] = combine.decided ? BetaW'(node_bits[path]) : '0;
-    end
-  end
 
   hps_scl_ps u_ps (
       .clk       (clk),
       .step_cross(step_cross),
       .combine   (combine),
-      .node_beta (combine_beta),
+      .node_bits (node_bits),
       .ps_ptr    (ps_ptr),
       .beta_q    (beta_q)
   );
@@ -244,19 +225,13 @@ module hps_scl
   logic [ListSize-1:0][PmW-1:0] sel_metric;
   logic [ListSize-1:0][PmW-1:0] metric;
   logic [PmBaseW-1:0] base;
-  logic fork_busy;
-  stop_cfg_t stop_cfg;
-
-  always_ff @(posedge clk) begin
-    if (start) stop_cfg <= start_cmd.stop;
-  end
 
   hps_scl_path u_path (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start),
       .drop         (drop),
-      .stop_cfg     (stop_cfg),
+      .stop_cfg     (start_cmd.stop),
       .llr_own_valid(step_compute.valid),
       .llr_own_stage(step_compute.stage),
       .ps_own_valid (combine.valid),
@@ -292,7 +267,7 @@ module hps_scl
   hps_sort u_sort (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (drop || start),
+      .flush     (sort_flush),
       .in_valid  (cand_valid),
       .in_live   (cand_live),
       .in_metric (cand_metric),
@@ -304,60 +279,25 @@ module hps_scl
       .out_metric(sel_metric)
   );
 
-  // COMPLETION
-  // A normal end waits for the last penalty, selection, fork check and
-  // syndrome. An early end is complete in the cycle it is seen.
-  logic pipe_busy;
-
-  assign pipe_busy = step_read.valid || step_cross.valid || step_compute.valid
-                     || step_output.valid || step_sum.valid || step_penalty.valid
-                     || combine.valid || fork_busy || crc_settling;
-  assign complete = (seq_done && !pipe_busy) || dead;
-
   // RESULT
-  // Payload bit a_p is kept at A - 1 - p and CRC bit p_i at CrcBase + i, so the
-  // result takes the payload reversed and shifted down and the CRC bits
-  // shifted up to A.
-  core_result_t latch_data;
-  logic [AW-1:0] a_q;
-
-  always_ff @(posedge clk) begin
-    if (start) a_q <= start_cmd.a;
-  end
-
-  always_comb begin
-    latch_data.entry = latch_entry;
-    latch_data.generation = latch_generation;
-    latch_data.failed = failed;
-    latch_data.cycles = latch_cycles;
-    for (int path = 0; path < ListSize; path++) begin
-      logic [PmBaseW:0] full_metric;
-      logic [ KMax-1:0] reversed;
-      logic [ KMax-1:0] payload;
-      logic [ KMax-1:0] crc_bits;
-      full_metric = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
-      latch_data.metric[path] = full_metric[PmBaseW] ? '1 : full_metric[PmBaseW-1:0];
-      latch_data.syndrome[path] = syndrome[path];
-      reversed = '0;
-      for (int z = 0; z < CrcBase; z++) reversed[CrcBase-1-z] = store[path][z];
-      payload = reversed >> (KW'(CrcBase) - KW'(a_q));
-      for (int position = 0; position < KMax; position++) begin
-        if (position >= int'(a_q)) payload[position] = 1'b0;
-      end
-      crc_bits = KMax'(store[path][StoreW-1:CrcBase]) << a_q;
-      latch_data.bits[path] = payload | crc_bits;
-    end
-  end
-
   hps_scl_result u_result (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .latch (latch),
-      .data  (latch_data),
-      .full  (result_full),
-      .ready (result.ready),
-      .valid (result.valid),
-      .result(result.result)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .start_a         (start_cmd.a),
+      .latch           (latch),
+      .latch_entry     (latch_entry),
+      .latch_generation(latch_generation),
+      .latch_cycles    (latch_cycles),
+      .failed          (failed),
+      .metric          (metric),
+      .base            (base),
+      .syndrome        (syndrome),
+      .store           (store),
+      .full            (result_full),
+      .ready           (result.ready),
+      .valid           (result.valid),
+      .result          (result.result)
   );
 
 endmodule

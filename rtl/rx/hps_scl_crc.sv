@@ -8,11 +8,13 @@ module hps_scl_crc
     input  logic                             rst_n,
     input  logic                             start,
     input  logic                             flush,
-    input  logic    [      AW-1:0]           a,
-    input  logic    [      KW-1:0]           k,
+    input  logic    [      AW-1:0]           start_a,
     output logic                             table_ready,
     // NODE WINDOW
-    input  logic                             window_load,
+    // Only the valid flag and the sink of a step are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                            step_read,
+    /* verilator lint_on UNUSEDSIGNAL */
     // The window needs only the node's information range.
     /* verilator lint_off UNUSEDSIGNAL */
     input  node_t                            node,
@@ -38,9 +40,9 @@ module hps_scl_crc
 
   always_ff @(posedge clk) begin
     if (start) begin
-      a_q <= a;
-      offset_q <= KW'(KMaxIl) - k;
-      crc_const <= StartConstants[a];
+      a_q <= start_a;
+      offset_q <= KW'(KMaxIl) - KW'(start_a) - KW'(CrcW);
+      crc_const <= StartConstants[start_a];
     end
   end
 
@@ -122,6 +124,10 @@ module hps_scl_crc
   // NODE WINDOW
   // Loaded one cycle after the node's final step issues. Store bits above A
   // in the payload part are never written, so they are kept out.
+  logic window_load;
+
+  assign window_load = step_read.valid && step_read.sink != SinkStore;
+
   always_ff @(posedge clk) begin
     if (window_load) begin
       for (int z = 0; z < StoreW; z++) begin
@@ -145,7 +151,6 @@ module hps_scl_crc
   // tree, split in two cycles.
   logic [ListSize-1:0][TreeGroups-1:0][CrcW-1:0] partial;
   logic [ListSize-1:0][CrcW-1:0] crc_part;
-  logic pending;
 
   always_ff @(posedge clk) begin
     for (int path = 0; path < ListSize; path++) begin
@@ -174,11 +179,11 @@ module hps_scl_crc
     end
   end
 
+  // The syndrome of a store change is valid two cycles later, so the
+  // decode is not complete in the cycle after the change either.
   always_ff @(posedge clk) begin
-    if (!rst_n) pending <= 1'b0;
-    else pending <= store_change;
+    if (!rst_n) settling <= 1'b0;
+    else settling <= store_change;
   end
-
-  assign settling = store_change || pending;
 
 endmodule

@@ -2,35 +2,45 @@
 module hps_scl_ctrl
   import hps_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // Generate fields of the broadcast do not concern a core.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kill_t                  kill,
+    input  kill_t                   kill,
     /* verilator lint_on UNUSEDSIGNAL */
     // COMMAND
-    input  logic                   cmd_valid,
+    input  logic                    cmd_valid,
     // Only the slot is read here, the rest is held for the datapath.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_cmd_t               cmd,
+    input  dec_cmd_t                cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   cmd_ready,
+    output logic                    cmd_ready,
     // CHANNEL BUFFER
-    output logic                   spare_free,
-    output logic                   spare_half,
-    output logic                   active_half,
+    output logic                    spare_free,
+    output logic                    spare_half,
+    output logic                    active_half,
     // DATAPATH
-    output logic                   start,
-    output dec_cmd_t               start_cmd,
-    output logic                   flush,
-    input  logic                   complete,
+    output logic                    start,
+    output dec_cmd_t                start_cmd,
+    output logic                    flush,
+    output logic                    dead,
+    output logic                    drop,
+    output logic                    sort_flush,
+    // COMPLETION
+    input  logic                    seq_running,
+    input  logic                    seq_done,
+    input  logic                    seq_busy,
+    input  logic                    fork_busy,
+    input  logic                    store_change,
+    input  logic                    crc_settling,
+    input  logic     [ListSize-1:0] failed,
     // RESULT REGISTER
-    input  logic                   result_full,
-    input  logic                   result_release,
-    output logic                   latch,
-    output logic     [DecIdxW-1:0] latch_entry,
-    output logic                   latch_generation,
-    output logic     [ CycleW-1:0] latch_cycles
+    input  logic                    result_full,
+    input  logic                    result_release,
+    output logic                    latch,
+    output logic     [ DecIdxW-1:0] latch_entry,
+    output logic                    latch_generation,
+    output logic     [  CycleW-1:0] latch_cycles
 );
 
   logic [1:0] busy;  // per half: holds a pending or active decode
@@ -44,11 +54,20 @@ module hps_scl_ctrl
   logic [SlotW-1:0] active_slot;
   logic [DecIdxW-1:0] active_entry;
   logic active_generation;
-  logic [CycleW-1:0] cycles;
+  logic [CycleW-1:0] cycles;  // count reported if the decode completes now
 
   logic kill_search;
 
   assign kill_search = kill.valid && kill.srch_en;
+
+  // COMPLETION
+  // A normal end waits for the last penalty, selection, fork check and
+  // syndrome. When every path has failed, the decode ends in the cycle this is
+  // seen and every pipeline is dropped.
+  logic complete;
+
+  assign dead = seq_running && &failed;
+  assign complete = (seq_done && !seq_busy && !fork_busy && !store_change && !crc_settling) || dead;
 
   // EVENTS
   logic accept;
@@ -59,8 +78,8 @@ module hps_scl_ctrl
   logic active_free;
 
   always_comb begin
-    spare_free = rst_n && !busy[spare];
-    cmd_ready = rst_n && !pending_valid && !busy[spare];
+    spare_free = !busy[spare];
+    cmd_ready = !pending_valid && !busy[spare];
     accept = cmd_valid && cmd_ready;
     kill_new = accept && kill_search && kill.srch_slot == cmd.slot;
     kill_pending = pending_valid && kill_search && kill.srch_slot == pending.slot;
@@ -73,12 +92,14 @@ module hps_scl_ctrl
   end
 
   assign flush = kill_active;
+  assign drop = kill_active || dead;
+  assign sort_flush = drop || start;
   assign start_cmd = pending;
   assign spare_half = spare;
   assign active_half = active_half_q;
   assign latch_entry = active_entry;
   assign latch_generation = active_generation;
-  assign latch_cycles = active_held ? cycles : cycles + CycleW'(cycles != '1);
+  assign latch_cycles = cycles;
 
   // HALVES
   // The spare pointer moves to the other half whenever its own half is taken
@@ -149,11 +170,14 @@ module hps_scl_ctrl
   // DECODE CYCLES
   // Counted from the cycle after the start up to and including the cycle in
   // which the result is complete. Waiting for the result register is not
-  // counted.
+  // counted. The register holds the count of the current cycle, so the result
+  // latches a flop.
   always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
+    if (!rst_n) begin
       cycles <= '0;
-    end else if (active_valid && !active_held && cycles != '1) begin
+    end else if (start) begin
+      cycles <= CycleW'(1);
+    end else if (active_valid && !active_held && !finish_first && cycles != '1) begin
       cycles <= cycles + 1'b1;
     end
   end

@@ -78,6 +78,12 @@ module hps_scl_path
   // FULL METRICS AND CHECKPOINTS
   // A checkpoint is taken when the node's final step output is ready, which is
   // after every earlier node has settled.
+  stop_cfg_t stop_q;
+
+  always_ff @(posedge clk) begin
+    if (start) stop_q <= stop_cfg;
+  end
+
   logic [ListSize-1:0][PmBaseW-1:0] full;
   logic node_output;
   logic [ListSize-1:0] stop_fail;
@@ -89,7 +95,7 @@ module hps_scl_path
     logic [StopPoints-1:0] fire;
     for (int point = 0; point < StopPoints; point++) begin
       logic [KW-1:0] distance;
-      distance = stop_cfg.index[point] - node.first_info;
+      distance = stop_q.index[point] - node.first_info;
       fire[point] = node_output && distance < KW'(node.info_count);
     end
     for (int path = 0; path < ListSize; path++) begin
@@ -98,7 +104,7 @@ module hps_scl_path
       full[path] = sum[PmBaseW] ? BaseMax : sum[PmBaseW-1:0];
       stop_fail[path] = 1'b0;
       for (int point = 0; point < StopPoints; point++) begin
-        if (fire[point] && full[path] > stop_cfg.threshold[point]) stop_fail[path] = 1'b1;
+        if (fire[point] && full[path] > stop_q.threshold[point]) stop_fail[path] = 1'b1;
       end
       stop_fail[path] = stop_fail[path] && !failed[path];
     end

@@ -3,16 +3,26 @@ module hps_scl_ps
   import hps_pkg::*;
   import hps_scl_pkg::*;
 (
-    input  logic                               clk,
-    // The beta select of the combine is applied by the caller.
+    input  logic                                 clk,
+    // Only the stage and row of a step are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  step_t                              step_cross,
-    input  combine_t                           combine,
+    input  step_t                                step_cross,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [ListSize-1:0][BetaW-1:0] node_beta,
-    input  ptr_row_t [ListSize-1:0]            ps_ptr,
-    output ps_row_t  [ListSize-1:0]            beta_q
+    input  combine_t                             combine,
+    input  logic     [ListSize-1:0][LaneNum-1:0] node_bits,
+    input  ptr_row_t [ListSize-1:0]              ps_ptr,
+    output ps_row_t  [ListSize-1:0]              beta_q
 );
+
+  // NODE BETA
+  // The path's node bits for a decided node, zero for Rate-0
+  logic [ListSize-1:0][BetaW-1:0] node_beta;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      node_beta[path] = combine.decided ? BetaW'(node_bits[path]) : '0;
+    end
+  end
 
   // ARRAYS
   // Stage s holds the 2^s partial sums of the last left child at stage s.

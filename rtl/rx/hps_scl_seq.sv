@@ -7,16 +7,23 @@ module hps_scl_seq
     input  logic                  rst_n,
     input  logic                  start,
     input  logic                  flush,
-    input  logic     [NLog2W-1:0] n_log2,
+    input  logic     [NLog2W-1:0] start_n_log2,
     input  node_t                 node_head,
     input  logic                  node_valid,
     output logic                  node_pop,
     input  logic                  table_ready,
     input  logic                  split_done,
     input  logic                  dead,
-    output step_t                 step,
+    // STEP PIPELINE
+    output step_t                 step_read,
+    output step_t                 step_cross,
+    output step_t                 step_compute,
+    output step_t                 step_output,
+    output step_t                 step_sum,
+    output step_t                 step_penalty,
     output node_t                 node_out,
     output combine_t              combine,
+    output logic                  busy,
     output logic                  done,
     output logic                  running
 );
@@ -44,6 +51,7 @@ module hps_scl_seq
   localparam logic [WaitW-1:0] RepCycles = WaitW'(7);
 
   seq_state_e state;
+  logic [NLog2W-1:0] n_log2;
   node_t current;
   logic [StageW-1:0] stage;
   logic [RowW-1:0] row;
@@ -174,16 +182,17 @@ module hps_scl_seq
   end
 
   // STATE
+  // A decode with every path failed stops here. The cursor may still move in
+  // that cycle, which is harmless because the state, the step and the
+  // combines are cleared and the next start reloads it.
   logic leave;
   logic start_head;
-  logic stop;
 
   always_comb begin
     leave = (state == SeqTail || state == SeqSplit) && wait_count == '0;
-    stop = dead;
-    start_head = head_ok && !stop && (state == SeqWait || (leave && !current.last));
+    start_head = head_ok && (state == SeqWait || (leave && !current.last));
     node_pop = start_head;
-    issue_now = start_head || (state == SeqRun && !stop);
+    issue_now = start_head || state == SeqRun;
 
     if (start_head) begin
       issue_in.node = node_head;
@@ -205,7 +214,7 @@ module hps_scl_seq
       state <= SeqIdle;
     end else if (start) begin
       state <= SeqWait;
-    end else if (stop) begin
+    end else if (dead) begin
       state <= SeqDone;
     end else if (issue_now) begin
       state <= issue_state;
@@ -221,16 +230,20 @@ module hps_scl_seq
   end
 
   always_ff @(posedge clk) begin
+    if (start) n_log2 <= start_n_log2;
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      step <= '0;
+      step_read <= '0;
       combine <= '0;
       held <= '0;
-    end else if (stop) begin
-      step <= '0;
+    end else if (dead) begin
+      step_read <= '0;
       combine <= '0;
       held <= '0;
     end else begin
-      step <= issue_step;
+      step_read <= issue_step;
       if (leave && state == SeqTail) begin
         combine <= finish;
       end else if (split_done) begin
@@ -264,6 +277,28 @@ module hps_scl_seq
     if (issue_now && issue_step.sink != SinkStore) node_out <= issue_in.node;
   end
 
+  // STEP PIPELINE
+  // A step is read in stage 1, crossed to the paths in stage 2, and computed
+  // and stored in stage 3. Stage 4 holds the result register and the first
+  // half of the row sums, stage 5 the row sums, and stage 6 adds the Rate-0
+  // penalty or offers the REP candidates.
+  always_ff @(posedge clk) begin
+    step_cross   <= step_read;
+    step_compute <= step_cross;
+    step_output  <= step_compute;
+    step_sum     <= step_output;
+    step_penalty <= step_sum;
+    if (!rst_n || flush || dead) begin
+      step_cross.valid   <= 1'b0;
+      step_compute.valid <= 1'b0;
+      step_output.valid  <= 1'b0;
+      step_sum.valid     <= 1'b0;
+      step_penalty.valid <= 1'b0;
+    end
+  end
+
+  assign busy = step_read.valid || step_cross.valid || step_compute.valid || step_output.valid
+                || step_sum.valid || step_penalty.valid || combine.valid;
   assign done = state == SeqDone;
   assign running = state != SeqIdle && state != SeqDone;
 
