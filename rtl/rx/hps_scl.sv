@@ -67,25 +67,6 @@ module hps_scl
       .latch_cycles    (latch_cycles)
   );
 
-  // CHANNEL MEMORY
-  logic [RowW-1:0] chan_row_a;
-  logic [RowW-1:0] chan_row_b;
-  llr_row_t chan_data_a;
-  llr_row_t chan_data_b;
-
-  hps_scl_chmem u_chmem (
-      .clk      (clk),
-      .wr_half  (spare_half),
-      .wr_en    (chbuf.wr_en),
-      .wr_mask  (chbuf.wr_mask),
-      .wr_addr  (chbuf.wr_addr),
-      .wr_data  (chbuf.wr_data),
-      .rd_half  (active_half),
-      .rd_row_a (chan_row_a),
-      .rd_row_b (chan_row_b),
-      .rd_data_a(chan_data_a),
-      .rd_data_b(chan_data_b)
-  );
 
   // NODE LIST AND CRC ORDER
   node_t node_head;
@@ -171,19 +152,34 @@ module hps_scl
   logic [ListSize-1:0][PenaltyW-1:0] zero_sum;
   logic [ListSize-1:0][PenaltyW-1:0] one_sum;
 
+  // CHANNEL MEMORY
+  llr_row_t chan_a;
+  llr_row_t chan_b;
+
+  hps_scl_chmem u_chmem (
+      .clk      (clk),
+      .wr_half  (spare_half),
+      .wr_en    (chbuf.wr_en),
+      .wr_mask  (chbuf.wr_mask),
+      .wr_addr  (chbuf.wr_addr),
+      .wr_data  (chbuf.wr_data),
+      .rd_half  (active_half),
+      .step_read(step_read),
+      .rd_data_a(chan_a),
+      .rd_data_b(chan_b)
+  );
+
   hps_scl_llr u_llr (
-      .clk        (clk),
-      .step_read  (step_read),
-      .step_cross (step_cross),
-      .step_write (step_compute),
-      .llr_ptr    (llr_ptr),
-      .chan_row_a (chan_row_a),
-      .chan_row_b (chan_row_b),
-      .chan_data_a(chan_data_a),
-      .chan_data_b(chan_data_b),
-      .wr_data    (pe_result),
-      .operand_a  (operand_a),
-      .operand_b  (operand_b)
+      .clk       (clk),
+      .step_read (step_read),
+      .step_cross(step_cross),
+      .step_write(step_compute),
+      .llr_ptr   (llr_ptr),
+      .chan_a    (chan_a),
+      .chan_b    (chan_b),
+      .wr_data   (pe_result),
+      .operand_a (operand_a),
+      .operand_b (operand_b)
   );
 
   for (genvar path = 0; path < ListSize; path++) begin : g_pe

@@ -12,16 +12,23 @@ module hps_scl_chmem
     input  logic     [LlrReadPorts-1:0][  LlrW-1:0] wr_data,
     // TWO ROWS OF THE ACTIVE HALF
     input  logic                                    rd_half,
-    input  logic     [        RowW-1:0]             rd_row_a,
-    input  logic     [        RowW-1:0]             rd_row_b,
+    // Only the valid flag, source, stage and row of a step are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                                   step_read,
+    /* verilator lint_on UNUSEDSIGNAL */
     output llr_row_t                                rd_data_a,
     output llr_row_t                                rd_data_b
 );
 
   // CHANNEL HALVES
   // Each half is its own array of 4,096 bits, so it stays in flops.
+  logic [RowW-1:0] row_a;
+  logic [RowW-1:0] row_b;
   llr_row_t [1:0] half_data_a;
   llr_row_t [1:0] half_data_b;
+
+  assign row_a = read_row_a(step_read.stage, step_read.row);
+  assign row_b = read_row_b(step_read.stage, step_read.row);
 
   for (genvar half = 0; half < 2; half++) begin : g_half
     llr_row_t mem[RowNum];
@@ -35,11 +42,16 @@ module hps_scl_chmem
       end
     end
 
-    assign half_data_a[half] = mem[rd_row_a];
-    assign half_data_b[half] = mem[rd_row_b];
+    assign half_data_a[half] = mem[row_a];
+    assign half_data_b[half] = mem[row_b];
   end
 
-  assign rd_data_a = half_data_a[rd_half];
-  assign rd_data_b = half_data_b[rd_half];
+  // READ REGISTER
+  always_ff @(posedge clk) begin
+    if (step_read.valid && step_read.src == SrcChannel) begin
+      rd_data_a <= half_data_a[rd_half];
+      rd_data_b <= half_data_b[rd_half];
+    end
+  end
 
 endmodule

@@ -11,11 +11,9 @@ module hps_scl_llr
     input  step_t                   step_write,
     /* verilator lint_on UNUSEDSIGNAL */
     input  ptr_row_t [ListSize-1:0] llr_ptr,
-    // CHANNEL MEMORY
-    output logic     [    RowW-1:0] chan_row_a,
-    output logic     [    RowW-1:0] chan_row_b,
-    input  llr_row_t                chan_data_a,
-    input  llr_row_t                chan_data_b,
+    // CHANNEL READ REGISTER
+    input  llr_row_t                chan_a,
+    input  llr_row_t                chan_b,
     // PROCESSING ELEMENTS
     input  llr_row_t [ListSize-1:0] wr_data,
     output llr_row_t [ListSize-1:0] operand_a,
@@ -23,25 +21,16 @@ module hps_scl_llr
 );
 
   // READ ADDRESS
-  // An output stage of one row reads its source row at index 0; wider stages
-  // read row r and row r + rows(stage) of the source.
+  // An array has at most half the rows of the channel.
   logic [StageW-1:0] source_stage;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  RowW-1:0] row_a;
   logic [  RowW-1:0] row_b;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    source_stage = step_read.stage + StageW'(1);
-    if (step_read.stage >= StageW'(LaneLog2)) begin
-      row_a = step_read.row;
-      row_b = step_read.row + stage_rows(step_read.stage);
-    end else begin
-      row_a = '0;
-      row_b = '0;
-    end
-  end
-
-  assign chan_row_a = row_a;
-  assign chan_row_b = row_b;
+  assign source_stage = step_read.stage + StageW'(1);
+  assign row_a = read_row_a(step_read.stage, step_read.row);
+  assign row_b = read_row_b(step_read.stage, step_read.row);
 
   // ARRAYS
   // Stage 0 is never a source, so it is not stored.
@@ -91,10 +80,9 @@ module hps_scl_llr
   end
 
   // READ REGISTER
+  // The channel memory keeps its own read register.
   llr_row_t [ListSize-1:0] read_a;
   llr_row_t [ListSize-1:0] read_b;
-  llr_row_t chan_a;
-  llr_row_t chan_b;
 
   llr_row_t [ListSize-1:0] source_a;
   llr_row_t [ListSize-1:0] source_b;
@@ -111,14 +99,9 @@ module hps_scl_llr
   end
 
   always_ff @(posedge clk) begin
-    if (step_read.valid) begin
-      if (step_read.src == SrcChannel) begin
-        chan_a <= chan_data_a;
-        chan_b <= chan_data_b;
-      end else if (step_read.src == SrcArray) begin
-        read_a <= source_a;
-        read_b <= source_b;
-      end
+    if (step_read.valid && step_read.src == SrcArray) begin
+      read_a <= source_a;
+      read_b <= source_b;
     end
   end
 

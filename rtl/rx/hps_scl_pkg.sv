@@ -97,6 +97,18 @@ package hps_scl_pkg;
     return (stage > StageW'(LaneLog2)) ? RowW'(1) << (stage - StageW'(LaneLog2)) : RowW'(1);
   endfunction
 
+  // Source rows of a step: an output stage of one row reads row 0, wider
+  // stages read row r and row r + rows(stage) of the source.
+  function automatic logic [RowW-1:0] read_row_a(input logic [StageW-1:0] stage,
+                                                 input logic [RowW-1:0] row);
+    return (stage >= StageW'(LaneLog2)) ? row : '0;
+  endfunction
+
+  function automatic logic [RowW-1:0] read_row_b(input logic [StageW-1:0] stage,
+                                                 input logic [RowW-1:0] row);
+    return (stage >= StageW'(LaneLog2)) ? row + stage_rows(stage) : '0;
+  endfunction
+
   function automatic logic [StageW-1:0] trailing_zeros(input logic [LeafW-1:0] value);
     logic [StageW-1:0] count;
     count = StageW'(LeafW);
