@@ -20,21 +20,24 @@ The core is split into these modules.
    * - module
      - job
    * - ``hps_scl``
-     - wiring, the step pipeline registers, completion and result assembly
+     - instances and their connections, no logic of its own
    * - ``hps_scl_ctrl``
-     - command intake, buffer halves, flush, decode lifecycle, cycle count
+     - command intake, buffer halves, flush, decode lifecycle, completion
+       and early end, cycle count
    * - ``hps_scl_chmem``
-     - channel memory, 2 x 512 x 8 bits in flops, four writes a cycle
+     - channel memory, 2 x 512 x 8 bits in flops, four writes a cycle, and
+       the register of its read port
    * - ``hps_scl_nodes``
      - node classifier and node list
    * - ``hps_scl_seq``
-     - node sequencer, issues steps, leaves nodes, orders combines
+     - node sequencer, issues steps, leaves nodes, orders combines, step
+       pipeline registers
    * - ``hps_scl_llr``
      - LLR arrays, read register and path crossbar
    * - ``hps_scl_pe``
      - 32 f and g elements of one path, lane routing, row sums
    * - ``hps_scl_ps``
-     - partial-sum arrays and the combine network
+     - partial-sum arrays, node beta select and the combine network
    * - ``hps_scl_path``
      - metrics, base, pointer rows, node bits, decided bits, candidates,
        fork engine, checkpoints and selection update
@@ -43,11 +46,15 @@ The core is split into these modules.
    * - ``hps_scl_crc``
      - information order table, node windows, syndrome trees
    * - ``hps_scl_result``
-     - result register
+     - result formatting and result register
    * - ``hps_sort``
      - 16-to-8 selection, see its own note
 
-Internal types are in ``hps_scl_pkg``.
+Internal types are in ``hps_scl_pkg``. Each unit registers the command
+fields that it reads in the start cycle (n in the sequencer, A in the CRC
+unit and the result unit, the checkpoints in the path state). Signals between
+the units leave a flop or keep to a shared timing budget, see the Timing note,
+Decoder core.
 
 Ports
 -----
@@ -75,9 +82,12 @@ Ports
      - ``hps_core_result_if.source``
      - result register, released by ``ready``
 
-While ``rst_n`` is low, ``spare_free``, ``cmd.ready`` and ``result.valid`` are
-low. In the first cycle after reset the spare half is free and a command can
-be taken.
+The core, rate recovery and the search controller take the same registered
+reset, so the core's handshakes are not gated by ``rst_n``. ``result.valid``
+comes from a flop that the reset clears, and ``spare_free`` and
+``cmd.ready`` follow the cleared halves and pending flag, so they are high
+from the second reset cycle on. In the first cycle after reset the spare half
+is free and a command can be taken.
 
 Commands and buffer halves
 --------------------------
@@ -97,7 +107,7 @@ to the other half whenever its own half turns busy and the other one is free.
   released, and the pending decode starts in that cycle.
 
 The channel memory has two rows of 32 LLRs as its read port, for the root
-step, and four write ports with a mask. Ports are applied in order, so port 3
+step, registered in the memory unit, and four write ports with a mask. Ports are applied in order, so port 3
 wins on a shared address.
 
 The result register holds the command's entry and generation, per path the
