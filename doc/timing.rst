@@ -60,26 +60,94 @@ config and constraint file as every other unit. The units are hps_sort,
 hps_scl_path (with its eight hps_scl_order), hps_scl_llr, hps_scl_pe,
 hps_scl_chmem, hps_scl_nodes, hps_scl_seq, hps_scl_crc, hps_scl_ctrl,
 hps_scl_ps and hps_scl_result, and each one elaborates as a top with its
-default parameters. ``make synth-hps_scl`` synthesizes the whole core, and its
-estimate is what we have for the paths between the units and for the logic
-of hps_scl itself (the step pipeline registers, completion and result
-assembly), which no unit layout contains.
+default parameters. hps_scl itself only instantiates and connects them, so
+every cell of the core lies in one of these layouts. ``make synth-hps_scl``
+synthesizes the whole core and gives the estimate of the core as one block.
 
-Because a neighbour is given only a quarter of the period at each port, a
-path that crosses two ports (a register in one unit, logic in a second and a
-register in a third) is not bounded by the unit layouts, so we keep such
-paths short in the RTL. The worst of them ran from a path metric through the
-candidate add and saturation in hps_scl_path into the compare register of
-hps_sort, and missed the clock by 238.56 ps after global placement of the
-whole core, before repair. The sorter now takes the parent metric and the penalty of every
-candidate besides the saturated candidate metric, and compares those two
-(see the hps_sort note). The candidate add is then only on the path into the
-sorter's metric register. After layout, the path metric leaves hps_scl_path
-319 ps after the clock at its registers, within the 417 ps that the sorter's
-layout assumes. The penalty leaves it through a mux 380 ps after it reaches
-the input ports, so the penalty path from the registers of the step pipeline or
-of hps_scl_pe into the compare register is bounded only by the estimate of
-the whole core.
+A quarter of the period at each port does not compose for a signal that
+passes through logic in both units, so every signal between two units of
+the core either leaves a flop of its source unit, or has a budget that both
+units share. A budget is the arrival time at the sink's port. The sink's
+layout takes it as input delay, and the source's layout takes the rest of
+the period as output delay, so the two layouts together cover the whole
+path. The budgets are set by port name in ``syn/hps.sdc``, and a run applies
+those that name ports of its own top.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - arrival (ps)
+     - signal, source port
+     - sink ports
+     - why
+   * - 350
+     - step pipeline of hps_scl_seq (``step_read`` to ``step_penalty``),
+       ``combine``, ``node_out``
+     - ``step_*``, ``combine``, ``node``, ``llr_own_*``, ``ps_own_*`` of
+       hps_scl_llr, hps_scl_pe, hps_scl_ps, hps_scl_path and hps_scl_crc
+     - flops that feed port-to-port paths in the sinks (candidate penalty,
+       f and g into the LLR arrays, channel read)
+   * - 350
+     - ``result_q``, ``leaf_penalty_q``, ``zero_sum_q``, ``one_sum_q`` of
+       hps_scl_pe
+     - ``alpha``, ``leaf_penalty``, ``zero_sum``, ``one_sum`` of
+       hps_scl_path
+     - flops that feed the candidate penalty
+   * - 350
+     - ``head`` of hps_scl_nodes, ``table_ready`` of hps_scl_crc
+     - ``node_head``, ``table_ready`` of hps_scl_seq
+     - flops that feed ``node_pop``
+   * - 400
+     - ``head_valid`` of hps_scl_nodes
+     - ``node_valid`` of hps_scl_seq
+     - count of the node queue, decoded
+   * - 417
+     - ``busy``, ``done``, ``running`` of hps_scl_seq, ``fork_busy`` of
+       hps_scl_path
+     - ``seq_*`` and ``fork_busy`` of hps_scl_ctrl
+     - state flops, decoded
+   * - 550
+     - ``syndrome`` of hps_scl_crc
+     - ``syndrome`` of hps_scl_path and hps_scl_result
+     - last XOR of the syndrome trees
+   * - 580
+     - ``cand_penalty`` of hps_scl_path
+     - ``in_penalty`` of hps_sort
+     - penalty mux, then the four-operand compare of the sorter
+   * - 600
+     - ``split_done``, ``store_change`` of hps_scl_path
+     - ``split_done`` of hps_scl_seq, ``store_change`` of hps_scl_crc and
+       hps_scl_ctrl
+     - decoded from ``sel_valid`` of the sorter
+   * - 650
+     - ``cand_valid`` of hps_scl_path
+     - ``in_valid`` of hps_sort
+     - offer of a single bit, a REP node or a fork
+   * - 700
+     - ``node_pop`` of hps_scl_seq
+     - ``pop`` of hps_scl_nodes
+     - the sequencer takes the head node
+   * - 1000
+     - ``start``, ``flush``, ``dead``, ``drop``, ``sort_flush``, ``latch`` of
+       hps_scl_ctrl
+     - the same names in hps_scl_seq, hps_scl_nodes, hps_scl_crc,
+       hps_scl_path, hps_sort and hps_scl_result
+     - decode lifecycle, from the completion inputs and the kill
+   * - 1250
+     - ``cand_live`` of hps_scl_path
+     - ``in_live`` of hps_sort
+     - checkpoints and CRC check values
+   * - 1300
+     - ``cand_metric`` of hps_scl_path, ``result`` of hps_scl_pe
+     - ``in_metric`` of hps_sort, ``wr_data`` of hps_scl_llr
+     - candidate add and saturation, f and g
+
+Every other signal between the units leaves a flop of its source and keeps
+the quarter period at both ends. The channel read register sits in
+hps_scl_chmem, beside the read mux, so the row address and the read data do
+not cross between hps_scl_llr and hps_scl_chmem through logic. The name ``result`` also names the flop
+output of hps_scl_result, which only loosens its output delay.
 
 Running it
 ----------
