@@ -146,8 +146,12 @@ those that name ports of its own top.
 Every other signal between the units leaves a flop of its source and keeps
 the quarter period at both ends. The channel read register sits in
 hps_scl_chmem, beside the read mux, so the row address and the read data do
-not cross between hps_scl_llr and hps_scl_chmem through logic. The name ``result`` also names the flop
-output of hps_scl_result, which only loosens its output delay.
+not cross between hps_scl_llr and hps_scl_chmem through logic.
+
+Two names also match a port that is not part of a split. ``result`` names
+the flop output of hps_scl_result, whose output delay the split only
+loosens, and ``wr_data`` names the write data that hps_scl_chmem takes from
+rate recovery, whose input delay it only tightens.
 
 Running it
 ----------
@@ -334,20 +338,20 @@ figures.
      - port to port, ``step_compute`` through the f and g elements into
        ``result``
    * - hps_scl_crc
-     - 29,736
-     - 1
-     - 35,116
-     - 418
+     - 29,540
      - 11
+     - 35,201
+     - 122
+     - 12
      - ``walk_count`` through the pattern lookup and the prefix count of
-       kept lanes into ``write_index``
+       kept lanes into ``kept_count``
    * - hps_scl_nodes
-     - 11,160
-     - 1
-     - 12,783
-     - 298
-     - 16
-     - ``leaf`` through the choice of node into ``info_index``
+     - 11,166
+     - 7
+     - 12,766
+     - 204
+     - 18
+     - ``count`` to ``head_valid``, split at 400 ps
    * - hps_scl_seq
      - 512
      - 114
@@ -370,27 +374,28 @@ figures.
      - 20
      - port to port, ``rst_n`` to ``valid``
    * - hps_scl_chmem
-     - 52,595
-     - 4
-     - 59,957
-     - 162
-     - 47
-     - port to port, ``rd_half`` through the half select into ``rd_data_b``
-   * - hps_scl_ps
-     - 31,594
-     - 4
-     - 38,551
-     - 252
+     - 53,842
+     - 6
+     - 60,681
+     - 21
      - 30
+     - ``wr_data`` from rate recovery, at 1,300 ps by the name it shares
+       with a split, into a row of a channel half
+   * - hps_scl_ps
+     - 29,193
+     - 9
+     - 34,011
+     - 346
+     - 32
      - ``ps_ptr`` through the pointer read of the partial sums into
        ``beta_q``
    * - hps_scl_llr
-     - 165,393
+     - 163,695
      - 53
-     - 194,154
-     - 287
-     - 17
-     - ``step_cross`` through the path crossbar into ``operand_b``
+     - 193,299
+     - 171
+     - 22
+     - ``wr_data``, split at 1,300 ps, into a row of the stage 7 array
 
 The synthesis figures come from ``make synth-UNIT`` and ``make synth``, and
 the layout figures from ``make pnr PNR_TOP=UNIT``. The same target proves
