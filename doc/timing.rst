@@ -52,7 +52,7 @@ arrivals by a few ps, so the repair aims 10 ps above zero
 Decoder core
 ------------
 
-hps_scl has about 513,000 cells, most of them in the multi-port flop arrays
+hps_scl has about 523,000 cells, most of them in the multi-port flop arrays
 of its LLR, partial-sum and channel memories. One layout run of that size did
 not get through timing repair after global placement in 50 minutes, so we lay
 the core out by its own units with ``make pnr PNR_TOP=UNIT``, from the same
@@ -291,13 +291,13 @@ layout below routed with no violation left.
      - by the synthesis estimate before repair, ``u_table.order_read`` into
        ``u_table.order_count`` (-231 ps unrepaired)
    * - hps_scl
-     - 513,013
-     - 0
+     - 522,770
+     - 4
      - by units
      - see below
      - see below
-     - by the synthesis estimate, ``u_nodes.leaf`` into
-       ``u_nodes.info_index``
+     - by the synthesis estimate, ``g_pe[2].u_pe.result_q`` into
+       ``g_pe[2].u_pe.one_sum_q``
    * - hps_top
      - 1,266,334
      - -478
@@ -353,26 +353,27 @@ figures.
      - 18
      - ``count`` to ``head_valid``, split at 400 ps
    * - hps_scl_seq
-     - 512
-     - 114
-     - 717
-     - 453
-     - 26
-     - ``node_head`` into ``stage``
+     - 640
+     - 9
+     - 941
+     - 147
+     - 23
+     - port to port, ``node_head`` into ``node_pop``, both split
    * - hps_scl_ctrl
-     - 2,276
-     - 114
-     - 3,984
-     - 410
+     - 2,279
+     - 15
+     - 3,999
+     - 156
      - 21
-     - port to port, ``kill`` to ``start``
+     - port to port, ``store_change`` through completion and the start
+       into ``sort_flush``, both split
    * - hps_scl_result
-     - 5,007
-     - 519
-     - 8,877
-     - 735
-     - 20
-     - port to port, ``rst_n`` to ``valid``
+     - 14,367
+     - 15
+     - 19,564
+     - 333
+     - 17
+     - ``base`` through the full metric add into ``result``
    * - hps_scl_chmem
      - 53,842
      - 6
