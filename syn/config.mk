@@ -31,6 +31,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # by a few ps, so the repair leaves 10 ps of margin.
 export HOLD_SLACK_MARGIN = 10
 
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(HPS_ROOT)/syn/corner_slack.tcl
+
 # FLOORPLAN
 # A unit carries its interface buses as pins, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
