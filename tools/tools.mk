@@ -121,4 +121,14 @@ pnr_check = python3 -c 'import json, sys; \
 	cells = final["finish__design__instance__count__stdcell"]; \
 	print(f"{sys.argv[2]}: setup {setup:.1f} ps, hold {hold:.1f} ps, router violations {drc}, {cells} cells"); \
 	sys.exit(setup < 0 or hold < 0 or drc > 0)'
+# One table over the laid-out units, from the finish and route metrics, the
+# slack of each corner (syn/corner_slack.tcl) and the equivalence report. A
+# missing report, an unknown line or a unit that misses a target fails it.
+PNR_TABLE_UNITS ?= $(LAYOUT_UNITS)
+PNR_TABLE_ARGS ?=
+
+.PHONY: pnr-table
+pnr-table:
+	@python3 tools/pnr_table.py --pnr-dir $(SYN_DIR)/pnr --eq-dir $(SYN_DIR)/eq \
+	  --platform asap7 --variant base $(PNR_TABLE_ARGS) $(PNR_TABLE_UNITS)
 # ---- END SYNTHESIS, TIMING AND LAYOUT ----
