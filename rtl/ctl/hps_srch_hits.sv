@@ -36,25 +36,18 @@ module hps_srch_hits
 );
 
   localparam int unsigned RecIdxW = $clog2(Records);
+  localparam int unsigned GroupSize = Records < 16 ? Records : 16;
+  localparam int unsigned Groups = Records / GroupSize;
+  localparam int unsigned OffsetW = GroupSize > 1 ? $clog2(GroupSize) : 1;
 
   // OWNERSHIP
   logic [Records-1:0] used;
   logic [Records-1:0][JobIdxW-1:0] owner;
-  logic free_seen;
-  logic [RecIdxW-1:0] free_low;
-  logic [RecIdxW-1:0] free_high;
-  logic last_write;
-  logic [RecIdxW-1:0] last_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used <= '0;
+      used  <= '0;
       owner <= '0;
-      free_seen <= 1'b0;
-      free_low <= '0;
-      free_high <= '0;
-      last_write <= 1'b0;
-      last_index <= '0;
     end else begin
       for (int unsigned record = 0; record < Records; record++) begin
         if (free_valid && used[record] && owner[record] == free_owner) begin
@@ -65,34 +58,79 @@ module hps_srch_hits
         used[rec_index[RecIdxW-1:0]]  <= 1'b1;
         owner[rec_index[RecIdxW-1:0]] <= rec_owner;
       end
-
-      free_seen <= used != '1;
-      for (int record = Records - 1; record >= 0; record--) begin
-        if (!used[record]) begin
-          free_low <= RecIdxW'(record);
-        end
-      end
-      for (int unsigned record = 0; record < Records; record++) begin
-        if (!used[record]) begin
-          free_high <= RecIdxW'(record);
-        end
-      end
-      last_write <= rec_write;
-      last_index <= rec_index[RecIdxW-1:0];
     end
   end
 
-  // The free indices are one cycle old, so the record written at the last edge
-  // is passed over.
-  always_comb begin
-    if (last_write && free_low == last_index) begin
-      rec_space = free_seen && free_high != free_low;
-      rec_index = HitIdxW'(free_high);
+  // FREE SEARCH
+  // The free records are searched in two registered steps, within groups of
+  // 16 and then over the groups, so the indices are two cycles old. The
+  // records written at the last two edges are passed over, and a freed record
+  // is seen two cycles late.
+  logic [Groups-1:0] group_free;
+  logic [Groups-1:0][OffsetW-1:0] group_low;
+  logic [Groups-1:0][OffsetW-1:0] group_high;
+  logic free_seen;
+  logic [RecIdxW-1:0] free_low;
+  logic [RecIdxW-1:0] free_high;
+  logic [1:0] recent_write;  // at the last edge, at the one before
+  logic [1:0][RecIdxW-1:0] recent_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_free <= '0;
+      group_low <= '0;
+      group_high <= '0;
+      free_seen <= 1'b0;
+      free_low <= '0;
+      free_high <= '0;
+      recent_write <= '0;
+      recent_index <= '0;
     end else begin
-      rec_space = free_seen;
-      rec_index = HitIdxW'(free_low);
+      for (int unsigned group = 0; group < Groups; group++) begin
+        group_free[group] <= used[group*GroupSize+:GroupSize] != '1;
+        for (int offset = GroupSize - 1; offset >= 0; offset--) begin
+          if (!used[group*GroupSize+offset]) begin
+            group_low[group] <= OffsetW'(offset);
+          end
+        end
+        for (int unsigned offset = 0; offset < GroupSize; offset++) begin
+          if (!used[group*GroupSize+offset]) begin
+            group_high[group] <= OffsetW'(offset);
+          end
+        end
+      end
+
+      free_seen <= group_free != '0;
+      for (int group = Groups - 1; group >= 0; group--) begin
+        if (group_free[group]) begin
+          free_low <= RecIdxW'(group * GroupSize + int'(group_low[group]));
+        end
+      end
+      for (int unsigned group = 0; group < Groups; group++) begin
+        if (group_free[group]) begin
+          free_high <= RecIdxW'(group * GroupSize + int'(group_high[group]));
+        end
+      end
+
+      recent_write <= {recent_write[0], rec_write};
+      recent_index <= {recent_index[0], rec_index[RecIdxW-1:0]};
     end
   end
+
+  logic low_taken;
+  logic high_taken;
+
+  always_comb begin
+    low_taken  = 1'b0;
+    high_taken = 1'b0;
+    for (int unsigned edge_index = 0; edge_index < 2; edge_index++) begin
+      low_taken |= recent_write[edge_index] && recent_index[edge_index] == free_low;
+      high_taken |= recent_write[edge_index] && recent_index[edge_index] == free_high;
+    end
+  end
+
+  assign rec_space = free_seen && !(low_taken && high_taken);
+  assign rec_index = HitIdxW'(low_taken ? free_high : free_low);
 
   // RECORDS
   assign rec_grant = rec_read && !rec_write;
