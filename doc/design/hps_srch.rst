@@ -325,8 +325,11 @@ Hit memory
      - used bit and owning job per record, flops
 
 The walk writes and report assembly reads. A walk write wins the port, and
-the report waits a cycle. A hit takes the lowest free record, or the highest
-when the lowest was taken at the last edge. When no record is free the hit is
+the report waits a cycle. The free records are searched in two registered
+steps, within groups of 16 and then over the groups, so the search sees the
+ownership of two cycles before. A hit takes the lowest free record, or the
+highest when the lowest was taken at one of the last two edges, and a freed
+record can be taken two cycles after it is freed. When no record is free the hit is
 dropped and the job's HITS_DROPPED flag is set. Whether a hit finds a free
 record depends on when earlier reports leave, so the flag is timing
 dependent. When a report's last beat has transferred, every record owned by
