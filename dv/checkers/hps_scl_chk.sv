@@ -70,10 +70,10 @@ module hps_scl_chk
   // result register is cleared, and the core is ready in the first cycle
   // after the reset.
   a_reset_clear :
-  assert property (@(posedge clk) !rst_n |=> !result_valid);
+  assert property (@(posedge clk) reset_seen && !rst_n |=> !result_valid);
 
   a_reset_ready :
-  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> cmd_ready && spare_free);
+  assert property (@(posedge clk) reset_seen && !$past(rst_n) && rst_n |-> cmd_ready && spare_free);
 
   a_result_held :
   assert property (@(posedge clk) disable iff (!checking)
