@@ -81,13 +81,23 @@ those that name ports of its own top.
      - signal, source port
      - sink ports
      - why
+   * - 280
+     - ``step_output``, ``step_sum``, ``step_penalty`` of hps_scl_seq
+     - the same names in hps_scl_pe and hps_scl_path
+     - flops that select the candidate penalty
+   * - 300
+     - ``out_valid`` of hps_sort
+     - ``sel_valid`` of hps_scl_path
+     - flop that starts every selection update and feeds ``split_done`` and
+       ``store_change``
    * - 350
-     - step pipeline of hps_scl_seq (``step_read`` to ``step_penalty``),
-       ``combine``, ``node_out``
+     - ``step_read``, ``step_cross``, ``step_compute``, ``combine``,
+       ``node_out`` of hps_scl_seq
      - ``step_*``, ``combine``, ``node``, ``llr_own_*``, ``ps_own_*`` of
-       hps_scl_llr, hps_scl_pe, hps_scl_ps, hps_scl_path and hps_scl_crc
-     - flops that feed port-to-port paths in the sinks (candidate penalty,
-       f and g into the LLR arrays, channel read)
+       hps_scl_llr, hps_scl_chmem, hps_scl_pe, hps_scl_ps, hps_scl_path and
+       hps_scl_crc
+     - flops that feed port-to-port paths in the sinks (f and g into the
+       LLR arrays, channel read)
    * - 350
      - ``result_q``, ``leaf_penalty_q``, ``zero_sum_q``, ``one_sum_q`` of
        hps_scl_pe
@@ -103,15 +113,18 @@ those that name ports of its own top.
      - ``node_valid`` of hps_scl_seq
      - count of the node queue, decoded
    * - 417
-     - ``busy``, ``done``, ``running`` of hps_scl_seq, ``fork_busy`` of
-       hps_scl_path
-     - ``seq_*`` and ``fork_busy`` of hps_scl_ctrl
+     - ``busy``, ``done``, ``running`` of hps_scl_seq
+     - ``seq_*`` of hps_scl_ctrl
      - state flops, decoded
+   * - 500
+     - ``fork_busy`` of hps_scl_path
+     - ``fork_busy`` of hps_scl_ctrl
+     - fork state, decoded
    * - 550
      - ``syndrome`` of hps_scl_crc
      - ``syndrome`` of hps_scl_path and hps_scl_result
      - last XOR of the syndrome trees
-   * - 580
+   * - 640
      - ``cand_penalty`` of hps_scl_path
      - ``in_penalty`` of hps_sort
      - penalty mux, then the four-operand compare of the sorter
@@ -134,14 +147,12 @@ those that name ports of its own top.
      - the same names in hps_scl_seq, hps_scl_nodes, hps_scl_crc,
        hps_scl_path, hps_sort and hps_scl_result
      - decode lifecycle, from the completion inputs and the kill
-   * - 1250
-     - ``cand_live`` of hps_scl_path
-     - ``in_live`` of hps_sort
-     - checkpoints and CRC check values
    * - 1300
-     - ``cand_metric`` of hps_scl_path, ``result`` of hps_scl_pe
-     - ``in_metric`` of hps_sort, ``wr_data`` of hps_scl_llr
-     - candidate add and saturation, f and g
+     - ``cand_live``, ``cand_metric`` of hps_scl_path, ``result`` of
+       hps_scl_pe
+     - ``in_live``, ``in_metric`` of hps_sort, ``wr_data`` of hps_scl_llr
+     - checkpoints and CRC check values, candidate add and saturation, f
+       and g
 
 Every other signal between the units leaves a flop of its source and keeps
 the quarter period at both ends. The channel read register sits in
@@ -433,26 +444,7 @@ Open problems
   these paths are fixed.
 - Layout of the whole design (about 1,266,000 cells) and the run of a
   synthesized netlist from unknown values have not been done.
-- The paths of the decoder core that cross two unit ports are checked only by
-  the synthesis estimate of hps_scl. Composed from the unit layouts (the
-  arrival at the output port of one unit, then the delay of the next unit
-  from its input port), the paths into the sorter's compare register come
-  to:
-
-  .. list-table::
-     :header-rows: 1
-
-     * - path
-       - slack (ps)
-     * - path metric of hps_scl_path into ``u_sort.ahead``
-       - 276
-     * - ``zero_sum_q`` of hps_scl_pe through the penalty mux of
-         hps_scl_path into ``u_sort.ahead``
-       - 255
-     * - ``result_q`` of hps_scl_pe (the leaf LLR) through the negation and
-         the penalty mux of hps_scl_path into ``u_sort.ahead``
-       - -19
-
-  The composition counts no wire between the units and takes one clock
-  latency for all of them. Registering the leaf penalties in hps_scl_pe
-  beside ``result_q`` would take the negation off the last path.
+- The splits between the decoder core's units hold as far as the unit
+  layouts go. They count no wire between two layouts and take one clock
+  latency for every unit, and the core is not laid out whole, so neither is
+  checked.

@@ -30,20 +30,22 @@ set_output_delay -clock clk -reference_pin $reference_pin -min $output_min [all_
 # output delay. Each entry names the port at the source and at the sink, and
 # a port that no unit of a run has is skipped.
 set core_budgets {
-  350  {step_read step_cross step_compute step_write step_output step_sum step_penalty
-        node_out node combine llr_own_valid llr_own_stage ps_own_valid ps_own_stage
+  280  {step_output step_sum step_penalty}
+  300  {out_valid sel_valid}
+  350  {step_read step_cross step_compute step_write node_out node combine
+        llr_own_valid llr_own_stage ps_own_valid ps_own_stage
         result_q leaf_penalty_q zero_sum_q one_sum_q alpha leaf_penalty zero_sum one_sum
         head node_head table_ready}
   400  {head_valid node_valid}
-  417  {busy done running fork_busy}
+  417  {busy done running}
+  500  {fork_busy}
   550  {syndrome}
-  580  {cand_penalty in_penalty}
   600  {split_done store_change}
+  640  {cand_penalty in_penalty}
   650  {cand_valid in_valid}
   700  {node_pop pop}
   1000 {start flush dead drop sort_flush latch}
-  1250 {cand_live in_live}
-  1300 {cand_metric in_metric result wr_data}
+  1300 {cand_live in_live cand_metric in_metric result wr_data}
 }
 
 foreach {arrival names} $core_budgets {
