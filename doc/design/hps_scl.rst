@@ -82,8 +82,8 @@ Ports
      - ``hps_core_result_if.source``
      - result register, released by ``ready``
 
-The core, rate recovery and the search controller take the same registered
-reset, so the core's handshakes are not gated by ``rst_n``. ``result.valid``
+The core, rate recovery and the search controller are in reset in the same
+cycles, so the core's handshakes are not gated by ``rst_n``. ``result.valid``
 comes from a flop that the reset clears, and ``spare_free`` and
 ``cmd.ready`` follow the cleared halves and pending flag, so they are high
 from the second reset cycle on. In the first cycle after reset the spare half
@@ -107,8 +107,8 @@ to the other half whenever its own half turns busy and the other one is free.
   released, and the pending decode starts in that cycle.
 
 The channel memory has two rows of 32 LLRs as its read port, for the root
-step, registered in the memory unit, and four write ports with a mask. Ports are applied in order, so port 3
-wins on a shared address.
+step, registered in the memory unit, and four write ports with a mask. Ports
+are applied in order, so port 3 wins on a shared address.
 
 The result register holds the command's entry and generation, per path the
 failed flag, the full metric, the syndrome and the 164 decided bits in CRC
