@@ -341,13 +341,13 @@ figures.
      - port to port, ``step_penalty`` through the candidate add into
        ``cand_metric``
    * - hps_scl_pe
-     - 8,405
-     - 0
-     - 10,242
-     - 19
-     - 34
+     - 7,758
+     - 3
+     - 9,915
+     - 30
+     - 36
      - port to port, ``step_compute`` through the f and g elements into
-       ``result``
+       ``result``, both split
    * - hps_scl_crc
      - 29,540
      - 11
@@ -364,20 +364,20 @@ figures.
      - 18
      - ``count`` to ``head_valid``, split at 400 ps
    * - hps_scl_seq
-     - 640
-     - 9
-     - 941
-     - 147
-     - 23
-     - port to port, ``node_head`` into ``node_pop``, both split
+     - 642
+     - 11
+     - 944
+     - 135
+     - 22
+     - ``step_output`` to its port, split at 280 ps
    * - hps_scl_ctrl
-     - 2,279
-     - 15
-     - 3,999
-     - 156
+     - 2,281
+     - 3
+     - 4,016
+     - 125
      - 21
-     - port to port, ``store_change`` through completion and the start
-       into ``sort_flush``, both split
+     - port to port, ``store_change`` through completion into ``start``,
+       both split
    * - hps_scl_result
      - 14,367
      - 15
