@@ -287,12 +287,13 @@ layout below routed with no violation left.
      - ``rd0.data_valid`` through the repetition-combining adder into
        ``write_data``
    * - hps_sort
-     - 6,378
-     - 48
-     - 7,562
-     - 166
-     - 24
-     - ``in_base`` through the four-operand compare into ``ahead``
+     - 6,698
+     - 9
+     - 7,942
+     - 89
+     - 19
+     - ``in_penalty``, split at 640 ps, through the four-operand compare
+       into ``ahead``
    * - hps_srch
      - 90,233
      - 1
@@ -333,13 +334,12 @@ figures.
      - hold slack, layout (ps)
      - worst setup path after layout
    * - hps_scl_path
-     - 138,784
-     - 2
-     - 163,160
-     - 164
+     - 150,692
+     - 11
+     - 182,312
+     - 22
      - 14
-     - port to port, ``step_penalty`` through the candidate add into
-       ``cand_metric``
+     - ``alpha`` through the SPC parity search into ``parity_least``
    * - hps_scl_pe
      - 7,758
      - 3
@@ -410,7 +410,10 @@ figures.
      - ``wr_data``, split at 1,300 ps, into a row of the stage 7 array
 
 The synthesis figures come from ``make synth-UNIT`` and ``make synth``, and
-the layout figures from ``make pnr PNR_TOP=UNIT``. The same target proves
+the layout figures from ``make pnr PNR_TOP=UNIT``. The figures of hps_sort,
+hps_scl and its units were taken with the splits of the Decoder core section
+and with the normalised path metrics, the whole core by
+``make synth-hps_scl``. The same target proves
 the routed netlist of each unit equal to its RTL, and every unit that was
 laid out passed. Where the RTL yields an unknown value (a read past the end of
 an array), the proof lets any value stand for it.
