@@ -6,7 +6,8 @@ the requirements and the plan alone. Each row is a failing case they could
 show, its severity, what we changed, and the test or run that covers it. Rows
 R1 to R13 come from the first review and rows S1 to S6 from the second. Rows
 T1 to T5 come from a third review of the fast-node rules, the metric stop and
-the threshold table.
+the threshold table. Rows C1 to C4 come from a reading of the RTL once every
+feature was built.
 
 .. list-table::
    :header-rows: 1
@@ -230,3 +231,49 @@ the threshold table.
        information sets.
      - hps_scl unit test and the model check (random information sets
        reach single bits and every node kind)
+   * - C1
+     - The port ``rst_n`` fans out unbuffered to every control register and
+       is ANDed into handshakes inside units (``pready``, ``pslverr``,
+       ``sym.ready`` and ``m_axis_sym_tvalid`` of hps_chan). Three of the
+       worst paths of the whole-design estimate start at it, and a reset net
+       used as logic cannot be buffered as a reset.
+     - high
+     - The port is registered once at the top and once more per unit
+       (``hps_reset_stage``), no unit uses its reset in combinational logic,
+       and the port handshakes are gated by ``rst_n`` at the top only. The
+       Interface specification, Reset, states the port rules in cycles.
+     - ``make synth`` (no reset path among the failing ones); top test
+       ``reset_traffic`` and the bound port checker ``hps_tb_reset_chk`` in
+       every top-level test; ``abort_reset``
+   * - C2
+     - The decoder core's glue logic (result formatting with eight payload
+       shifters, completion and drop) lies in no unit layout, and the path
+       from the leaf LLR through the penalty negation into the sorter's
+       compare composes to -19 ps from the unit layouts.
+     - high
+     - The glue moved into the core's units, so ``hps_scl`` only connects
+       them. The leaf penalty is registered in hps_scl_pe. Every unlatched
+       signal between the core's units has one timing split in the
+       constraints, listed in the Timing note.
+     - ``make pnr PNR_TOP=UNIT`` for every unit of the core at both corners
+       with equivalence, ``make pnr-table``
+   * - C3
+     - A single live path before the first fork (AL 16, low SNR, a long
+       frozen run) saturates at 1,023, and the first fork then compares two
+       saturated candidates and loses the flip penalty. A Rate-0 node whose
+       penalty exceeds the headroom does the same to every live path.
+     - high
+     - The least live metric moves into the common base after every metric
+       update (a selection, a Rate-0 node, an SPC parity penalty), with a
+       node's row penalties summed wide and normalised once at its end.
+     - hps_scl unit test (frozen runs past 1,023 on the one live path, a
+       Rate-0 node of 128 leaves between forks, each bit-exact to the model,
+       with the children of the first fork checked to differ by the flip
+       penalty); ``make study``, ``make fer``, ``make cycles``
+   * - C4
+     - hps_scl_path keeps a signal (``leaf_valid``) that only the testbench
+       reads.
+     - low
+     - Removed. The core testbench's metric trace reads the candidate valid
+       through its bind.
+     - ``make lint``
