@@ -17,15 +17,18 @@ Missed targets
   below 0.903 without passing the FER target. A table set 3 dB above the
   accuracy point meets the target at that operating point (0.343 and 0.385
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
-- Timing of the whole design (``make synth``, 1,266,334 cells): -478 ps by the
-  synthesis estimate, the second attempt at the clock (the first gave
-  -577 ps). The worst paths are the search for the lowest free hit record in
-  hps_srch_hits (-478 ps), ``rst_n`` into the job counter of hps_chan
-  (-464 ps) and ``rst_n`` into ``pready`` (-420 ps), which is combinational
-  because ``pready`` must be low in every reset cycle. The hit search needs a
-  registered free-record candidate, and the reset paths need an internal
-  reset stage with the port gating reworked around it. The decoder core now
-  meets the clock inside the whole design (+0.3 ps).
+- Timing of the whole design is not shown after layout. The synthesis
+  estimate of ``make synth`` meets the clock with 7.8 ps (1,279,647 cells),
+  the first attempt after the free hit-record search was split into two
+  registered steps and the reset was registered per unit (the run before
+  gave -405.9 ps). Synthesis also times the whole netlist again with the
+  estimated wires and ideal clocks, because hps_scl is built once, and by
+  that timing the clock is missed by 97 ps on the amplitude multiply of
+  hps_chan (``u_chan.u_amp.product_s6``). The whole design is not laid
+  out. Every unit outside the decoder core is laid out with positive setup
+  and hold slack at both corners, no router violation and a routed netlist
+  equal to its RTL (``make pnr PNR_TOP=UNIT``, ``make pnr-table``, Timing
+  note), and hps_chan meets on that path with 102.2 ps.
 - Layout of the decoder core, second attempt. Every one of its eleven units
   is routed with positive setup and hold slack at both corners, no router
   violation and a routed netlist equal to its RTL (``make pnr

@@ -72,8 +72,7 @@ path from it reaches an output:
      - 1.4 ps, inside the noise pipeline (no ``rst_n`` path listed)
 
 The figures come from ``make synth-hps_regs`` and ``make synth-hps_chan``.
-The whole design has not been synthesized with the registered copies yet,
-so the open problems below still give the figures of the gated reset.
+The open problems below give the whole design with the registered copies.
 
 Decoder core
 ------------
@@ -130,13 +129,18 @@ Running it
        own units
    * - ``make pnr-eq PNR_TOP=UNIT``
      - proves the routed netlist equal to the RTL in ``build/syn/eq/UNIT``
+   * - ``make pnr-table``
+     - prints one row per unit of ``PNR_TABLE_UNITS`` (every laid-out unit
+       by default) from its layout and equivalence reports, and fails on a
+       missing report, a line it cannot read or a missed target
 
 A synthesis run fails when its estimate of the layout misses the clock. A
 layout run fails on negative setup or hold slack at either corner or on any
 violation that the router leaves. Each run writes ``summary.txt``,
 ``estimate.txt`` (the latest paths by kind with their cells) and
 ``paths.txt`` (the 20 worst endpoints by ideal clocks, before repair) beside
-the netlist.
+the netlist. At the end of a layout ``syn/corner_slack.tcl`` writes the worst
+setup and hold slack of each corner to ``6_corners.rpt`` among the reports.
 
 Results
 -------
@@ -160,74 +164,73 @@ layout below routed with no violation left.
      - hold slack, layout (ps)
      - worst setup path after layout
    * - hps_regs
-     - 28,518
-     - 6
-     - 32,572
-     - 186
-     - 21
+     - 28,580
+     - 13
+     - 32,752
+     - 145
+     - 19
      - ``host.begin_slot`` into ``epoch``
    * - hps_slot
-     - 31,297
-     - 9
-     - 40,314
-     - 164
-     - 19
+     - 31,351
+     - 2
+     - 39,669
+     - 165
+     - 22
      - port to port, ``host.gen_push_desc`` through the late test of a
        pushed job into ``host.late_event``
    * - hps_dci
-     - 9,601
-     - 2
-     - 12,530
-     - 344
-     - 15
+     - 9,585
+     - 11
+     - 12,495
+     - 251
+     - 16
      - ``pick_keep_q`` to ``packed_bits_q``, the compaction of the kept
        interleaver bits of one chunk
    * - hps_cons
-     - 7,093
-     - 88
-     - 8,471
-     - 556
+     - 6,831
+     - 37
+     - 8,301
+     - 604
      - 16
-     - ``shift_q`` through the sub-block interleaver inverse and the
-       rate-matching exclusion compares into ``keep_q``
+     - port to port, ``srch_port.req_valid`` to ``gen_port.req_ready``
    * - hps_enc
-     - 16,459
-     - 24
-     - 20,630
-     - 379
-     - 15
+     - 16,502
+     - 1
+     - 20,641
+     - 426
+     - 14
      - ``group_total_q`` to ``rank_total_q``, the prefix sum of the group
        counts of information positions
    * - hps_rm
-     - 4,286
-     - 180
-     - 6,055
-     - 719
-     - 23
-     - port to port, ``rst_n`` to ``codeword.ready``
+     - 4,299
+     - 214
+     - 6,066
+     - 724
+     - 22
+     - ``slot_bus.kill`` into ``x2_q``
    * - hps_chan
-     - 18,911
-     - 2
-     - 20,791
-     - 109
-     - 17
-     - ``u_noise.gauss_i_s14`` to ``product_i_s15``, the noise scaling
+     - 18,924
+     - 1
+     - 20,794
+     - 102
+     - 15
+     - ``u_amp.fine_factor_s5`` to ``u_amp.product_s6``, the amplitude
        multiply stage
    * - hps_llrbuf
-     - 28,362
-     - 21
-     - 43,916
-     - 211
-     - 19
-     - ``rd0.addr`` through the valid-bit lookup of a read port into
+     - 28,434
+     - 7
+     - 43,908
+     - 256
+     - 18
+     - ``rd2.addr`` through the valid-bit lookup of a read port into
        ``word_valid_q``
    * - hps_rr
-     - 5,154
-     - 139
-     - 7,113
-     - 333
-     - 18
-     - ``rd0.data_valid`` through the repetition-combining adder into
+     - 5,444
+     - 239
+     - 7,555
+     - 338
+     - 16
+     - ``rd1.data_valid`` through the repetition-combining adder into
        ``write_data``
    * - hps_sort
      - 6,378
@@ -237,13 +240,12 @@ layout below routed with no violation left.
      - 24
      - ``in_base`` through the four-operand compare into ``ahead``
    * - hps_srch
-     - 90,233
-     - 1
-     - 105,802
-     - 191
-     - 15
-     - by the synthesis estimate before repair, ``u_table.order_read`` into
-       ``u_table.order_count`` (-231 ps unrepaired)
+     - 90,703
+     - 5
+     - 108,413
+     - 190
+     - 9.9
+     - ``u_table.order_read`` into ``u_disp.state``
    * - hps_scl
      - 513,013
      - 0
@@ -253,13 +255,121 @@ layout below routed with no violation left.
      - by the synthesis estimate, ``u_nodes.leaf`` into
        ``u_nodes.info_index``
    * - hps_top
-     - 1,266,334
-     - -478
+     - 1,279,647
+     - 8
      - not run
      - none
      - none
-     - by the synthesis estimate, ``u_srch.u_hits.used`` through the search
-       for the lowest free hit record into ``u_srch.u_hits.free_low``
+     - by the synthesis estimate, ``u_result.result`` to the result port of
+       hps_scl, and outside the decoder core ``u_srch.u_table.order_read``
+       into ``u_srch.u_disp.state`` (64 ps)
+
+``make pnr-table`` collects the layouts of the units outside the decoder
+core, each corner on its own, with the area of the standard cells and the
+verdict of ``make pnr-eq``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - hold BC (ps)
+     - router violations
+     - equivalence
+   * - hps_regs
+     - 32,752
+     - 4,365.4
+     - 145.4
+     - 532.7
+     - 30.4
+     - 18.9
+     - 0
+     - equivalent
+   * - hps_slot
+     - 39,669
+     - 4,953.0
+     - 164.8
+     - 515.8
+     - 26.2
+     - 21.8
+     - 0
+     - equivalent
+   * - hps_dci
+     - 12,495
+     - 1,603.0
+     - 251.1
+     - 949.1
+     - 24.9
+     - 15.6
+     - 0
+     - equivalent
+   * - hps_cons
+     - 8,301
+     - 1,007.6
+     - 603.8
+     - 719.1
+     - 28.3
+     - 16.3
+     - 0
+     - equivalent
+   * - hps_enc
+     - 20,641
+     - 2,734.4
+     - 426.0
+     - 902.9
+     - 27.6
+     - 14.4
+     - 0
+     - equivalent
+   * - hps_rm
+     - 6,066
+     - 772.6
+     - 724.4
+     - 989.4
+     - 36.4
+     - 21.6
+     - 0
+     - equivalent
+   * - hps_chan
+     - 20,794
+     - 2,727.2
+     - 102.2
+     - 631.1
+     - 18.4
+     - 14.9
+     - 0
+     - equivalent
+   * - hps_llrbuf
+     - 43,908
+     - 4,776.3
+     - 255.7
+     - 760.3
+     - 26.2
+     - 17.5
+     - 0
+     - equivalent
+   * - hps_rr
+     - 7,555
+     - 895.7
+     - 337.7
+     - 648.2
+     - 28.3
+     - 15.9
+     - 0
+     - equivalent
+   * - hps_srch
+     - 108,413
+     - 13,943.8
+     - 190.1
+     - 748.6
+     - 14.2
+     - 9.9
+     - 0
+     - equivalent
 
 The units of the decoder core, other than hps_sort above, gave these
 figures.
@@ -359,31 +469,38 @@ an array), the proof lets any value stand for it.
 Open problems
 -------------
 
-- The whole design misses the clock. By the synthesis estimate of
-  ``make synth`` the worst paths are:
+- The whole design meets the clock by the synthesis estimate of ``make
+  synth``, with 7.8 ps on the result output of the decoder core. Outside the
+  core the worst paths are:
 
   .. list-table::
      :header-rows: 1
 
      * - path
        - slack (ps)
-     * - ``u_srch.u_hits.used`` into ``u_srch.u_hits.free_low``, the search
-         for the lowest free hit record
-       - -478
-     * - ``rst_n`` into ``u_chan.job_count``
-       - -464
-     * - ``rst_n`` to ``pready``
-       - -420
-     * - ``u_chan.out_read`` to ``m_axis_sym_tuser``
-       - -69
+     * - ``u_srch.u_table.order_read`` into ``u_srch.u_disp.state``
+       - 63.7
+     * - ``u_slot.u_merge.head`` to ``m_axis_rpt_tdata``
+       - 196.2
+     * - ``rst_n`` into ``u_slot.u_srch_queue.entry_tag``
+       - 220.7
+     * - ``rst_n`` to ``m_axis_sym_tvalid``
+       - 394.0
 
-  Both ``rst_n`` paths run through the fan-out of the reset, which the
-  estimate buffers as a data net. The decoder core meets the clock inside
-  the whole design, with 0.3 ps on its worst path (into
-  ``g_pe[6].u_pe.one_group_q``). Once a path is out of reach, synthesis gives up time
-  on others as well, so the rest of the design is to be judged again after
-  these paths are fixed.
-- Layout of the whole design (about 1,266,000 cells) and the run of a
+  The same target gave -405.9 ps before the search for the lowest free hit
+  record was split into two registered steps (hps_srch note, section Hit
+  memory), and +0.2 ps after that change with the reset still gated in
+  the units. Only the hit search differed between those two runs, so the
+  other paths of the first run missed because synthesis gives up time on
+  every path once one is out of reach.
+- Because hps_scl is built once for both cores, synthesis also times the
+  whole netlist again with the estimated wires and ideal clocks. By that
+  timing the clock is missed by 97 ps, on the amplitude multiply of
+  hps_chan (``u_chan.u_amp.fine_factor_s5`` into
+  ``u_chan.u_amp.product_s6``). The estimate above and the unit layout of
+  hps_chan (102.2 ps on that path) both meet, and only a layout of the whole
+  design would settle it.
+- Layout of the whole design (about 1,280,000 cells) and the run of a
   synthesized netlist from unknown values have not been done.
 - The paths of the decoder core that cross two unit ports are checked only by
   the synthesis estimate of hps_scl. Composed from the unit layouts (the
