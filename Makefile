@@ -93,10 +93,13 @@ ID ?=
 mutants:
 	dv/mutants/run.sh $(ID)
 
-# A new draw goes to the build folder; its rows are added to the table by hand
+# A new draw goes to the build folder; its rows are added to the table by hand.
+# DRAW_ARGS="-f 2 -x rst_n" DRAW_FILES="..." tops up each file to two rows.
+DRAW_ARGS ?=
+DRAW_FILES ?=
 mutants-draw:
 	rm -f $(BUILD)/mutants/draw.tsv
-	dv/mutants/draw.sh $(BUILD)/mutants/draw.tsv
+	dv/mutants/draw.sh $(DRAW_ARGS) $(BUILD)/mutants/draw.tsv $(DRAW_FILES)
 
 # FORMAL
 # Both proof files share the make job slots; each task leaves its work folder
