@@ -60,13 +60,16 @@ run_copy() {
     fi
   fi
 
-  local kind name seed top dut filelist sources extra=""
-  read -r kind name seed top dut filelist sources < <(grep -E "^unit\s+$test\s" "$tests" | sed 's/#.*//')
+  # A test named top_NAME is the top-level line NAME, which takes +test=NAME
+  local kind name seed top dut filelist sources extra="" pattern="^unit\s+$test\s"
+  [[ $test == top_* ]] && pattern="^top\s+${test#top_}\s"
+  read -r kind name seed top dut filelist sources < <(grep -E -m 1 "$pattern" "$tests" | sed 's/#.*//')
   if [ -z "${name:-}" ]; then
     echo "could not run: no test $test in $tests" >"$dir/result"
     return
   fi
   [[ $sources == *+* ]] && extra="+${sources#*+}"
+  [ "$kind" = top ] && extra="$extra +test=$name"
   sources=${sources%%+*}
 
   if ! (cd "$dir" && FILES="-f $filelist $sources" TOP=$top \
@@ -75,11 +78,12 @@ run_copy() {
     return
   fi
 
-  local code
+  local code start=${EPOCHREALTIME/./}
   (cd "$dir" && FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut \
     PLUSARGS="+seed=$seed $extra" \
     timeout -k 10 "$limit" bash -c 'eval "exec $SIM2_RUN"' >test.log 2>&1)
   code=$?
+  echo $(((${EPOCHREALTIME/./} - start) / 1000)) >"$dir/milliseconds"
   if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then
     echo "could not run: wall-clock time-out after $limit s" >"$dir/result"
   elif verdict "$code" "$dir/test.log"; then
@@ -112,13 +116,13 @@ fi
 
 # REPORT
 # Passed counts killed rows, failed counts survivors and rows that could not
-# run. A survivor whose result column says equivalent or waived is accepted
-# and counted apart, and such a row that is killed fails, because its entry is
-# wrong.
+# run. A survivor whose result column says equivalent is accepted and counted
+# apart, and such a row that is killed fails, because its entry is wrong. No
+# row is waived.
 passed=0
 failed=0
 accepted=0
-waived=0
+time_rows=0
 while IFS=$'\t' read -r id unit class file line old new test listed; do
   result=$(cat "$work/$id/result" 2>/dev/null || echo "could not run: no result")
   base=$(cat "$work/base_$test/result" 2>/dev/null || echo "no result")
@@ -127,30 +131,35 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
     result="could not run: $test does not pass on the unchanged copy ($base)"
   elif [ "$result" = passed ]; then
     result=survived
-    if [[ ${listed:-} == equivalent* || ${listed:-} == waived* ]]; then
-      result="survived, listed as ${listed%%:*}"
+    if [[ ${listed:-} == equivalent* ]]; then
+      result="survived, listed as equivalent"
       verdict=accepted
     fi
   elif [[ $result == failed* ]]; then
     result="killed${result#failed}"
     verdict=passed
-    if [[ ${listed:-} == equivalent* || ${listed:-} == waived* ]]; then
-      result="$result, but listed as ${listed%%:*}"
+    if [[ ${listed:-} == equivalent* ]]; then
+      result="$result, but listed as equivalent"
       verdict=failed
     fi
   fi
-  [[ ${listed:-} == waived* ]] && waived=$((waived + 1))
-  printf '%-4s %-10s %-8s %-9s %s\n' "$id" "$unit" "$class" "$test" "$result"
+  milliseconds=$(cat "$work/$id/milliseconds" 2>/dev/null || echo 0)
+  time_rows=$((time_rows + milliseconds))
+  printf '%-4s %-10s %-8s %-12s %5.1f s  %s\n' "$id" "$unit" "$class" "$test" "$((milliseconds / 100))e-1" "$result"
   case $verdict in
     passed) passed=$((passed + 1)) ;;
     accepted) accepted=$((accepted + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done <<<"$rows"
-echo "survivors listed as equivalent or waived: $accepted"
-if [ "$waived" -gt 2 ]; then
-  echo "run.sh: $waived rows are waived, at most two may be"
-  failed=$((failed + waived))
-fi
+
+# Simulator time of the runs, without the builds
+time_base=0
+for test in $(cut -f 8 <<<"$rows" | sort -u); do
+  milliseconds=$(cat "$work/base_$test/milliseconds" 2>/dev/null || echo 0)
+  time_base=$((time_base + milliseconds))
+done
+echo "simulator time: $((time_rows / 1000)) s in the rows, $((time_base / 1000)) s in the unchanged copies"
+echo "survivors listed as equivalent: $accepted"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
