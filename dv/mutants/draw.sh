@@ -118,7 +118,8 @@ done
 # the first that changes the line. Without -f the two classes are taken in
 # turns, half the rows each, with at most per_unit rows in a unit. With -f
 # every group is topped up to that many rows in the table, taking first the
-# class that it holds fewer rows of.
+# class that it holds fewer rows of, and then gets a row of a class that it
+# has lines of but no row.
 next_id=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { id = substr($1, 2) + 0; if (id > last) last = id }
   END { print last + 1 }' "$table")
 order=(cat)
@@ -194,18 +195,23 @@ paste -d '\n' "$work/control.tsv" "$work/datapath.tsv" | grep -v '^$' | "${order
       new = fault($6)
       if (new != "") emit($0, new)
     }
+    function take(key, class,    record, field, new) {
+      if (used[key, class] >= candidates[key, class]) return 0
+      record = candidate[key, class, ++used[key, class]]
+      split(record, field, "\t")
+      new = fault(field[6])
+      if (new != "") emit(record, new)
+      return 1
+    }
     END {
       for (position = 1; position <= files; position++) {
         key = order[position]
         while (held[key] < per_file) {
           class = held[key, "control"] <= held[key, "datapath"] ? "control" : "datapath"
-          if (used[key, class] >= candidates[key, class]) class = other[class]
-          if (used[key, class] >= candidates[key, class]) break
-          record = candidate[key, class, ++used[key, class]]
-          split(record, field, "\t")
-          new = fault(field[6])
-          if (new != "") emit(record, new)
+          if (!take(key, class) && !take(key, other[class])) break
         }
+        while (held[key, "control"] == 0 && take(key, "control")) continue
+        while (held[key, "datapath"] == 0 && take(key, "datapath")) continue
       }
     }' "$work/held.tsv" - >"$work/draw.tsv"
 
