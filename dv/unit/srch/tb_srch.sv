@@ -1106,6 +1106,51 @@ module tb;
     end_phase();
   endtask
 
+  // A kill in the cycle that a job is taken marks the job, unless the queue
+  // has already given it a status of its own.
+  task automatic phase_kill_intake();
+    int starts[5][$];
+    status_e kill_status[2] = '{StAborted, StOverrun};
+    status_e expected[2] = '{StAborted, StLate};
+    start_phase("kill at intake");
+    ues[0] = make_ue(16'h1234, 17, 4'b0011, {16'h0, 16'h0, 16'hFFFE, 16'h4E21}, 39, 57);
+    srch_bank_noise(0, 6, 8);
+    srch_bank_noise(1, 7, 8);
+    void'(place(0, 1, 4, 39, 16'h4E21, 0));
+    job_gap_max = 0;
+    starts = '{'{}, '{4}, '{}, '{}, '{}};
+    for (int job = 0; job < 2; job++) begin
+      @(posedge clk iff job_in.ready);
+      add_job(306 + job, 0, starts, job == 0 ? StOk : StLate);
+      wait (push_index == job + 1);
+      kill_drive <= '{
+          valid: 1'b1,
+          status: kill_status[job],
+          gen_en: 1'b0,
+          gen_slot: '0,
+          srch_en: 1'b1,
+          srch_slot: SlotW'(306 + job)
+      };
+      @(posedge clk);
+      kill_drive <= '0;
+      wait_accepted(job);
+      if (recs[job].accept_cycle != kills[job].cycle) begin
+        $display("ERROR %s: job %0d was not taken in the cycle of its kill", phase_name, job);
+        errors++;
+      end
+    end
+    wait_reports(PhaseTimeout);
+    for (int job = 0; job < 2; job++) begin
+      if (expected_status(recs[job]) != expected[job]) begin
+        $display("ERROR %s: job %0d has model status %0d, expected %0d", phase_name, job,
+                 expected_status(recs[job]), expected[job]);
+        errors++;
+      end
+    end
+    check_idle();
+    end_phase();
+  endtask
+
   task automatic phase_kill_cores();
     int starts[5][$];
     longint start;
@@ -1421,7 +1466,7 @@ module tb;
     if (!$value$plusargs("test=%s", only)) only = "all";
     // a name that is not one of the cases below runs them all
     if (!(only inside {"enum", "shared", "rnti", "table_full", "hits_full", "kill_enum",
-                       "kill_cores", "ranking", "early_end", "reset", "random"})) begin
+                       "kill_intake", "kill_cores", "ranking", "early_end", "reset", "random"})) begin
       only = "all";
     end
 
@@ -1431,6 +1476,7 @@ module tb;
     if (only == "all" || only == "table_full") phase_table_full();
     if (only == "all" || only == "hits_full") phase_hits_full();
     if (only == "all" || only == "kill_enum") phase_kill_enum();
+    if (only == "all" || only == "kill_intake") phase_kill_intake();
     if (only == "all" || only == "kill_cores") phase_kill_cores();
     if (only == "all" || only == "ranking") phase_ranking();
     if (only == "all" || only == "early_end") phase_early_end();
