@@ -4,14 +4,17 @@ Mutant testing
 We measure the unit tests by the bugs they catch. A mutant is a deliberate
 test bug: one line of RTL changed in a copy of ``rtl/`` under
 ``build/mutants/<id>``, never in the product. Each mutant is run against the
-unit test that must catch it, and a test that still passes has a gap unless
-the change cannot be seen from outside.
+fastest test of the CI set that contains its file, and a test that still
+passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 30 rows, 15 in control logic
-and 15 in the datapath, spread over the twelve units. Every row gives the
-unit, the class, the file and line, the old and the new text of the line, the
-test from the CI set and the result. The table was committed before any
-mutant ran.
+The mutant table ``dv/mutants/table.tsv`` holds 75 rows. Every RTL
+file with logic holds at least two of them, with a control and a datapath row
+where the file has lines of both classes. Interfaces, packages, the generated
+tables and the search controller's top ``hps_srch``, which only connects its
+parts, hold none. The chip top ``hps_top`` holds rows, because it maps the
+report stream onto the flat AXI ports and no unit test reaches those lines. Every row gives the unit, the class, the file and line, the
+old and the new text of the line, the test and the result. Rows are committed
+before they run.
 
 Drawing the sites
 -----------------
@@ -22,25 +25,47 @@ operators. It writes the rows to a file of its own (``make mutants-draw``
 writes ``build/mutants/draw.tsv``) and never touches the table.
 
 - A candidate is a one-line assignment (with or without ``assign``, case
-  items included) or a one-line ``if`` condition in ``rtl/gen``, ``rtl/rx`` or
-  ``rtl/ctl``. Declarations, loop headers, lines with a comment, the
+  items included) or a one-line ``if`` condition in ``rtl/hps_top.sv``,
+  ``rtl/common``, ``rtl/gen``, ``rtl/rx`` or ``rtl/ctl``. Declarations, loop
+  headers, lines with a comment, lines inside ```ifdef`` (the RAM macros), the
   generated tables and lines that the table already holds are left out.
 - A line is control logic when its file is in ``rtl/ctl`` or when it names
   valid, ready, state, phase, count, kill, status, flush, ptr, busy, done,
   start, req, grant, tag, addr, full, empty or rst. Every other line is
-  datapath.
+  datapath. The match is on substrings, so ``first`` and ``stage`` count as
+  control.
 - Each class is shuffled with ``shuf --random-source=<(yes 20261220)``, so
-  a draw repeats exactly on the same RTL.
-- The draw takes one control and one datapath line in turn until each class
-  holds half the rows (``draw.sh FILE ROWS``, 10 rows by default), with at
-  most three rows in a unit. New ids follow the last id of the table.
+  a draw repeats exactly on the same RTL, table and arguments.
+- With ``-f ROWS`` the draw tops up every file named on the command line to
+  ROWS rows of the table, taking first the class that the file holds fewer
+  rows of. A file that then still has no row of a class that it has lines
+  of gets one. An argument ``FILE:FIRST-LAST`` makes a group of its own of
+  those lines, and a row in the range counts for the range, not the file.
+- ``-x REGEX`` leaves out the lines that match.
+- Without ``-f`` the draw takes one control and one datapath line in turn
+  until each class holds half the rows (``draw.sh FILE ROWS``, 10 rows by
+  default), with at most three rows in a unit. New ids follow the last id of
+  the table.
+
+The test of a row is the unit test of its file. The single-port RAM wrapper
+runs in the LLR buffer test and the two-port one in the slot sequencer test,
+which are the fastest tests that hold them. ``hps_top`` has no unit test, so
+its rows run the top-level test ``regs`` (11 s, the fastest top-level line).
 
 Rows m01 to m30 were drawn by an earlier version of the script, which parsed
-multi-line statements and checked that each fault builds. The present script
-does not reproduce them, and the table remains their record. Rows m09, m13,
-m16 and m26 left the table because the register file and the decoder core
-were rewritten and their lines are gone. Rows m31 to m34 are the first four
-rows of the next draw (two control, two datapath), which took their place.
+multi-line statements and checked that each fault builds. Rows m09, m13,
+m16 and m26 left the table because their lines are gone, and m31 to m34
+took their place. The later rows were drawn per file.
+
+- m35 to m77 were drawn with ``-f 2 -x rst_n`` from every file but the
+  decoder core's glue (``hps_scl``, ``hps_scl_path``, ``hps_scl_pe``,
+  ``hps_scl_ctrl``, ``hps_scl_result``, ``hps_scl_seq``, ``hps_scl_ps``) and
+  the hit memory ``hps_srch_hits``, which were being reworked, and without
+  lines that name ``rst_n``, whose reset distribution was changing.
+- m78 and m79 gave the DCI preparation and the encoder their first control
+  rows, after the rule of both classes was added.
+- m49 left the table because its fault does not build (``'0`` for an enum
+  value), and m80 was drawn for the job queue in its place.
 
 Fault operators
 ---------------
@@ -83,8 +108,9 @@ Running the mutants
 ``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>``,
 applies the change and runs the row's test from ``dv/tests/ci.txt`` in the
 team's simulator with the test's seed and plusargs, from a random start state
-of the unit, eight rows at a time. Every test first runs once on an unchanged
-copy, and its rows cannot run unless it passes there.
+of the unit, ``JOBS`` rows at a time (eight by default). A test named
+``top_NAME`` is the top-level line NAME of the list. Every test first runs
+once on an unchanged copy, and its rows cannot run unless it passes there.
 
 - The old text must occur exactly once on the row's line, or the row cannot
   run. The script then prints where the text is now, and a line that has
@@ -93,91 +119,172 @@ copy, and its rows cannot run unless it passes there.
 - A row is killed when its test fails by the rule of the test runner: a
   failed check, a bound assertion or the testbench's watchdog. A run that
   passes the 300 s wall-clock limit is not a kill either.
-- The script prints one line per row and then ``N passed, M failed``. Passed
+- The script prints one line per row with the wall time of its run in the
+  simulator, the sum of those times and then ``N passed, M failed``. Passed
   counts killed rows. Failed counts survivors and rows that could not run,
-  except survivors that the table lists as equivalent or waived, which are
-  counted on a line of their own. A row listed as equivalent that is killed
-  fails, because its entry is wrong. No more than two rows may be waived.
+  except survivors that the table lists as equivalent, which are counted on
+  a line of their own. A row listed as equivalent that is killed fails,
+  because its entry is wrong. No row is waived.
 
-A full run takes about two minutes on eight cores. The decoder core test, at
-about 30 s a row, is the longest.
+We measured every row with ``make mutants JOBS=2`` on the shared 8-core
+machine, with other jobs running, so the times are upper bounds. The run of
+the 73 rows then in the table took 699 s of wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - rows
+     - simulator time
+     - slowest row
+     - unchanged copy
+   * - chan
+     - 9
+     - 8 s
+     - 2.6 s
+     - 2.1 s
+   * - cons
+     - 3
+     - 5 s
+     - 2.7 s
+     - 2.1 s
+   * - gen_front
+     - 9
+     - 35 s
+     - 5.7 s
+     - 3.5 s
+   * - llrbuf
+     - 6
+     - 9 s
+     - 5.5 s
+     - 4.4 s
+   * - regs
+     - 8
+     - 4 s
+     - 1.0 s
+     - 0.5 s
+   * - rr
+     - 4
+     - 9 s
+     - 3.1 s
+     - 1.2 s
+   * - scl
+     - 11
+     - 455 s
+     - 71.8 s
+     - 16 to 42 s
+   * - slot
+     - 9
+     - 15 s
+     - 5.0 s
+     - 5.1 s
+   * - sort
+     - 2
+     - 4 s
+     - 2.0 s
+     - 2.4 s
+   * - srch
+     - 12
+     - 521 s
+     - 102.3 s
+     - 46 to 89 s
+   * - top_regs
+     - 2
+     - 25 s
+     - 12.8 s
+     - 10.8 s
+   * - all
+     - 75
+     - 1,090 s
+     -
+     - 215 s
+
+The decoder core and search tests take nine tenths of the time. A killed row
+ends at its first failure, so a row of those two tests can be shorter than
+its unchanged copy. The whole table has not yet run at eight rows at a
+time, as CI runs it.
 
 Results
 -------
 
-26 rows are killed, 4 survive and are equivalent, and none is waived.
+64 rows are killed, one is proven equivalent, three are listed as equivalent
+on an argument, and seven survive. ``make mutants`` therefore fails with
+seven survivors.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 26 26
 
    * - test
      - rows
      - killed
      - equivalent
+     - survived
+   * - chan
+     - 9
+     - 7
+     - 1 (m20)
+     - 1 (m58)
    * - cons
      - 3
      - 3
      - 0
-   * - gen_front
-     - 7
-     - 6
-     - 1 (m24)
-   * - chan
-     - 4
-     - 3
-     - 1 (m20)
-   * - llrbuf
-     - 2
-     - 2
      - 0
+   * - gen_front
+     - 9
+     - 8
+     - 1 (m24)
+     - 0
+   * - llrbuf
+     - 6
+     - 6
+     - 0
+     - 0
+   * - regs
+     - 8
+     - 6
+     - 1 (m27)
+     - 1 (m40)
    * - rr
-     - 1
-     - 1
+     - 4
+     - 4
+     - 0
      - 0
    * - scl
-     - 3
-     - 2
+     - 11
+     - 7
      - 1 (m02)
+     - 3 (m72, m73, m74)
+   * - slot
+     - 9
+     - 7
+     - 0
+     - 2 (m48, m80)
    * - sort
      - 2
      - 2
      - 0
+     - 0
    * - srch
-     - 4
-     - 4
+     - 12
+     - 12
      - 0
-   * - regs
-     - 1
      - 0
-     - 1 (m27)
-   * - slot
-     - 3
-     - 3
+   * - top_regs
+     - 2
+     - 2
+     - 0
      - 0
 
-The four survivors cannot be seen from outside their unit in any legal use.
+m54 (``hps_srch_jobs``) survived the first run. It gives a job taken in the
+same cycle as a kill of its slot the kill's status only when the job already
+has a status of its own. The search unit test now has a phase, kill at
+intake, that kills two jobs in the cycle they are taken, one with status OK
+and one marked late by the queue, and it kills m54.
 
-- m02 (hps_scl_llr) sets the read row to all ones for steps below stage 5.
-  The source stages of those steps hold one row and read it whatever the
-  index. The channel is read only at stage n - 1, which is 5 or more because
-  K >= 36 gives N >= 64. An N = 32 decode would show it, and no command
-  carries one.
-- m20 (hps_chan) captures the first LLR pair on every retire instead of on
-  even symbols only. The pair is read only by the loopback write of the odd
-  symbol that follows, and no other beat retires in between, because a job
-  has an even number of symbols in a row and a beat without a symbol only
-  closes a killed job, whose words are never written.
-- m24 (hps_enc) widens a cast by one bit. The four bits kept of 1 << s are the
-  same, and eqy proves the encoder equivalent with ``dv/mutants/m24.eqy``.
-- m27 (hps_regs) ties ``abort_wait`` to zero. An abort request needs the
-  register file's strobe hold to be idle, and the sequencer drives
-  ``abort_ready`` from an identical hold counter on the same strobe and
-  reset, so the wait is never needed. The ``abort_taken`` assertion checks
-  this in the register file and sequencer tests.
-
-The proof of m24 is run from the repository root after ``make mutants
-ID=m24`` has made the copy::
+Only m24 has a proof. It widens a cast by one bit in ``hps_enc``, the four
+bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
+``dv/mutants/m24.eqy``. The proof is run from the repository root after
+``make mutants ID=m24`` has made the copy::
 
    eqy -j 8 -f dv/mutants/m24.eqy -d build/mutants/eqy_m24
 
@@ -185,11 +292,68 @@ It proves every partition of ``hps_enc_ports``, a wrapper that opens the
 encoder's interfaces into flat ports. It takes about 12 minutes on one core,
 so it is not part of ``make mutants``.
 
+m02, m20 and m27 rest on arguments, which their result columns give.
+
+- m02 (``hps_scl_llr``) sets the read row to all ones for steps below stage
+  5, whose source stages hold one row and read it whatever the index.
+- m20 (``hps_chan``) captures the first LLR pair on every retire. The pair
+  is read only by the loopback write of the odd symbol that follows, and no
+  other beat retires in between.
+- m27 (``hps_regs``) ties ``abort_wait`` to zero. The sequencer drives
+  ``abort_ready`` from a hold counter identical to the register file's, so
+  the wait is never needed, and the ``abort_taken`` assertion checks this.
+
+The seven survivors have no test that kills them and no proof. Each looks
+equivalent, for the reason in its result column, and none is waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - row
+     - file
+     - why no test sees it
+   * - m40
+     - ``hps_regs_bank``
+     - The default arm of ``with_word`` is written only for UE words 5 to 7,
+       which the address decode never sends to the shadow bank.
+   * - m48
+     - ``hps_slot_queue``
+     - The reset value of ``flag_open`` is never read, because every
+       ``begin_apply`` follows a ``begin_compare``.
+   * - m58
+     - ``hps_chan_amp``
+     - Done pulses in the first cycles after reset write amplitude entries
+       that each job overwrites before it reads them.
+   * - m72
+     - ``hps_scl_crc``
+     - A stray order-table write after a reset, flush or start is overwritten
+       by the walk before a window reads it.
+   * - m73
+     - ``hps_scl_crc``
+     - The window is reloaded from the same node, one cycle later than in
+       the design, and the decoder core test shows no difference.
+   * - m74
+     - ``hps_scl_llr``
+     - Operand b of a single-row source stage is never used, because the
+       processing elements of stages below 5 take both halves from operand
+       a.
+   * - m80
+     - ``hps_slot_queue``
+     - The reset value of ``entry_epoch`` is never read, because every push
+       writes the epoch of its entry.
+
+These are sequential equivalences that hold only inside the unit, or only
+from reset, and a combinational proof of the kind m24 has does not reach
+them.
+
 Maintaining the table
 ---------------------
 
-The table is the record of the draw and keeps every row. A later draw only
+The table is the record of the draws and keeps every row. A later draw only
 adds rows, with new ids, and they are committed before they run. A row
-leaves the table only when its line is gone or its fault does not build. A
-new survivor gets a directed test or check in the unit's testbench, or an
-equivalence argument in its result column.
+leaves the table only when its line is gone or its fault does not build.
+When the RTL moves, a row whose identical line is found elsewhere in the same
+file gets the new line number. A new survivor gets a directed test or check
+in the unit's testbench, an equivalence proof, or a plain statement of the
+gap in its result column.
