@@ -127,8 +127,9 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
   because its entry is wrong. No row is waived.
 
 We measured every row with ``make mutants JOBS=2`` on the shared 8-core
-machine, with other jobs running, so the times are upper bounds. The run of
-the 73 rows then in the table took 699 s of wall time.
+machine, with other jobs running, so the times are upper bounds. The whole
+table took 315 s of wall time. An earlier run of 73 rows under a heavier load
+took 699 s, with a scl row at up to 72 s and a srch row at up to 102 s.
 
 .. list-table::
    :header-rows: 1
@@ -140,64 +141,64 @@ the 73 rows then in the table took 699 s of wall time.
      - unchanged copy
    * - chan
      - 9
-     - 8 s
-     - 2.6 s
-     - 2.1 s
+     - 4 s
+     - 1.2 s
+     - 1.2 s
    * - cons
      - 3
-     - 5 s
-     - 2.7 s
-     - 2.1 s
+     - 1 s
+     - 0.5 s
+     - 0.9 s
    * - gen_front
      - 9
-     - 35 s
-     - 5.7 s
-     - 3.5 s
+     - 16 s
+     - 2.8 s
+     - 3.0 s
    * - llrbuf
      - 6
-     - 9 s
-     - 5.5 s
-     - 4.4 s
-   * - regs
-     - 8
-     - 4 s
-     - 1.0 s
-     - 0.5 s
-   * - rr
-     - 4
-     - 9 s
-     - 3.1 s
-     - 1.2 s
-   * - scl
-     - 11
-     - 455 s
-     - 71.8 s
-     - 16 to 42 s
-   * - slot
-     - 9
-     - 15 s
-     - 5.0 s
-     - 5.1 s
-   * - sort
-     - 2
      - 4 s
      - 2.0 s
-     - 2.4 s
+     - 1.6 s
+   * - regs
+     - 8
+     - 1 s
+     - 0.5 s
+     - 0.7 s
+   * - rr
+     - 4
+     - 2 s
+     - 0.6 s
+     - 1.0 s
+   * - scl
+     - 11
+     - 233 s
+     - 50.9 s
+     - 25.4 s
+   * - slot
+     - 9
+     - 7 s
+     - 2.9 s
+     - 3.5 s
+   * - sort
+     - 2
+     - 2 s
+     - 0.8 s
+     - 1.3 s
    * - srch
      - 12
-     - 521 s
-     - 102.3 s
-     - 46 to 89 s
+     - 161 s
+     - 30.4 s
+     - 43.2 s
    * - top_regs
      - 2
-     - 25 s
-     - 12.8 s
-     - 10.8 s
+     - 8 s
+     - 4.1 s
+     - 9.7 s
    * - all
      - 75
-     - 1,090 s
+     - 442 s
      -
-     - 215 s
+     - 91 s
 
 The decoder core and search tests take nine tenths of the time. A killed row
 ends at its first failure, so a row of those two tests can be shorter than
