@@ -66,7 +66,8 @@ Ports
    * - ``s_axis_llr_tdata``
      - in
      - 32
-     - four 6-bit LLRs, LLR j in bits 8j+5..8j
+     - four 6-bit signed LLRs, LLR j in bits 8j+5..8j; positive means
+       bit 0, and -32 is taken as it is
    * - ``s_axis_llr_tuser``
      - in
      - 17
@@ -94,7 +95,8 @@ Ports
    * - ``irq``
      - out
      - 1
-     - level, OR of the enabled sticky bits of ``IRQ_STATUS``
+     - level, OR of the enabled sticky bits of ``IRQ_STATUS``, within 8
+       cycles of the event or write that changes them
 
 All three streams follow AXI4-Stream: a beat transfers in a cycle where
 ``tvalid`` and ``tready`` are both high, and once ``tvalid`` is high it stays
@@ -127,15 +129,17 @@ cycle in which it is sampled high again.
    * - ports quiet
      - from F to R + 2 no port accepts or offers a transfer: ``pready``,
        ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid``
-       are low, and ``psel``, ``s_axis_llr_tvalid`` and both output
-       ``tready`` are ignored
+       are low, ``s_axis_llr_tvalid`` and both output ``tready`` are ignored,
+       and ``psel`` is ignored up to R + 1
    * - other outputs
-     - ``irq``, ``prdata`` and the stream data take their reset values from
-       F + 3 at the latest
+     - ``irq`` and ``prdata`` take their reset values from F + 3 at the
+       latest; the stream data are not reset and carry no meaning while
+       ``tvalid`` is low
    * - first APB access
      - an access whose access phase starts at or before R + 2 is taken in
-       R + 2 and completes in R + 3, with reset values; its setup phase may
-       lie in a reset cycle
+       R + 2 and completes in R + 3, with reset values, unless a strobe in
+       R + 2 holds it (see Slot timeline); its setup phase may lie in a reset
+       cycle
    * - first LLR beat
      - ``s_axis_llr_tready`` is first high in R + 3 (the beat is dropped
        until a first beat, see below)
@@ -287,15 +291,17 @@ read-only registers are ignored without error.
      - ``STATUS``
      - RO
      - 0
-     - 6:0 GEN_COUNT (generate jobs in the queue, not counting the dispatch
-       stages), 14:8 SRCH_COUNT, 16 COMMIT_ARMED,
-       17 SLOT_LOADED, 18 SLOT_LOAD_ARMED
+     - 6:0 GEN_COUNT (generate jobs in the queue, a job waiting for its
+       window included, not counting the dispatch stages), 14:8 SRCH_COUNT,
+       16 COMMIT_ARMED, 17 SLOT_LOADED, 18 SLOT_LOAD_ARMED
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT, 3 OVERRUN (set as an OVERRUN
-       report's header leaves, like ``OVERRUN_COUNT``), 4 ADDR_ERROR,
+     - 0 PUSH_FULL, 1 LLR_DROP, 2 LATE_COMMIT (set when a commit applies
+       at a strobe that starts a slot after its target), 3 OVERRUN (set as
+       an OVERRUN report's header leaves, like ``OVERRUN_COUNT``),
+       4 ADDR_ERROR,
        5 TABLE_FULL and 6 HITS_DROPPED (each set as the header of a search
        report with that flag leaves, like its counter)
    * - 0x00C
@@ -611,8 +617,8 @@ Handshake timing
 ``s_axis_llr_tready`` comes from a register and ``rst_n``, and never depends
 on ``tvalid``, ``tdata``, ``tuser`` or ``tlast`` of the same cycle. The block
 holds at most one beat that it has accepted but not yet handled, and
-``tready`` is low in exactly the cycles where ``rst_n`` is low or such a beat
-is held.
+``tready`` is low in exactly the cycles from F to R + 2 of a reset (see Reset)
+and the cycles in which such a beat is held.
 
 A beat is handled (written or dropped) in a single cycle and is judged by the
 table above against the slot, the framing state and the loopback traffic of
@@ -630,9 +636,9 @@ through cycle h and high again in cycle h + 1, which is the earliest cycle in
 which the next beat can transfer. A packet of the current slot with no
 loopback traffic streams at one beat per cycle.
 
-A reset discards a held beat, which is neither written nor counted. The first
-cycle with ``rst_n`` high never holds a beat, so ``tready`` is high in that
-cycle and a beat with ``tvalid`` high transfers there.
+A reset discards a held beat, which is neither written nor counted. Cycle
+R + 3 never holds a beat, so ``tready`` is high in that cycle and a beat with
+``tvalid`` high transfers there.
 
 Symbol stream
 -------------
@@ -641,11 +647,12 @@ A generate job with SYM_OUT set sends one packet of E / 2 symbols, symbol i
 carrying the QPSK pair (f_2i, f_2i+1) with I = 8192 (1 - 2 f_2i) and
 Q = 8192 (1 - 2 f_2i+1) plus noise unless NOISE_OFF, saturated to 16 bits.
 ``tuser[7:0]`` is the job's sequence number on every beat and ``tlast`` marks
-the last symbol. A job that is aborted or overrun after its packet has started
-delivers the beat it holds, then one extra beat with ``tlast`` and
-``tuser[8]`` set and ``tdata`` zero, and no further symbols. A job that did not
-start its packet sends none. Backpressure on the stream stalls the generate
-chain.
+the last symbol. A job that is aborted or overrun after the first beat of its
+packet has transferred delivers the beat it holds, then one extra beat with
+``tlast`` and ``tuser[8]`` set and ``tdata`` zero, and no further symbols. A
+job that did not start its packet sends none. The report of such a job
+counts the symbols its packet carried, the held beat included and the extra
+beat not. Backpressure on the stream stalls the generate chain.
 
 Report stream
 -------------
@@ -685,10 +692,22 @@ Beat 0 is the header.
      - zero
 
 A generate report has one more beat: bits 15:0 the number of symbols produced,
-31:16 RNTI, 39:32 A, 42:40 AL code, 49:43 CCE. Its ``tlast`` is on that beat.
+31:16 RNTI, 39:32 A, 42:40 AL code, 49:43 CCE, and zero above. The RNTI, A, AL
+code and CCE repeat the descriptor whatever the status. Its ``tlast`` is on
+that beat.
 
 A search report has four beats per hit after the header. With no hits the
 header carries ``tlast``.
+
+The search controller has two shared stores. Its decode table holds 128
+distinct candidates (a candidate is an AL, a CCE, a size A and a c_init) from
+the candidate's first lookup until its result walk ends, and a lookup that
+finds no free entry skips that candidate and every later one of the job,
+which sets TABLE_FULL. Its hit memory holds 256 hit records from the walk that
+finds a hit until the report that carries it has left, and a hit that finds no
+free record is dropped, which sets HITS_DROPPED. Candidates that meet in the
+table are decoded once, and the order in which the hits of one decode fill the
+memory is free.
 
 .. list-table:: Hit beats
    :header-rows: 1
@@ -709,7 +728,9 @@ header carries ``tlast``.
      - 27:0
      - payload bits 139:112
 
-The payload is the decoded DCI in the descriptor's form (a_0 is bit A - 1).
+The payload is the decoded DCI in the descriptor's form (a_0 is bit A - 1),
+and its bits from A up are zero. Bits 63:51 of beat 1 and 63:28 of beat 4 are
+zero.
 Hits are ordered by candidate enumeration order, then by RNTI index. For each
 candidate and each valid RNTI of the UE, the hit is the path with the smallest
 full metric (ties to the lower path index) that has not failed and whose
@@ -806,5 +827,5 @@ When requests meet
    * - reset during an APB access
      - the access does not complete and whatever it did is cleared, even when
        it was taken in the cycle before the reset; an access whose access
-       phase starts in a reset cycle or in the two cycles after it is taken
-       in R + 2 and completes in R + 3 (see Reset)
+       phase starts at or before R + 2 is taken in R + 2 and completes in
+       R + 3, unless a strobe in R + 2 holds it (see Reset)

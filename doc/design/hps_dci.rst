@@ -155,9 +155,11 @@ wins over INVALID, as the first status other than OK is the one kept.
 Reset
 ~~~~~
 
-``job_in.ready``, ``cbits.valid``, ``cons.req_valid``, ``cons.rsp_ready`` and
-``cons.flush`` are forced low while ``rst_n`` is low. A job in hps_dci at reset
-is lost, and the first cycle after reset can accept a new one.
+``cbits.valid``, ``cons.req_valid``, ``cons.rsp_ready`` and ``cons.flush``
+come from flops and are low from the first reset edge. ``job_in.ready`` is
+high in the idle state, reset included, and hps_slot is reset in the same
+cycles, so no job is offered then. A job in hps_dci at reset is lost, and the
+first cycle after reset can accept a new one.
 
 Verification
 ------------
@@ -166,7 +168,7 @@ hps_dci is checked with the rest of the generate front in the testbench under
 ``dv/unit/dci``, against the C reference model (see the hps_rm note). The bound
 checker ``hps_dci_chk`` holds these assertions:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - ``job_in`` and ``cbits`` held while stalled, only the status allowed to move,
   and only from OK to the status of a kill in the previous cycle
 - the construction request held until accepted or flushed, ``flush`` a single

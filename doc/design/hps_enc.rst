@@ -60,7 +60,8 @@ changes an OK status to the kill status at the next edge, as in hps_dci. A job
 killed in the work slot drops the chunks in flight and goes to the output
 register as a token.
 
-``cbits.ready`` and ``codeword.valid`` are low during reset.
+``codeword.valid`` is low from the first reset edge. ``cbits.ready`` is high
+in the idle state, reset included, and hps_dci is reset in the same cycles.
 
 Verification
 ------------
@@ -69,6 +70,6 @@ hps_enc is checked in the generate front testbench (see the hps_rm note),
 where every codeword of an OK job is compared with ``hps_m_polar_encode`` as
 it leaves. The bound checker ``hps_enc_chk`` holds:
 
-- ports quiet during reset
+- valid outputs low from the first reset edge
 - ``codeword`` held while stalled, the status moving only on a kill
 - an OK codeword clear from bit N up

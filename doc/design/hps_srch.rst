@@ -325,8 +325,11 @@ Hit memory
      - used bit and owning job per record, flops
 
 The walk writes and report assembly reads. A walk write wins the port, and
-the report waits a cycle. A hit takes the lowest free record, or the highest
-when the lowest was taken at the last edge. When no record is free the hit is
+the report waits a cycle. The free records are searched in two registered
+steps, within groups of 16 and then over the groups, so the search sees the
+ownership of two cycles before. A hit takes the lowest free record, or the
+highest when the lowest was taken at one of the last two edges, and a freed
+record can be taken two cycles after it is freed. When no record is free the hit is
 dropped and the job's HITS_DROPPED flag is set. Whether a hit finds a free
 record depends on when earlier reports leave, so the flag is timing
 dependent. When a report's last beat has transferred, every record owned by
@@ -392,10 +395,12 @@ Reset
 
 Reset clears the job table, the enumerator, every table entry, the dispatch
 order, the dispatch stages, the walk and its screen, the record ownership and
-report assembly. The RAMs are not reset. While ``rst_n`` is low,
-``job_in.ready``, ``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and
-both result ``ready`` outputs are low, and a job offered during reset is taken
-in the first cycle after it.
+report assembly. The RAMs are not reset. From the first reset edge
+``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and both result
+``ready`` outputs are low. ``job_in.ready`` follows the enumerator's idle
+state and space and may be high in reset. hps_slot is reset in the same
+cycles and offers no job after the first reset edge, and a job offered after
+reset is taken at once.
 
 Decisions
 ---------
@@ -472,8 +477,8 @@ its window's epoch. Its cases are:
      - thresholds at 60 % on noise, so most decodes end with every path
        failed and fewer cycles, among decodes with hits and a token
    * - ``reset``
-     - reset in traffic, a job offered during reset taken in the first cycle
-       after it
+     - reset in traffic, jobs queued during reset and taken as soon as they
+       are offered after it
    * - ``random``
      - random UEs, placements, candidate lists, tokens, kills, backpressure
        and decode latencies, two heavy runs (the table may fill) and two

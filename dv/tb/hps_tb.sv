@@ -407,9 +407,9 @@ module hps_tb;
     expect_at_least("hits", seen[3] - expect_base[3]);
     expect_base = seen;
     if (has_key("budget")) check_budget(hps_cmd_get("budget", 0));
-    // an access taken in the first cycle after reset completes in the second
+    // the units leave reset two cycles after the port, so both complete in R + 3
     if (has_key("after_reset") &&
-        (reset_release < 0 || first_apb != reset_release + 1 || first_llr != reset_release)) begin
+        (reset_release < 0 || first_apb != reset_release + 3 || first_llr != reset_release + 3)) begin
       $error("line %0d: reset ended in cycle %0d, first access completed in %0d, first beat taken in %0d",
              hps_cmd_line(), reset_release, first_apb, first_llr);
       tb_errors++;
@@ -581,6 +581,13 @@ module hps_tb;
     $display("cover rpt_packet_end %0d", u_dut.u_chk_rpt.packet_end_count);
     $display("cover apb_wait %0d", u_dut.u_chk_apb.wait_count);
     $display("cover apb_error %0d", u_dut.u_chk_apb.error_count);
+    $display("cover reset_mid_symbols %0d", u_dut.u_chk_reset.cut_sym_count);
+    $display("cover reset_mid_report %0d", u_dut.u_chk_reset.cut_rpt_count);
+    $display("cover reset_mid_llr %0d", u_dut.u_chk_reset.cut_llr_count);
+    $display("cover reset_apb_held %0d", u_dut.u_chk_reset.held_apb_count);
+    $display("cover reset_shortest %0d", u_dut.u_chk_reset.shortest_count);
+    $display("cover reset_strobe_r1 %0d", u_dut.u_chk_reset.strobe_r1_count);
+    $display("cover reset_strobe_r2 %0d", u_dut.u_chk_reset.strobe_r2_count);
   endfunction
 
   task automatic finish_run();
