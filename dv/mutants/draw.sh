@@ -94,6 +94,7 @@ awk '
       split("chan cons dci enc rm llrbuf rr scl sort srch regs slot ram top", units, " ")
       for (i in units)
         if (name == "hps_" units[i] || index(name, "hps_" units[i] "_") == 1) unit = units[i]
+      if (name == "hps_reset_stage") unit = "top"
       if (unit == "") next
       test = unit ~ /^(dci|enc|rm)$/ ? "gen_front" : unit
       if (name == "hps_ram_sp") test = "llrbuf"
