@@ -278,7 +278,7 @@ module hps_scl_tb;
     chbuf.wr_mask = '0;
   endtask
 
-  task automatic offer(input case_t one);
+  task automatic offer(input case_t one, input logic kill = 1'b0);
     dec_cmd_t word;
     word = '0;
     word.entry = DecIdxW'(one.id);
@@ -299,8 +299,16 @@ module hps_scl_tb;
     cmd.cmd   = word;
     cmd.valid = 1'b1;
     while (!cmd.ready) @(negedge clk);
-    expected.push_back(one.id);
+    if (kill) begin
+      slot_bus.kill.valid = 1'b1;
+      slot_bus.kill.status = StAborted;
+      slot_bus.kill.srch_en = 1'b1;
+      slot_bus.kill.srch_slot = one.slot;
+    end else begin
+      expected.push_back(one.id);
+    end
     @(negedge clk);
+    slot_bus.kill = '0;
     cmd.valid = 1'b0;
     cmd.cmd   = '0;
   endtask
@@ -820,6 +828,28 @@ module hps_scl_tb;
     wait_results();
   endtask
 
+  // A kill of a command's slot in the cycle that the core takes it drops the
+  // command and keeps its buffer half free; the next decode is checked.
+  task automatic test_kill_intake();
+    case_t victim;
+    case_t after;
+
+    wait_results();
+    victim = make_case(new_id(), KindCodeword, 60, LlrPerCce * 2);
+    victim.slot = 16'd704;
+    cases[victim.id%CaseSlots] = victim;
+    fill_buffer(victim.id, victim.n_log2);
+    offer(victim, 1'b1);
+    repeat (4) @(negedge clk);
+    if (!chbuf.spare_free) begin
+      fail("buffer not free after a kill at intake");
+    end
+    after = make_case(new_id(), KindCodeword, AMax, LlrPerCce * 4);
+    after.slot = 16'd705;
+    run_case(after);
+    wait_results();
+  endtask
+
   // PENALTIES PAST THE METRIC RANGE
   // The model's split record names the selection after the long frozen run.
   // Its base must have grown by more than 1,023 since the selection before,
@@ -1013,6 +1043,7 @@ module hps_scl_tb;
     if (test_name == "flush_nodes" || run_all) test_flush_nodes(2);
     if (test_name == "hold" || run_all) test_hold();
     if (test_name == "flush" || run_all) test_flush();
+    if (test_name == "kill_intake" || run_all) test_kill_intake();
     if (test_name == "reset" || run_all) test_reset();
     if (test_name == "metric" || run_all) test_metric(4);
     if (test_name == "cycles") test_cycles();
