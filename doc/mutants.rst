@@ -7,12 +7,13 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 75 rows. Every RTL
+The mutant table ``dv/mutants/table.tsv`` holds 93 rows. Every RTL
 file with logic holds at least two of them, with a control and a datapath row
 where the file has lines of both classes. Interfaces, packages, the generated
-tables and the search controller's top ``hps_srch``, which only connects its
-parts, hold none. The chip top ``hps_top`` holds rows, because it maps the
-report stream onto the flat AXI ports and no unit test reaches those lines. Every row gives the unit, the class, the file and line, the
+tables and the tops of the decoder core (``hps_scl``) and the search
+controller (``hps_srch``), which only connect their parts, hold none. The
+chip top ``hps_top`` holds rows, because it maps the streams onto the flat
+AXI ports and no unit test reaches those lines. Every row gives the unit, the class, the file and line, the
 old and the new text of the line, the test and the result. Rows are committed
 before they run.
 
@@ -49,8 +50,9 @@ writes ``build/mutants/draw.tsv``) and never touches the table.
 
 The test of a row is the unit test of its file. The single-port RAM wrapper
 runs in the LLR buffer test and the two-port one in the slot sequencer test,
-which are the fastest tests that hold them. ``hps_top`` has no unit test, so
-its rows run the top-level test ``regs`` (11 s, the fastest top-level line).
+which are the fastest tests that hold them. ``hps_top`` and the reset stage
+``hps_reset_stage`` have no unit test, so their rows run the top-level test
+``regs`` (11 s, the fastest top-level line).
 
 Rows m01 to m30 were drawn by an earlier version of the script, which parsed
 multi-line statements and checked that each fault builds. Rows m09, m13,
@@ -66,6 +68,15 @@ took their place. The later rows were drawn per file.
   rows, after the rule of both classes was added.
 - m49 left the table because its fault does not build (``'0`` for an enum
   value), and m80 was drawn for the job queue in its place.
+- After the reset, timing and core changes were merged, nine rows moved to
+  the new lines of their identical text. m02, m25, m28, m63 and m71 left the
+  table, because their lines were rewritten.
+- m81 to m103 were drawn with ``-f 2`` from every file, with the full
+  metrics and metric stop of ``hps_scl_path`` (lines 89 to 123) and its fork
+  engine (lines 144 to 260) as groups of their own. They fill the files
+  left out before, the new reset stage and the files that had lost a row.
+- m92 left the table because its fault does not build (a cast to a negative
+  width), and m104 was drawn for the path state in its place.
 
 Fault operators
 ---------------
@@ -126,10 +137,13 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
   a line of their own. A row listed as equivalent that is killed fails,
   because its entry is wrong. No row is waived.
 
-We measured every row with ``make mutants JOBS=2`` on the shared 8-core
-machine, with other jobs running, so the times are upper bounds. The whole
-table took 315 s of wall time. An earlier run of 73 rows under a heavier load
-took 699 s, with a scl row at up to 72 s and a srch row at up to 102 s.
+We ran the whole table with ``make mutants JOBS=4`` on the merged RTL, on
+the shared 8-core machine with other jobs running, so the times are upper
+bounds. It took 664 s of wall time, with 2,114 s of simulator time in the
+rows and 132 s in the unchanged copies. Two top-level rows ran into the 300 s
+limit, because a unit held in reset never ends the top-level test. Before the
+merge, ``make mutants JOBS=2`` ran the 75 rows of that time in 315 s on a
+lighter load.
 
 .. list-table::
    :header-rows: 1
@@ -138,79 +152,61 @@ took 699 s, with a scl row at up to 72 s and a srch row at up to 102 s.
      - rows
      - simulator time
      - slowest row
-     - unchanged copy
    * - chan
      - 9
-     - 4 s
-     - 1.2 s
-     - 1.2 s
+     - 8 s
+     - 2.1 s
    * - cons
-     - 3
-     - 1 s
-     - 0.5 s
-     - 0.9 s
+     - 2
+     - 2 s
+     - 1.4 s
    * - gen_front
      - 9
-     - 16 s
-     - 2.8 s
-     - 3.0 s
+     - 37 s
+     - 7.7 s
    * - llrbuf
      - 6
-     - 4 s
-     - 2.0 s
-     - 1.6 s
+     - 13 s
+     - 6.0 s
    * - regs
      - 8
-     - 1 s
-     - 0.5 s
-     - 0.7 s
+     - 4 s
+     - 1.8 s
    * - rr
      - 4
-     - 2 s
-     - 0.6 s
-     - 1.0 s
+     - 6 s
+     - 1.8 s
    * - scl
-     - 11
-     - 233 s
-     - 50.9 s
-     - 25.4 s
+     - 25
+     - 854 s
+     - 148.5 s
    * - slot
      - 9
-     - 7 s
-     - 2.9 s
-     - 3.5 s
+     - 17 s
+     - 5.1 s
    * - sort
      - 2
-     - 2 s
-     - 0.8 s
-     - 1.3 s
+     - 6 s
+     - 3.6 s
    * - srch
-     - 12
-     - 161 s
-     - 30.4 s
-     - 43.2 s
+     - 14
+     - 544 s
+     - 78.8 s
    * - top_regs
-     - 2
-     - 8 s
-     - 4.1 s
-     - 9.7 s
-   * - all
-     - 75
-     - 442 s
-     -
-     - 91 s
+     - 4
+     - 619 s
+     - 300 s (limit)
 
-The decoder core and search tests take nine tenths of the time. A killed row
-ends at its first failure, so a row of those two tests can be shorter than
-its unchanged copy. The whole table has not yet run at eight rows at a
-time, as CI runs it.
+The decoder core and search tests take most of the time, at 20 to 40 s a
+row. A killed row ends at its first failure, so a row can be shorter than its
+unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 
 Results
 -------
 
-64 rows are killed, one is proven equivalent, three are listed as equivalent
-on an argument, and seven survive. ``make mutants`` therefore fails with
-seven survivors.
+Of the 93 rows, 79 are killed, one is proven equivalent, two are listed as
+equivalent on an argument, seven survive and four could not run. ``make
+mutants`` therefore fails.
 
 .. list-table::
    :header-rows: 1
@@ -220,14 +216,17 @@ seven survivors.
      - killed
      - equivalent
      - survived
+     - could not run
    * - chan
      - 9
      - 7
      - 1 (m20)
      - 1 (m58)
+     - 0
    * - cons
-     - 3
-     - 3
+     - 2
+     - 2
+     - 0
      - 0
      - 0
    * - gen_front
@@ -235,9 +234,11 @@ seven survivors.
      - 8
      - 1 (m24)
      - 0
+     - 0
    * - llrbuf
      - 6
      - 6
+     - 0
      - 0
      - 0
    * - regs
@@ -245,42 +246,61 @@ seven survivors.
      - 6
      - 1 (m27)
      - 1 (m40)
+     - 0
    * - rr
      - 4
      - 4
      - 0
      - 0
+     - 0
    * - scl
-     - 11
-     - 7
-     - 1 (m02)
+     - 26
+     - 23
+     - 0
      - 3 (m72, m73, m74)
+     - 0
    * - slot
      - 9
      - 7
      - 0
      - 2 (m48, m80)
+     - 0
    * - sort
      - 2
      - 2
      - 0
      - 0
+     - 0
    * - srch
-     - 12
-     - 12
+     - 14
+     - 14
+     - 0
      - 0
      - 0
    * - top_regs
-     - 2
-     - 2
+     - 4
      - 0
      - 0
+     - 0
+     - 4 (m64, m81, m82, m86)
 
-m54 (``hps_srch_jobs``) survived the first run. It gives a job taken in the
-same cycle as a kill of its slot the kill's status only when the job already
-has a status of its own. The search unit test now has a phase, kill at
-intake, that kills two jobs in the cycle they are taken, one with status OK
-and one marked late by the queue, and it kills m54.
+The four rows of ``hps_top`` and ``hps_reset_stage`` could not run, because
+the top-level test ``regs`` fails on the unchanged copy since the merge. The
+core checker's ``a_reset_ready`` fires in the first cycle in the simulator,
+from the random start state, and the test ``et`` fails in the same way. m64
+was killed before the merge.
+
+Two survivors got new tests, which now kill them.
+
+- m54 (``hps_srch_jobs``) gives a job taken in the same cycle as a kill of
+  its slot the kill's status only when the job already has a status of its
+  own. The search unit test has a phase, kill at intake, that kills two jobs
+  in the cycle they are taken, one with status OK and one marked late by the
+  queue.
+- m88 (``hps_scl_ctrl``) takes a command whose slot is killed in the same
+  cycle. The decoder core test has a part, kill_intake, that kills a
+  command's slot in the cycle the core takes it, checks that its buffer half
+  stays free and checks the next decode.
 
 Only m24 has a proof. It widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
@@ -291,12 +311,11 @@ bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 
 It proves every partition of ``hps_enc_ports``, a wrapper that opens the
 encoder's interfaces into flat ports. It takes about 12 minutes on one core,
-so it is not part of ``make mutants``.
+so it is not part of ``make mutants``. We did not run it again on the merged
+RTL.
 
-m02, m20 and m27 rest on arguments, which their result columns give.
+m20 and m27 rest on arguments, which their result columns give.
 
-- m02 (``hps_scl_llr``) sets the read row to all ones for steps below stage
-  5, whose source stages hold one row and read it whatever the index.
 - m20 (``hps_chan``) captures the first LLR pair on every retire. The pair
   is read only by the loopback write of the odd symbol that follows, and no
   other beat retires in between.
