@@ -7,15 +7,15 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 93 rows. Every RTL
-file with logic holds at least two of them, with a control and a datapath row
-where the file has lines of both classes. Interfaces, packages, the generated
-tables and the tops of the decoder core (``hps_scl``) and the search
-controller (``hps_srch``), which only connect their parts, hold none. The
-chip top ``hps_top`` holds rows, because it maps the streams onto the flat
-AXI ports and no unit test reaches those lines. Every row gives the unit, the class, the file and line, the
-old and the new text of the line, the test and the result. Rows are committed
-before they run.
+The mutant table ``dv/mutants/table.tsv`` holds 93 rows. Every RTL file with
+logic holds at least two of them, with a control and a datapath row where the
+file has lines of both classes. Interfaces, packages, the generated tables
+and the tops of the decoder core (``hps_scl``) and the search controller
+(``hps_srch``), which only connect their parts, hold none. The chip top
+``hps_top`` holds rows, because it maps the streams onto the flat AXI ports
+and no unit test reaches those lines. Every row gives the unit, the class,
+the file and line, the old and the new text of the line, the test and the
+result. Rows are committed before they run.
 
 Drawing the sites
 -----------------
@@ -71,7 +71,7 @@ took their place. The later rows were drawn per file.
 - After the reset, timing and core changes were merged, nine rows moved to
   the new lines of their identical text. m02, m25, m28, m63 and m71 left the
   table, because their lines were rewritten.
-- m81 to m103 were drawn with ``-f 2`` from every file, with the full
+- m81 to m103 were drawn with ``-f 2`` from every file with logic, with the full
   metrics and metric stop of ``hps_scl_path`` (lines 89 to 123) and its fork
   engine (lines 144 to 260) as groups of their own. They fill the files
   left out before, the new reset stage and the files that had lost a row.
