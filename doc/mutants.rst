@@ -310,9 +310,9 @@ bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
    eqy -j 8 -f dv/mutants/m24.eqy -d build/mutants/eqy_m24
 
 It proves every partition of ``hps_enc_ports``, a wrapper that opens the
-encoder's interfaces into flat ports. It takes about 12 minutes on one core,
-so it is not part of ``make mutants``. We did not run it again on the merged
-RTL.
+encoder's interfaces into flat ports. On the merged RTL it passed with
+``-j 2`` in 263 s of wall time and 467 s of process time, so it is not part
+of ``make mutants``.
 
 m20 and m27 rest on arguments, which their result columns give.
 
