@@ -729,9 +729,11 @@ module hps_scl_tb;
     if (!result.valid || expected.size() != 3) begin
       fail($sformatf("hold: result register empty or released (%0d outstanding)", expected.size()));
     end
+`ifndef HPS_GATE_LEVEL
     if (!u_dut.u_ctrl.active_held || !u_dut.u_ctrl.pending_valid) begin
       fail("hold: second decode not waiting at its end behind a pending third");
     end
+`endif
     kill_slot(held[1].slot);
     expected.delete();
     expected.push_back(held[0].id);

@@ -321,6 +321,7 @@ module tb;
                  model.queued[queue][0].status.name(),
                  model.slot
                  ));
+`ifndef HPS_GATE_LEVEL
             if (queue == 1)
               $display(
                   "  dut: count %0d rd %0d valid %0d open %0d status %0d tag %0d read %0d out %0d hold %0d win %0d",
@@ -335,6 +336,7 @@ module tb;
                   u_dut.issue_hold,
                   u_dut.prev_slot
               );
+`endif
             eligible_wait[queue] = 0;
           end
         end else begin
@@ -1018,6 +1020,8 @@ module tb;
 
 endmodule
 
+// The netlist has no inner signals to bind to
+`ifndef HPS_GATE_LEVEL
 bind hps_slot hps_slot_formal_chk #(
     .Depth(Depth)
 ) u_formal_chk (
@@ -1077,3 +1081,4 @@ bind hps_slot hps_slot_formal_chk #(
     .gen_issue      (u_gen_queue.issue),
     .srch_issue     (u_srch_queue.issue)
 );
+`endif

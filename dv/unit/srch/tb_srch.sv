@@ -738,6 +738,7 @@ module tb;
   // The table and the hit memory must be empty once every report has left.
   task automatic check_idle();
     repeat (8) @(posedge clk);
+`ifndef HPS_GATE_LEVEL
     for (int entry = 0; entry < DecEntries; entry++) begin
       if (u_dut.u_table.state[entry] != hps_srch_pkg::EntFree) begin
         $display("ERROR %s: decode entry %0d still held", phase_name, entry);
@@ -749,6 +750,7 @@ module tb;
       $display("ERROR %s: hit records still held", phase_name);
       errors++;
     end
+`endif
     if (result0.valid || result1.valid) begin
       $display("ERROR %s: a core result was never released", phase_name);
       errors++;
@@ -1455,6 +1457,8 @@ module tb;
 
 endmodule
 
+// The netlist has no inner signals to bind to
+`ifndef HPS_GATE_LEVEL
 bind hps_srch hps_srch_formal_chk #(
     .Jobs    (Jobs),
     .Entries (Entries),
@@ -1546,3 +1550,4 @@ bind hps_srch hps_srch_formal_chk #(
     .link_have        (u_walk.link_have),
     .next_node        (u_walk.next_node)
 );
+`endif
