@@ -1,0 +1,65 @@
+// Receive LLR buffer at gate level: the synthesized netlist behind the interface ports of hps_llrbuf.
+module hps_llrbuf
+  import hps_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+           hps_slot_if.sink                    slot_bus,
+           hps_csr_if.llrbuf                   csr,
+    input  logic                               s_axis_llr_tvalid,
+    output logic                               s_axis_llr_tready,
+    input  logic               [LlrTdataW-1:0] s_axis_llr_tdata,
+    input  logic               [LlrTuserW-1:0] s_axis_llr_tuser,
+    input  logic                               s_axis_llr_tlast,
+           hps_llr_wr_if.sink                  loop_wr,
+           hps_llr_rd_if.slave                 rd0,
+           hps_llr_rd_if.slave                 rd1,
+           hps_llr_rd_if.slave                 rd2,
+           hps_llr_rd_if.slave                 rd3
+);
+
+  hps_llrbuf_gates u_gates (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axis_llr_tvalid     (s_axis_llr_tvalid),
+      .s_axis_llr_tready     (s_axis_llr_tready),
+      .s_axis_llr_tdata      (s_axis_llr_tdata),
+      .s_axis_llr_tuser      (s_axis_llr_tuser),
+      .s_axis_llr_tlast      (s_axis_llr_tlast),
+      .\slot_bus.slot_start  (slot_bus.slot_start),
+      .\slot_bus.slot_loaded (slot_bus.slot_loaded),
+      .\slot_bus.slot        (slot_bus.slot),
+      .\slot_bus.fill_bank   (slot_bus.fill_bank),
+      .\slot_bus.kill        (slot_bus.kill),
+      .\csr.llr_drop         (csr.llr_drop),
+      .\loop_wr.valid        (loop_wr.valid),
+      .\loop_wr.addr         (loop_wr.addr),
+      .\loop_wr.data         (loop_wr.data),
+      .\loop_wr.ready        (loop_wr.ready),
+      .\loop_wr.clear_valid  (loop_wr.clear_valid),
+      .\loop_wr.clear_bank   (loop_wr.clear_bank),
+      .\loop_wr.clear_first  (loop_wr.clear_first),
+      .\loop_wr.clear_last   (loop_wr.clear_last),
+      .\rd0.en               (rd0.en),
+      .\rd0.bank             (rd0.bank),
+      .\rd0.addr             (rd0.addr),
+      .\rd0.data_valid       (rd0.data_valid),
+      .\rd0.data             (rd0.data),
+      .\rd1.en               (rd1.en),
+      .\rd1.bank             (rd1.bank),
+      .\rd1.addr             (rd1.addr),
+      .\rd1.data_valid       (rd1.data_valid),
+      .\rd1.data             (rd1.data),
+      .\rd2.en               (rd2.en),
+      .\rd2.bank             (rd2.bank),
+      .\rd2.addr             (rd2.addr),
+      .\rd2.data_valid       (rd2.data_valid),
+      .\rd2.data             (rd2.data),
+      .\rd3.en               (rd3.en),
+      .\rd3.bank             (rd3.bank),
+      .\rd3.addr             (rd3.addr),
+      .\rd3.data_valid       (rd3.data_valid),
+      .\rd3.data             (rd3.data)
+  );
+
+endmodule

@@ -1,0 +1,158 @@
+// Port assertions of the hps_regs checker, bound to the gate-level register file.
+module hps_regs_port_chk
+  import hps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic slot_strobe,
+
+    input logic                psel,
+    input logic                penable,
+    input logic                pwrite,
+    input logic [ApbAddrW-1:0] paddr,
+    input logic [ApbDataW-1:0] pwdata,
+    input logic                pready,
+    input logic                pslverr,
+
+    input logic               gen_push_valid,
+    input logic               gen_push_ready,
+    input logic               srch_push_valid,
+    input logic               srch_push_ready,
+    input logic [QueueIdxW:0] gen_count,
+    input logic [QueueIdxW:0] srch_count,
+    input logic               abort_valid,
+    input logic               abort_ready,
+    input logic               slot_load_taken,
+    input logic               slot_load_armed
+);
+
+  localparam int unsigned StrobeGap = 64;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // APB4 MASTER RULES
+  apb_setup_then_access :
+  assert property (disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  apb_stable_while_waiting :
+  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+      pwrite
+  ) && $stable(
+      paddr
+  ) && $stable(
+      pwdata
+  ));
+
+  apb_stable_into_access :
+  assert property (disable iff (!rst_n) psel && !penable |=> $stable(
+      pwrite
+  ) && $stable(
+      paddr
+  ) && $stable(
+      pwdata
+  ));
+
+  // STROBE HISTORY
+  logic [StrobeHoldCycles:1] strobe_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      strobe_age <= '0;
+    end else begin
+      strobe_age <= {strobe_age[StrobeHoldCycles-1:1], slot_strobe};
+    end
+  end
+
+  // APB4 SLAVE
+  no_ready_in_reset :
+  assert property (!rst_n |-> !pready);
+
+  ready_only_in_access :
+  assert property (pready |-> psel && penable);
+
+  error_only_with_ready :
+  assert property (pslverr |-> pready);
+
+  ready_after_wait :
+  assert property (disable iff (!rst_n) pready |-> $past(psel && penable && !pready));
+
+  ready_one_cycle :
+  assert property (disable iff (!rst_n) pready |=> !pready);
+
+  no_ready_after_strobe :
+  assert property (disable iff (!rst_n) pready |-> strobe_age == '0);
+
+  // HOST REQUESTS
+  request_outside_hold :
+  assert property (disable iff (!rst_n) gen_push_valid || srch_push_valid || abort_valid |->
+                   !slot_strobe && strobe_age[StrobeHoldCycles-1:1] == '0);
+
+  request_then_ready :
+  assert property (disable iff (!rst_n) gen_push_valid || srch_push_valid || abort_valid |=>
+                   pready);
+
+  gen_push_taken :
+  assert property (disable iff (!rst_n) gen_push_valid |-> gen_push_ready);
+
+  srch_push_taken :
+  assert property (disable iff (!rst_n) srch_push_valid |-> srch_push_ready);
+
+  abort_taken :
+  assert property (disable iff (!rst_n) abort_valid |-> abort_ready);
+
+  gen_push_not_full :
+  assert property (disable iff (!rst_n) gen_push_valid |-> 32'(gen_count) < QueueDepth);
+
+  srch_push_not_full :
+  assert property (disable iff (!rst_n) srch_push_valid |-> 32'(srch_count) < QueueDepth);
+
+  one_request :
+  assert property (disable iff (!rst_n) $onehot0({gen_push_valid, srch_push_valid, abort_valid}));
+
+  slot_load_taken_armed :
+  assert property (disable iff (!rst_n) slot_load_taken |-> slot_load_armed && slot_strobe);
+
+  // STROBE SPACING
+  logic [6:0] since_strobe;
+  logic strobe_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_strobe <= '0;
+      strobe_seen  <= 1'b0;
+    end else if (slot_strobe) begin
+      since_strobe <= '0;
+      strobe_seen  <= 1'b1;
+    end else if (since_strobe != '1) begin
+      since_strobe <= since_strobe + 1'b1;
+    end
+  end
+
+  strobe_spacing :
+  assert property (disable iff (!rst_n) slot_strobe && strobe_seen |-> 32'(since_strobe) >= StrobeGap - 1);
+
+endmodule
+
+bind hps_regs hps_regs_port_chk u_port_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slot_strobe    (slot_strobe),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .gen_push_valid (host.gen_push_valid),
+    .gen_push_ready (host.gen_push_ready),
+    .srch_push_valid(host.srch_push_valid),
+    .srch_push_ready(host.srch_push_ready),
+    .gen_count      (host.gen_count),
+    .srch_count     (host.srch_count),
+    .abort_valid    (host.abort_valid),
+    .abort_ready    (host.abort_ready),
+    .slot_load_taken(host.slot_load_taken),
+    .slot_load_armed(host.slot_load_armed)
+);

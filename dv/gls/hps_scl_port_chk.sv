@@ -1,0 +1,190 @@
+// Assertions of the hps_scl checker outside hps_scl_ctrl, bound to a core with hps_scl_ctrl at gate level.
+module hps_scl_port_chk
+  import hps_pkg::*;
+  import hps_scl_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input kill_t                                  kill,
+    // PORTS
+    input logic                                   cmd_valid,
+    input logic                                   cmd_ready,
+    input dec_cmd_t                               cmd_word,
+    input logic                                   spare_free,
+    input logic                                   wr_en,
+    input logic                                   result_valid,
+    input logic                                   result_ready,
+    input core_result_t                           result_word,
+    // LIFECYCLE
+    input logic                                   start,
+    input logic                                   flush,
+    input logic                                   latch,
+    input logic                                   complete,
+    input logic                                   active_half,
+    input logic                                   seq_done,
+    // DATAPATH
+    input logic         [  NLog2W-1:0]            n_log2,
+    input step_t                                  step_read,
+    input step_t                                  step_compute,
+    input step_t                                  step_penalty,
+    input combine_t                               combine,
+    input logic                                   sel_valid,
+    input logic         [ListSize-1:0]            sel_live,
+    input logic         [ListSize-1:0][CandW-1:0] sel_index,
+    input logic         [ListSize-1:0][  PmW-1:0] sel_metric,
+    input logic         [ListSize-1:0]            failed,
+    input logic         [ListSize-1:0][  PmW-1:0] metric,
+    input logic         [ PmBaseW-1:0]            base
+);
+
+  logic cmd_killed;
+
+  assign cmd_killed = kill.valid && kill.srch_en && kill.srch_slot == cmd_word.slot;
+
+  // RESET AND HANDSHAKES
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !result_valid && !cmd_ready && !spare_free);
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_ready |=> result_valid && $stable(
+      result_word
+  ));
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready && !cmd_killed |=> cmd_valid && $stable(
+      cmd_word
+  ));
+
+  a_write_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> spare_free);
+
+  // SEQUENCER
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_read.valid |-> step_read.stage < n_log2 && step_read.row < stage_rows(
+      step_read.stage
+  ));
+
+  a_combine_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      combine.valid |-> combine.low <= combine.high && combine.high < n_log2);
+
+  a_update_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel_valid |-> !step_compute.valid && !combine.valid
+      && !(step_penalty.valid && step_penalty.sink == SinkRate0));
+
+  // ONE SET IN THE SORTER AT A TIME
+  // Candidates are formed from path state that must already hold the previous
+  // selection, so selections are at least four cycles apart.
+  a_selection_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |=> !sel_valid [* 3]);
+
+  // METRICS NEVER DECREASE
+  // Each survivor's full metric after a selection is compared with its
+  // parent's before it. Between selections a live path's metric only grows,
+  // by a Rate-0 penalty or an SPC parity correction, and the base is fixed.
+  logic [ListSize-1:0][PmBaseW-1:0] full;
+  logic [ListSize-1:0][PmBaseW-1:0] full_before;
+  logic [ListSize-1:0][PathW-1:0] parent_before;
+  logic [ListSize-1:0] live_before;
+  logic selected;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      logic [PmBaseW:0] sum;
+      sum = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
+      full[path] = sum[PmBaseW] ? '1 : sum[PmBaseW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    selected <= rst_n && sel_valid;
+    full_before <= full;
+    live_before <= sel_live;
+    for (int rank = 0; rank < ListSize; rank++) parent_before[rank] <= sel_index[rank][CandW-1:1];
+  end
+
+  a_base_between :
+  assert property (@(posedge clk) disable iff (!rst_n) !sel_valid && !start |=> $stable(base));
+
+  // A FAILED PATH IS NEVER SELECTED
+  // Two cycles before the selection the failed flags already hold every
+  // failure of the offer cycle, checkpoints included.
+  logic [ListSize-1:0] failed_1;
+  logic [ListSize-1:0] failed_2;
+
+  always_ff @(posedge clk) begin
+    failed_1 <= failed;
+    failed_2 <= failed_1;
+  end
+
+  a_survivors :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $countones(
+      sel_live
+  ) <= 2 * $countones(
+      ~failed_2
+  ));
+
+  for (genvar path = 0; path < ListSize; path++) begin : g_path
+    a_survivor_metric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        selected && live_before[path] |-> full[path] >= full_before[parent_before[path]]);
+
+    a_metric_between :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !sel_valid && !start && !failed[path] |=> metric[path] >= $past(
+        metric[path]
+    ));
+
+    a_penalty_metric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        step_penalty.valid && step_penalty.sink == SinkRate0 && !failed[path]
+        |=> metric[path] >= $past(
+        metric[path]
+    ));
+
+    a_parent_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel_valid && sel_live[path] |-> !failed_2[sel_index[path][CandW-1:1]]);
+  end
+
+  a_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      selected && live_before[0] |-> metric[0] == '0);
+
+endmodule
+
+bind hps_scl hps_scl_port_chk u_port_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .kill        (slot_bus.kill),
+    .cmd_valid   (cmd.valid),
+    .cmd_ready   (cmd.ready),
+    .cmd_word    (cmd.cmd),
+    .spare_free  (chbuf.spare_free),
+    .wr_en       (chbuf.wr_en),
+    .result_valid(result.valid),
+    .result_ready(result.ready),
+    .result_word (result.result),
+    .start       (start),
+    .flush       (flush),
+    .latch       (latch),
+    .complete    (complete),
+    .active_half (active_half),
+    .seq_done    (seq_done),
+    .n_log2      (n_log2),
+    .step_read   (step_read),
+    .step_compute(step_compute),
+    .step_penalty(step_penalty),
+    .combine     (combine),
+    .sel_valid   (sel_valid),
+    .sel_live    (sel_live),
+    .sel_index   (sel_index),
+    .sel_metric  (sel_metric),
+    .failed      (failed),
+    .metric      (metric),
+    .base        (base)
+);

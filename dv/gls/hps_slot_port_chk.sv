@@ -1,0 +1,227 @@
+// Port assertions of the hps_slot checker, bound to the gate-level slot sequencer.
+module hps_slot_port_chk
+  import hps_pkg::*;
+#(
+    parameter  int unsigned Depth = QueueDepth,
+    localparam int unsigned IdxW  = $clog2(Depth)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic slot_strobe,
+
+    // SLOT BUS
+    input logic              slot_start,
+    input logic              slot_loaded,
+    input logic  [SlotW-1:0] slot,
+    input logic              fill_bank,
+    input kill_t             kill,
+
+    // DISPATCH
+    input logic      gen_valid,
+    input logic      gen_ready,
+    input gen_job_t  gen_job,
+    input logic      srch_valid,
+    input logic      srch_ready,
+    input srch_job_t srch_job,
+
+    // REPORTS
+    input logic            gen_rpt_valid,
+    input logic            gen_rpt_ready,
+    input logic            srch_rpt_valid,
+    input logic            srch_rpt_ready,
+    input logic            rpt_valid,
+    input logic            rpt_ready,
+    input logic [RptW-1:0] rpt_data,
+    input logic            rpt_last,
+
+    // HOST SIDE
+    input logic          gen_push_valid,
+    input logic          gen_push_ready,
+    input logic          srch_push_valid,
+    input logic          srch_push_ready,
+    input logic [IdxW:0] gen_count,
+    input logic [IdxW:0] srch_count,
+    input logic          late_event,
+    input logic          overrun_event,
+    input logic          table_full_event,
+    input logic          hits_dropped_event
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // DISPATCH HANDSHAKES
+  // Only a kill may change a waiting job, and only from OK to the kill status.
+  gen_held :
+  assert property (gen_valid && !gen_ready |=> gen_valid);
+
+  gen_stable :
+  assert property (gen_valid && !gen_ready |=> gen_job.desc == $past(
+      gen_job.desc
+  ) && gen_job.meta.seq == $past(
+      gen_job.meta.seq
+  ) && gen_job.meta.epoch == $past(
+      gen_job.meta.epoch
+  ) && gen_job.meta.cfg == $past(
+      gen_job.meta.cfg
+  ));
+
+  gen_status_kill_only :
+  assert property (gen_valid && !gen_ready |=> gen_job.meta.status == $past(
+      gen_job.meta.status
+  ) || ($past(
+      gen_job.meta.status
+  ) == StOk && $past(
+      kill.valid
+  ) && gen_job.meta.status == $past(
+      kill.status
+  )));
+
+  srch_held :
+  assert property (srch_valid && !srch_ready |=> srch_valid);
+
+  srch_stable :
+  assert property (srch_valid && !srch_ready |=> srch_job.desc == $past(
+      srch_job.desc
+  ) && srch_job.meta.seq == $past(
+      srch_job.meta.seq
+  ) && srch_job.meta.epoch == $past(
+      srch_job.meta.epoch
+  ) && srch_job.meta.cfg == $past(
+      srch_job.meta.cfg
+  ));
+
+  srch_status_kill_only :
+  assert property (srch_valid && !srch_ready |=> srch_job.meta.status == $past(
+      srch_job.meta.status
+  ) || ($past(
+      srch_job.meta.status
+  ) == StOk && $past(
+      kill.valid
+  ) && srch_job.meta.status == $past(
+      kill.status
+  )));
+
+  // QUEUE ORDER
+  logic [SeqW-1:0] gen_seq_expected;
+  logic [SeqW-1:0] srch_seq_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_seq_expected  <= '0;
+      srch_seq_expected <= '0;
+    end else begin
+      if (gen_valid && gen_ready) begin
+        gen_seq_expected <= gen_seq_expected + 1'b1;
+      end
+      if (srch_valid && srch_ready) begin
+        srch_seq_expected <= srch_seq_expected + 1'b1;
+      end
+    end
+  end
+
+  gen_seq_in_order :
+  assert property (gen_valid |-> gen_job.meta.seq == gen_seq_expected);
+
+  srch_seq_in_order :
+  assert property (srch_valid |-> srch_job.meta.seq == srch_seq_expected);
+
+  gen_count_bound :
+  assert property (32'(gen_count) <= Depth);
+
+  srch_count_bound :
+  assert property (32'(srch_count) <= Depth);
+
+  gen_no_push_when_full :
+  assert property (gen_push_valid && gen_push_ready |-> 32'(gen_count) < Depth);
+
+  srch_no_push_when_full :
+  assert property (srch_push_valid && srch_push_ready |-> 32'(srch_count) < Depth);
+
+  late_with_push :
+  assert property (late_event |-> (gen_push_valid && gen_push_ready) ||
+                                  (srch_push_valid && srch_push_ready));
+
+  // SLOT TIMING
+  start_after_strobe :
+  assert property (slot_start |-> slot_loaded && $past(slot_strobe, StrobeHoldCycles - 1));
+
+  fill_bank_is_parity :
+  assert property (fill_bank == slot[0]);
+
+  slot_steady :
+  assert property (!slot_start |-> $stable(slot));
+
+  kill_status_valid :
+  assert property (kill.valid |-> kill.status inside {StAborted, StOverrun});
+
+  // REPORT STREAM
+  rpt_held :
+  assert property (rpt_valid && !rpt_ready |=> rpt_valid);
+
+  rpt_stable :
+  assert property (rpt_valid && !rpt_ready |=> $stable(rpt_data) && $stable(rpt_last));
+
+  one_source_taken :
+  assert property (!(gen_rpt_valid && gen_rpt_ready && srch_rpt_valid && srch_rpt_ready));
+
+  overrun_on_header :
+  assert property (overrun_event |-> rpt_valid && rpt_ready && rpt_data[2:0] == StOverrun);
+
+  // FLAG EVENTS
+  logic rpt_in_packet;  // the next beat out is not a header
+  logic header_out;
+  rpt_header_t header;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rpt_in_packet <= 1'b0;
+    else if (rpt_valid && rpt_ready) rpt_in_packet <= !rpt_last;
+  end
+
+  assign header_out = rpt_valid && rpt_ready && !rpt_in_packet;
+  assign header = rpt_header_t'(rpt_data);
+
+  table_full_on_header :
+  assert property (table_full_event == (header_out && header.is_search && header.flags.table_full));
+
+  hits_dropped_on_header :
+  assert property (hits_dropped_event == (header_out && header.is_search && header.flags.hits_dropped));
+
+endmodule
+
+bind hps_slot hps_slot_port_chk u_port_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .slot_strobe       (slot_strobe),
+    .slot_start        (slot_bus.slot_start),
+    .slot_loaded       (slot_bus.slot_loaded),
+    .slot              (slot_bus.slot),
+    .fill_bank         (slot_bus.fill_bank),
+    .kill              (slot_bus.kill),
+    .gen_valid         (gen_job.valid),
+    .gen_ready         (gen_job.ready),
+    .gen_job           (gen_job.job),
+    .srch_valid        (srch_job.valid),
+    .srch_ready        (srch_job.ready),
+    .srch_job          (srch_job.job),
+    .gen_rpt_valid     (gen_rpt.valid),
+    .gen_rpt_ready     (gen_rpt.ready),
+    .srch_rpt_valid    (srch_rpt.valid),
+    .srch_rpt_ready    (srch_rpt.ready),
+    .rpt_valid         (rpt_out.valid),
+    .rpt_ready         (rpt_out.ready),
+    .rpt_data          (rpt_out.data),
+    .rpt_last          (rpt_out.last),
+    .gen_push_valid    (host.gen_push_valid),
+    .gen_push_ready    (host.gen_push_ready),
+    .srch_push_valid   (host.srch_push_valid),
+    .srch_push_ready   (host.srch_push_ready),
+    .gen_count         (host.gen_count),
+    .srch_count        (host.srch_count),
+    .late_event        (host.late_event),
+    .overrun_event     (host.overrun_event),
+    .table_full_event  (host.table_full_event),
+    .hits_dropped_event(host.hits_dropped_event)
+);

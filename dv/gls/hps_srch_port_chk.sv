@@ -1,0 +1,164 @@
+// Port assertions of the hps_srch checker, bound to the gate-level search controller.
+module hps_srch_port_chk
+  import hps_pkg::*;
+  import hps_srch_pkg::*;
+#(
+    parameter  int unsigned Jobs    = SrchJobs,
+    localparam int unsigned JobIdxW = $clog2(Jobs)
+) (
+    input logic clk,
+    input logic rst_n,
+
+          hps_slot_if.sink        slot_bus,
+          hps_srch_job_if.sink    job_in,
+          hps_cons_if.client      cons,
+          hps_dec_cmd_if.source   dec_cmd,
+          hps_core_result_if.sink result0,
+          hps_core_result_if.sink result1,
+          hps_rpt_if.source       rpt,
+    input kill_t                  kill
+);
+
+  // REPORT TRACKING
+  // Accepted jobs are remembered in intake order and matched against report headers.
+  logic [Jobs-1:0][SeqW-1:0] intake_seq;
+  logic [Jobs-1:0][EpochW-1:0] intake_epoch;
+  logic [Jobs-1:0][SlotW-1:0] intake_slot;
+  status_e [Jobs-1:0] intake_status;
+  logic [JobIdxW-1:0] intake_write;
+  logic [JobIdxW-1:0] intake_read;
+  logic [JobIdxW:0] intake_count;
+  logic in_packet;
+  logic [HitCountW+2:0] beats_left;
+  logic accept;
+  logic beat;
+  logic header_beat;
+  rpt_header_t header;
+
+  assign accept = job_in.valid && job_in.ready;
+  assign beat = rpt.valid && rpt.ready;
+  assign header_beat = beat && !in_packet;
+  assign header = rpt_header_t'(rpt.data);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_write <= '0;
+      intake_read <= '0;
+      intake_count <= '0;
+      in_packet <= 1'b0;
+      beats_left <= '0;
+    end else begin
+      if (accept) begin
+        intake_seq[intake_write] <= job_in.job.meta.seq;
+        intake_epoch[intake_write] <= job_in.job.meta.epoch;
+        intake_slot[intake_write] <= job_in.job.desc.slot;
+        intake_status[intake_write] <= job_in.job.meta.status;
+        intake_write <= intake_write + 1'b1;
+      end
+      if (header_beat) begin
+        intake_read <= intake_read + 1'b1;
+      end
+      intake_count <= intake_count + (JobIdxW + 1)'(accept) - (JobIdxW + 1)'(header_beat);
+      if (beat) begin
+        in_packet  <= !rpt.last;
+        beats_left <= header_beat ? (HitCountW + 3)'(header.hit_count) * 4 : beats_left - 1'b1;
+      end
+    end
+  end
+
+  // WINDOW EPOCH
+  // The decode key carries the slot and not the epoch. Sharing a decode is
+  // safe because every OK job of one slot carries that slot's epoch, which the
+  // slot sequencer guarantees and the first property checks at the port.
+  function automatic logic epoch_agrees(input logic [SlotW-1:0] slot,
+                                        input logic [EpochW-1:0] epoch, input logic parity_only);
+    for (int unsigned held = 0; held < Jobs; held++) begin
+      logic [JobIdxW-1:0] index;
+      index = intake_read + JobIdxW'(held);
+      if (held < 32'(intake_count) && intake_status[index] == StOk
+          && intake_slot[index] == slot) begin
+        if (parity_only ? intake_epoch[index][0] != epoch[0] : intake_epoch[index] != epoch) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_window_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   accept && job_in.job.meta.status == StOk
+                   |-> epoch_agrees(
+      job_in.job.desc.slot, job_in.job.meta.epoch, 1'b0
+  ));
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !job_in.ready && !rpt.valid && !dec_cmd.valid
+                   && !cons.req_valid && !result0.ready && !result1.ready);
+
+  // HANDSHAKES
+  a_rpt_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rpt.valid && !rpt.ready |=> rpt.valid && $stable(
+      rpt.data
+  ) && $stable(
+      rpt.last
+  ));
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_cmd.valid && !dec_cmd.ready && !kill_hits(
+      kill, dec_cmd.cmd.slot
+  ) |=> dec_cmd.valid && $stable(
+      dec_cmd.cmd
+  ));
+
+  a_cons_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cons.req_valid && !cons.req_ready |=> (cons.req_valid && $stable(
+      cons.req
+  )) || cons.flush);
+
+  a_cons_flush_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cons.flush |-> !cons.req_valid);
+
+  a_cons_k_within_e :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cons.req_valid |-> EW'(cons.req.k) <= cons.req.e);
+
+  a_result0_release :
+  assert property (@(posedge clk) disable iff (!rst_n) result0.ready |-> result0.valid);
+
+  a_result1_release :
+  assert property (@(posedge clk) disable iff (!rst_n) result1.ready |-> result1.valid);
+
+  // REPORTS
+  a_report_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_beat |-> intake_count != '0 && header.seq == intake_seq[intake_read]
+                   && header.epoch == intake_epoch[intake_read] && header.is_search);
+
+  a_token_status_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_beat && intake_status[intake_read] != StOk
+                   |-> header.status == intake_status[intake_read]);
+
+  a_token_no_hits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   header_beat && header.status != StOk
+                   |-> header.hit_count == '0 && header.flags == '0 && rpt.last);
+
+  a_hit_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat |-> rpt.last == (header_beat ? header.hit_count == '0 : beats_left == 1));
+
+  a_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_count <= (JobIdxW + 1)'(Jobs));
+
+endmodule
+
+bind hps_srch hps_srch_port_chk u_port_chk (
+    .*,
+    .kill(slot_bus.kill)
+);
