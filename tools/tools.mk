@@ -122,3 +122,33 @@ pnr_check = python3 -c 'import json, sys; \
 	print(f"{sys.argv[2]}: setup {setup:.1f} ps, hold {hold:.1f} ps, router violations {drc}, {cells} cells"); \
 	sys.exit(setup < 0 or hold < 0 or drc > 0)'
 # ---- END SYNTHESIS, TIMING AND LAYOUT ----
+
+# ---- GATE-LEVEL RUNS (build/gls) ----
+# Each case runs a unit test on netlists of synthesis from unknown register
+# values. The decoder core case puts the netlists of hps_scl_ctrl and
+# hps_scl_path into the RTL of the rest of the core.
+GLS_DIR ?= build/gls
+GLS_SEED ?= 1
+GLS_CASES = hps_sort hps_regs hps_llrbuf hps_slot hps_srch hps_scl
+GLS_UNITS_hps_scl = hps_scl_ctrl hps_scl_path
+GLS_TOP_hps_sort = hps_sort_tb
+GLS_TOP_hps_scl = hps_scl_tb
+GLS_C_hps_sort = dv/scl/hps_scl_tb.c
+GLS_C_hps_srch = dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/unit/srch/srch_ref.c
+GLS_C_hps_scl = dv/scl/hps_scl_tb.c
+export GLS_DIR GLS_SEED SYN_DIR POPPY FLOW_HOME
+
+.PHONY: gls $(addprefix gls-,$(GLS_CASES))
+
+$(addprefix gls-,$(GLS_CASES)): gls-%:
+	@tools/gls.sh $* $(or $(GLS_TOP_$*),tb) "$(or $(GLS_UNITS_$*),$*)" "$(GLS_C_$*)"
+
+# Every case in turn, one summary line each
+gls:
+	@passed=0; failed=0; \
+	for name in $(GLS_CASES); do \
+	  result=$$($(MAKE) --no-print-directory gls-$$name 2>&1); status=$$?; \
+	  grep '^gls ' <<<"$$result" || echo "gls $$name: FAIL, no result"; \
+	  if [ $$status -eq 0 ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
