@@ -604,6 +604,117 @@ twice its elapsed time. Idle cycles cost less, so the 200-slot run, whose
 slots are mostly idle, reached about 10,800 cycles a second of processor
 time. The Verilator build takes about 5 minutes.
 
+Gate level
+----------
+
+``make gls`` runs unit testbenches on netlists of synthesis, to show that no
+control state relies on an initial value and that the reset reaches every
+register that needs it. Each case synthesizes its units as ``make
+synth-UNIT`` does and runs the unit test on the netlist in the event
+simulator, in four states with every register and RAM word unknown at the
+start, with the kit's cell models and without timing. A unit whose estimate
+misses the clock is still simulated. The decoder core case runs the netlists
+of hps_scl_ctrl and hps_scl_path inside the RTL of the rest of the core.
+
+- A unit with interface ports runs behind a hand-written adapter of the same
+  name in ``dv/gls``, which connects each interface member to its own port
+  of the netlist. hps_sort, hps_scl_ctrl and hps_scl_path have flat ports
+  and need none.
+- The RAM macros run on our own models in ``dv/gls``. They read, write and
+  hold as the flop array of the RAM wrapper does. An unknown enable, write
+  enable or address makes the read data unknown, and the whole array too
+  when a write may have happened.
+- A netlist has no inner signals, so with ``HPS_GATE_LEVEL`` defined the
+  testbenches leave out the bound checkers of the units under test, the
+  formal checkers bound in the slot and search testbenches, the search
+  testbench's check that the decode table and the hit memory are empty after
+  each phase, and the core testbench's look at the hps_scl_ctrl registers in
+  its hold test.
+- Every assertion of those checkers whose signals are all ports of the
+  netlists runs from a copy in ``dv/gls`` (``hps_UNIT_port_chk``), bound to
+  the adapter, or to hps_scl in the core case. The hps_sort checker reads
+  only ports and is bound unchanged. The reference-model comparison of every
+  test is kept. A change to a checker must be carried into its copy.
+
+The assertions left out are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - unit
+     - assertions on inner signals
+   * - hps_regs
+     - commit and epoch steps, ``irq`` against the status and enable
+       registers, the W1C rule of the status bits
+   * - hps_slot
+     - jobs in their window and epoch, no issue in a strobe or kill cycle,
+       every property of the formal checker
+   * - hps_srch
+     - dispatch epoch, release order, decode table states and unique keys,
+       freed entries after a kill, hit memory space, every property of the
+       formal checker
+   * - hps_llrbuf
+     - held beats, packet word bound, drop pulse, quiet write port in reset,
+       bank conflict and read latency
+   * - hps_scl
+     - buffer halves and lifecycle of hps_scl_ctrl, the early end of a dead
+       list
+
+The top-level loopback does not run on the netlist of ``hps_top``. The
+reference model learns of every dispatch, unit report and noise draw from
+monitors on interfaces inside ``hps_top``, which a flat netlist does not
+have.
+
+Results, from ``make gls`` with ``GLS_SEED=1`` (seconds are elapsed, with
+processor seconds in parentheses, on a loaded machine):
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - netlists (cells)
+     - synthesis (s)
+     - simulation (s)
+     - result
+   * - hps_sort
+     - hps_sort (6,378)
+     - 11 (6)
+     - 2 (2)
+     - pass, 15,926 checks
+   * - hps_regs
+     - hps_regs (28,518)
+     - 24 (21)
+     - 4 (4)
+     - pass, 475,644 checks
+   * - hps_llrbuf
+     - hps_llrbuf (28,362)
+     - 37 (34)
+     - 5 (5)
+     - pass, 16,443 words and 89,403 reads
+   * - hps_slot
+     - hps_slot (31,297), hps_regs in RTL
+     - 31 (27)
+     - 8 (8)
+     - pass, 591,984 checks
+   * - hps_srch
+     - hps_srch (90,233)
+     - 91 (84)
+     - 35 (34)
+     - pass, 14 phases, 125 reports
+   * - hps_scl
+     - hps_scl_ctrl (2,276), hps_scl_path (138,784)
+     - 118 (112)
+     - 88 (89)
+     - pass, 275 decodes
+
+The whole of ``make gls`` took 7.6 minutes (6.9 minutes of processor
+time). The hps_sort case is the shortest and runs in the CI set (``make
+gls-hps_sort``). The others run only by hand, with ``make gls`` or ``make
+gls-CASE``. A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed
+its case at the first read of the register after reset, with unknown read
+data.
+
 Cover points
 ------------
 
