@@ -4,6 +4,7 @@ name=$1
 top=$2
 units=$3
 sources=$4
+plusargs=${5:-}
 dir=${GLS_DIR:-build/gls}/$name
 syn_dir=${SYN_DIR:-build/syn}
 cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -48,7 +49,7 @@ seed=${GLS_SEED:-1}
 /usr/bin/time -f '%e %U %S' -o "$dir/sim.time" \
   ${POPPY:-poppy} sim -D HPS_GATE_LEVEL -f "dv/gls/$name.f" $sources "${netlists[@]}" \
   "$cells_dir"/asap7sc7p5t_*_RVT_TT_*.v --top "$top" --seed "$seed" -nospecify \
-  --stop-after-errors 20 +seed="$seed" >"$dir/sim.log" 2>&1
+  --stop-after-errors 20 +seed="$seed" $plusargs >"$dir/sim.log" 2>&1
 code=$?
 read -r sim_wall sim_user sim_system < <(tail -1 "$dir/sim.time")
 sim_cpu=$(awk -v b="$sim_user" -v c="$sim_system" 'BEGIN { print b + c }')

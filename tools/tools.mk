@@ -129,19 +129,28 @@ pnr_check = python3 -c 'import json, sys; \
 # hps_scl_path into the RTL of the rest of the core.
 GLS_DIR ?= build/gls
 GLS_SEED ?= 1
-GLS_CASES = hps_sort hps_regs hps_llrbuf hps_slot hps_srch hps_scl
-GLS_UNITS_hps_scl = hps_scl_ctrl hps_scl_path
+GLS_CASES = hps_sort hps_regs hps_llrbuf hps_slot hps_srch hps_scl_units
+GLS_UNITS_hps_scl_units = hps_scl_ctrl hps_scl_path
 GLS_TOP_hps_sort = hps_sort_tb
-GLS_TOP_hps_scl = hps_scl_tb
+GLS_TOP_hps_scl_units = hps_scl_tb
 GLS_C_hps_sort = dv/scl/hps_scl_tb.c
 GLS_C_hps_srch = dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/unit/srch/srch_ref.c
-GLS_C_hps_scl = dv/scl/hps_scl_tb.c
+GLS_C_hps_scl_units = dv/scl/hps_scl_tb.c
+
+# The top-level loopback runs the netlist of every unit under the RTL of
+# hps_top, which only connects them, and stays out of make gls.
+GLS_UNITS_hps_top = hps_regs hps_slot hps_dci hps_cons hps_enc hps_rm hps_chan \
+                    hps_llrbuf hps_srch hps_rr hps_scl
+GLS_TOP_hps_top = hps_tb
+GLS_C_hps_top = $(TOP_C_SOURCES)
+GLS_PLUSARGS_hps_top = +test=loopback
 export GLS_DIR GLS_SEED SYN_DIR POPPY FLOW_HOME
 
-.PHONY: gls $(addprefix gls-,$(GLS_CASES))
+.PHONY: gls $(addprefix gls-,$(GLS_CASES) hps_top)
 
-$(addprefix gls-,$(GLS_CASES)): gls-%:
-	@tools/gls.sh $* $(or $(GLS_TOP_$*),tb) "$(or $(GLS_UNITS_$*),$*)" "$(GLS_C_$*)"
+$(addprefix gls-,$(GLS_CASES) hps_top): gls-%:
+	@tools/gls.sh $* $(or $(GLS_TOP_$*),tb) "$(or $(GLS_UNITS_$*),$*)" "$(GLS_C_$*)" \
+	  "$(GLS_PLUSARGS_$*)"
 
 # Every case in turn, one summary line each
 gls:
