@@ -613,8 +613,16 @@ register that needs it. Each case synthesizes its units as ``make
 synth-UNIT`` does and runs the unit test on the netlist in the event
 simulator, in four states with every register and RAM word unknown at the
 start, with the kit's cell models and without timing. A unit whose estimate
-misses the clock is still simulated. The decoder core case runs the netlists
-of hps_scl_ctrl and hps_scl_path inside the RTL of the rest of the core.
+misses the clock is still simulated. The ``hps_scl_units`` case runs the
+netlists of hps_scl_ctrl and hps_scl_path inside the RTL of the rest of the
+decoder core, under the core's unit test.
+
+``make gls-hps_top`` runs the top-level loopback test in the same way on the
+netlists of all eleven units, connected by the RTL of ``hps_top``, which
+holds no logic of its own. The flat netlist of ``make synth`` cannot take
+the top-level testbench, because the reference model learns of every
+dispatch, unit report and noise draw from monitors on the interfaces
+between the units, which a flat netlist does not have.
 
 - A unit with interface ports runs behind a hand-written adapter of the same
   name in ``dv/gls``, which connects each interface member to its own port
@@ -629,12 +637,15 @@ of hps_scl_ctrl and hps_scl_path inside the RTL of the rest of the core.
   formal checkers bound in the slot and search testbenches, the search
   testbench's check that the decode table and the hit memory are empty after
   each phase, and the core testbench's look at the hps_scl_ctrl registers in
-  its hold test.
+  its hold test. The top-level run leaves out every unit checker bind and
+  keeps the load monitor and the checkers bound to the ports of ``hps_top``.
 - Every assertion of those checkers whose signals are all ports of the
   netlists runs from a copy in ``dv/gls`` (``hps_UNIT_port_chk``), bound to
-  the adapter, or to hps_scl in the core case. The hps_sort checker reads
-  only ports and is bound unchanged. The reference-model comparison of every
-  test is kept. A change to a checker must be carried into its copy.
+  the adapter, or to hps_scl in the ``hps_scl_units`` case. The copies of
+  hps_regs, hps_slot, hps_srch and hps_llrbuf also run in the top-level
+  loopback. The hps_sort checker reads only ports and is bound unchanged in
+  its own case. The reference-model comparison of every test is kept. A
+  change to a checker must be carried into its copy.
 
 The assertions left out are these:
 
@@ -659,15 +670,14 @@ The assertions left out are these:
        bank conflict and read latency
    * - hps_scl
      - buffer halves and lifecycle of hps_scl_ctrl, the early end of a dead
-       list
+       list, and in the top-level run every assertion of its checker and of
+       the hps_sort checker
+   * - hps_dci, hps_cons, hps_enc, hps_rm, hps_chan, hps_rr
+     - every assertion of their checkers (top-level run only)
 
-The top-level loopback does not run on the netlist of ``hps_top``. The
-reference model learns of every dispatch, unit report and noise draw from
-monitors on interfaces inside ``hps_top``, which a flat netlist does not
-have.
-
-Results, from ``make gls`` with ``GLS_SEED=1`` (seconds are elapsed, with
-processor seconds in parentheses, on a loaded machine):
+Results, from ``make gls`` and ``make gls-hps_top`` with ``GLS_SEED=1``
+(seconds are elapsed, with processor seconds in parentheses, on a shared
+machine):
 
 .. list-table::
    :header-rows: 1
@@ -679,41 +689,46 @@ processor seconds in parentheses, on a loaded machine):
      - result
    * - hps_sort
      - hps_sort (6,378)
-     - 11 (6)
-     - 2 (2)
+     - 5 (6)
+     - 1 (2)
      - pass, 15,926 checks
    * - hps_regs
      - hps_regs (28,518)
-     - 24 (21)
-     - 4 (4)
+     - 18 (21)
+     - 3 (5)
      - pass, 475,644 checks
    * - hps_llrbuf
      - hps_llrbuf (28,362)
-     - 37 (34)
-     - 5 (5)
+     - 25 (32)
+     - 3 (5)
      - pass, 16,443 words and 89,403 reads
    * - hps_slot
      - hps_slot (31,297), hps_regs in RTL
-     - 31 (27)
-     - 8 (8)
+     - 21 (24)
+     - 4 (7)
      - pass, 591,984 checks
    * - hps_srch
      - hps_srch (90,233)
-     - 91 (84)
-     - 35 (34)
+     - 45 (69)
+     - 22 (30)
      - pass, 14 phases, 125 reports
-   * - hps_scl
+   * - hps_scl_units
      - hps_scl_ctrl (2,276), hps_scl_path (138,784)
-     - 118 (112)
-     - 88 (89)
+     - 63 (100)
+     - 86 (113)
      - pass, 275 decodes
+   * - hps_top
+     - all eleven units (1,266,213 with both cores)
+     - 696 (840)
+     - 140 (166)
+     - pass, loopback in 30,995 cycles with 192,218 checks, as in the RTL
 
-The whole of ``make gls`` took 7.6 minutes (6.9 minutes of processor
-time). The hps_sort case is the shortest and runs in the CI set (``make
-gls-hps_sort``). The others run only by hand, with ``make gls`` or ``make
-gls-CASE``. A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed
-its case at the first read of the register after reset, with unknown read
-data.
+``make gls`` took 5.0 minutes and ``make gls-hps_top`` 14 minutes, of which
+the synthesis of hps_scl took 8.4. The hps_sort case is the shortest
+and runs in the CI set (``make gls-hps_sort``). The other cases and the
+top-level loopback run only by hand. A copy of hps_regs without the reset of
+``IRQ_ENABLE`` failed its case at the first read of the register after
+reset, with unknown read data.
 
 Cover points
 ------------
