@@ -46,6 +46,9 @@ Testbench
    * - ``hps_tb_axis_chk``, ``hps_tb_apb_chk``, ``hps_tb_inv_chk``
      - checkers bound into ``hps_top``: stream and APB rules and the job
        invariants
+   * - ``hps_tb_reset_chk``
+     - checker bound into ``hps_top`` on its ports only: the rules of
+       *Interface*, section Reset, in every reset of every top-level run
 
 Inputs change at the falling edge of ``clk`` and outputs are sampled at the
 rising edge. A completed APB access reaches the model before a strobe
@@ -194,9 +197,8 @@ Commands, plus the directives below, one statement per line (or separated by
      - the last report beat after the measured strobe came at most L cycles
        after it; prints the figure and each core's decodes and idle cycles
    * - ``expect after_reset=1``
-     - the first APB access after the last reset was taken in the first
-       cycle with ``rst_n`` high (it completes in the second) and the first
-       LLR beat was accepted there
+     - the first APB access after the last reset completed in R + 3 and the
+       first LLR beat was accepted there (*Interface*, section Reset)
    * - ``busy=1`` on ``abort``, ``apb`` and ``reset``
      - waits until both cores hold decodes of candidates with a CCE in
        common (20,000 cycles at most, else the run fails), then acts
@@ -286,6 +288,16 @@ Invariants
   rules (``pready`` low in reset, ``pslverr`` only with a completing access,
   a wait state in every access, no access completing in cycles 1 to 4 of
   strobe processing).
+- Port rules around every reset (``hps_tb_reset_chk``). F is the first cycle
+  in which ``rst_n`` is sampled low and R the first in which it is sampled
+  high again. ``rst_n`` stays low for at least three cycles. ``pready``,
+  ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid`` are
+  low from F to R + 2, so no transfer completes there. An access phase open
+  in R + 2 completes in R + 3, or in R + 7 when a strobe in R + 2 holds it,
+  and ``s_axis_llr_tready`` is high in R + 3.
+  ``irq`` is low from F + 3 until the first write access after the reset,
+  because ``IRQ_ENABLE`` resets to zero. The edge at power-up is skipped as
+  in the other checkers.
 
 Tests
 -----
@@ -391,12 +403,14 @@ Tests
    * - table_full
      - 1
      - seven jobs with 280 hits against a stopped sink reach
-       ``HITS_DROPPED``; five UEs with 160 decodes in one window reach
-       ``TABLE_FULL``; the reported hits are checked as a subsequence and as
-       a prefix. ``IRQ_ENABLE`` holds only the two flag bits, so ``irq``
-       rises with each flag. ``HITS_DROPPED_COUNT`` starts one below its
-       limit and saturates, ``TABLE_FULL_COUNT`` counts from zero, and both
-       counters and ``IRQ_STATUS`` are read after each part
+       ``HITS_DROPPED`` in three windows, and five UEs with 160 decodes
+       reach ``TABLE_FULL`` on the fifth job in three more. The reported hits
+       are checked as a subsequence and as a prefix. ``IRQ_ENABLE`` holds
+       only the two flag bits, so ``irq`` rises with each flag. Both counters
+       and ``IRQ_STATUS`` are read after every window, ``TABLE_FULL_COUNT``
+       against 1, 2 and 3 and ``HITS_DROPPED_COUNT`` against the model's
+       count of flagged headers. ``HITS_DROPPED_COUNT`` is set one below its
+       limit before the third window and saturates
    * - abort_cores
      - 1
      - abort while both cores decode nested candidates of two UEs, a search
@@ -404,8 +418,20 @@ Tests
    * - abort_reset
      - 1
      - reset of the block while both cores decode nested candidates, with an
-       APB write and an LLR beat offered during reset and taken in the first
-       cycle after it, then a full loop
+       APB write and an LLR beat offered during reset that both complete in
+       R + 3 (Interface note, Reset), then a full loop
+   * - reset_traffic
+     - 1
+     - three resets in the middle of traffic, each followed by a new
+       configuration and a full loop with hits. The first (6 cycles) comes
+       while both cores decode, two symbol packets leave at 90 percent
+       backpressure, a report of 24 hits leaves at 95 percent, an LLR packet
+       of the current slot is half sent and an ``IRQ_ENABLE`` write waits.
+       The second and third are the shortest (3 cycles) with symbols
+       leaving, a ``SLOT_LOAD`` write waiting and a first beat offered, and
+       a strobe in R + 1 and in R + 2, which must be ignored. The strobe in
+       R + 2 holds the write to R + 7. Every reset is checked by
+       ``hps_tb_reset_chk``, and the first two by ``expect after_reset``
    * - strobe_apb
      - 1
      - APB reads, pushes and shadow writes (UE record and threshold) whose
@@ -416,6 +442,21 @@ Tests
      - loopback at N = 512 with A = 140 at AL 4, 8 and 16, and codes with
        Rate-0, REP, Rate-1 and SPC nodes, two of them through noise at 1.5
        and 3 dB
+
+The CI line ``unit user`` runs a test of the whole block written as a new
+user would write it, from *Interface* and ``sw/hps_regs.h`` alone
+(``dv/tests/user/hps_user_tb.sv``, top ``hps_user_tb``). It drives the flat
+ports of ``hps_top`` with plain APB and AXI4-Stream transactions, without
+the model, the monitors or the bound checkers, and decodes the report
+packets by their documented format. It configures one UE, loads the slot
+counter and commits, runs a loopback generate job without noise (its 216
+symbols compared with ``hps_m_encode_dci``, the only figure taken from the
+C model) and a search job whose hit returns the payload and RNTI, then
+LATE jobs of both queues, an abort of a slot whose jobs wait, an overrun of
+a symbol packet held by the sink (held beat, truncating beat and symbol
+count), a late commit, a dropped LLR beat and an unmapped read. It checks
+every header field, ``STATUS``, ``SEQUENCE``, the counters, ``IRQ_STATUS``
+and ``irq`` against the values the document gives.
 
 No code of the block's range holds a single-bit node under the node rules of
 *Coding conventions*: over A = 12 to 140 at every AL the classifier finds
@@ -530,6 +571,73 @@ there and completed in the strobe cycle with the old slot (1105). The RTL
 completes it 4 cycles after the strobe with the new slot (1106), which is
 also an access completing in strobe processing. A copy of the case without
 that read and the push after it passes in Verilator.
+
+After the registered internal reset was merged, we ran the new and changed
+tests and the tests with resets in both simulators, with
+``hps_tb_reset_chk`` bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - cycles, Verilator / event simulator
+     - Verilator
+     - event simulator
+   * - reset_traffic
+     - 1
+     - 29,307 / 29,321
+     - pass
+     - pass
+   * - abort_reset
+     - 1
+     - 12,220 / 12,220
+     - pass
+     - pass
+   * - table_full
+     - 1
+     - 149,186 / 149,185
+     - pass
+     - pass
+   * - regs
+     - 11
+     - 6,071 / 5,838
+     - pass
+     - pass
+   * - stream
+     - 13
+     - 18,075 / 18,065
+     - pass
+     - pass
+   * - strobe_apb
+     - 1
+     - 16,451 / 16,450
+     - pass
+     - pass
+   * - user (``unit user``)
+     - 1
+     - 2,364 / 2,354
+     - pass
+     - pass
+
+strobe_apb, which failed as described above, passed in this run. The other
+top-level tests were not run after the merge. reset_traffic reached every reset cover point: symbols open in all three
+resets, a report and an LLR packet open in the first, an access phase held
+in R + 2 in every reset, two resets of three cycles, and one strobe each in
+R + 1 and R + 2. table_full saw 3 ``TABLE_FULL`` and 6 ``HITS_DROPPED``
+reports, two of the latter in each window.
+
+We showed that each new check fails when it is broken. Before the merge the
+checker failed every top-level run at the power-up reset
+(``s_axis_llr_tready`` high in R). Changed copies of the checker, run in the
+event simulator, failed for an access expected one cycle later, a strobe
+holding the access one cycle longer, a minimum reset of four cycles, an
+``irq`` rule never released by a write, the inverted LLR rule, and each
+quiet rule extended past R + 2. In table_full, a ``TABLE_FULL_COUNT``
+expected as 3 after the second window and a model that missed the third
+``HITS_DROPPED`` header each failed the run. The user test failed with one
+symbol, one payload bit, the symbol count of the cut packet or the epoch
+after the late commit changed in its expectations.
 
 The table below was measured before those changes and has not been
 repeated on the present RTL:
@@ -802,6 +910,12 @@ prints counts as unreached.
      - APB wait states
    * - ``u_chk_apb.errored``
      - APB accesses completed with ``pslverr``
+   * - ``reset_mid_symbols``, ``reset_mid_report``, ``reset_mid_llr``
+     - resets with a symbol, report or LLR packet open at F
+   * - ``reset_apb_held``, ``reset_shortest``
+     - resets with an access phase open in R + 2, and resets of three cycles
+   * - ``reset_strobe_r1``, ``reset_strobe_r2``
+     - strobes in R + 1 and R + 2
 
 Coverage
 --------
@@ -830,20 +944,37 @@ source line are summed over instances and runs.
   ``case`` item including ``default`` and both arms of every ``?:`` that
   Verilator counts.
 
-The check prints lines and branches per file and in total, marks the files
-below 90 percent and writes the uncovered lines and branches to
-``$(BUILD)/coverage/holes.txt``. It fails when the total of lines or of
-branches is below 90 percent, when a cover point above is unreached, when a
-unit or top-level run of the list left no counters (unless the list marks it
-as a known failure, which the check prints), and when an input is missing or
-cannot be read. A failing run ends in ``$fatal`` and writes no counters, so a
-failing test also fails the coverage check.
+The check prints every line and branch that no run reached, the totals and
+the count of every cover point. It fails in these cases:
+
+- the total of lines or of branches is below 90 percent;
+- a cover point above is unreached;
+- a unit or top-level run of the list left no counters, unless the list marks
+  it as a known failure, which the check prints;
+- an exclusion has no reason, no longer holds its text or matches no counter;
+- an input is missing or cannot be read, or holds a line the check cannot
+  parse.
+
+A failing run ends in ``$fatal`` and writes no counters, so a failing test
+also fails the coverage check. We tried each failure once on copies of the
+counters of the CI set:
+
+- without the counter file of the stream test, the check named that run and
+  the three LLR drop points that only it reaches;
+- with a point added to the table that no test prints, it named the point;
+- with the counters of every sixth source line set to zero, it gave 83.7
+  percent of lines and 83.3 of branches and failed on both;
+- with a line that is not a counter, a missing merged file, an exclusion whose
+  text was changed and one without a reason, it named the line, the file or
+  the entry.
+
+Every case ended with status 1.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one line or range per
 entry with the text of its first line and a reason. An entry whose first line
 no longer holds that text, or that matches no counter, fails the check, so the
 list cannot drift onto other code as the RTL changes. The entries fall into
-three groups:
+four groups:
 
 - constant functions that build ROM tables and jump matrices for localparams
   and run only at elaboration;
@@ -851,51 +982,57 @@ three groups:
   never counts such an arm or its line, however often it is taken, so these
   arms are unmeasured rather than reached;
 - ``default`` arms of cases whose other items cover every value that can
-  occur.
+  occur;
+- arms that legal traffic never takes. hps_rm sets ``last`` on every beat
+  without a symbol, so hps_chan never retires such a beat in the middle of a
+  job. At most four channel LLRs of -31 to +31 are summed in hps_rr, so the sum
+  never falls below -127.
 
-Over the 33 Verilator runs of the CI set, ``make coverage`` measured 3,025 of
-3,037 lines (99.6 percent) and 1,219 of 1,229 branches (99.2 percent) after
-the 14 exclusions. Every file is above 90 percent on both. The check still
-fails, because the cover point ``llr_drop_after_last`` is never reached. The
-holes are listed below.
+Over the 33 Verilator runs of the CI set, ``make coverage`` measured 3,034 of
+3,034 lines (100.0 percent) and 1,224 of 1,225 branches (99.9 percent) after
+the 16 exclusions, and every cover point of the plan was reached. Twelve
+points were reached exactly once: ``report_gen_late``,
+``report_search_invalid``, ``hit_al1_last_puncturing``,
+``hit_al2_last_puncturing``, ``hit_al2_first_shortening``,
+``rnti_not_configured``, ``table_full_ok``, ``report_header_stalled``,
+``commit_in_strobe``, ``late_commit``, ``push_full_gen`` and
+``push_full_search``. Without the two exclusions of hps_chan and hps_rr, the
+same counters give 3,035 of 3,037 lines and 1,226 of 1,229 branches.
+
+The holes of the previous run were closed or placed as below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 68
+   :widths: 24 40 36
 
-   * - file
-     - line
-     - not reached
-   * - ``hps_regs.sv``
-     - 239
+   * - unit
+     - case
+     - outcome
+   * - hps_regs
      - a ``SLOT_LOAD`` write with the strobe of byte 3 low
-   * - ``hps_dci.sv``
-     - 256, 338
-     - a kill that hits a job in the cycle it enters the unit, and in the
-       cycle it leaves
-   * - ``hps_enc.sv``
-     - 253
-     - a kill in the cycle a job leaves
-   * - ``hps_rm.sv``
-     - 119
-     - a kill in the cycle a codeword is accepted
-   * - ``hps_chan.sv``
-     - 368
-     - a retired beat without a symbol that is not the last beat of its job,
-       which hps_rm may never send
-   * - ``hps_rr.sv``
-     - 255
-     - a combined LLR below -LlrMax
-   * - ``hps_scl_path.sv``
-     - 361
-     - the path metric base saturating at ``BaseMax``
-   * - ``hps_srch_disp.sv``
-     - 64
+     - reached by the top-level regs test
+   * - hps_dci, hps_enc, hps_rm
+     - a kill in the cycle a job enters or leaves the unit
+     - reached by the gen_front unit test, which kills one job at a time at
+       every cycle from its offer to its last beat
+   * - hps_chan
+     - a retired beat without a symbol that is not the last of its job
+     - excluded, because hps_rm never sends one
+   * - hps_rr
+     - a combined LLR below -127
+     - excluded, because legal LLRs sum to at least -124
+   * - hps_srch_disp
      - a kill while a dispatch waits in ``Request``
-   * - ``hps_srch_walk.sv``
-     - 252
+     - reached by the srch unit test, with the construction stand-in held
+   * - hps_srch_walk
      - a walk ended in ``Begin`` by a kill or by an entry that is no longer
        current
+     - reached by the srch unit test, with kills 0 to 4 cycles after the
+       first core result
+   * - hps_scl_path
+     - the common metric base saturating at ``BaseMax``
+     - not reached, and left to the decoder designer, who decides whether
+       it can occur
 
 Review cases
 ------------
@@ -954,8 +1091,11 @@ Not yet covered
 
 - No code of the block's range holds a single-bit node, so no top-level
   decode runs one.
-- ``TABLE_FULL_COUNT`` is checked only at small counts, and
-  ``HITS_DROPPED_COUNT`` only across its saturation. No test writes a flag
+- ``TABLE_FULL_COUNT`` is checked only up to 3, and ``HITS_DROPPED_COUNT``
+  from 0 over two windows and then across its saturation. The number of
+  reports flagged ``HITS_DROPPED`` in a window depends on the order in which
+  shared decodes store their hits, so the case gives no exact figure and
+  the model counts the flagged headers. No test writes a flag
   counter or clears its status bit in the cycle in which a flagged header
   leaves, although the model handles both cases.
 - The FER and early-termination figures are measured at the top level by

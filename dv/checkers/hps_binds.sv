@@ -81,7 +81,7 @@ bind hps_scl hps_scl_chk u_hps_scl_chk (
     .start        (start),
     .flush        (flush),
     .latch        (latch),
-    .complete     (complete),
+    .complete     (u_ctrl.complete),
     .busy         (u_ctrl.busy),
     .pending_valid(u_ctrl.pending_valid),
     .pending_half (u_ctrl.pending_half),
@@ -89,7 +89,7 @@ bind hps_scl hps_scl_chk u_hps_scl_chk (
     .active_held  (u_ctrl.active_held),
     .active_half  (active_half),
     .seq_done     (seq_done),
-    .n_log2       (n_log2),
+    .n_log2       (u_seq.n_log2),
     .step_read    (step_read),
     .step_compute (step_compute),
     .step_penalty (step_penalty),
@@ -100,7 +100,8 @@ bind hps_scl hps_scl_chk u_hps_scl_chk (
     .sel_metric   (sel_metric),
     .failed       (failed),
     .metric       (metric),
-    .base         (base)
+    .base         (base),
+    .normalize    (u_path.normalize)
 );
 
 bind hps_sort hps_sort_chk u_hps_sort_chk (

@@ -9,6 +9,24 @@ module hps_enc_chk
           hps_cw_if.source  codeword
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it. Its first two
+  // values can make a one-cycle pulse, so checking starts after two reset
+  // cycles in a row.
+  logic reset_prev = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+    if (!rst_n && reset_prev) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // Failures are counted so that a testbench can refuse to pass after one
   int unsigned failures = 0;
 
@@ -33,12 +51,12 @@ module hps_enc_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cbits.ready && !codeword.valid)
+  assert property (@(posedge clk) !rst_n |=> !codeword.valid)
   else report_failure("a_reset_quiet");
 
   // HANDSHAKES
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    codeword.valid && !codeword.ready |=> codeword.valid &&
                    without_status(
       codeword.job
@@ -63,7 +81,7 @@ module hps_enc_chk
 
   // A codeword of length N leaves every position from N upward clear
   a_codeword_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    codeword.valid && codeword.job.meta.status == StOk |->
                    (codeword.codeword & above_n) == '0)
   else report_failure("a_codeword_length");
