@@ -2,35 +2,80 @@
 module hps_llrbuf_port_chk
   import hps_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 tvalid,
-    input logic                 tready,
-    input logic [LlrTdataW-1:0] tdata,
-    input logic [LlrTuserW-1:0] tuser,
-    input logic                 tlast,
-    input logic                 loop_ready,
-    input logic                 clear_valid,
-    input logic [WordAddrW-1:0] clear_first,
-    input logic [WordAddrW-1:0] clear_last
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    tvalid,
+    input logic                    tready,
+    input logic [   LlrTdataW-1:0] tdata,
+    input logic [   LlrTuserW-1:0] tuser,
+    input logic                    tlast,
+    input logic                    loop_ready,
+    input logic                    clear_valid,
+    input logic [   WordAddrW-1:0] clear_first,
+    input logic [   WordAddrW-1:0] clear_last,
+    input logic [LlrReadPorts-1:0] read_en,
+    input logic [LlrReadPorts-1:0] data_valid
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it. Its first two
+  // values can make a one-cycle pulse, so checking starts after two reset
+  // cycles in a row.
+  logic reset_prev = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+    if (!rst_n && reset_prev) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   // RESET
-  assert property (@(posedge clk) !rst_n |-> !tready)
-  else $error("hps_llrbuf: tready in reset");
+  assert property (@(posedge clk) !rst_n |=> !tready)
+  else $error("hps_llrbuf: tready after a reset cycle");
 
   // STREAM
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
-      {tdata, tuser, tlast}
+  // In hps_top tvalid falls with the port reset, two cycles before this
+  // unit's reset, so a stalled beat can vanish here. The rule is checked two
+  // cycles late, where the unit reset disables it, and only after three
+  // cycles out of reset.
+  logic [2:0] run_q;  // rst_n in each of the last three cycles
+
+  always_ff @(posedge clk) begin
+    run_q <= {run_q[1:0], rst_n};
+  end
+
+  assert property (@(posedge clk) disable iff (!checking) &run_q && $past(
+      tvalid && !tready, 3
+  ) |-> $past(
+      tvalid, 2
+  ) && $past(
+      {tdata, tuser, tlast}, 2
+  ) == $past(
+      {tdata, tuser, tlast}, 3
   ))
   else $error("hps_llrbuf: LLR beat changed while stalled");
 
-  // WRITE PORT
-  assert property (@(posedge clk) disable iff (!rst_n) loop_ready)
+  assert property (@(posedge clk) disable iff (!checking) loop_ready)
   else $error("hps_llrbuf: loopback write refused");
 
-  assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> clear_first <= clear_last)
+  assert property (@(posedge clk) disable iff (!checking) clear_valid |-> clear_first <= clear_last)
   else $error("hps_llrbuf: clear range reversed");
+
+  for (genvar port = 0; port < LlrReadPorts; port++) begin : g_port
+    assert property (@(posedge clk) disable iff (!checking) $past(
+        rst_n, 2
+    ) |-> data_valid[port] == $past(
+        read_en[port], LlrReadLatency
+    ))
+    else
+      $error("hps_llrbuf: read port %0d data not %0d cycles after address", port, LlrReadLatency);
+  end
 
 endmodule
 
@@ -45,5 +90,7 @@ bind hps_llrbuf hps_llrbuf_port_chk u_port_chk (
     .loop_ready (loop_wr.ready),
     .clear_valid(loop_wr.clear_valid),
     .clear_first(loop_wr.clear_first),
-    .clear_last (loop_wr.clear_last)
+    .clear_last (loop_wr.clear_last),
+    .read_en    ({rd3.en, rd2.en, rd1.en, rd0.en}),
+    .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid})
 );

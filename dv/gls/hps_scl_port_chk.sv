@@ -1,4 +1,4 @@
-// Assertions of the hps_scl checker outside hps_scl_ctrl, bound to a core with hps_scl_ctrl at gate level.
+// Assertions of the hps_scl checker outside hps_scl_ctrl and hps_scl_path, bound to a core with both at gate level.
 module hps_scl_port_chk
   import hps_pkg::*;
   import hps_scl_pkg::*;
@@ -19,7 +19,6 @@ module hps_scl_port_chk
     input logic                                   start,
     input logic                                   flush,
     input logic                                   latch,
-    input logic                                   complete,
     input logic                                   active_half,
     input logic                                   seq_done,
     // DATAPATH
@@ -37,42 +36,66 @@ module hps_scl_port_chk
     input logic         [ PmBaseW-1:0]            base
 );
 
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it. Its first two
+  // values can make a one-cycle pulse, so checking starts after two reset
+  // cycles in a row.
+  logic reset_prev = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+    if (!rst_n && reset_prev) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
+
   logic cmd_killed;
 
   assign cmd_killed = kill.valid && kill.srch_en && kill.srch_slot == cmd_word.slot;
 
   // RESET AND HANDSHAKES
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !result_valid && !cmd_ready && !spare_free);
+  // Its neighbours are reset in the same cycles as the core, so only the
+  // result register is cleared, and the core is ready in the first cycle
+  // after the reset.
+  a_reset_clear :
+  assert property (@(posedge clk) reset_seen && !rst_n |=> !result_valid);
+
+  a_reset_ready :
+  assert property (@(posedge clk) reset_seen && !$past(rst_n) && rst_n |-> cmd_ready && spare_free);
 
   a_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       result_valid && !result_ready |=> result_valid && $stable(
       result_word
   ));
 
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       cmd_valid && !cmd_ready && !cmd_killed |=> cmd_valid && $stable(
       cmd_word
   ));
 
   a_write_spare :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> spare_free);
+  assert property (@(posedge clk) disable iff (!checking) wr_en |-> spare_free);
 
   // SEQUENCER
   a_step_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       step_read.valid |-> step_read.stage < n_log2 && step_read.row < stage_rows(
       step_read.stage
   ));
 
   a_combine_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       combine.valid |-> combine.low <= combine.high && combine.high < n_log2);
 
   a_update_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       sel_valid |-> !step_compute.valid && !combine.valid
       && !(step_penalty.valid && step_penalty.sink == SinkRate0));
 
@@ -80,23 +103,28 @@ module hps_scl_port_chk
   // Candidates are formed from path state that must already hold the previous
   // selection, so selections are at least four cycles apart.
   a_selection_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |=> !sel_valid [* 3]);
+  assert property (@(posedge clk) disable iff (!checking) sel_valid |=> !sel_valid [* 3]);
 
   // METRICS NEVER DECREASE
   // Each survivor's full metric after a selection is compared with its
-  // parent's before it. Between selections a live path's metric only grows,
-  // by a Rate-0 penalty or an SPC parity correction, and the base is fixed.
+  // parent's before it. Between selections a live path's full metric only
+  // grows, by a Rate-0 node or an SPC parity correction, whose normalisation
+  // moves the least live metric into the base.
   logic [ListSize-1:0][PmBaseW-1:0] full;
   logic [ListSize-1:0][PmBaseW-1:0] full_before;
   logic [ListSize-1:0][PathW-1:0] parent_before;
   logic [ListSize-1:0] live_before;
+  logic [PmW-1:0] least_before;
   logic selected;
+  logic least_zero;
 
   always_comb begin
+    least_zero = 1'b0;
     for (int path = 0; path < ListSize; path++) begin
       logic [PmBaseW:0] sum;
       sum = {1'b0, base} + (PmBaseW + 1)'(metric[path]);
       full[path] = sum[PmBaseW] ? '1 : sum[PmBaseW-1:0];
+      if (!failed[path] && metric[path] == '0) least_zero = 1'b1;
     end
   end
 
@@ -104,11 +132,9 @@ module hps_scl_port_chk
     selected <= rst_n && sel_valid;
     full_before <= full;
     live_before <= sel_live;
+    least_before <= sel_metric[0];
     for (int rank = 0; rank < ListSize; rank++) parent_before[rank] <= sel_index[rank][CandW-1:1];
   end
-
-  a_base_between :
-  assert property (@(posedge clk) disable iff (!rst_n) !sel_valid && !start |=> $stable(base));
 
   // A FAILED PATH IS NEVER SELECTED
   // Two cycles before the selection the failed flags already hold every
@@ -122,7 +148,7 @@ module hps_scl_port_chk
   end
 
   a_survivors :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!checking) sel_valid |-> $countones(
       sel_live
   ) <= 2 * $countones(
       ~failed_2
@@ -130,30 +156,24 @@ module hps_scl_port_chk
 
   for (genvar path = 0; path < ListSize; path++) begin : g_path
     a_survivor_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         selected && live_before[path] |-> full[path] >= full_before[parent_before[path]]);
 
-    a_metric_between :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !sel_valid && !start && !failed[path] |=> metric[path] >= $past(
-        metric[path]
-    ));
-
-    a_penalty_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        step_penalty.valid && step_penalty.sink == SinkRate0 && !failed[path]
-        |=> metric[path] >= $past(
-        metric[path]
+    a_full_between :
+    assert property (@(posedge clk) disable iff (!checking)
+        !sel_valid && !start && !failed[path] |=> full[path] >= $past(
+        full[path]
     ));
 
     a_parent_live :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         sel_valid && sel_live[path] |-> !failed_2[sel_index[path][CandW-1:1]]);
   end
 
+  // Rank 0 holds 0 unless every candidate reached the ceiling
   a_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      selected && live_before[0] |-> metric[0] == '0);
+  assert property (@(posedge clk) disable iff (!checking)
+      selected && live_before[0] && least_before != '1 |-> metric[0] == '0);
 
 endmodule
 
@@ -172,10 +192,9 @@ bind hps_scl hps_scl_port_chk u_port_chk (
     .start       (start),
     .flush       (flush),
     .latch       (latch),
-    .complete    (complete),
     .active_half (active_half),
     .seq_done    (seq_done),
-    .n_log2      (n_log2),
+    .n_log2      (u_seq.n_log2),
     .step_read   (step_read),
     .step_compute(step_compute),
     .step_penalty(step_penalty),

@@ -17,5 +17,8 @@ rtl/rx/hps_scl_result.sv
 rtl/rx/hps_scl.sv
 dv/checkers/hps_sort_chk.sv
 dv/scl/hps_sort_binds.sv
+dv/scl/hps_scl_trace_pkg.sv
+dv/scl/hps_scl_trace.sv
+dv/gls/hps_scl_trace_bind.sv
 dv/gls/hps_scl_port_chk.sv
 dv/scl/hps_scl_tb.sv

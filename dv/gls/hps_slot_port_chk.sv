@@ -35,22 +35,41 @@ module hps_slot_port_chk
     input logic            rpt_last,
 
     // HOST SIDE
-    input logic          gen_push_valid,
-    input logic          gen_push_ready,
-    input logic          srch_push_valid,
-    input logic          srch_push_ready,
+    input logic gen_push_valid,
+    input logic gen_push_ready,
+    input logic srch_push_valid,
+    input logic srch_push_ready,
+    input logic late_event,
+    input logic overrun_event,
+    input logic table_full_event,
+    input logic hits_dropped_event,
+
     input logic [IdxW:0] gen_count,
-    input logic [IdxW:0] srch_count,
-    input logic          late_event,
-    input logic          overrun_event,
-    input logic          table_full_event,
-    input logic          hits_dropped_event
+    input logic [IdxW:0] srch_count
 );
+
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it. Its first two
+  // values can make a one-cycle pulse, so checking starts after two reset
+  // cycles in a row.
+  logic reset_prev = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+    if (!rst_n && reset_prev) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!checking);
 
   // DISPATCH HANDSHAKES
   // Only a kill may change a waiting job, and only from OK to the kill status.
@@ -218,10 +237,10 @@ bind hps_slot hps_slot_port_chk u_port_chk (
     .gen_push_ready    (host.gen_push_ready),
     .srch_push_valid   (host.srch_push_valid),
     .srch_push_ready   (host.srch_push_ready),
-    .gen_count         (host.gen_count),
-    .srch_count        (host.srch_count),
     .late_event        (host.late_event),
     .overrun_event     (host.overrun_event),
     .table_full_event  (host.table_full_event),
-    .hits_dropped_event(host.hits_dropped_event)
+    .hits_dropped_event(host.hits_dropped_event),
+    .gen_count         (host.gen_count),
+    .srch_count        (host.srch_count)
 );

@@ -9,15 +9,34 @@ module hps_srch_port_chk
     input logic clk,
     input logic rst_n,
 
-          hps_slot_if.sink        slot_bus,
-          hps_srch_job_if.sink    job_in,
-          hps_cons_if.client      cons,
-          hps_dec_cmd_if.source   dec_cmd,
-          hps_core_result_if.sink result0,
-          hps_core_result_if.sink result1,
-          hps_rpt_if.source       rpt,
-    input kill_t                  kill
+    hps_slot_if.sink        slot_bus,
+    hps_srch_job_if.sink    job_in,
+    hps_cons_if.client      cons,
+    hps_dec_cmd_if.source   dec_cmd,
+    hps_core_result_if.sink result0,
+    hps_core_result_if.sink result1,
+    hps_rpt_if.source       rpt,
+
+    input kill_t kill
 );
+
+  // START OF CHECKING
+  // In hps_top the unit reset is a registered copy of the port reset and
+  // holds no known value until the port reset has reached it. Its first two
+  // values can make a one-cycle pulse, so checking starts after two reset
+  // cycles in a row.
+  logic reset_prev = 1'b0;
+  logic reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    reset_prev <= !rst_n;
+    if (!rst_n && reset_prev) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign checking = rst_n && reset_seen;
 
   // REPORT TRACKING
   // Accepted jobs are remembered in intake order and matched against report headers.
@@ -86,7 +105,7 @@ module hps_srch_port_chk
   endfunction
 
   a_window_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    accept && job_in.job.meta.status == StOk
                    |-> epoch_agrees(
       job_in.job.desc.slot, job_in.job.meta.epoch, 1'b0
@@ -94,12 +113,12 @@ module hps_srch_port_chk
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !job_in.ready && !rpt.valid && !dec_cmd.valid
-                   && !cons.req_valid && !result0.ready && !result1.ready);
+  assert property (@(posedge clk) !rst_n |=> !rpt.valid && !dec_cmd.valid && !cons.req_valid
+                   && !result0.ready && !result1.ready);
 
   // HANDSHAKES
   a_rpt_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    rpt.valid && !rpt.ready |=> rpt.valid && $stable(
       rpt.data
   ) && $stable(
@@ -107,7 +126,7 @@ module hps_srch_port_chk
   ));
 
   a_cmd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    dec_cmd.valid && !dec_cmd.ready && !kill_hits(
       kill, dec_cmd.cmd.slot
   ) |=> dec_cmd.valid && $stable(
@@ -115,46 +134,46 @@ module hps_srch_port_chk
   ));
 
   a_cons_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid && !cons.req_ready |=> (cons.req_valid && $stable(
       cons.req
   )) || cons.flush);
 
   a_cons_flush_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) cons.flush |-> !cons.req_valid);
+  assert property (@(posedge clk) disable iff (!checking) cons.flush |-> !cons.req_valid);
 
   a_cons_k_within_e :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid |-> EW'(cons.req.k) <= cons.req.e);
 
   a_result0_release :
-  assert property (@(posedge clk) disable iff (!rst_n) result0.ready |-> result0.valid);
+  assert property (@(posedge clk) disable iff (!checking) result0.ready |-> result0.valid);
 
   a_result1_release :
-  assert property (@(posedge clk) disable iff (!rst_n) result1.ready |-> result1.valid);
+  assert property (@(posedge clk) disable iff (!checking) result1.ready |-> result1.valid);
 
   // REPORTS
   a_report_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    header_beat |-> intake_count != '0 && header.seq == intake_seq[intake_read]
                    && header.epoch == intake_epoch[intake_read] && header.is_search);
 
   a_token_status_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    header_beat && intake_status[intake_read] != StOk
                    |-> header.status == intake_status[intake_read]);
 
   a_token_no_hits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    header_beat && header.status != StOk
                    |-> header.hit_count == '0 && header.flags == '0 && rpt.last);
 
   a_hit_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
                    beat |-> rpt.last == (header_beat ? header.hit_count == '0 : beats_left == 1));
 
   a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) intake_count <= (JobIdxW + 1)'(Jobs));
+  assert property (@(posedge clk) disable iff (!checking) intake_count <= (JobIdxW + 1)'(Jobs));
 
 endmodule
 

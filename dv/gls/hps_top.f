@@ -20,6 +20,7 @@ rtl/if/hps_dec_cmd_if.sv
 rtl/if/hps_chbuf_if.sv
 rtl/if/hps_core_result_if.sv
 rtl/if/hps_rpt_if.sv
+rtl/common/hps_reset_stage.sv
 rtl/hps_top.sv
 dv/gls/hps_gls_ram_sp.sv
 dv/gls/hps_gls_ram_tp.sv
