@@ -727,7 +727,8 @@ decoder core, under the core's unit test.
 
 ``make gls-hps_top`` runs the top-level loopback test in the same way on the
 netlists of all eleven units, connected by the RTL of ``hps_top``, which
-holds no logic of its own. The flat netlist of ``make synth`` cannot take
+holds only the registered reset copies and the gating of the port
+handshakes. The flat netlist of ``make synth`` cannot take
 the top-level testbench, because the reference model learns of every
 dispatch, unit report and noise draw from monitors on the interfaces
 between the units, which a flat netlist does not have.
@@ -751,9 +752,9 @@ between the units, which a flat netlist does not have.
   netlists runs from a copy in ``dv/gls`` (``hps_UNIT_port_chk``), bound to
   the adapter, or to hps_scl in the ``hps_scl_units`` case. The copies of
   hps_regs, hps_slot, hps_srch and hps_llrbuf also run in the top-level
-  loopback. The hps_sort checker reads only ports and is bound unchanged in
-  its own case. The reference-model comparison of every test is kept. A
-  change to a checker must be carried into its copy.
+  loopback. The hps_sort checker and the core testbench's metric trace read
+  only ports and are bound unchanged. The reference-model comparison of
+  every test is kept. A change to a checker must be carried into its copy.
 
 The assertions left out are these:
 
@@ -778,8 +779,9 @@ The assertions left out are these:
        bank conflict and read latency
    * - hps_scl
      - buffer halves and lifecycle of hps_scl_ctrl, the early end of a dead
-       list, and in the top-level run every assertion of its checker and of
-       the hps_sort checker
+       list, the base and metric normalisation of hps_scl_path, and in the
+       top-level run every assertion of its checker and of the hps_sort
+       checker
    * - hps_dci, hps_cons, hps_enc, hps_rm, hps_chan, hps_rr
      - every assertion of their checkers (top-level run only)
 
@@ -796,43 +798,43 @@ machine):
      - simulation (s)
      - result
    * - hps_sort
-     - hps_sort (6,378)
-     - 5 (6)
-     - 1 (2)
+     - hps_sort (6,356)
+     - 6 (6)
+     - 2 (2)
      - pass, 15,926 checks
    * - hps_regs
-     - hps_regs (28,518)
-     - 18 (21)
-     - 3 (5)
-     - pass, 475,644 checks
+     - hps_regs (28,580)
+     - 23 (23)
+     - 3 (4)
+     - pass, 475,633 checks
    * - hps_llrbuf
-     - hps_llrbuf (28,362)
-     - 25 (32)
-     - 3 (5)
-     - pass, 16,443 words and 89,403 reads
+     - hps_llrbuf (28,434)
+     - 33 (33)
+     - 5 (5)
+     - pass, 16,443 words and 89,448 reads
    * - hps_slot
-     - hps_slot (31,297), hps_regs in RTL
-     - 21 (24)
-     - 4 (7)
-     - pass, 591,984 checks
+     - hps_slot (31,351), hps_regs in RTL
+     - 24 (23)
+     - 6 (7)
+     - pass, 591,980 checks
    * - hps_srch
-     - hps_srch (90,233)
-     - 45 (69)
-     - 22 (30)
-     - pass, 14 phases, 125 reports
+     - hps_srch (90,703)
+     - 59 (67)
+     - 23 (26)
+     - pass, 15 phases, 132 reports
    * - hps_scl_units
-     - hps_scl_ctrl (2,276), hps_scl_path (138,784)
-     - 63 (100)
-     - 86 (113)
-     - pass, 275 decodes
+     - hps_scl_ctrl and hps_scl_path (153,205)
+     - 141 (188)
+     - 83 (102)
+     - pass, 287 decodes
    * - hps_top
-     - all eleven units (1,266,213 with both cores)
-     - 696 (840)
-     - 140 (166)
+     - all eleven units (1,277,989 with both cores)
+     - 557 (861)
+     - 124 (185)
      - pass, loopback in 30,995 cycles with 192,218 checks, as in the RTL
 
-``make gls`` took 5.0 minutes and ``make gls-hps_top`` 14 minutes, of which
-the synthesis of hps_scl took 8.4. The hps_sort case is the shortest
+``make gls`` took 6.8 minutes and ``make gls-hps_top`` 11.4 minutes, of
+which the synthesis of hps_scl took 6. The hps_sort case is the shortest
 and runs in the CI set (``make gls-hps_sort``). The other cases and the
 top-level loopback run only by hand. A copy of hps_regs without the reset of
 ``IRQ_ENABLE`` failed its case at the first read of the register after
