@@ -728,10 +728,10 @@ decoder core, under the core's unit test.
 ``make gls-hps_top`` runs the top-level loopback test in the same way on the
 netlists of all eleven units, connected by the RTL of ``hps_top``, which
 holds only the registered reset copies and the gating of the port
-handshakes. The flat netlist of ``make synth`` cannot take
-the top-level testbench, because the reference model learns of every
-dispatch, unit report and noise draw from monitors on the interfaces
-between the units, which a flat netlist does not have.
+handshakes. The flat netlist of ``make synth`` cannot take the top-level
+testbench, because the reference model learns of every dispatch, unit
+report and noise draw from monitors on the interfaces between the units,
+which a flat netlist does not have.
 
 - A unit with interface ports runs behind a hand-written adapter of the same
   name in ``dv/gls``, which connects each interface member to its own port
