@@ -712,6 +712,134 @@ twice its elapsed time. Idle cycles cost less, so the 200-slot run, whose
 slots are mostly idle, reached about 10,800 cycles a second of processor
 time. The Verilator build takes about 5 minutes.
 
+Gate level
+----------
+
+``make gls`` runs unit testbenches on netlists of synthesis, to show that no
+control state relies on an initial value and that the reset reaches every
+register that needs it. Each case synthesizes its units as ``make
+synth-UNIT`` does and runs the unit test on the netlist in the event
+simulator, in four states with every register and RAM word unknown at the
+start, with the kit's cell models and without timing. A unit whose estimate
+misses the clock is still simulated. The ``hps_scl_units`` case runs the
+netlists of hps_scl_ctrl and hps_scl_path inside the RTL of the rest of the
+decoder core, under the core's unit test.
+
+``make gls-hps_top`` runs the top-level loopback test in the same way on the
+netlists of all eleven units, connected by the RTL of ``hps_top``, which
+holds only the registered reset copies and the gating of the port
+handshakes. The flat netlist of ``make synth`` cannot take the top-level
+testbench, because the reference model learns of every dispatch, unit
+report and noise draw from monitors on the interfaces between the units,
+which a flat netlist does not have.
+
+- A unit with interface ports runs behind a hand-written adapter of the same
+  name in ``dv/gls``, which connects each interface member to its own port
+  of the netlist. hps_sort, hps_scl_ctrl and hps_scl_path have flat ports
+  and need none.
+- The RAM macros run on our own models in ``dv/gls``. They read, write and
+  hold as the flop array of the RAM wrapper does. An unknown enable, write
+  enable or address makes the read data unknown, and the whole array too
+  when a write may have happened.
+- A netlist has no inner signals, so with ``HPS_GATE_LEVEL`` defined the
+  testbenches leave out the bound checkers of the units under test, the
+  formal checkers bound in the slot and search testbenches, the search
+  testbench's check that the decode table and the hit memory are empty after
+  each phase, and the core testbench's look at the hps_scl_ctrl registers in
+  its hold test. The top-level run leaves out every unit checker bind and
+  keeps the load monitor and the checkers bound to the ports of ``hps_top``.
+- Every assertion of those checkers whose signals are all ports of the
+  netlists runs from a copy in ``dv/gls`` (``hps_UNIT_port_chk``), bound to
+  the adapter, or to hps_scl in the ``hps_scl_units`` case. The copies of
+  hps_regs, hps_slot, hps_srch and hps_llrbuf also run in the top-level
+  loopback. The hps_sort checker and the core testbench's metric trace read
+  only ports and are bound unchanged. The reference-model comparison of
+  every test is kept. A change to a checker must be carried into its copy.
+
+The assertions left out are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - unit
+     - assertions on inner signals
+   * - hps_regs
+     - commit and epoch steps, ``irq`` against the status and enable
+       registers, the W1C rule of the status bits
+   * - hps_slot
+     - jobs in their window and epoch, no issue in a strobe or kill cycle,
+       every property of the formal checker
+   * - hps_srch
+     - dispatch epoch, release order, decode table states and unique keys,
+       freed entries after a kill, hit memory space, every property of the
+       formal checker
+   * - hps_llrbuf
+     - held beats, packet word bound, drop pulse, quiet write port in reset,
+       bank conflict and read latency
+   * - hps_scl
+     - buffer halves and lifecycle of hps_scl_ctrl, the early end of a dead
+       list, the base and metric normalisation of hps_scl_path, and in the
+       top-level run every assertion of its checker and of the hps_sort
+       checker
+   * - hps_dci, hps_cons, hps_enc, hps_rm, hps_chan, hps_rr
+     - every assertion of their checkers (top-level run only)
+
+Results, from ``make gls`` and ``make gls-hps_top`` with ``GLS_SEED=1``
+(seconds are elapsed, with processor seconds in parentheses, on a shared
+machine):
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - netlists (cells)
+     - synthesis (s)
+     - simulation (s)
+     - result
+   * - hps_sort
+     - hps_sort (6,356)
+     - 6 (6)
+     - 2 (2)
+     - pass, 15,926 checks
+   * - hps_regs
+     - hps_regs (28,580)
+     - 23 (23)
+     - 3 (4)
+     - pass, 475,633 checks
+   * - hps_llrbuf
+     - hps_llrbuf (28,434)
+     - 33 (33)
+     - 5 (5)
+     - pass, 16,443 words and 89,448 reads
+   * - hps_slot
+     - hps_slot (31,351), hps_regs in RTL
+     - 24 (23)
+     - 6 (7)
+     - pass, 591,980 checks
+   * - hps_srch
+     - hps_srch (90,703)
+     - 59 (67)
+     - 23 (26)
+     - pass, 15 phases, 132 reports
+   * - hps_scl_units
+     - hps_scl_ctrl and hps_scl_path (153,205)
+     - 141 (188)
+     - 83 (102)
+     - pass, 287 decodes
+   * - hps_top
+     - all eleven units (1,277,989 with both cores)
+     - 557 (861)
+     - 124 (185)
+     - pass, loopback in 30,995 cycles with 192,218 checks, as in the RTL
+
+``make gls`` took 6.8 minutes and ``make gls-hps_top`` 11.4 minutes, of
+which the synthesis of hps_scl took 6. The hps_sort case is the shortest
+and runs in the CI set (``make gls-hps_sort``). The other cases and the
+top-level loopback run only by hand. A copy of hps_regs without the reset of
+``IRQ_ENABLE`` failed its case at the first read of the register after
+reset, with unknown read data.
+
 Cover points
 ------------
 
