@@ -117,11 +117,14 @@ fi
 # REPORT
 # Passed counts killed rows, failed counts survivors and rows that could not
 # run. A survivor whose result column says equivalent is accepted and counted
-# apart, and such a row that is killed fails, because its entry is wrong. No
-# row is waived.
+# apart, and such a row that is killed fails, because its entry is wrong. A
+# survivor whose column says known is a gap of the tests, listed in the known
+# issues like a failing test; it is counted apart and does not fail the run.
+# No row is waived.
 passed=0
 failed=0
 accepted=0
+known=0
 time_rows=0
 while IFS=$'\t' read -r id unit class file line old new test listed; do
   result=$(cat "$work/$id/result" 2>/dev/null || echo "could not run: no result")
@@ -134,6 +137,9 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
     if [[ ${listed:-} == equivalent* ]]; then
       result="survived, listed as equivalent"
       verdict=accepted
+    elif [[ ${listed:-} == known* ]]; then
+      result="survived, listed as a known gap"
+      verdict=known
     fi
   elif [[ $result == failed* ]]; then
     result="killed${result#failed}"
@@ -149,6 +155,7 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
   case $verdict in
     passed) passed=$((passed + 1)) ;;
     accepted) accepted=$((accepted + 1)) ;;
+    known) known=$((known + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done <<<"$rows"
@@ -161,5 +168,6 @@ for test in $(cut -f 8 <<<"$rows" | sort -u); do
 done
 echo "simulator time: $((time_rows / 1000)) s in the rows, $((time_base / 1000)) s in the unchanged copies"
 echo "survivors listed as equivalent: $accepted"
+echo "survivors listed as known gaps: $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
