@@ -43,7 +43,22 @@ Missed targets
 Failing tests
 -------------
 
-None in the CI set at the time of writing.
+No test of the CI set fails. Nine rows of the mutant table (deliberate test
+bugs, ``make mutants``) survive with no test that kills them and no proof,
+and are listed in the table as known gaps. Each looks equivalent for the
+reason its row gives, and none is waived.
+
+- m20 (hps_chan) and m27 (hps_regs) rest on an equivalence argument, not a
+  proof.
+- m48 and m80 (hps_slot_queue), m58 (hps_chan_amp) and m72 (hps_scl_crc)
+  change a reset value that no later cycle reads before it is written. Such
+  sequential equivalences need a proof from reset, which we have not set up.
+- m40 (hps_regs_bank) changes a default arm that the address decode never
+  reaches.
+- m73 (hps_scl_crc) reloads the CRC window in every cycle without a load. The
+  core test sees no difference, and we have not shown why.
+- m74 (hps_scl_llr) zeroes operand b of a single-row source stage, which the
+  processing elements of stages below 5 never read.
 
 Features not fully built or checked
 -----------------------------------
@@ -79,10 +94,30 @@ Weaknesses
   positions could have passed the check.
 - N = 32 is never decoded by a top-level test, because K >= 36 forces
   N >= 64.
-- ``TABLE_FULL_COUNT`` is checked at the top level at a count of one only,
-  and ``HITS_DROPPED_COUNT`` at two through its saturation, so a counter
-  that missed the second of two headers would pass there. The register unit
-  test counts several events of each kind.
+- The number of reports flagged HITS_DROPPED in one window depends on the
+  order in which shared decodes store their hits, which the interface leaves
+  free, so the top-level test ``table_full`` compares that counter with the
+  model's count of flagged headers rather than a fixed value.
+- The free hit-record search works on indices two cycles old and skips the
+  records written at the last two edges, so a record freed just before it is
+  needed can cost a rare extra drop. The formal model has two records, one
+  group of the search, so the search over several groups is checked in
+  simulation only.
+- The decoder core's timing splits between its units count no wire between
+  units and one clock latency for all of them. The core is not laid out
+  whole, so neither assumption is checked.
+- The bound checkers see the master side of APB and of the LLR stream two
+  cycles late at a reset, because the top gates those inputs two cycles
+  before the unit reset arrives, so the last two cycles before a reset are
+  not checked on that side.
+- The gate-level runs (``make gls``) keep only port-level assertions, which
+  are copies of the unit checkers in ``dv/gls`` and must follow every change
+  of those checkers by hand. Their RAM macro models are our own and hold
+  read data as the RAM wrapper's flop array does. The kit's own model,
+  which gives unknown data when idle, is not used, so a reliance on held
+  read data is not checked at gate level. The top-level gate-level run
+  (``make gls-hps_top``) puts the unit netlists under the RTL top, so the
+  reset stage and the port gating run as RTL there.
 - Verilator's incremental build does not relink a testbench when only a C
   model source changes, so a local rerun in an old build folder can use a
   stale model. CI builds from an empty folder.
