@@ -482,6 +482,18 @@ class SclPath(ctypes.Structure):
     ]
 
 
+class SclSplit(ctypes.Structure):
+    _fields_ = [
+        ("selection", ctypes.c_int),
+        ("leaf", ctypes.c_int),
+        ("base", ctypes.c_uint32),
+        ("prior", ctypes.c_uint32),
+        ("least", ctypes.c_uint16),
+        ("live", ctypes.c_uint8 * (2 * SCL_LIST)),
+        ("wide", ctypes.c_uint16 * (2 * SCL_LIST)),
+    ]
+
+
 class SclResult(ctypes.Structure):
     _fields_ = [
         ("path", SclPath * SCL_LIST),
@@ -489,6 +501,7 @@ class SclResult(ctypes.Structure):
         ("terminated", ctypes.c_int),
         ("saturations", ctypes.c_int),
         ("cycles", ctypes.c_int),
+        ("split", SclSplit),
     ]
 
 

@@ -19,36 +19,9 @@ LIST = 8
 
 # DECODER BINDINGS
 
-class Path(ctypes.Structure):
-    _fields_ = [
-        ("failed", ctypes.c_uint8),
-        ("metric", ctypes.c_uint16),
-        ("syndrome", ctypes.c_uint32),
-        ("bits", ctypes.c_uint8 * model_lib.K_MAX),
-    ]
-
-
-class Split(ctypes.Structure):
-    _fields_ = [
-        ("selection", ctypes.c_int),
-        ("leaf", ctypes.c_int),
-        ("base", ctypes.c_uint32),
-        ("prior", ctypes.c_uint32),
-        ("least", ctypes.c_uint16),
-        ("live", ctypes.c_uint8 * (2 * LIST)),
-        ("wide", ctypes.c_uint16 * (2 * LIST)),
-    ]
-
-
-class Result(ctypes.Structure):
-    _fields_ = [
-        ("path", Path * LIST),
-        ("leaves", ctypes.c_int),
-        ("terminated", ctypes.c_int),
-        ("saturations", ctypes.c_int),
-        ("cycles", ctypes.c_int),
-        ("split", Split),
-    ]
+Path = model_lib.SclPath
+Split = model_lib.SclSplit
+Result = model_lib.SclResult
 
 
 class Node(ctypes.Structure):
