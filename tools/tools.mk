@@ -75,6 +75,19 @@ pnr:
 	@$(pnr_check) $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base $(PNR_TOP)
 	@$(MAKE) --no-print-directory pnr-eq
 
+# The corner report of a finished layout (6_corners.rpt) alone, for a layout
+# made before the report hook: laypnr reads 6_final.odb, 6_final.sdc and
+# 6_final.spef of PNR_TOP and runs no stage of the flow again.
+.PHONY: pnr-corners
+pnr-corners:
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
+	  HPS_FILE_LIST=$(abspath $(HPS_F)) \
+	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
+	  RUN_SCRIPT=$(CURDIR)/tools/corner_report.tcl RUN_LOG_NAME_STEM=6_corners run > /dev/null
+	@test -s $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base/6_corners.rpt && \
+	  echo "$(PNR_TOP): $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base/6_corners.rpt"
+
 # The whole design is far over 40,000 cells, so release layout goes unit by unit.
 .PHONY: pnr-units
 pnr-units:
