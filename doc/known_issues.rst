@@ -17,28 +17,21 @@ Missed targets
   below 0.903 without passing the FER target. A table set 3 dB above the
   accuracy point meets the target at that operating point (0.343 and 0.385
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
-- Timing of the whole design is not shown after layout. The synthesis
-  estimate of ``make synth`` meets the clock with 7.8 ps (1,279,647 cells),
-  the first attempt after the free hit-record search was split into two
-  registered steps and the reset was registered per unit (the run before
-  gave -405.9 ps). Synthesis also times the whole netlist again with the
-  estimated wires and ideal clocks, because hps_scl is built once, and by
-  that timing the clock is missed by 97 ps on the amplitude multiply of
-  hps_chan (``u_chan.u_amp.product_s6``). The whole design is not laid
-  out. Every unit outside the decoder core is laid out with positive setup
-  and hold slack at both corners, no router violation and a routed netlist
-  equal to its RTL (``make pnr PNR_TOP=UNIT``, ``make pnr-table``, Timing
-  note), and hps_chan meets on that path with 102.2 ps.
-- Layout of the decoder core, second attempt. Every one of its eleven units
-  is routed with positive setup and hold slack at both corners, no router
-  violation and a routed netlist equal to its RTL (``make pnr
-  PNR_TOP=UNIT``, Timing note). The whole core has 513,013 cells and a
-  synthesis estimate of +0.1 ps (``make synth-hps_scl``), and it is not laid
-  out whole. Composed from the unit layouts, the path from the leaf LLR of
-  hps_scl_pe through the penalty negation and mux of hps_scl_path into the
-  sorter's compare register comes to -19 ps. Registering the leaf penalties
-  in hps_scl_pe would take the negation off that path. The core's own glue
-  logic is in no unit layout.
+- Timing of the whole design by the synthesis tool's second timing of the
+  whole netlist (estimated wires, ideal clocks): the clock is missed by
+  97 ps on the hit table of hps_srch (``u_srch.u_table.order_read[4]`` into
+  ``u_srch.u_table.changed[32]``), with 1,296,384 cells (``make synth``).
+  The estimate of the same run meets with 0.008 ps, on the noise multiply
+  of hps_chan, and every unit meets after layout at both corners with no
+  router violation and a routed netlist equal to its RTL, hps_srch with
+  190.1 ps (``make pnr-table``, Timing note). Only a layout of the whole
+  design would settle it.
+- ``make pnr PNR_TOP=hps_scl_pe`` stops at synthesis since the lane mask of
+  the row sums was registered: the estimate misses the clock by 0.1 ps,
+  port to port from ``step_compute`` through the f and g elements into
+  ``result``. The same netlist taken on through layout (``make -i``) meets
+  with 33.3 ps setup and 34.0 ps hold, no router violation and a routed
+  netlist equal to its RTL.
 
 Failing tests
 -------------
