@@ -26,12 +26,6 @@ Missed targets
   router violation and a routed netlist equal to its RTL, hps_srch with
   190.1 ps (``make pnr-table``, Timing note). Only a layout of the whole
   design would settle it.
-- ``make pnr PNR_TOP=hps_scl_pe`` stops at synthesis since the lane mask of
-  the row sums was registered: the estimate misses the clock by 0.1 ps,
-  port to port from ``step_compute`` through the f and g elements into
-  ``result``. The same netlist taken on through layout (``make -i``) meets
-  with 33.3 ps setup and 34.0 ps hold, no router violation and a routed
-  netlist equal to its RTL.
 
 Failing tests
 -------------

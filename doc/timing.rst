@@ -115,9 +115,15 @@ those that name ports of its own top.
      - ``sel_valid`` of hps_scl_path
      - flop that starts every selection update and feeds ``split_done`` and
        ``store_change``
+   * - 340
+     - ``step_compute`` of hps_scl_seq
+     - ``step_compute`` of hps_scl_pe
+     - flop that selects f or g and the stage, in front of the port-to-port
+       path through the f and g elements into ``result``; 10 ps earlier than
+       the other step flops, because that path missed by 0.1 ps at 350 ps
    * - 350
-     - ``step_read``, ``step_cross``, ``step_compute``, ``combine``,
-       ``node_out`` of hps_scl_seq
+     - ``step_read``, ``step_cross``, ``combine``, ``node_out`` of
+       hps_scl_seq
      - ``step_*``, ``combine``, ``node``, ``llr_own_*``, ``ps_own_*`` of
        hps_scl_llr, hps_scl_chmem, hps_scl_pe, hps_scl_ps, hps_scl_path and
        hps_scl_crc
@@ -499,12 +505,12 @@ RTL of the unit:
      - 0
      - equivalent
    * - hps_scl_pe
-     - 9,829
-     - 1,033.2
-     - 33.3
-     - 230.9
-     - 78.5
-     - 34.0
+     - 9,978
+     - 1,052.5
+     - 47.9
+     - 232.2
+     - 64.0
+     - 35.5
      - 0
      - equivalent
    * - hps_scl_ps
@@ -526,12 +532,12 @@ RTL of the unit:
      - 0
      - equivalent
    * - hps_scl_seq
-     - 944
+     - 942
      - 113.3
-     - 134.9
-     - 212.4
-     - 34.4
-     - 21.8
+     - 133.0
+     - 210.9
+     - 31.4
+     - 18.8
      - 0
      - equivalent
    * - hps_slot
@@ -569,15 +575,15 @@ layout again at both corners from its own database, constraints and
 extraction, and runs no stage of the flow again. Each corner report agrees
 with the worst slack of the layout's final report, which ``make pnr-table``
 checks. Before the table was made we wrote the reference of each
-equivalence check again from the RTL of main and compared it with the one
-that was checked. It was the same for 20 units. hps_scl_pe had been laid
-out before its lane mask of the row sums was registered, so we ran
-``make pnr PNR_TOP=hps_scl_pe`` again on the current RTL. Its synthesis
-estimate misses the clock by 0.1 ps, port to port from ``step_compute``
-through the f and g elements into ``result``, so that run stops after
-synthesis. We took the same netlist on through layout past the failed
-estimate (``make -i pnr PNR_TOP=hps_scl_pe``), and the row above is that
-layout, which meets with 33.3 ps. No other unit was laid out again.
+equivalence check again from the RTL and compared it with the one that was
+checked. It was the same for 20 units. hps_scl_pe had been laid out before
+its lane mask of the row sums was registered, and on the current RTL its
+synthesis estimate missed the clock by 0.1 ps, port to port from
+``step_compute`` through the f and g elements into ``result``. We moved the
+split of ``step_compute`` from 350 to 340 ps, which a flop output in
+hps_scl_seq meets with ease, and laid out hps_scl_pe and hps_scl_seq again
+with it (``make pnr PNR_TOP=hps_scl_pe``, ``make pnr PNR_TOP=hps_scl_seq``).
+No other unit was laid out again.
 
 The units of the decoder core, other than hps_sort above, gave these
 figures.
@@ -601,14 +607,13 @@ figures.
      - 14
      - ``alpha`` through the SPC parity search into ``parity_least``
    * - hps_scl_pe
-     - 8,004
-     - -0.1
-     - 9,829
-     - 33
-     - 34
-     - ``result_q`` through the row sum into ``zero_sum_q``; by the
-       synthesis estimate, port to port, ``step_compute`` through the f and
-       g elements into ``result``, both split
+     - 7,949
+     - 1.9
+     - 9,978
+     - 48
+     - 36
+     - by the synthesis estimate, port to port, ``step_compute`` through
+       the f and g elements into ``result``, split at 340 and 1,300 ps
    * - hps_scl_crc
      - 29,540
      - 11
@@ -625,11 +630,11 @@ figures.
      - 18
      - ``count`` to ``head_valid``, split at 400 ps
    * - hps_scl_seq
-     - 642
-     - 11
-     - 944
-     - 135
-     - 22
+     - 641
+     - 12
+     - 942
+     - 133
+     - 19
      - ``step_output`` to its port, split at 280 ps
    * - hps_scl_ctrl
      - 2,281

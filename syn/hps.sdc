@@ -32,7 +32,8 @@ set_output_delay -clock clk -reference_pin $reference_pin -min $output_min [all_
 set core_budgets {
   280  {step_output step_sum step_penalty}
   300  {out_valid sel_valid}
-  350  {step_read step_cross step_compute step_write node_out node combine
+  340  {step_compute}
+  350  {step_read step_cross step_write node_out node combine
         llr_own_valid llr_own_stage ps_own_valid ps_own_stage
         result_q leaf_penalty_q zero_sum_q one_sum_q alpha leaf_penalty zero_sum one_sum
         head node_head table_ready}
