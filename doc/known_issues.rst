@@ -50,11 +50,8 @@ reason its row gives, and none is waived.
 Features not fully built or checked
 -----------------------------------
 
-- Coverage (``make coverage``) gave 100.0 percent of lines and 99.9 percent
-  of branches over the CI set, with every cover point reached. The one branch
-  not reached is the common metric base of hps_scl_path saturating at
-  ``BaseMax``, which cannot happen by the bound in the Coding conventions,
-  List decoder.
+- Coverage (``make coverage``) gave 100.0 percent of lines and of branches
+  over the CI set, with 17 exclusions and every cover point reached.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
 - ``make reconfig-long`` (200 slots at full load with a commit every slot)

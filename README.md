@@ -1,4 +1,4 @@
-# Haapsalu-SCL
+# Haapsalu-SCL 1.0
 
 A 5G NR PDCCH polar subsystem for a network-test instrument, in hand-written
 SystemVerilog. It generates reference PDCCH (DCI CRC with interleaving, polar
@@ -6,6 +6,10 @@ encoding, rate matching, scrambling, QPSK and calibrated AWGN) and blindly
 decodes received candidates on two CRC-aided SC list decoder cores (L = 8,
 N up to 512). One clock (600 MHz target in ASAP7), one synchronous reset,
 APB4 control and AXI4-Stream data.
+
+This is release 1.0. Every feature of the specification is built, and the
+targets it misses are marked as missed below and listed with their best
+figures in `doc/known_issues.rst`.
 
 ```
              APB4                      slot_strobe
@@ -41,8 +45,11 @@ APB4 control and AXI4-Stream data.
   and loopback into the receive buffer
 - Receive LLR buffer of two ping-pong banks of 8,192 LLRs with per-word valid
   bits and slot-tagged stream framing
-- Blind search with candidate deduplication, two list decoder cores (L = 8),
-  RNTI check and reports in job order
+- Blind search with candidate deduplication, two fast simplified SC list
+  decoder cores (L = 8; Rate-0, Rate-1, repetition and SPC nodes; partial CRC
+  checks and a metric stop), RNTI check and reports in job order
+- Path metrics normalised after every metric update, so that only a path
+  more than 1,023 behind the best live one saturates
 - Slot-timed job queues with epochs, so that configuration commits never mix
   two epochs in one job; abort, overrun and late-job handling with exactly one
   report per job
@@ -66,6 +73,13 @@ make cycles                     # decode cycles of every A at N = 512
 make et                         # noise-only decode time in the RTL (long)
 make fer                        # RTL FER, 2,000 frames per pair (long)
 make formal                     # formal proofs of hps_slot and hps_srch
+make mutants                    # the mutant table of deliberate test bugs
+make reconfig-long              # 200 slots at full load (long)
+make gls                        # unit tests on synthesized netlists
+make gls-hps_top                # top-level loopback on the unit netlists
+make synth                      # whole-design synthesis estimate
+make pnr PNR_TOP=UNIT           # layout of one unit, then equivalence
+make pnr-table                  # one table of every unit's layout
 ```
 
 The tool flow (simulator, synthesis, place and route, equivalence) and the
@@ -74,32 +88,48 @@ versions it was run with are described in `tools/README.rst`.
 ## Measured results
 
 Only figures that were measured are listed, each with the make target that
-produced it.
+produced it. Missed targets are marked.
 
 | item | target | measured | make target |
 |---|---|---|---|
 | decode cycles, N = 512, every A from 12 to 140 at AL 4 / 8 / 16 (worst) | 1,000 | 798 / 813 / 813 | `make cycles` |
-| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,027 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
+| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,037 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
 | bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 | `make study` |
 | RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 2,000), every frame matched to the model | `make fer` |
 | noise-only mean decode time, RTL, reset table, at the accuracy point | 45% | 93.6% / 92.0% (missed) | `make et` |
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
-| unit layouts at 600 MHz, slow and fast corners, units changed last | no negative slack | hps_regs +186 / +21 ps, hps_slot +164 / +19 ps, hps_sort +166 / +24 ps (setup / hold), each routed netlist equal to its RTL | `make pnr PNR_TOP=unit` |
-| decoder core laid out by its eleven units | no negative slack | worst hps_scl_pe +18.8 / +33.7 ps, every routed netlist equal to its RTL (Timing note) | `make pnr PNR_TOP=unit` |
-| hps_scl whole, synthesis estimate at 600 MHz | no negative slack | +0.1 ps (513,013 cells) | `make synth-hps_scl` |
-| whole design, synthesis estimate at 600 MHz | no negative slack | -478 ps (missed, see known issues) | `make synth` |
-| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.6% / 99.2% (3,025 of 3,037 lines, 1,219 of 1,229 branches, 14 exclusions with reasons), every cover point of the plan reached | `make coverage` |
-| formal proofs of hps_slot and hps_srch | complete proofs | every task proved, none bounded | `make formal` |
-| 200 slots at full load with a commit every slot | no job lost, duplicated or mixed-epoch, no overrun | passed in the event simulator (15,179,668 cycles, 2,400 reports, all OK); Verilator run not finished | `make reconfig-long` |
+| 200 slots at full load with a commit every slot, event simulator | no job lost, duplicated or mixed-epoch, no overrun | @LONG@ | `make reconfig-long SIMS=event` |
+| layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit; least setup slack hps_scl_chmem 20.7 ps, least hold slack hps_srch 9.9 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
+| whole design, synthesis estimate at 600 MHz | no negative slack | +0.008 ps (1,296,384 cells); the tool's second timing of the whole netlist misses by 97 ps (missed, see known issues) | `make synth` |
+| line / branch coverage of the RTL over the CI set | 90% / 90% | 100.0% / 100.0% (3,109 lines and 1,253 branches, 17 exclusions with reasons), every cover point of the plan reached | `make coverage` |
+| formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved, none bounded | `make formal` |
+| mutants (deliberate test bugs), 93 rows, every RTL file with logic at least two | every row killed or proved equivalent | 83 killed, 1 proved equivalent by eqy, 9 survive as known gaps (missed, see known issues) | `make mutants` |
+| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
+| top-level loopback on the netlists of every unit, under the RTL top | pass | passes, 30,995 cycles, 11.4 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
+
+The FER, decode-time and study figures were measured with the normalised
+path metrics, before the reset distribution and the decoder core's glue were
+restructured. That restructuring left decode results and cycle counts
+unchanged: the core's unit test is bit-exact to the model, and `make cycles`
+gives the same figures.
 
 The whole design is far over 40,000 cells, so it is laid out unit by unit
 from one config and constraint file (`make pnr-units`), and hps_scl, about
-513,000 cells, by its own units (hps_sort, hps_scl_path, hps_scl_llr,
+523,000 cells, by its own units (hps_sort, hps_scl_path, hps_scl_llr,
 hps_scl_pe, hps_scl_chmem, hps_scl_nodes, hps_scl_seq, hps_scl_crc,
-hps_scl_ctrl, hps_scl_ps, hps_scl_result). Paths between those units and the
-core's own glue logic are covered only by the estimate of `make
-synth-hps_scl`. The layouts of the other units are those of the Timing note.
-The mutant results are in `doc/mutants.rst` and the formal results in
-`doc/formal.rst`. `doc/known_issues.rst` lists every open item.
+hps_scl_ctrl, hps_scl_ps, hps_scl_result). Signals between the core's units
+leave a register or have one split of the period in the constraints, listed
+in the Timing note. `make reconfig-long` is measured in the event simulator;
+it is not run in Verilator.
+
+CI runs lint, the test set (every unit and top-level test in Verilator and
+again in the event simulator from a random start state, the gate-level run
+of hps_sort, the quick decoder study, formal and the mutant run), coverage
+and elab. The long runs (`make study`, `make fer`, `make et`,
+`make reconfig-long`), the other gate-level runs (`make gls`,
+`make gls-hps_top`), synthesis and layout run by hand. The mutant results
+are in `doc/mutants.rst`, the formal results in `doc/formal.rst` and the
+timing results in `doc/timing.rst`. `doc/known_issues.rst` lists every open
+item.
