@@ -54,12 +54,6 @@ Features not fully built or checked
   over the CI set, with 17 exclusions and every cover point reached.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
-- ``make reconfig-long`` (200 slots at full load with a commit every slot)
-  passes in the event simulator: 15,179,668 cycles, 800 generate and 1,600
-  search reports, every one OK, no overrun. The same run in Verilator had
-  not finished at the time of writing. An earlier Verilator run stopped after
-  122 slots, because the testbench's queue of generated script lines held
-  8,192 lines and dropped the rest; the queue now grows.
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
   produces, take up to about 1,600 cycles by the decode schedule.

@@ -692,11 +692,12 @@ Every test of the CI set passes in both simulators. loopback, shared, rnti,
 stream, abort, overrun and symbols also pass with seeds 1, 2 and 99 in
 Verilator.
 
-Before the budget's load was added to it, reconfig_long (seed 1) passed in
-the event simulator: 15,181,539 cycles over 200 slots with slot numbers
-wrapping past 65,535, 1,516 generate and 1,600 search jobs all OK, 2,185
-hits, a commit every slot and no overrun. It took 44 minutes on a loaded
-machine (23 minutes of processor time).
+``make reconfig-long`` is measured in the event simulator and is not run in
+Verilator. On the release RTL, with the registered reset and the normalised
+metrics, reconfig_long (seed 1) passed there: 15,179,668 cycles over 200
+slots at full load, 800 generate and 1,600 search reports all OK, a commit
+every slot, no overrun and 79.9 million checks, in about 28 minutes of a
+shared machine.
 
 Simulation speed of the whole block with the full testbench and its
 monitors, for reconfig (184,199 cycles): 37 s in Verilator on one thread,

@@ -99,7 +99,7 @@ produced it. Missed targets are marked.
 | noise-only mean decode time, RTL, reset table, at the accuracy point | 45% | 93.6% / 92.0% (missed) | `make et` |
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
-| 200 slots at full load with a commit every slot, event simulator | no job lost, duplicated or mixed-epoch, no overrun | @LONG@ | `make reconfig-long SIMS=event` |
+| 200 slots at full load with a commit every slot, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passed on the release RTL: 15,179,668 cycles, 800 generate and 1,600 search reports, all OK, no overrun, 79.9 million checks | `make reconfig-long SIMS=event` |
 | layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit; least setup slack hps_scl_chmem 20.7 ps, least hold slack hps_srch 9.9 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | +0.008 ps (1,296,384 cells); the tool's second timing of the whole netlist misses by 97 ps (missed, see known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 100.0% / 100.0% (3,109 lines and 1,253 branches, 17 exclusions with reasons), every cover point of the plan reached | `make coverage` |
