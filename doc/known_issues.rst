@@ -55,8 +55,11 @@ reason its row gives, and none is waived.
   sequential equivalences need a proof from reset, which we have not set up.
 - m40 (hps_regs_bank) changes a default arm that the address decode never
   reaches.
-- m73 (hps_scl_crc) reloads the CRC window in every cycle without a load. The
-  core test sees no difference, and we have not shown why.
+- m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and
+  holds it in a load cycle. Its window differs only in the cycle after a
+  node's final step is read, and no unit reads the window before the step's
+  output stage, two cycles later. The argument spans the decoder core, which
+  no proof of ours reaches.
 - m74 (hps_scl_llr) zeroes operand b of a single-row source stage, which the
   processing elements of stages below 5 never read.
 

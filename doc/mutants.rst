@@ -341,8 +341,9 @@ looks equivalent, for the reason in its result column, and none is waived.
        by the walk before a window reads it.
    * - m73
      - ``hps_scl_crc``
-     - The window is reloaded from the same node, one cycle later than in
-       the design, and the decoder core test shows no difference.
+     - The window differs from the design's only in the cycle after a final
+       step is read, and the first read of a node's window is two cycles
+       later, at the output stage (leaf candidates).
    * - m74
      - ``hps_scl_llr``
      - Operand b of a single-row source stage is never used, because the
