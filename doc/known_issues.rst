@@ -43,16 +43,17 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails. Nine rows of the mutant table (deliberate test
+No test of the CI set fails. Seven rows of the mutant table (deliberate test
 bugs, ``make mutants``) survive with no test that kills them and no proof,
 and are listed in the table as known gaps. Each looks equivalent for the
 reason its row gives, and none is waived.
 
 - m20 (hps_chan) and m27 (hps_regs) rest on an equivalence argument, not a
   proof.
-- m48 and m80 (hps_slot_queue), m58 (hps_chan_amp) and m72 (hps_scl_crc)
-  change a reset value that no later cycle reads before it is written. Such
-  sequential equivalences need a proof from reset, which we have not set up.
+- m58 (hps_chan_amp) and m72 (hps_scl_crc) change a reset value that no
+  later cycle reads before it is written. Their proofs from reset would need
+  the channel unit and the decoder core around them; the reset rows of the
+  job queue, m48 and m80, are proven by miters of the queue.
 - m40 (hps_regs_bank) changes a default arm that the address decode never
   reaches.
 - m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and

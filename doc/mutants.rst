@@ -207,8 +207,8 @@ unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 Results
 -------
 
-Of the 93 rows, 83 are killed, one is proven equivalent and nine survive as
-known gaps, two of which (m20 and m27) rest on an equivalence argument
+Of the 93 rows, 83 are killed, three are proven equivalent and seven survive
+as known gaps, two of which (m20 and m27) rest on an equivalence argument
 without a proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
 could not run, because a core checker fired in the first cycle from the
 random start state; with that checker fixed, ``make mutants ID=ROW`` kills
@@ -261,8 +261,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
    * - slot
      - 9
      - 7
-     - 0
      - 2 (m48, m80)
+     - 0
    * - sort
      - 2
      - 2
@@ -291,7 +291,7 @@ Two survivors got new tests, which now kill them.
   command's slot in the cycle the core takes it, checks that its buffer half
   stays free and checks the next decode.
 
-Only m24 has a proof. It widens a cast by one bit in ``hps_enc``, the four
+Three rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 ``dv/mutants/m24.eqy``. The proof is run from the repository root after
 ``make mutants ID=m24`` has made the copy::
@@ -303,6 +303,47 @@ encoder's interfaces into flat ports. On the merged RTL it passed with
 ``-j 2`` in 263 s of wall time and 467 s of process time, so it is not part
 of ``make mutants``.
 
+m48 and m80 change reset values of the job queue ``hps_slot_queue``, so
+their equivalence holds only from reset. Each has a SymbiYosys miter,
+``dv/mutants/m48.sby`` and ``dv/mutants/m80.sby``, over
+``dv/mutants/hps_slot_queue_miter.sv``: the queue and the mutant's copy take
+the same inputs from the same start state, with the reset asserted in the
+first cycle, and their outputs must match in every later cycle. The miter
+also asserts that every other register of the two copies matches, which
+makes the proof a one-step induction (smtbmc with bitwuzla, depth 2, a
+complete proof). Each file has a task for the generate queue and one for
+the search queue, with their descriptor widths and lags. Both RAMs read one
+free word (``hps_ram_tp_shared.sv``), which covers every content; the miter
+asserts that the two RAMs see the same ports, and the queue only forwards
+the word. The proofs are run from the repository root after
+``make mutants ID=ROW`` has made the copy::
+
+   dv/mutants/prove.sh m48
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 20 20
+
+   * - row
+     - what the miter relates
+     - wall time (``-j 2``)
+     - result
+   * - m48
+     - ``flag_open`` only after a compare; ``begin_apply`` is assumed only
+       in the cycle after a ``begin_compare`` taken out of reset, as the
+       begin pipeline of ``hps_slot`` drives both queues
+     - 43 s
+     - both tasks pass
+   * - m80
+     - ``entry_epoch`` only in valid entries; no assumption on the inputs
+     - 53 s
+     - both tasks pass
+
+As a check that the miter can fail, we ran the m48 miter without its begin
+assumption and the m80 miter against a copy whose read stage drops the
+epoch. Neither proves, and a bounded check of eight cycles fails them in
+cycles 2 and 3.
+
 m20 and m27 rest on arguments, which their result columns give, and are
 listed as known gaps because the arguments are not proofs.
 
@@ -313,7 +354,7 @@ listed as known gaps because the arguments are not proofs.
   ``abort_ready`` from a hold counter identical to the register file's, so
   the wait is never needed, and the ``abort_taken`` assertion checks this.
 
-The other seven known gaps have no test that kills them and no proof. Each
+The other five known gaps have no test that kills them and no proof. Each
 looks equivalent, for the reason in its result column, and none is waived.
 
 .. list-table::
@@ -327,10 +368,6 @@ looks equivalent, for the reason in its result column, and none is waived.
      - ``hps_regs_bank``
      - The default arm of ``with_word`` is written only for UE words 5 to 7,
        which the address decode never sends to the shadow bank.
-   * - m48
-     - ``hps_slot_queue``
-     - The reset value of ``flag_open`` is never read, because every
-       ``begin_apply`` follows a ``begin_compare``.
    * - m58
      - ``hps_chan_amp``
      - Done pulses in the first cycles after reset write amplitude entries
@@ -349,10 +386,6 @@ looks equivalent, for the reason in its result column, and none is waived.
      - Operand b of a single-row source stage is never used, because the
        processing elements of stages below 5 take both halves from operand
        a.
-   * - m80
-     - ``hps_slot_queue``
-     - The reset value of ``entry_epoch`` is never read, because every push
-       writes the epoch of its entry.
 
 These are sequential equivalences that hold only inside the unit, or only
 from reset, and a combinational proof of the kind m24 has does not reach
