@@ -207,7 +207,7 @@ unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 Results
 -------
 
-Of the 93 rows, 83 are killed, three are proven equivalent and seven survive
+Of the 93 rows, 83 are killed, four are proven equivalent and six survive
 as known gaps, two of which (m20 and m27) rest on an equivalence argument
 without a proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
 could not run, because a core checker fired in the first cycle from the
@@ -246,8 +246,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
    * - regs
      - 8
      - 6
-     - 0
-     - 2 (m27, m40)
+     - 1 (m40)
+     - 1 (m27)
    * - rr
      - 4
      - 4
@@ -291,7 +291,7 @@ Two survivors got new tests, which now kill them.
   command's slot in the cycle the core takes it, checks that its buffer half
   stays free and checks the next decode.
 
-Three rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
+Four rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 ``dv/mutants/m24.eqy``. The proof is run from the repository root after
 ``make mutants ID=m24`` has made the copy::
@@ -339,10 +339,22 @@ the word. The proofs are run from the repository root after
      - 53 s
      - both tasks pass
 
-As a check that the miter can fail, we ran the m48 miter without its begin
+m40 lets the default arm of ``with_word`` in ``hps_regs_bank`` clear the
+record, where the design keeps it. ``dv/mutants/m40.sby`` proves it in two
+tasks (induction, smtbmc with bitwuzla, depth 2). The task bank is a miter
+of the banks against the mutant's copy from reset, like the ones above, and
+assumes that a shadow write has a word below ``UeWords``. The task decode
+proves that assumption on ``hps_regs`` (``hps_regs_decode_check.sv``): the
+area and the word of a request are copied from the same address in every
+cycle of ``psel``, so for any inputs that keep the APB4 rule of a setup
+cycle before the access, a shadow write never has words 5 to 7. Both tasks
+passed in 12 s of wall time.
+
+As a check that the miters can fail, we ran the m48 miter without its begin
 assumption and the m80 miter against a copy whose read stage drops the
 epoch. Neither proves, and a bounded check of eight cycles fails them in
-cycles 2 and 3.
+cycles 2 and 3. The m40 bank miter without its assumption fails in cycle 3,
+and the decode check fails at once without the APB4 rule.
 
 m20 and m27 rest on arguments, which their result columns give, and are
 listed as known gaps because the arguments are not proofs.
@@ -354,7 +366,7 @@ listed as known gaps because the arguments are not proofs.
   ``abort_ready`` from a hold counter identical to the register file's, so
   the wait is never needed, and the ``abort_taken`` assertion checks this.
 
-The other five known gaps have no test that kills them and no proof. Each
+The other four known gaps have no test that kills them and no proof. Each
 looks equivalent, for the reason in its result column, and none is waived.
 
 .. list-table::
@@ -364,10 +376,6 @@ looks equivalent, for the reason in its result column, and none is waived.
    * - row
      - file
      - why no test sees it
-   * - m40
-     - ``hps_regs_bank``
-     - The default arm of ``with_word`` is written only for UE words 5 to 7,
-       which the address decode never sends to the shadow bank.
    * - m58
      - ``hps_chan_amp``
      - Done pulses in the first cycles after reset write amplitude entries
