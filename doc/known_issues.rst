@@ -43,18 +43,17 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails. Six rows of the mutant table (deliberate test
+No test of the CI set fails. Five rows of the mutant table (deliberate test
 bugs, ``make mutants``) survive with no test that kills them and no proof,
 and are listed in the table as known gaps. Each looks equivalent for the
 reason its row gives, and none is waived.
 
-- m20 (hps_chan) and m27 (hps_regs) rest on an equivalence argument, not a
-  proof.
+- m20 (hps_chan) rests on an equivalence argument, not a proof.
 - m58 (hps_chan_amp) and m72 (hps_scl_crc) change a reset value that no
   later cycle reads before it is written. Their proofs from reset would need
   the channel unit and the decoder core around them. The rows m48 and m80
-  of the job queue and m40 of the register banks are proven by miters
-  (doc/mutants.rst, Results).
+  of the job queue, m40 of the register banks and m27 of the register file
+  are proven (doc/mutants.rst, Results).
 - m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and
   holds it in a load cycle. Its window differs only in the cycle after a
   node's final step is read, and no unit reads the window before the step's

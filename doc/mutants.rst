@@ -207,9 +207,9 @@ unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 Results
 -------
 
-Of the 93 rows, 83 are killed, four are proven equivalent and six survive
-as known gaps, two of which (m20 and m27) rest on an equivalence argument
-without a proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
+Of the 93 rows, 83 are killed, five are proven equivalent and five survive
+as known gaps, one of which (m20) rests on an equivalence argument without a
+proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
 could not run, because a core checker fired in the first cycle from the
 random start state; with that checker fixed, ``make mutants ID=ROW`` kills
 all four in the top-level test ``regs``, whose line now sets a cycle
@@ -246,8 +246,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
    * - regs
      - 8
      - 6
-     - 1 (m40)
-     - 1 (m27)
+     - 2 (m27, m40)
+     - 0
    * - rr
      - 4
      - 4
@@ -291,7 +291,7 @@ Two survivors got new tests, which now kill them.
   command's slot in the cycle the core takes it, checks that its buffer half
   stays free and checks the next decode.
 
-Four rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
+Five rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 ``dv/mutants/m24.eqy``. The proof is run from the repository root after
 ``make mutants ID=m24`` has made the copy::
@@ -350,21 +350,26 @@ cycle of ``psel``, so for any inputs that keep the APB4 rule of a setup
 cycle before the access, a shadow write never has words 5 to 7. Both tasks
 passed in 12 s of wall time.
 
+m27 ties ``abort_wait`` of ``hps_regs`` to zero. ``dv/mutants/m27.sby``
+connects ``hps_regs`` and ``hps_slot`` as ``hps_top`` does, with one host
+interface, the same strobe and one reset (both unit resets are copies of one
+flop of ``hps_reset_stage``), asserts the reset in the first cycle and
+proves that the two strobe hold counters stay equal and ``abort_wait`` stays
+zero (``hps_regs_abort_check.sv``, induction, smtbmc with bitwuzla, depth
+2, 12 s). A signal that is zero in every cycle can be tied to zero. A cover
+of the same check reaches an abort that the sequencer takes, so the check is
+not vacuous.
+
 As a check that the miters can fail, we ran the m48 miter without its begin
 assumption and the m80 miter against a copy whose read stage drops the
 epoch. Neither proves, and a bounded check of eight cycles fails them in
 cycles 2 and 3. The m40 bank miter without its assumption fails in cycle 3,
 and the decode check fails at once without the APB4 rule.
 
-m20 and m27 rest on arguments, which their result columns give, and are
-listed as known gaps because the arguments are not proofs.
-
-- m20 (``hps_chan``) captures the first LLR pair on every retire. The pair
-  is read only by the loopback write of the odd symbol that follows, and no
-  other beat retires in between.
-- m27 (``hps_regs``) ties ``abort_wait`` to zero. The sequencer drives
-  ``abort_ready`` from a hold counter identical to the register file's, so
-  the wait is never needed, and the ``abort_taken`` assertion checks this.
+m20 rests on an argument, which its result column gives, and is listed as a
+known gap because the argument is not a proof. It (``hps_chan``) captures
+the first LLR pair on every retire. The pair is read only by the loopback
+write of the odd symbol that follows, and no other beat retires in between.
 
 The other four known gaps have no test that kills them and no proof. Each
 looks equivalent, for the reason in its result column, and none is waived.
