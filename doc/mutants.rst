@@ -315,8 +315,9 @@ complete proof). Each file has a task for the generate queue and one for
 the search queue, with their descriptor widths and lags. Both RAMs read one
 free word (``hps_ram_tp_shared.sv``), which covers every content; the miter
 asserts that the two RAMs see the same ports, and the queue only forwards
-the word. The proofs are run from the repository root after
-``make mutants ID=ROW`` has made the copy::
+the word. The proofs of m27, m40, m48 and m80 are run from the repository root after
+``make mutants ID=ROW`` has made the copy, and are not part of
+``make mutants`` either::
 
    dv/mutants/prove.sh m48
 
@@ -366,9 +367,9 @@ epoch. Neither proves, and a bounded check of eight cycles fails them in
 cycles 2 and 3. The m40 bank miter without its assumption fails in cycle 3,
 and the decode check fails at once without the APB4 rule.
 
-m20 rests on an argument, which its result column gives, and is listed as a
-known gap because the argument is not a proof. It (``hps_chan``) captures
-the first LLR pair on every retire. The pair is read only by the loopback
+m20 (``hps_chan``) rests on an argument, which its result column gives, and
+is listed as a known gap because the argument is not a proof. The mutant
+captures the first LLR pair on every retire. The pair is read only by the loopback
 write of the odd symbol that follows, and no other beat retires in between.
 
 The other four known gaps have no test that kills them and no proof. Each
@@ -400,9 +401,9 @@ looks equivalent, for the reason in its result column, and none is waived.
        processing elements of stages below 5 take both halves from operand
        a.
 
-These are sequential equivalences that hold only inside the unit, or only
-from reset, and a combinational proof of the kind m24 has does not reach
-them.
+These are sequential equivalences that hold only inside the channel unit or
+the decoder core, and a miter of one module with an assumption that its
+parent visibly keeps, as for the rows above, does not reach them.
 
 Maintaining the table
 ---------------------
