@@ -394,7 +394,8 @@ looks equivalent, for the reason in its result column, and none is waived.
      - ``hps_scl_crc``
      - The window differs from the design's only in the cycle after a final
        step is read, and the first read of a node's window is two cycles
-       later, at the output stage (leaf candidates).
+       later, at the output stage (leaf candidates). The decoder core test
+       checks in every cycle that no read falls in the cycle after a load.
    * - m74
      - ``hps_scl_llr``
      - Operand b of a single-row source stage is never used, because the

@@ -216,6 +216,27 @@ module hps_scl_tb;
     failed++;
   endtask
 
+`ifndef HPS_GATE_LEVEL
+  // WINDOW TIMING
+  // The CRC window is loaded in the cycle after a node's final step is read.
+  // No reader of the path (leaf and REP candidates, selections, fork write)
+  // may use it in that cycle, while it still changes.
+  int window_reads = 0;
+  logic window_loaded = 1'b0;
+
+  always @(negedge clk) begin
+    logic reads;
+    reads = u_dut.u_path.leaf_offer || u_dut.u_path.rep_offer
+         || (u_dut.u_path.sel_valid && !u_dut.u_path.sel_fork)
+         || (u_dut.u_path.store_change && !u_dut.u_path.sel_valid);
+    if (rst_n && reads) begin
+      window_reads++;
+      if (window_loaded) fail("window: read in the cycle after a window load");
+    end
+    window_loaded = rst_n && u_dut.u_crc.window_load;
+  end
+`endif
+
   function automatic int new_id();
     next_id = (next_id + 1) % CaseSlots;
     return next_id;
@@ -1010,6 +1031,10 @@ module hps_scl_tb;
     if (stops && (cover_stop_end == 0 || cover_stop_kept == 0)) begin
       fail("cover: the metric stop did not both end decodes and keep survivors");
     end
+`ifndef HPS_GATE_LEVEL
+    $display("cover window: %0d reads", window_reads);
+    if (window_reads == 0) fail("cover: no window read");
+`endif
   endtask
 
   task automatic finish_run();
