@@ -30,20 +30,23 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails. Nine rows of the mutant table (deliberate test
+No test of the CI set fails. Five rows of the mutant table (deliberate test
 bugs, ``make mutants``) survive with no test that kills them and no proof,
 and are listed in the table as known gaps. Each looks equivalent for the
 reason its row gives, and none is waived.
 
-- m20 (hps_chan) and m27 (hps_regs) rest on an equivalence argument, not a
-  proof.
-- m48 and m80 (hps_slot_queue), m58 (hps_chan_amp) and m72 (hps_scl_crc)
-  change a reset value that no later cycle reads before it is written. Such
-  sequential equivalences need a proof from reset, which we have not set up.
-- m40 (hps_regs_bank) changes a default arm that the address decode never
-  reaches.
-- m73 (hps_scl_crc) reloads the CRC window in every cycle without a load. The
-  core test sees no difference, and we have not shown why.
+- m20 (hps_chan) rests on an equivalence argument, not a proof.
+- m58 (hps_chan_amp) and m72 (hps_scl_crc) change a reset value that no
+  later cycle reads before it is written. Their proofs from reset would need
+  the channel unit and the decoder core around them. The rows m48 and m80
+  of the job queue, m40 of the register banks and m27 of the register file
+  are proven (doc/mutants.rst, Results).
+- m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and
+  holds it in a load cycle. Its window differs only in the cycle after a
+  node's final step is read, and no unit reads the window before the step's
+  output stage, two cycles later. The decoder core test checks that timing
+  in every cycle (over 10,000 window reads a run), but the argument spans
+  the decoder core, which no proof of ours reaches.
 - m74 (hps_scl_llr) zeroes operand b of a single-row source stage, which the
   processing elements of stages below 5 never read.
 

@@ -207,9 +207,9 @@ unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 Results
 -------
 
-Of the 93 rows, 83 are killed, one is proven equivalent and nine survive as
-known gaps, two of which (m20 and m27) rest on an equivalence argument
-without a proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
+Of the 93 rows, 83 are killed, five are proven equivalent and five survive
+as known gaps, one of which (m20) rests on an equivalence argument without a
+proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
 could not run, because a core checker fired in the first cycle from the
 random start state; with that checker fixed, ``make mutants ID=ROW`` kills
 all four in the top-level test ``regs``, whose line now sets a cycle
@@ -246,8 +246,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
    * - regs
      - 8
      - 6
-     - 0
      - 2 (m27, m40)
+     - 0
    * - rr
      - 4
      - 4
@@ -261,8 +261,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
    * - slot
      - 9
      - 7
-     - 0
      - 2 (m48, m80)
+     - 0
    * - sort
      - 2
      - 2
@@ -291,7 +291,7 @@ Two survivors got new tests, which now kill them.
   command's slot in the cycle the core takes it, checks that its buffer half
   stays free and checks the next decode.
 
-Only m24 has a proof. It widens a cast by one bit in ``hps_enc``, the four
+Five rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 ``dv/mutants/m24.eqy``. The proof is run from the repository root after
 ``make mutants ID=m24`` has made the copy::
@@ -303,17 +303,76 @@ encoder's interfaces into flat ports. On the merged RTL it passed with
 ``-j 2`` in 263 s of wall time and 467 s of process time, so it is not part
 of ``make mutants``.
 
-m20 and m27 rest on arguments, which their result columns give, and are
-listed as known gaps because the arguments are not proofs.
+m48 and m80 change reset values of the job queue ``hps_slot_queue``, so
+their equivalence holds only from reset. Each has a SymbiYosys miter,
+``dv/mutants/m48.sby`` and ``dv/mutants/m80.sby``, over
+``dv/mutants/hps_slot_queue_miter.sv``: the queue and the mutant's copy take
+the same inputs from the same start state, with the reset asserted in the
+first cycle, and their outputs must match in every later cycle. The miter
+also asserts that every other register of the two copies matches, which
+makes the proof a one-step induction (smtbmc with bitwuzla, depth 2, a
+complete proof). Each file has a task for the generate queue and one for
+the search queue, with their descriptor widths and lags. Both RAMs read one
+free word (``hps_ram_tp_shared.sv``), which covers every content; the miter
+asserts that the two RAMs see the same ports, and the queue only forwards
+the word. The proofs of m27, m40, m48 and m80 are run from the repository root after
+``make mutants ID=ROW`` has made the copy, and are not part of
+``make mutants`` either::
 
-- m20 (``hps_chan``) captures the first LLR pair on every retire. The pair
-  is read only by the loopback write of the odd symbol that follows, and no
-  other beat retires in between.
-- m27 (``hps_regs``) ties ``abort_wait`` to zero. The sequencer drives
-  ``abort_ready`` from a hold counter identical to the register file's, so
-  the wait is never needed, and the ``abort_taken`` assertion checks this.
+   dv/mutants/prove.sh m48
 
-The other seven known gaps have no test that kills them and no proof. Each
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 20 20
+
+   * - row
+     - what the miter relates
+     - wall time (``-j 2``)
+     - result
+   * - m48
+     - ``flag_open`` only after a compare; ``begin_apply`` is assumed only
+       in the cycle after a ``begin_compare`` taken out of reset, as the
+       begin pipeline of ``hps_slot`` drives both queues
+     - 43 s
+     - both tasks pass
+   * - m80
+     - ``entry_epoch`` only in valid entries; no assumption on the inputs
+     - 53 s
+     - both tasks pass
+
+m40 lets the default arm of ``with_word`` in ``hps_regs_bank`` clear the
+record, where the design keeps it. ``dv/mutants/m40.sby`` proves it in two
+tasks (induction, smtbmc with bitwuzla, depth 2). The task bank is a miter
+of the banks against the mutant's copy from reset, like the ones above, and
+assumes that a shadow write has a word below ``UeWords``. The task decode
+proves that assumption on ``hps_regs`` (``hps_regs_decode_check.sv``): the
+area and the word of a request are copied from the same address in every
+cycle of ``psel``, so for any inputs that keep the APB4 rule of a setup
+cycle before the access, a shadow write never has words 5 to 7. Both tasks
+passed in 12 s of wall time.
+
+m27 ties ``abort_wait`` of ``hps_regs`` to zero. ``dv/mutants/m27.sby``
+connects ``hps_regs`` and ``hps_slot`` as ``hps_top`` does, with one host
+interface, the same strobe and one reset (both unit resets are copies of one
+flop of ``hps_reset_stage``), asserts the reset in the first cycle and
+proves that the two strobe hold counters stay equal and ``abort_wait`` stays
+zero (``hps_regs_abort_check.sv``, induction, smtbmc with bitwuzla, depth
+2, 12 s). A signal that is zero in every cycle can be tied to zero. A cover
+of the same check reaches an abort that the sequencer takes, so the check is
+not vacuous.
+
+As a check that the miters can fail, we ran the m48 miter without its begin
+assumption and the m80 miter against a copy whose read stage drops the
+epoch. Neither proves, and a bounded check of eight cycles fails them in
+cycles 2 and 3. The m40 bank miter without its assumption fails in cycle 3,
+and the decode check fails at once without the APB4 rule.
+
+m20 (``hps_chan``) rests on an argument, which its result column gives, and
+is listed as a known gap because the argument is not a proof. The mutant
+captures the first LLR pair on every retire. The pair is read only by the loopback
+write of the odd symbol that follows, and no other beat retires in between.
+
+The other four known gaps have no test that kills them and no proof. Each
 looks equivalent, for the reason in its result column, and none is waived.
 
 .. list-table::
@@ -323,14 +382,6 @@ looks equivalent, for the reason in its result column, and none is waived.
    * - row
      - file
      - why no test sees it
-   * - m40
-     - ``hps_regs_bank``
-     - The default arm of ``with_word`` is written only for UE words 5 to 7,
-       which the address decode never sends to the shadow bank.
-   * - m48
-     - ``hps_slot_queue``
-     - The reset value of ``flag_open`` is never read, because every
-       ``begin_apply`` follows a ``begin_compare``.
    * - m58
      - ``hps_chan_amp``
      - Done pulses in the first cycles after reset write amplitude entries
@@ -341,21 +392,19 @@ looks equivalent, for the reason in its result column, and none is waived.
        by the walk before a window reads it.
    * - m73
      - ``hps_scl_crc``
-     - The window is reloaded from the same node, one cycle later than in
-       the design, and the decoder core test shows no difference.
+     - The window differs from the design's only in the cycle after a final
+       step is read, and the first read of a node's window is two cycles
+       later, at the output stage (leaf candidates). The decoder core test
+       checks in every cycle that no read falls in the cycle after a load.
    * - m74
      - ``hps_scl_llr``
      - Operand b of a single-row source stage is never used, because the
        processing elements of stages below 5 take both halves from operand
        a.
-   * - m80
-     - ``hps_slot_queue``
-     - The reset value of ``entry_epoch`` is never read, because every push
-       writes the epoch of its entry.
 
-These are sequential equivalences that hold only inside the unit, or only
-from reset, and a combinational proof of the kind m24 has does not reach
-them.
+These are sequential equivalences that hold only inside the channel unit or
+the decoder core, and a miter of one module with an assumption that its
+parent visibly keeps, as for the rows above, does not reach them.
 
 Maintaining the table
 ---------------------
