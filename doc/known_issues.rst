@@ -40,7 +40,7 @@ reason its row gives, and none is waived.
   later cycle reads before it is written. Their proofs from reset would need
   the channel unit and the decoder core around them. The rows m48 and m80
   of the job queue, m40 of the register banks and m27 of the register file
-  are proven (doc/mutants.rst, Results).
+  are proven (Mutant testing, Results).
 - m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and
   holds it in a load cycle. Its window differs only in the cycle after a
   node's final step is read, and no unit reads the window before the step's

@@ -68,8 +68,8 @@ took their place. The later rows were drawn per file.
   rows, after the rule of both classes was added.
 - m49 left the table because its fault does not build (``'0`` for an enum
   value), and m80 was drawn for the job queue in its place.
-- After the reset, timing and core changes were merged, nine rows moved to
-  the new lines of their identical text. m02, m25, m28, m63 and m71 left the
+- When the reset distribution, the hit-record search and the decoder core
+  were reworked, nine rows moved to the new lines of their identical text. m02, m25, m28, m63 and m71 left the
   table, because their lines were rewritten.
 - m81 to m103 were drawn with ``-f 2`` from every file with logic, with the full
   metrics and metric stop of ``hps_scl_path`` (lines 89 to 123) and its fork
@@ -140,13 +140,11 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
   the table and in the known issues, and it does not fail the run. No row
   is waived.
 
-We ran the whole table with ``make mutants JOBS=4`` on the merged RTL, on
-the shared 8-core machine with other jobs running, so the times are upper
-bounds. It took 664 s of wall time, with 2,114 s of simulator time in the
-rows and 132 s in the unchanged copies. Two top-level rows ran into the 300 s
-limit, because a unit held in reset never ends the top-level test. Before the
-merge, ``make mutants JOBS=2`` ran the 75 rows of that time in 315 s on a
-lighter load.
+In the CI run of the release RTL (eight rows at a time, on a shared 8-core
+machine with other jobs running) the table took 2,052 s of simulator time in
+the rows and 107 s in the unchanged copies. The top-level line ``regs`` sets a
+cycle watchdog of 200,000 cycles, so a unit held in reset by a mutant ends
+the run in seconds.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +297,7 @@ bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
    eqy -j 8 -f dv/mutants/m24.eqy -d build/mutants/eqy_m24
 
 It proves every partition of ``hps_enc_ports``, a wrapper that opens the
-encoder's interfaces into flat ports. On the merged RTL it passed with
+encoder's interfaces into flat ports. On the release RTL it passed with
 ``-j 2`` in 263 s of wall time and 467 s of process time, so it is not part
 of ``make mutants``.
 

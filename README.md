@@ -104,7 +104,7 @@ produced it. Missed targets are marked.
 | whole design, synthesis estimate at 600 MHz | no negative slack | +0.008 ps (1,296,384 cells); the tool's second timing of the whole netlist misses by 97 ps (missed, see known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 100.0% / 100.0% (3,109 lines and 1,253 branches, 17 exclusions with reasons), every cover point of the plan reached | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved, none bounded | `make formal` |
-| mutants (deliberate test bugs), 93 rows, every RTL file with logic at least two | every row killed or proved equivalent | 83 killed, 1 proved equivalent by eqy, 9 survive as known gaps (missed, see known issues) | `make mutants` |
+| mutants (deliberate test bugs), 93 rows, every RTL file with logic at least two | every row killed or proved equivalent | 83 killed, 5 proved equivalent (one by eqy, four by SymbiYosys miters from reset), 5 survive as known gaps (missed, see known issues) | `make mutants` |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top | pass | passes, 30,995 cycles, 11.4 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
