@@ -94,12 +94,11 @@ Weaknesses
   cycles late at a reset, because the top gates those inputs two cycles
   before the unit reset arrives, so the last two cycles before a reset are
   not checked on that side.
-- The gate-level runs (``make gls``) keep only port-level assertions, which
-  are copies of the unit checkers in ``dv/gls`` and must follow every change
-  of those checkers by hand. Their RAM macro models are our own and hold
-  read data as the RAM wrapper's flop array does. The kit's own model,
-  which gives unknown data when idle, is not used, so a reliance on held
-  read data is not checked at gate level. The top-level gate-level run
+- The gate-level runs (``make gls``) keep only port-level assertions, those
+  of the port checkers in ``dv/checkers``. Their RAM macro models are our
+  own and hold read data as the RAM wrapper's flop array does. The kit's own
+  model, which gives unknown data when idle, is not used, so a reliance on
+  held read data is not checked at gate level. The top-level gate-level run
   (``make gls-hps_top``) puts the unit netlists under the RTL top, so the
   reset stage and the port gating run as RTL there.
 - Verilator's incremental build does not relink a testbench when only a C

@@ -742,13 +742,20 @@ which a flat netlist does not have.
   each phase, and the core testbench's look at the hps_scl_ctrl registers in
   its hold test. The top-level run leaves out every unit checker bind and
   keeps the load monitor and the checkers bound to the ports of ``hps_top``.
-- Every assertion of those checkers whose signals are all ports of the
-  netlists runs from a copy in ``dv/gls`` (``hps_UNIT_port_chk``), bound to
-  the adapter, or to hps_scl in the ``hps_scl_units`` case. The copies of
-  hps_regs, hps_slot, hps_srch and hps_llrbuf also run in the top-level
-  loopback. The hps_sort checker and the core testbench's metric trace read
-  only ports and are bound unchanged. The reference-model comparison of
-  every test is kept. A change to a checker must be carried into its copy.
+- The checkers of hps_regs, hps_slot, hps_srch, hps_llrbuf and hps_scl are
+  each split in two in ``dv/checkers``: ``hps_UNIT_port_chk`` holds every
+  assertion whose signals are all ports of the netlists, and
+  ``hps_UNIT_inner_chk`` the assertions on inner signals, which takes its
+  start of checking from the port checker bound beside it. RTL runs bind
+  both (``hps_UNIT_port_binds.sv`` and ``hps_UNIT_inner_binds.sv``), gate
+  level binds the port checker alone with the same bind file, to the
+  adapter, or to hps_scl in the ``hps_scl_units`` case, where the ports are
+  those of hps_scl_ctrl and hps_scl_path. The adapters of hps_slot and
+  hps_srch carry the unit's ``Depth`` and ``Jobs`` parameters for that
+  bind. The port checkers of hps_regs, hps_slot, hps_srch and hps_llrbuf
+  also run in the top-level loopback. The hps_sort checker and the core
+  testbench's metric trace read only ports and are bound unchanged. The
+  reference-model comparison of every test is kept.
 
 The assertions left out are these:
 

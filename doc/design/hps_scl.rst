@@ -489,18 +489,18 @@ Verification
 
 The testbench in ``dv/scl`` acts as rate recovery and as the search
 controller. It fills the spare half with random gaps and write masks, offers
-the command, releases results with random backpressure and checks every
-result against ``hps_m_scl_decode``: every path's failed flag, and for live
-paths the full metric, the syndrome and all 164 bits. Decodes cover N = 64 to
-512 and A = 12 to 140 with uniform random LLRs, small LLRs (many ties),
-extreme LLRs (zeros and +-127) and encoded codewords with noise, under every
-rate-matching mode. Directed parts hold the result register across three
-decodes and flush the waiting one, flush the active and the pending decode,
-reset in mid-decode with a buffer write in the first cycle after it, and
-measure the cycles above. The bound checker ``hps_scl_chk`` asserts the
+the command, releases results with random backpressure and checks every result
+against ``hps_m_scl_decode``: every path's failed flag, and for live paths the
+full metric, the syndrome and all 164 bits. Decodes cover N = 64 to 512 and
+A = 12 to 140 with uniform random LLRs, small LLRs (many ties), extreme LLRs
+(zeros and +-127) and encoded codewords with noise, under every rate-matching
+mode. Directed parts hold the result register across three decodes and flush
+the waiting one, flush the active and the pending decode, reset in mid-decode
+with a buffer write in the first cycle after it, and measure the cycles above.
+The bound checkers ``hps_scl_port_chk`` and ``hps_scl_inner_chk`` assert the
 handshakes, the buffer half rules, flush to idle, the step and combine ranges,
-that a selection never meets another path state update, that selections are
-at least four cycles apart, that no selection names a failed parent or keeps
-more survivors than twice the live parents, that a decode with every path
-failed is complete, and that full metrics never decrease across a selection,
-a penalty or a parity correction.
+that a selection never meets another path state update, that selections are at
+least four cycles apart, that no selection names a failed parent or keeps more
+survivors than twice the live parents, that a decode with every path failed is
+complete, and that full metrics never decrease across a selection, a penalty
+or a parity correction.

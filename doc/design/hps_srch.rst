@@ -422,16 +422,17 @@ Decisions
 Verification
 ------------
 
-``dv/checkers/hps_srch_chk.sv`` is bound to the unit. It checks the reset
-outputs, the handshakes on ``rpt``, ``dec_cmd`` and ``cons`` (with the kill
-and flush exceptions above), that results are released only while offered,
-that reports leave in intake order with the intake's sequence number and
-epoch, that a token keeps its status and a report that is not OK carries
-nothing, the beat count of every report, the state of entries at dispatch
-and walk, that no two open entries share a key, that a kill leaves no entry
-of its slot, and that no hit is written without a free record. It also
-checks that the OK jobs held for one slot carry one epoch, and that an entry
-taken for construction has the epoch parity of those jobs.
+``dv/checkers/hps_srch_port_chk.sv`` and ``hps_srch_inner_chk.sv`` are bound
+to the unit. They check the reset outputs, the handshakes on ``rpt``,
+``dec_cmd`` and ``cons`` (with the kill and flush exceptions above), that
+results are released only while offered, that reports leave in intake order
+with the intake's sequence number and epoch, that a token keeps its status and
+a report that is not OK carries nothing, the beat count of every report, the
+state of entries at dispatch and walk, that no two open entries share a key,
+that a kill leaves no entry of its slot, and that no hit is written without a
+free record. They also check that the OK jobs held for one slot carry one
+epoch, and that an entry taken for construction has the epoch parity of those
+jobs.
 
 ``hps_srch_formal_chk``, which carries the formal properties as concurrent
 SVA, is bound as well (see the Formal verification note).

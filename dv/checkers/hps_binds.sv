@@ -39,70 +39,7 @@ bind hps_chan hps_chan_chk u_chan_chk (
     .advance    (advance)
 );
 
-bind hps_llrbuf hps_llrbuf_chk u_llrbuf_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .tvalid     (s_axis_llr_tvalid),
-    .tready     (s_axis_llr_tready),
-    .tdata      (s_axis_llr_tdata),
-    .tuser      (s_axis_llr_tuser),
-    .tlast      (s_axis_llr_tlast),
-    .beat_future(beat_future),
-    .beat_write (beat_write),
-    .beat_drop  (beat_drop),
-    .llr_drop   (csr.llr_drop),
-    .packet_word(packet_word),
-    .loop_valid (loop_wr.valid),
-    .loop_ready (loop_wr.ready),
-    .clear_valid(loop_wr.clear_valid),
-    .clear_first(loop_wr.clear_first),
-    .clear_last (loop_wr.clear_last),
-    .write_valid(write_valid_q),
-    .write_bank (write_bank_q),
-    .read_en    (read_en),
-    .read_bank  (read_bank),
-    .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid})
-);
-
 bind hps_rr hps_rr_chk u_rr_chk (.*);
-
-bind hps_scl hps_scl_chk u_hps_scl_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .kill         (slot_bus.kill),
-    .cmd_valid    (cmd.valid),
-    .cmd_ready    (cmd.ready),
-    .cmd_word     (cmd.cmd),
-    .spare_free   (chbuf.spare_free),
-    .wr_en        (chbuf.wr_en),
-    .result_valid (result.valid),
-    .result_ready (result.ready),
-    .result_word  (result.result),
-    .start        (start),
-    .flush        (flush),
-    .latch        (latch),
-    .complete     (u_ctrl.complete),
-    .busy         (u_ctrl.busy),
-    .pending_valid(u_ctrl.pending_valid),
-    .pending_half (u_ctrl.pending_half),
-    .active_valid (u_ctrl.active_valid),
-    .active_held  (u_ctrl.active_held),
-    .active_half  (active_half),
-    .seq_done     (seq_done),
-    .n_log2       (u_seq.n_log2),
-    .step_read    (step_read),
-    .step_compute (step_compute),
-    .step_penalty (step_penalty),
-    .combine      (combine),
-    .sel_valid    (sel_valid),
-    .sel_live     (sel_live),
-    .sel_index    (sel_index),
-    .sel_metric   (sel_metric),
-    .failed       (failed),
-    .metric       (metric),
-    .base         (base),
-    .normalize    (u_path.normalize)
-);
 
 bind hps_sort hps_sort_chk u_hps_sort_chk (
     .clk       (clk),

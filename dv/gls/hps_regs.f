@@ -5,6 +5,7 @@ rtl/if/hps_cfg_if.sv
 rtl/if/hps_stop_if.sv
 rtl/if/hps_csr_if.sv
 dv/gls/hps_regs.sv
-dv/gls/hps_regs_port_chk.sv
+dv/checkers/hps_regs_port_chk.sv
+dv/checkers/hps_regs_port_binds.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/regs/tb_regs.sv

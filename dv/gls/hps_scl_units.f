@@ -20,5 +20,6 @@ dv/scl/hps_sort_binds.sv
 dv/scl/hps_scl_trace_pkg.sv
 dv/scl/hps_scl_trace.sv
 dv/gls/hps_scl_trace_bind.sv
-dv/gls/hps_scl_port_chk.sv
+dv/checkers/hps_scl_port_chk.sv
+dv/checkers/hps_scl_port_binds.sv
 dv/scl/hps_scl_tb.sv

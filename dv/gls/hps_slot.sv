@@ -1,5 +1,8 @@
 // Slot sequencer at gate level: the synthesized netlist behind the interface ports of hps_slot.
-module hps_slot (
+module hps_slot #(
+    // The netlist is synthesized with the default, the checker bind reads it
+    parameter int unsigned Depth = hps_pkg::QueueDepth
+) (
     input logic clk,
     input logic rst_n,
     input logic slot_strobe,

@@ -12,7 +12,8 @@ dv/gls/hps_gls_ram_sp.sv
 dv/gls/fakeram7_2048x39.sv
 dv/gls/fakeram7_256x256.sv
 dv/gls/hps_srch.sv
-dv/gls/hps_srch_port_chk.sv
+dv/checkers/hps_srch_port_chk.sv
+dv/checkers/hps_srch_port_binds.sv
 dv/unit/srch/srch_stub_cons.sv
 dv/unit/srch/srch_stub_dec.sv
 dv/unit/srch/tb_srch.sv

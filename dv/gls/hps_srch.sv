@@ -1,5 +1,8 @@
 // Search controller at gate level: the synthesized netlist behind the interface ports of hps_srch.
-module hps_srch (
+module hps_srch #(
+    // The netlist is synthesized with the default, the checker bind reads it
+    parameter int unsigned Jobs = hps_srch_pkg::SrchJobs
+) (
     input logic clk,
     input logic rst_n,
 

@@ -38,9 +38,13 @@ dv/gls/hps_llrbuf.sv
 dv/gls/hps_rr.sv
 dv/gls/hps_scl.sv
 dv/gls/hps_srch.sv
-dv/gls/hps_regs_port_chk.sv
-dv/gls/hps_slot_port_chk.sv
-dv/gls/hps_llrbuf_port_chk.sv
-dv/gls/hps_srch_port_chk.sv
+dv/checkers/hps_regs_port_chk.sv
+dv/checkers/hps_regs_port_binds.sv
+dv/checkers/hps_slot_port_chk.sv
+dv/checkers/hps_slot_port_binds.sv
+dv/checkers/hps_llrbuf_port_chk.sv
+dv/checkers/hps_llrbuf_port_binds.sv
+dv/checkers/hps_srch_port_chk.sv
+dv/checkers/hps_srch_port_binds.sv
 dv/gls/hps_top_binds.sv
 -f dv/tb/hps_tb.f

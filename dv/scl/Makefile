@@ -13,6 +13,7 @@ SCL_BIN := $(BUILD)/vl_scl/tb_scl
 SORT_BIN := $(BUILD)/vl_sort/tb_sort
 SOURCES := $(wildcard $(ROOT)/rtl/rx/hps_scl*.sv) $(ROOT)/rtl/rx/hps_sort.sv \
   $(wildcard $(ROOT)/dv/scl/*.sv) $(wildcard $(ROOT)/dv/checkers/hps_s*_chk.sv) \
+  $(wildcard $(ROOT)/dv/checkers/hps_scl_*_binds.sv) \
   $(ROOT)/dv/scl/hps_scl_tb.c $(wildcard $(ROOT)/dv/model/*.[ch])
 
 .PHONY: all test scl sort cycles clean

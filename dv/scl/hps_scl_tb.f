@@ -19,8 +19,11 @@ rtl/rx/hps_scl_ctrl.sv
 rtl/rx/hps_scl_result.sv
 rtl/rx/hps_scl.sv
 dv/checkers/hps_sort_chk.sv
-dv/checkers/hps_scl_chk.sv
+dv/checkers/hps_scl_port_chk.sv
+dv/checkers/hps_scl_inner_chk.sv
 dv/scl/hps_scl_trace_pkg.sv
 dv/scl/hps_scl_trace.sv
+dv/checkers/hps_scl_port_binds.sv
+dv/checkers/hps_scl_inner_binds.sv
 dv/scl/hps_scl_binds.sv
 dv/scl/hps_scl_tb.sv

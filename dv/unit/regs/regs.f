@@ -8,7 +8,9 @@ rtl/ctl/hps_regs_bank.sv
 rtl/ctl/hps_regs_stage.sv
 rtl/ctl/hps_regs_stop.sv
 rtl/ctl/hps_regs.sv
-dv/checkers/hps_regs_chk.sv
-dv/checkers/hps_regs_binds.sv
+dv/checkers/hps_regs_port_chk.sv
+dv/checkers/hps_regs_inner_chk.sv
+dv/checkers/hps_regs_port_binds.sv
+dv/checkers/hps_regs_inner_binds.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/regs/tb_regs.sv

@@ -15,14 +15,18 @@ rtl/ctl/hps_regs.sv
 rtl/ctl/hps_slot_queue.sv
 rtl/ctl/hps_slot_merge.sv
 rtl/ctl/hps_slot.sv
-dv/checkers/hps_regs_chk.sv
-dv/checkers/hps_slot_chk.sv
+dv/checkers/hps_regs_port_chk.sv
+dv/checkers/hps_regs_inner_chk.sv
+dv/checkers/hps_slot_port_chk.sv
+dv/checkers/hps_slot_inner_chk.sv
 dv/formal/hps_slot_formal_timeline.sv
 dv/formal/hps_slot_formal_queue.sv
 dv/formal/hps_slot_formal_reports.sv
 dv/checkers/hps_slot_formal_chk.sv
-dv/checkers/hps_regs_binds.sv
-dv/checkers/hps_slot_binds.sv
+dv/checkers/hps_regs_port_binds.sv
+dv/checkers/hps_regs_inner_binds.sv
+dv/checkers/hps_slot_port_binds.sv
+dv/checkers/hps_slot_inner_binds.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/slot/slot_tb_pkg.sv
 dv/unit/slot/tb_slot.sv

@@ -17,11 +17,13 @@ rtl/ctl/hps_srch_walk.sv
 rtl/ctl/hps_srch_hits.sv
 rtl/ctl/hps_srch_rpt.sv
 rtl/ctl/hps_srch.sv
-dv/checkers/hps_srch_chk.sv
+dv/checkers/hps_srch_port_chk.sv
+dv/checkers/hps_srch_inner_chk.sv
 dv/formal/hps_srch_formal_model.sv
 dv/formal/hps_srch_formal_lists.sv
 dv/checkers/hps_srch_formal_chk.sv
-dv/checkers/hps_srch_binds.sv
+dv/checkers/hps_srch_port_binds.sv
+dv/checkers/hps_srch_inner_binds.sv
 dv/unit/srch/srch_stub_cons.sv
 dv/unit/srch/srch_stub_dec.sv
 dv/unit/srch/tb_srch.sv

@@ -1,4 +1,3 @@
-// Port assertions of the hps_regs checker, bound to the gate-level register file.
 module hps_regs_port_chk
   import hps_pkg::*;
 (
@@ -24,7 +23,6 @@ module hps_regs_port_chk
     input logic               abort_ready,
     input logic               slot_load_taken,
     input logic               slot_load_armed
-
 );
 
   // START OF CHECKING
@@ -62,32 +60,19 @@ module hps_regs_port_chk
   end
 
   apb_setup_then_access :
-  assert property (disable iff (!checking) &run_q && $past(
-      psel && !penable, 3
-  ) |-> $past(
-      psel && penable, 2
-  ));
+  assert property (disable iff (!checking)
+      &run_q && $past(psel && !penable, 3) |-> $past(psel && penable, 2));
 
   apb_stable_while_waiting :
-  assert property (disable iff (!checking) &run_q && $past(
-      psel && penable && !pready, 3
-  ) |-> $past(
-      psel && penable, 2
-  ) && $past(
-      {pwrite, paddr, pwdata}, 2
-  ) == $past(
-      {pwrite, paddr, pwdata}, 3
-  ));
+  assert property (disable iff (!checking)
+      &run_q && $past(psel && penable && !pready, 3) |-> $past(psel && penable, 2)
+      && $past({pwrite, paddr, pwdata}, 2) == $past({pwrite, paddr, pwdata}, 3));
 
   // The register file decodes the request it copied before the access phase
   apb_stable_into_access :
-  assert property (disable iff (!checking) &run_q && $past(
-      psel && !penable, 3
-  ) |-> $past(
-      {pwrite, paddr, pwdata}, 2
-  ) == $past(
-      {pwrite, paddr, pwdata}, 3
-  ));
+  assert property (disable iff (!checking)
+      &run_q && $past(psel && !penable, 3)
+      |-> $past({pwrite, paddr, pwdata}, 2) == $past({pwrite, paddr, pwdata}, 3));
 
   // STROBE HISTORY
   // Bit d is a strobe d cycles ago with no reset since
@@ -106,11 +91,7 @@ module hps_regs_port_chk
   assert property (!rst_n |=> !pready);
 
   ready_only_in_access :
-  assert property (disable iff (!checking) &run_q && $past(
-      pready, 2
-  ) |-> $past(
-      psel && penable, 2
-  ));
+  assert property (disable iff (!checking) &run_q && $past(pready, 2) |-> $past(psel && penable, 2));
 
   error_only_with_ready :
   assert property (disable iff (!checking) pslverr |-> pready);
@@ -155,9 +136,7 @@ module hps_regs_port_chk
   assert property (disable iff (!checking) srch_push_valid |-> 32'(srch_count) < QueueDepth);
 
   one_request :
-  assert property (disable iff (!checking) $onehot0(
-      {gen_push_valid, srch_push_valid, abort_valid}
-  ));
+  assert property (disable iff (!checking) $onehot0({gen_push_valid, srch_push_valid, abort_valid}));
 
   slot_load_taken_armed :
   assert property (disable iff (!checking) slot_load_taken |-> slot_load_armed && slot_strobe);
@@ -182,26 +161,3 @@ module hps_regs_port_chk
   assert property (disable iff (!checking) slot_strobe && strobe_seen |-> 32'(since_strobe) >= StrobeGap - 1);
 
 endmodule
-
-bind hps_regs hps_regs_port_chk u_port_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .slot_strobe    (slot_strobe),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .gen_push_valid (host.gen_push_valid),
-    .gen_push_ready (host.gen_push_ready),
-    .srch_push_valid(host.srch_push_valid),
-    .srch_push_ready(host.srch_push_ready),
-    .gen_count      (host.gen_count),
-    .srch_count     (host.srch_count),
-    .abort_valid    (host.abort_valid),
-    .abort_ready    (host.abort_ready),
-    .slot_load_taken(host.slot_load_taken),
-    .slot_load_armed(host.slot_load_armed)
-);

@@ -1,6 +1,4 @@
-// Checker bind of the register bank, shared by unit and top-level tests.
-
-bind hps_regs hps_regs_chk u_chk (
+bind hps_regs hps_regs_port_chk u_port_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .slot_strobe    (slot_strobe),
@@ -11,7 +9,6 @@ bind hps_regs hps_regs_chk u_chk (
     .pwdata         (pwdata),
     .pready         (pready),
     .pslverr        (pslverr),
-    .irq            (irq),
     .gen_push_valid (host.gen_push_valid),
     .gen_push_ready (host.gen_push_ready),
     .srch_push_valid(host.srch_push_valid),
@@ -20,12 +17,6 @@ bind hps_regs hps_regs_chk u_chk (
     .srch_count     (host.srch_count),
     .abort_valid    (host.abort_valid),
     .abort_ready    (host.abort_ready),
-    .begin_valid    (host.begin_valid),
     .slot_load_taken(host.slot_load_taken),
-    .slot_load_armed(host.slot_load_armed),
-    .irq_status     (irq_status),
-    .irq_enable     (irq_enable),
-    .epoch          (epoch),
-    .commit_apply   (commit_apply),
-    .commit_armed   (commit_armed)
+    .slot_load_armed(host.slot_load_armed)
 );

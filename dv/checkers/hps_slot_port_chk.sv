@@ -1,4 +1,3 @@
-// Port assertions of the hps_slot checker, bound to the gate-level slot sequencer.
 module hps_slot_port_chk
   import hps_pkg::*;
 #(
@@ -43,7 +42,6 @@ module hps_slot_port_chk
     input logic overrun_event,
     input logic table_full_event,
     input logic hits_dropped_event,
-
     input logic [IdxW:0] gen_count,
     input logic [IdxW:0] srch_count
 );
@@ -209,38 +207,3 @@ module hps_slot_port_chk
   assert property (hits_dropped_event == (header_out && header.is_search && header.flags.hits_dropped));
 
 endmodule
-
-bind hps_slot hps_slot_port_chk u_port_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .slot_strobe       (slot_strobe),
-    .slot_start        (slot_bus.slot_start),
-    .slot_loaded       (slot_bus.slot_loaded),
-    .slot              (slot_bus.slot),
-    .fill_bank         (slot_bus.fill_bank),
-    .kill              (slot_bus.kill),
-    .gen_valid         (gen_job.valid),
-    .gen_ready         (gen_job.ready),
-    .gen_job           (gen_job.job),
-    .srch_valid        (srch_job.valid),
-    .srch_ready        (srch_job.ready),
-    .srch_job          (srch_job.job),
-    .gen_rpt_valid     (gen_rpt.valid),
-    .gen_rpt_ready     (gen_rpt.ready),
-    .srch_rpt_valid    (srch_rpt.valid),
-    .srch_rpt_ready    (srch_rpt.ready),
-    .rpt_valid         (rpt_out.valid),
-    .rpt_ready         (rpt_out.ready),
-    .rpt_data          (rpt_out.data),
-    .rpt_last          (rpt_out.last),
-    .gen_push_valid    (host.gen_push_valid),
-    .gen_push_ready    (host.gen_push_ready),
-    .srch_push_valid   (host.srch_push_valid),
-    .srch_push_ready   (host.srch_push_ready),
-    .late_event        (host.late_event),
-    .overrun_event     (host.overrun_event),
-    .table_full_event  (host.table_full_event),
-    .hits_dropped_event(host.hits_dropped_event),
-    .gen_count         (host.gen_count),
-    .srch_count        (host.srch_count)
-);

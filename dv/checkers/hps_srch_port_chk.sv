@@ -1,4 +1,3 @@
-// Port assertions of the hps_srch checker, bound to the gate-level search controller.
 module hps_srch_port_chk
   import hps_pkg::*;
   import hps_srch_pkg::*;
@@ -176,8 +175,3 @@ module hps_srch_port_chk
   assert property (@(posedge clk) disable iff (!checking) intake_count <= (JobIdxW + 1)'(Jobs));
 
 endmodule
-
-bind hps_srch hps_srch_port_chk u_port_chk (
-    .*,
-    .kill(slot_bus.kill)
-);

@@ -1,4 +1,3 @@
-// Port assertions of the hps_llrbuf checker, bound to the gate-level LLR buffer.
 module hps_llrbuf_port_chk
   import hps_pkg::*;
 (
@@ -50,17 +49,12 @@ module hps_llrbuf_port_chk
     run_q <= {run_q[1:0], rst_n};
   end
 
-  assert property (@(posedge clk) disable iff (!checking) &run_q && $past(
-      tvalid && !tready, 3
-  ) |-> $past(
-      tvalid, 2
-  ) && $past(
-      {tdata, tuser, tlast}, 2
-  ) == $past(
-      {tdata, tuser, tlast}, 3
-  ))
+  assert property (@(posedge clk) disable iff (!checking)
+      &run_q && $past(tvalid && !tready, 3) |-> $past(tvalid, 2)
+      && $past({tdata, tuser, tlast}, 2) == $past({tdata, tuser, tlast}, 3))
   else $error("hps_llrbuf: LLR beat changed while stalled");
 
+  // WRITE PORT
   assert property (@(posedge clk) disable iff (!checking) loop_ready)
   else $error("hps_llrbuf: loopback write refused");
 
@@ -78,19 +72,3 @@ module hps_llrbuf_port_chk
   end
 
 endmodule
-
-bind hps_llrbuf hps_llrbuf_port_chk u_port_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .tvalid     (s_axis_llr_tvalid),
-    .tready     (s_axis_llr_tready),
-    .tdata      (s_axis_llr_tdata),
-    .tuser      (s_axis_llr_tuser),
-    .tlast      (s_axis_llr_tlast),
-    .loop_ready (loop_wr.ready),
-    .clear_valid(loop_wr.clear_valid),
-    .clear_first(loop_wr.clear_first),
-    .clear_last (loop_wr.clear_last),
-    .read_en    ({rd3.en, rd2.en, rd1.en, rd0.en}),
-    .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid})
-);

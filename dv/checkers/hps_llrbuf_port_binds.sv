@@ -1,4 +1,4 @@
-bind hps_llrbuf hps_llrbuf_chk u_llrbuf_chk (
+bind hps_llrbuf hps_llrbuf_port_chk u_port_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .tvalid     (s_axis_llr_tvalid),
@@ -6,19 +6,10 @@ bind hps_llrbuf hps_llrbuf_chk u_llrbuf_chk (
     .tdata      (s_axis_llr_tdata),
     .tuser      (s_axis_llr_tuser),
     .tlast      (s_axis_llr_tlast),
-    .beat_future(beat_future),
-    .beat_write (beat_write),
-    .beat_drop  (beat_drop),
-    .llr_drop   (csr.llr_drop),
-    .packet_word(packet_word),
-    .loop_valid (loop_wr.valid),
     .loop_ready (loop_wr.ready),
     .clear_valid(loop_wr.clear_valid),
     .clear_first(loop_wr.clear_first),
     .clear_last (loop_wr.clear_last),
-    .write_valid(write_valid_q),
-    .write_bank (write_bank_q),
-    .read_en    (read_en),
-    .read_bank  (read_bank),
+    .read_en    ({rd3.en, rd2.en, rd1.en, rd0.en}),
     .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid})
 );

@@ -1,8 +1,6 @@
-// Checker bind of the slot sequencer, shared by unit and top-level tests.
-
-bind hps_slot hps_slot_chk #(
+bind hps_slot hps_slot_port_chk #(
     .Depth(Depth)
-) u_chk (
+) u_port_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .slot_strobe       (slot_strobe),
@@ -33,11 +31,6 @@ bind hps_slot hps_slot_chk #(
     .overrun_event     (host.overrun_event),
     .table_full_event  (host.table_full_event),
     .hits_dropped_event(host.hits_dropped_event),
-    .gen_count         (gen_count),
-    .srch_count        (srch_count),
-    .epoch_cur         (epoch_cur),
-    .epoch_prev        (epoch_prev),
-    .strobe_busy       (strobe_busy),
-    .gen_issue         (u_gen_queue.issue),
-    .srch_issue        (u_srch_queue.issue)
+    .gen_count         (host.gen_count),
+    .srch_count        (host.srch_count)
 );

@@ -1,4 +1,3 @@
-// Assertions of the hps_scl checker outside hps_scl_ctrl and hps_scl_path, bound to a core with both at gate level.
 module hps_scl_port_chk
   import hps_pkg::*;
   import hps_scl_pkg::*;
@@ -176,34 +175,3 @@ module hps_scl_port_chk
       selected && live_before[0] && least_before != '1 |-> metric[0] == '0);
 
 endmodule
-
-bind hps_scl hps_scl_port_chk u_port_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .kill        (slot_bus.kill),
-    .cmd_valid   (cmd.valid),
-    .cmd_ready   (cmd.ready),
-    .cmd_word    (cmd.cmd),
-    .spare_free  (chbuf.spare_free),
-    .wr_en       (chbuf.wr_en),
-    .result_valid(result.valid),
-    .result_ready(result.ready),
-    .result_word (result.result),
-    .start       (start),
-    .flush       (flush),
-    .latch       (latch),
-    .active_half (active_half),
-    .seq_done    (seq_done),
-    .n_log2      (u_seq.n_log2),
-    .step_read   (step_read),
-    .step_compute(step_compute),
-    .step_penalty(step_penalty),
-    .combine     (combine),
-    .sel_valid   (sel_valid),
-    .sel_live    (sel_live),
-    .sel_index   (sel_index),
-    .sel_metric  (sel_metric),
-    .failed      (failed),
-    .metric      (metric),
-    .base        (base)
-);

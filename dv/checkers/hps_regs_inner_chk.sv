@@ -1,0 +1,61 @@
+module hps_regs_inner_chk
+  import hps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // Checking starts with the port checker bound beside this one
+    input logic checking,
+
+    input logic                pwrite,
+    input logic [ApbAddrW-1:0] paddr,
+    input logic [ApbDataW-1:0] pwdata,
+    input logic                pready,
+    input logic                pslverr,
+    input logic                irq,
+    input logic                begin_valid,
+
+    input logic [  IrqW-1:0] irq_status,
+    input logic [  IrqW-1:0] irq_enable,
+    input logic [EpochW-1:0] epoch,
+    input logic              commit_apply,
+    input logic              commit_armed
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // COMMIT AND EPOCH
+  commit_at_begin :
+  assert property (disable iff (!checking) commit_apply |-> begin_valid && commit_armed);
+
+  epoch_steps_at_commit :
+  assert property (disable iff (!checking) commit_apply |=> epoch == $past(epoch) + 1'b1);
+
+  epoch_stable_otherwise :
+  assert property (disable iff (!checking) !commit_apply |=> epoch == $past(epoch));
+
+  // INTERRUPT
+  irq_is_enabled_status :
+  assert property (disable iff (!checking) irq == |(irq_status & irq_enable));
+
+  // A sticky bit falls only by a W1C write with that bit set, seen in the
+  // cycle the write completes
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_fallen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= irq_status;
+    end
+  end
+
+  assign irq_fallen = irq_status_q & ~irq_status;
+
+  irq_cleared_by_write :
+  assert property (disable iff (!checking) irq_fallen != '0 |-> pready && pwrite && !pslverr &&
+                   paddr[ApbAddrW-1:2] == RegIrqStatus[ApbAddrW-1:2] &&
+                   (irq_fallen & ~pwdata[IrqW-1:0]) == '0);
+
+endmodule
