@@ -471,7 +471,7 @@ their results in list order. A line marked ``# after: NAME`` starts once the
 lines called NAME have ended (the noise statistics wait for the channel
 test), and the make lines run one at a time after the simulations, because
 they use many cores. The whole of ``.ci/run`` (install, lint, the
-set, coverage and elab) took 24.2 minutes from a clean clone on 8 cores
+set, coverage and elab) took 14.7 minutes from a clean clone on 8 cores
 that other jobs were also using. The mutant run is the last line and the
 longest make line, with about 2,050 s of simulator time over its 93 rows at
 eight rows at a time. A test runs
@@ -836,7 +836,9 @@ machine):
      - pass, loopback in 30,995 cycles with 192,218 checks, as in the RTL
 
 ``make gls`` took 6.8 minutes and ``make gls-hps_top`` 11.4 minutes, of
-which the synthesis of hps_scl took 6. The hps_sort case is the shortest
+which the synthesis of hps_scl took 6. With the port and inner checkers
+split, ``make gls-hps_top`` passed again on a busier machine in 13.7 minutes
+(602 s of synthesis, 218 s of simulation). The hps_sort case is the shortest
 and runs in the CI set (``make gls-hps_sort``). The other cases and the
 top-level loopback run only by hand. A copy of hps_regs without the reset of
 ``IRQ_ENABLE`` failed its case at the first read of the register after

@@ -106,7 +106,7 @@ produced it. Missed targets are marked.
 | formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved, none bounded | `make formal` |
 | mutants (deliberate test bugs), 93 rows, every RTL file with logic at least two | every row killed or proved equivalent | 83 killed, 5 proved equivalent (one by eqy, four by SymbiYosys miters from reset), 5 survive as known gaps (missed, see known issues) | `make mutants` |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
-| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 11.4 minutes | `make gls-hps_top` |
+| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 192,218 checks, about 14 minutes with synthesis | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 
 The FER, decode-time and study figures were measured with the normalised
