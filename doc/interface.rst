@@ -395,13 +395,18 @@ read-only registers are ignored without error.
      - WO
      - 
      - a write pushes the staged search descriptor
+   * - 0x200 to 0x2D4
+     - ``UCI_PAYLOAD0`` to ``UCI_PAYLOAD53``
+     - RW
+     - 0
+     - UCI payload staging, see UCI payloads
    * - 0x400 + 0x20 u
-     - shadow UE u record, five words
+     - shadow UE u record, six words
      - RW
      - 0
      - u = 0..7, see below
    * - 0x600 + 0x20 u
-     - active UE u record, five words
+     - active UE u record, six words
      - RO
      - 0
      - the active bank of the epoch in force
@@ -417,7 +422,7 @@ read-only registers are ignored without error.
      - see below
      - the active bank of the epoch in force
 
-UE record, at offsets 0x00 to 0x10 of a record:
+UE record, at offsets 0x00 to 0x14 of a record:
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +445,14 @@ UE record, at offsets 0x00 to 0x10 of a record:
    * - 0x10
      - ``UE_SIZES``
      - 7:0 SIZE0, 15:8 SIZE1 (payload bits A; zero means unused)
+   * - 0x14
+     - ``UE_UCI``
+     - 15:0 UCI_RNTI (the C-RNTI n_RNTI of UCI scrambling), 25:16 UCI_NID
+       (n_ID of UCI scrambling, 0 to 1,023)
+
+The UCI word is part of the record and is committed with it. UCI jobs
+scramble with c_init = UCI_RNTI x 2^15 + UCI_NID (TS 38.211, 6.3.2.5.1 and
+6.3.2.6.1), never with ``UE_NRNTI`` and ``N_ID``, which serve PDCCH only.
 
 The metric-stop thresholds are part of the committed configuration and
 follow the same rules as the UE records: the host writes the shadow table, a
@@ -510,7 +523,9 @@ Generate descriptor
        28:22 CCE (first CCE)
    * - 7
      - 15:0 SNR in 0.01 dB (signed, clamped to -20.00 to +80.00 dB), 16
-       NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT
+       NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT, 31 KIND (0 PDCCH, 1 UCI)
+
+This table is the PDCCH form (KIND 0). The UCI form is given under UCI jobs.
 
 A generate job is INVALID when its UE is not valid in the job's epoch, A is
 outside 12 to 140, the AL code is above 4, K = A + 24 exceeds E = 108 AL, or
@@ -532,7 +547,10 @@ Search descriptor
    * - 2 + 2 c + w
      - CCE starts of AL code c: start i is in bits 8(i mod 4)+6..8(i mod 4) of
        word 2 + 2c + i div 4
-       
+
+Word 0 bit 31 is KIND (0 PDCCH, 1 UCI). This table is the PDCCH form; the
+UCI decode form is given under UCI jobs.
+
 A search job is INVALID when its UE is not valid in the job's epoch.
 
 Its candidates are enumerated in the order AL code 0 to 4, start index 0 to
@@ -541,6 +559,146 @@ SKIPPED flag set when its CCE + AL exceeds 75, its size is zero or outside 12
 to 140, or A + 24 exceeds 108 AL. SIZE1 equal to SIZE0 is ignored without a
 flag. A candidate names the same decode as every other candidate of the
 window with the same AL, CCE, A and c_init, and that decode runs once.
+
+UCI jobs
+--------
+
+A UCI job codes uplink control information as TS 38.212, 6.3.1 describes it
+for PUCCH formats 2, 3 and 4: a UCI generate job turns a payload of A bits
+into E coded bits, QPSK symbols and, in loopback, LLRs, and a UCI decode job
+turns E LLRs of the receive buffer back into the payload. Both use the same
+queues, slots, epochs, abort, overrun, late and report-order rules as PDCCH
+jobs. The kind bit of the descriptor selects the mode.
+
+The coding follows TS 38.212 with these values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - item
+     - rule
+   * - payload A
+     - 12 to 1,706 bits
+   * - code blocks
+     - two when A >= 1,013, or when A >= 360 and E >= 1,088; otherwise one.
+       With two blocks A' = 2 ceil(A / 2), block 0 starts with one zero filler
+       bit when A is odd, and each block carries A' / 2 bits of it
+       (TS 38.212, 5.2.1)
+   * - CRC
+     - CRC6 for A 12 to 19, CRC11 for A of 20 or more, per block, zero
+       initial register, no RNTI mask and no CRC interleaving; K_r = A' / C + L
+   * - parity-check bits
+     - n_PC = 3 for A 12 to 19 and 0 otherwise; n_PC^wm = 1 when
+       E_r - K_r + 3 > 192 and n_PC = 3 (TS 38.212, 5.3.1.2 and 6.3.1.3.1)
+   * - E
+     - even, 18 to 8,192; E_r = E / C
+   * - code
+     - N from K_r and E_r with n_max = 10 (TS 38.212, 5.3.1), so N is 32 to
+       1,024; no input interleaving
+   * - rate matching
+     - sub-block interleaving, bit selection and the coded-bit interleaver of
+       TS 38.212, 5.4.1, with I_BIL = 1, per block; block 0's E_r bits then
+       block 1's
+   * - scrambling
+     - Gold sequence from c_init = UCI_RNTI x 2^15 + UCI_NID of the UE
+       record, over the job's E bits in order, block 0 then block 1
+   * - LLRs
+     - bit j of the job (0 to E - 1) is LLR 4W + j of the bank, for the start
+       word W of the descriptor; a symbol carries bits 2i and 2i + 1, so with
+       E_r odd one symbol carries the last bit of block 0 and the first of
+       block 1
+
+A UCI generate job with SYM_OUT sends E / 2 symbols in one packet, framed as
+for PDCCH. In loopback it writes bank words W to W + ceil(E / 4) - 1, and
+when E is not a multiple of 4 the two LLRs after the job's last one in its
+last word are written as zero. An aborted or overrun UCI loopback job clears
+the valid bits of those words, as a PDCCH job clears its CCE range.
+
+Generate descriptor, UCI form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0 to 4
+     - ignored
+   * - 5
+     - 15:0 SLOT, 26:16 A
+   * - 6
+     - 13:0 E, 18:16 UE, 29:19 W (start word of the loopback LLRs)
+   * - 7
+     - 15:0 SNR, 16 NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT as in the PDCCH form,
+       31 KIND = 1
+
+The payload is not in the descriptor. It is staged in ``UCI_PAYLOAD0`` to
+``UCI_PAYLOAD53`` as a 1,728-bit little-endian number whose low A bits are
+the payload (a_0, the first bit into the CRC, is bit A - 1; bits above A are
+ignored), and bound to the job at its push.
+
+A UCI generate job is INVALID when its UE is not valid in the job's epoch,
+A is outside 12 to 1,706, E is odd or outside 18 to 8,192, 4W + E exceeds
+8,192, or K_r + n_PC exceeds E_r. The checks are made in the first stage of
+the generate chain, as for PDCCH jobs.
+
+Search descriptor, UCI decode form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0
+     - 15:0 SLOT, 18:16 UE, 31 KIND = 1
+   * - 1
+     - 10:0 A, 29:16 E
+   * - 2
+     - 10:0 W (start word of the job's LLRs in the search bank)
+   * - 3 to 11
+     - ignored
+
+A UCI decode job is INVALID under the same rules as a UCI generate job. Its
+LLRs are read from the bank of its search window, LLRs 4W to 4W + E - 1.
+The decode direction is not built yet: until it is, a ``SRCH_PUSH`` whose
+staged KIND is 1 completes with ``pslverr``, sets
+``IRQ_STATUS.PUSH_FULL`` and queues nothing.
+
+UCI payloads
+~~~~~~~~~~~~
+
+The slot sequencer holds a payload memory of 8 entries of 1,728 bits. A
+``GEN_PUSH`` of the UCI form takes the lowest free entry and copies the
+staging words into it, 64 bits a cycle, in the 27 cycles after the push. The
+job holds its entry until it has passed the first stage of the generate
+chain, which reads the payload, and it is freed there whatever the job's
+status, so a LATE, INVALID, aborted or overrun job frees its entry as its
+token passes. A reset frees every entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - requests
+     - outcome
+   * - UCI push with no free entry
+     - ``pslverr``, nothing queued, ``IRQ_STATUS.PUSH_FULL`` set, as for a
+       full queue; an entry freed in the same cycle does not make room for it
+   * - UCI push to a full queue
+     - the same; the entry is not taken
+   * - staging write or UCI push during a copy
+     - the access waits (``pready`` low) until the copy has ended, so a push
+       always copies the staging words as they were when it was taken
+   * - dispatch of a generate job during a copy
+     - waits until the copy has ended
+   * - ``ABORT`` of a job whose entry is held
+     - the job reports ABORTED in queue order and frees its entry as its
+       token passes the first stage of the chain
+   * - reset with entries held
+     - the jobs end without reports (see Reset) and every entry is free
+       after the reset
 
 Commands
 --------
@@ -566,12 +724,24 @@ listed.
        16}; without snr_db NOISE_OFF is set; loop and sym default to 1
    * - ``search slot=S ue=U [al1=c,..] [al2=..] [al4=..] [al8=..] [al16=..]``
      - ``SRCH_DESC0`` to ``SRCH_DESC11`` then ``SRCH_PUSH``
+   * - ``ugen slot=S ue=U a=A e=E llr=W uci=0xH [snr_db=X] [loop=0|1] [sym=0|1]``
+     - ``UCI_PAYLOAD0`` to ``UCI_PAYLOAD53``, ``GEN_DESC5`` to ``GEN_DESC7``
+       in the UCI form, then ``GEN_PUSH``; the defaults are those of ``gen``
+   * - ``udec slot=S ue=U a=A e=E llr=W``
+     - ``SRCH_DESC0`` to ``SRCH_DESC2`` in the UCI form, then ``SRCH_PUSH``
    * - ``abort slot=S``
      - ``ABORT`` with slot S
+
+``cfg`` also takes ``uci_rnti=X`` and ``uci_nid=Y`` (both default 0), which
+fill ``UE_UCI``.
 
 A report is printed in the same form: ``report slot= ue= status= seq= epoch=``
 then, for a generate job, ``rnti= al= cce= size= symbols=``, and for each hit
 of a search job, ``hit rnti= al= cce= size= payload= metric= cycles=``.
+A UCI generate report prints ``kind=uci a= e= llr= symbols=`` after the
+header fields, and a UCI decode report prints ``kind=uci a= e= llr=
+blocks=`` and, when OK, ``pass0= metric0= cycles0=``, with two blocks
+``pass1= metric1= cycles1=``, and ``payload=0xH``.
 
 Receive LLR stream
 ------------------
@@ -688,7 +858,9 @@ Beat 0 is the header.
      - TRUNCATED: the symbol packet was cut
    * - 60:52
      - number of hits that follow
-   * - 63:61, 31
+   * - 61
+     - KIND: 0 PDCCH, 1 UCI
+   * - 63:62, 31
      - zero
 
 A generate report has one more beat: bits 15:0 the number of symbols produced,
@@ -696,8 +868,22 @@ A generate report has one more beat: bits 15:0 the number of symbols produced,
 code and CCE repeat the descriptor whatever the status. Its ``tlast`` is on
 that beat.
 
+A UCI generate report has one more beat: bits 15:0 the number of symbols
+produced, 26:16 A, 40:27 E, 51:41 W, and zero above, with ``tlast``.
+
 A search report has four beats per hit after the header. With no hits the
 header carries ``tlast``.
+
+A UCI decode report has no hits. After the header, beat 1 gives 10:0 A,
+24:11 E, 35:25 W, 36 TWO_BLOCKS, 37 PASS0 and 38 PASS1 (the CRC of block 0
+or 1 checked), zero above. When the status is OK, beat 2 gives the path
+metric of block 0 in 15:0, its decode cycles in 31:16, and those of block 1
+in 47:32 and 63:48 (zero with one block), and ceil(A / 64) payload beats
+follow: beat 3 + i carries bits 64i + 63 to 64i of the decoded payload, a
+little-endian number whose low A bits are the payload in the staging form
+(a_0 is bit A - 1, the filler bit removed), zero above A. The payload of a
+block whose CRC failed is that of its best path. A report that is not OK
+ends at beat 1.
 
 The search controller has two shared stores. Its decode table holds 128
 distinct candidates (a candidate is an AL, a CCE, a size A and a c_init) from

@@ -100,7 +100,8 @@ module hps_top
   hps_csr_if csr ();
   hps_gen_job_if gen_job ();
   hps_srch_job_if srch_job ();
-  hps_cons_if cons_gen ();
+  hps_gen_cons_if cons_gen ();
+  hps_pay_if pay ();
   hps_cons_if cons_srch ();
   hps_cbits_if cbits ();
   hps_cw_if codeword ();
@@ -152,6 +153,7 @@ module hps_top
       .host       (host.slot),
       .cfg_gen    (cfg_gen.reader),
       .cfg_srch   (cfg_srch.reader),
+      .pay        (pay.store),
       .slot_bus   (slot_bus.source),
       .gen_job    (gen_job.source),
       .srch_job   (srch_job.source),
@@ -171,6 +173,7 @@ module hps_top
       .rst_n   (dci_rst_n),
       .slot_bus(slot_bus.sink),
       .job_in  (gen_job.sink),
+      .pay     (pay.reader),
       .cons    (cons_gen.client),
       .cbits   (cbits.source)
   );

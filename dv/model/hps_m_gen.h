@@ -95,6 +95,71 @@ void hps_m_bank_unword(uint32_t word, int8_t *llr);
 int hps_m_rate_recover(const int8_t *bank, int cce, int al, int K, int A, uint32_t c_init,
                        const hps_m_cons_t *cons, int8_t *llr);
 
+/* UCI CODING, TS 38.212 6.3.1 */
+#define HPS_M_UCI_A_MIN 12
+#define HPS_M_UCI_A_MAX 1706
+#define HPS_M_UCI_K_MAX 1023
+#define HPS_M_UCI_N_MAX_LOG 10
+#define HPS_M_UCI_N_MAX (1 << HPS_M_UCI_N_MAX_LOG)
+#define HPS_M_UCI_E_MIN 18
+#define HPS_M_UCI_E_MAX 8192
+#define HPS_M_UCI_PAYLOAD_BITS 1728
+#define HPS_M_UCI_PAYLOAD_WORDS 54 /* 32-bit staging words */
+
+typedef struct {
+  int32_t K;                             /* K_r, payload part plus CRC */
+  int32_t E;                             /* E_r */
+  int32_t n;
+  int32_t N;
+  int32_t mode;                          /* hps_m_mode_t */
+  int32_t n_pc;
+  int32_t n_pc_wm;
+  uint8_t info[HPS_M_UCI_N_MAX];         /* 1 at the K positions of c */
+  uint8_t pc[HPS_M_UCI_N_MAX];           /* 1 at parity-check positions */
+  uint8_t rm_frozen[HPS_M_UCI_N_MAX];    /* 1 where rate matching freezes u */
+  uint16_t info_pos[HPS_M_UCI_K_MAX];    /* ascending, K entries used */
+} hps_m_ucons_t;
+
+typedef struct {
+  int32_t A;
+  int32_t E;
+  int32_t W;                             /* first bank word of the job's LLRs */
+  int32_t C;                             /* code blocks, 1 or 2 */
+  int32_t filler;                        /* 1 when block 0 starts with a zero filler bit */
+  int32_t L;                             /* CRC length, 6 or 11 */
+  int32_t K;                             /* K_r */
+  int32_t E_r;
+  uint16_t n_rnti;
+  uint16_t n_id;
+  uint32_t c_init;
+  hps_m_ucons_t cons;
+  uint8_t c[2][HPS_M_UCI_K_MAX];         /* block r: filler, payload part, CRC */
+  uint8_t u[2][HPS_M_UCI_N_MAX];         /* encoder input with parity-check bits */
+  uint8_t d[2][HPS_M_UCI_N_MAX];         /* codeword */
+  uint8_t e[2][HPS_M_UCI_E_MAX];         /* selected bits, before the coded-bit interleaver */
+  uint8_t g[HPS_M_UCI_E_MAX];            /* both blocks interleaved and concatenated */
+  uint8_t f[HPS_M_UCI_E_MAX];            /* scrambled */
+  int16_t iq[HPS_M_UCI_E_MAX];           /* I of symbol i at 2i, Q at 2i + 1 */
+} hps_m_uci_t;
+
+/* payload a_0 is bit A - 1 of the 1,728-bit little-endian number in words */
+void hps_m_uci_payload_from_words(const uint32_t *words, int A, uint8_t *bits);
+void hps_m_uci_payload_to_words(const uint8_t *bits, int A, uint32_t *words);
+/* sizes of (A, E, W); 0 when the descriptor is valid, else the INVALID rule broken */
+int hps_m_uci_sizes(int A, int E, int W, hps_m_uci_t *out);
+uint32_t hps_m_uci_c_init(uint16_t n_rnti, uint16_t n_id);
+void hps_m_uci_crc(const uint8_t *bits, int length, int L, uint8_t *crc);
+int hps_m_uci_cons(int K, int E_r, int n_pc, int n_pc_wm, hps_m_ucons_t *cons);
+void hps_m_uci_polar_encode(const uint8_t *c, const hps_m_ucons_t *cons, uint8_t *u, uint8_t *d);
+int hps_m_uci_rate_match(const uint8_t *d, const hps_m_ucons_t *cons, uint8_t *e);
+void hps_m_uci_channel_interleave(const uint8_t *e, int E_r, uint8_t *g);
+void hps_m_uci_channel_deinterleave_index(int E_r, int32_t *index); /* g index -> e index */
+int hps_m_encode_uci(const uint8_t *payload, int A, int E, int W, uint16_t n_rnti,
+                     uint16_t n_id, hps_m_uci_t *out);
+/* LLRs of block r of a UCI job in a bank into the N decoder LLRs (positive means 0) */
+int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int block,
+                           int8_t *llr);
+
 #ifdef __cplusplus
 }
 #endif

@@ -5,7 +5,11 @@ interface hps_host_if;
   // Pushes wait (ready low) during strobe processing
   logic gen_push_valid;
   logic gen_push_ready;
-  gen_desc_t gen_push_desc;
+  gen_desc_t gen_push_desc;  // pay_entry is filled in by the slot sequencer
+  // UCI payload staging, copied into the payload RAM after a UCI push
+  logic [UciPayloadBits-1:0] uci_payload;
+  logic pay_free;  // a payload entry is free, registered
+  logic pay_busy;  // a copy is in progress, staging writes and UCI pushes wait
   logic srch_push_valid;
   logic srch_push_ready;
   srch_desc_t srch_push_desc;
@@ -40,6 +44,9 @@ interface hps_host_if;
       output gen_push_valid,
       output gen_push_desc,
       input gen_push_ready,
+      output uci_payload,
+      input pay_free,
+      input pay_busy,
       output srch_push_valid,
       output srch_push_desc,
       input srch_push_ready,
@@ -65,6 +72,9 @@ interface hps_host_if;
       input gen_push_valid,
       input gen_push_desc,
       output gen_push_ready,
+      input uci_payload,
+      output pay_free,
+      output pay_busy,
       input srch_push_valid,
       input srch_push_desc,
       output srch_push_ready,
@@ -90,6 +100,9 @@ interface hps_host_if;
       input gen_push_valid,
       input gen_push_desc,
       input gen_push_ready,
+      input uci_payload,
+      input pay_free,
+      input pay_busy,
       input srch_push_valid,
       input srch_push_desc,
       input srch_push_ready,

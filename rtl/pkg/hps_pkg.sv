@@ -37,6 +37,41 @@ package hps_pkg;
   localparam int unsigned CandPerAl = 8;  // CCE starts per AL in a search job
   localparam int unsigned CandCountW = 4;
 
+  // UCI CODING
+  // PDCCH and the decoder cores keep NMax, KMax and AMax above. The generate
+  // chain and code construction are sized for both modes.
+  localparam int unsigned UciNMax = 1024;
+  localparam int unsigned UciNLog2Max = 10;
+  localparam int unsigned UciNAddrW = 10;
+  localparam int unsigned UciAMin = 12;
+  localparam int unsigned UciAMax = 1706;
+  localparam int unsigned UciAW = 11;
+  localparam int unsigned UciASegLong = 1013;  // two blocks from this A on
+  localparam int unsigned UciASegShort = 360;  // two blocks from this A when E >= UciESeg
+  localparam int unsigned UciESeg = 1088;
+  localparam int unsigned UciAShortCrc = 20;  // CRC6 below, CRC11 from here
+  localparam int unsigned UciCrcShortW = 6;
+  localparam int unsigned UciCrcLongW = 11;
+  localparam int unsigned UciPcNum = 3;  // parity-check bits for A 12 to 19
+  localparam int unsigned UciPcWmLimit = 192;  // E_r - K + 3 above this adds n_PC^wm
+  localparam int unsigned UciKMax = 1023;
+  localparam int unsigned UciKW = 10;
+  localparam int unsigned UciEMin = 18;
+  localparam int unsigned UciEMax = 8192;
+  localparam int unsigned UciEW = 14;
+  localparam int unsigned UciTMax = 128;  // coded-bit interleaver side
+  localparam int unsigned UciBlocks = 2;
+  localparam int unsigned UciPayloadBits = 1728;
+  localparam int unsigned UciPayloadWordW = 64;  // payload RAM word
+  localparam int unsigned UciPayloadWords = UciPayloadBits / UciPayloadWordW;  // 27
+  localparam int unsigned UciPayloadWordIdxW = 5;
+  localparam int unsigned UciPayloadEntries = 8;
+  localparam int unsigned UciPayloadIdxW = 3;
+  localparam int unsigned UciPayloadRegs = UciPayloadBits / 32;  // APB staging words
+  localparam int unsigned UciStoreEntries = 4;  // decode result store
+  localparam int unsigned UciStoreIdxW = 2;
+  localparam int unsigned UciRptPayloadBeats = 27;  // 64-bit payload beats for A = 1,706
+
   // LLR BUFFER
   localparam int unsigned BankNum = 2;
   localparam int unsigned BankLlrs = 8192;
@@ -106,12 +141,13 @@ package hps_pkg;
   localparam logic [ApbAddrW-1:0] RegGenPush = 12'h120;
   localparam logic [ApbAddrW-1:0] RegSrchDesc = 12'h140;  // 12 words
   localparam logic [ApbAddrW-1:0] RegSrchPush = 12'h170;
+  localparam logic [ApbAddrW-1:0] RegUciPayload = 12'h200;  // 54 words, to 0x2D4
   localparam logic [ApbAddrW-1:0] RegShadowUe = 12'h400;  // 0x20 per UE
   localparam logic [ApbAddrW-1:0] RegActiveUe = 12'h600;  // 0x20 per UE
   localparam int unsigned GenDescWords = 8;
   localparam int unsigned SrchDescWords = 12;
   localparam int unsigned UeStride = 32;
-  localparam int unsigned UeWords = 5;
+  localparam int unsigned UeWords = 6;
   localparam logic [ApbDataW-1:0] IdValue = 32'h4850_5301;
 
   // UE record word offsets
@@ -120,6 +156,10 @@ package hps_pkg;
   localparam logic [ApbAddrW-1:0] UeRnti01 = 12'h008;
   localparam logic [ApbAddrW-1:0] UeRnti23 = 12'h00C;
   localparam logic [ApbAddrW-1:0] UeSizes = 12'h010;
+  localparam logic [ApbAddrW-1:0] UeUci = 12'h014;
+
+  // Descriptor KIND bit, GEN_DESC7[31] and SRCH_DESC0[31]
+  localparam int unsigned DescKindBit = 31;
 
   // IRQ_STATUS bits
   localparam int unsigned IrqPushFull = 0;
@@ -165,17 +205,30 @@ package hps_pkg;
     logic [RntiNum-1:0] rnti_valid;
     logic [RntiNum-1:0][RntiW-1:0] rnti;
     logic [SizeNum-1:0][AW-1:0] size;
+    logic [RntiW-1:0] uci_rnti;  // C-RNTI for UCI scrambling
+    logic [NidW-1:0] uci_nid;
   } ue_cfg_t;
 
+  typedef enum logic {
+    KindPdcch = 1'b0,
+    KindUci   = 1'b1
+  } kind_e;
+
   // DESCRIPTORS
+  // A UCI job keeps its payload in the payload RAM entry bound at the push and
+  // uses a, e and llr_word; rnti, al, cce and payload are PDCCH fields.
   typedef struct packed {
     logic [AMax-1:0] payload;  // a_0 is bit A-1
     logic [SlotW-1:0] slot;
-    logic [AW-1:0] a;
+    kind_e kind;
+    logic [UciAW-1:0] a;
     logic [RntiW-1:0] rnti;
     logic [UeW-1:0] ue;
     al_code_t al;
     logic [CceW-1:0] cce;
+    logic [UciEW-1:0] e;  // UCI only
+    logic [WordAddrW-1:0] llr_word;  // UCI only, first bank word W
+    logic [UciPayloadIdxW-1:0] pay_entry;  // UCI only
     logic signed [SnrW-1:0] snr;
     logic noise_off;
     logic loopback;
@@ -217,6 +270,31 @@ package hps_pkg;
     rm_mode_e mode;
     logic [NMax-1:0] info;  // information set over u positions
   } cons_rsp_t;
+
+  // Generate client of code construction, both kinds. For UCI, k is K_r and
+  // e is E_r of one block; info marks the K_r positions of c and pc the
+  // parity-check positions, which are not in info.
+  typedef struct packed {
+    kind_e kind;
+    logic [UciKW-1:0] k;
+    logic [UciEW-1:0] e;
+  } gen_cons_req_t;
+
+  typedef struct packed {
+    logic [NLog2W-1:0] n_log2;
+    rm_mode_e mode;
+    logic [UciNMax-1:0] info;
+    logic [UciNMax-1:0] pc;
+  } gen_cons_rsp_t;
+
+  // UCI block sizes, derived from A and E by hps_dci and carried with the job
+  typedef struct packed {
+    logic two_blocks;
+    logic filler;  // block 0 starts with a zero filler bit
+    logic long_crc;  // CRC11, else CRC6
+    logic [UciKW-1:0] k;  // K_r, payload part plus CRC
+    logic [UciEW-1:0] e;  // E_r
+  } uci_blk_t;
 
   // METRIC STOP
   localparam int unsigned StopPoints = 3;
@@ -293,7 +371,8 @@ package hps_pkg;
 
   // REPORT HEADER, beat 0 of every report
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    kind_e kind;
     logic [HitCountW-1:0] hit_count;
     rpt_flags_t flags;
     logic [EpochW-1:0] epoch;
@@ -314,6 +393,33 @@ package hps_pkg;
     logic [RntiW-1:0] rnti;
     logic [15:0] symbols;
   } rpt_gen_t;
+
+  // UCI GENERATE REPORT, beat 1
+  typedef struct packed {
+    logic [11:0] reserved;
+    logic [WordAddrW-1:0] llr_word;
+    logic [UciEW-1:0] e;
+    logic [UciAW-1:0] a;
+    logic [15:0] symbols;
+  } rpt_ugen_t;
+
+  // UCI DECODE REPORT, beats 1 and 2
+  typedef struct packed {
+    logic [24:0] reserved;
+    logic pass1;
+    logic pass0;
+    logic two_blocks;
+    logic [WordAddrW-1:0] llr_word;
+    logic [UciEW-1:0] e;
+    logic [UciAW-1:0] a;
+  } rpt_udec_t;
+
+  typedef struct packed {
+    logic [CycleW-1:0] cycles1;
+    logic [PmBaseW-1:0] metric1;
+    logic [CycleW-1:0] cycles0;
+    logic [PmBaseW-1:0] metric0;
+  } rpt_udec_blocks_t;
 
   // SEARCH HIT, first of four beats
   typedef struct packed {
@@ -338,6 +444,12 @@ package hps_pkg;
   function automatic logic [CinitW-1:0] c_init_of(input logic [RntiW-1:0] n_rnti,
                                                     input logic [NidW-1:0] n_id);
     return {n_rnti[14:0], 6'd0, n_id};
+  endfunction
+
+  // PUCCH scrambling seed, n_RNTI 2^15 + n_ID
+  function automatic logic [CinitW-1:0] uci_c_init_of(input logic [RntiW-1:0] n_rnti,
+                                                        input logic [NidW-1:0] n_id);
+    return {n_rnti, 5'd0, n_id};
   endfunction
 
   function automatic logic [StopKBinW-1:0] stop_k_bin(input logic [KW-1:0] k);
