@@ -11,6 +11,8 @@ rtl/if/hps_csr_if.sv
 rtl/if/hps_gen_job_if.sv
 rtl/if/hps_srch_job_if.sv
 rtl/if/hps_cons_if.sv
+rtl/if/hps_gen_cons_if.sv
+rtl/if/hps_pay_if.sv
 rtl/if/hps_cbits_if.sv
 rtl/if/hps_cw_if.sv
 rtl/if/hps_sym_if.sv
