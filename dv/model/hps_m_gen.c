@@ -282,3 +282,278 @@ int hps_m_rate_recover(const int8_t *bank, int cce, int al, int K, int A, uint32
   }
   return 0;
 }
+
+/* UCI PAYLOAD AND SIZES */
+
+#define UCI_CRC6_POLY 0x21u   /* D^6 + D^5 + 1, top term implied */
+#define UCI_CRC11_POLY 0x621u /* D^11 + D^10 + D^9 + D^5 + 1 */
+#define UCI_PC_REGISTER 5
+
+void hps_m_uci_payload_from_words(const uint32_t *words, int A, uint8_t *bits) {
+  hps_m_payload_from_words(words, A, bits);
+}
+
+void hps_m_uci_payload_to_words(const uint8_t *bits, int A, uint32_t *words) {
+  hps_m_payload_to_words(bits, A, words);
+}
+
+int hps_m_uci_sizes(int A, int E, int W, hps_m_uci_t *out) {
+  memset(out, 0, sizeof(*out));
+  out->A = A;
+  out->E = E;
+  out->W = W;
+
+  if (A < HPS_M_UCI_A_MIN || A > HPS_M_UCI_A_MAX) return HPS_M_UCI_BAD_A;
+  if ((E & 1) || E < HPS_M_UCI_E_MIN || E > HPS_M_UCI_E_MAX) return HPS_M_UCI_BAD_E;
+  if (W < 0 || 4 * W + E > HPS_M_BANK_LLRS) return HPS_M_UCI_BAD_W;
+
+  int C = (A >= HPS_M_UCI_A_SEG_LONG || (A >= HPS_M_UCI_A_SEG_SHORT && E >= HPS_M_UCI_E_SEG)) ? 2 : 1;
+  int padded = C * ((A + C - 1) / C);
+  out->C = C;
+  out->filler = padded - A;
+  out->L = A >= HPS_M_UCI_A_CRC11 ? 11 : 6;
+  out->K = padded / C + out->L;
+  out->E_r = E / C;
+
+  int n_pc = A < HPS_M_UCI_A_CRC11 ? HPS_M_UCI_PC_BITS : 0;
+  int n_pc_wm = n_pc > 0 && out->E_r - out->K + 3 > HPS_M_UCI_PC_WM_LIMIT;
+  out->cons.n_pc = n_pc;
+  out->cons.n_pc_wm = n_pc_wm;
+  if (out->K + n_pc > out->E_r) return HPS_M_UCI_BAD_RATE;
+
+  if (hps_m_uci_cons(out->K, out->E_r, n_pc, n_pc_wm, &out->cons) != 0) return -1;
+  return HPS_M_UCI_VALID;
+}
+
+uint32_t hps_m_uci_c_init(uint16_t n_rnti, uint16_t n_id) {
+  return (((uint32_t)n_rnti << 15) + n_id) & GOLD_MASK;
+}
+
+void hps_m_uci_crc(const uint8_t *bits, int length, int L, uint8_t *crc) {
+  uint32_t poly = L == 6 ? UCI_CRC6_POLY : UCI_CRC11_POLY;
+  uint32_t mask = (1u << L) - 1;
+  uint32_t reg = 0;
+  for (int i = 0; i < length; i++) {
+    unsigned feedback = ((reg >> (L - 1)) ^ bits[i]) & 1u;
+    reg = (reg << 1) & mask;
+    if (feedback) reg ^= poly;
+  }
+  for (int i = 0; i < L; i++) crc[i] = (uint8_t)((reg >> (L - 1 - i)) & 1u);
+}
+
+/* UCI CODE CONSTRUCTION */
+
+static int popcount(unsigned x) {
+  int count = 0;
+  for (; x; x &= x - 1) count++;
+  return count;
+}
+
+int hps_m_uci_cons(int K, int E_r, int n_pc, int n_pc_wm, hps_m_ucons_t *cons) {
+  memset(cons, 0, sizeof(*cons));
+  if (K < 1 || K > HPS_M_UCI_K_MAX || n_pc < 0 || n_pc_wm < 0 || n_pc_wm > n_pc) return -1;
+  if (E_r < K + n_pc || E_r > HPS_M_UCI_E_MAX) return -1;
+
+  int m = ceil_log2(E_r);
+  int n1 = m;
+  if (8 * E_r <= 9 * (1 << (m - 1)) && 16 * K < 9 * E_r) n1 = m - 1;
+  int n2 = ceil_log2(8 * K);
+  int n = n1 < n2 ? n1 : n2;
+  if (n > HPS_M_UCI_N_MAX_LOG) n = HPS_M_UCI_N_MAX_LOG;
+  if (n < HPS_M_N_MIN_LOG) n = HPS_M_N_MIN_LOG;
+  int N = 1 << n;
+
+  cons->K = K;
+  cons->E = E_r;
+  cons->n = n;
+  cons->N = N;
+  cons->n_pc = n_pc;
+  cons->n_pc_wm = n_pc_wm;
+
+  /* rate-matching frozen set */
+  if (E_r >= N) {
+    cons->mode = HPS_M_MODE_REP;
+  } else if (16 * K <= 7 * E_r) {
+    cons->mode = HPS_M_MODE_PUNCT;
+    for (int i = 0; i < N - E_r; i++) cons->rm_frozen[hps_m_subblock_index(i, N)] = 1;
+    int T = (4 * E_r >= 3 * N) ? (3 * N - 2 * E_r + 3) / 4 : (9 * N - 4 * E_r + 15) / 16;
+    for (int i = 0; i < T; i++) cons->rm_frozen[i] = 1;
+  } else {
+    cons->mode = HPS_M_MODE_SHORT;
+    for (int i = E_r; i < N; i++) cons->rm_frozen[hps_m_subblock_index(i, N)] = 1;
+  }
+
+  /* K + n_PC most reliable, most reliable first */
+  uint16_t chosen[HPS_M_UCI_N_MAX];
+  int wanted = K + n_pc;
+  int taken = 0;
+  for (int r = HPS_ROM_REL_SEQ_LEN - 1; r >= 0 && taken < wanted; r--) {
+    int position = hps_rom_rel_seq[r];
+    if (position >= N || cons->rm_frozen[position]) continue;
+    chosen[taken++] = (uint16_t)position;
+  }
+  if (taken < wanted) return -1;
+
+  /* parity-check positions */
+  for (int i = 0; i < n_pc - n_pc_wm; i++) cons->pc[chosen[wanted - 1 - i]] = 1;
+  if (n_pc_wm) {
+    int best = 0;
+    for (int i = 1; i < K; i++)
+      if (popcount(chosen[i]) < popcount(chosen[best])) best = i;
+    cons->pc[chosen[best]] = 1;
+  }
+
+  for (int i = 0; i < wanted; i++)
+    if (!cons->pc[chosen[i]]) cons->info[chosen[i]] = 1;
+  int j = 0;
+  for (int i = 0; i < N; i++)
+    if (cons->info[i]) cons->info_pos[j++] = (uint16_t)i;
+  return j == K ? 0 : -1;
+}
+
+/* UCI ENCODER AND RATE MATCHING */
+
+/* Only information bits feed the register. A parity-check bit is read out and
+   never written back, so two parity-check bits of one residue mod 5 do not see
+   each other. */
+void hps_m_uci_polar_encode(const uint8_t *c, const hps_m_ucons_t *cons, uint8_t *u, uint8_t *d) {
+  int N = cons->N;
+  uint8_t reg[UCI_PC_REGISTER] = {0};
+  int k = 0;
+  for (int i = 0; i < N; i++) {
+    uint8_t first = reg[0];
+    for (int s = 0; s < UCI_PC_REGISTER - 1; s++) reg[s] = reg[s + 1];
+    reg[UCI_PC_REGISTER - 1] = first;
+
+    if (cons->info[i]) {
+      u[i] = c[k++] & 1u;
+      reg[0] ^= u[i];
+    } else if (cons->pc[i]) {
+      u[i] = reg[0];
+    } else {
+      u[i] = 0;
+    }
+  }
+
+  memcpy(d, u, (size_t)N);
+  for (int half = 1; half < N; half <<= 1)
+    for (int base = 0; base < N; base += 2 * half)
+      for (int i = base; i < base + half; i++) d[i] ^= d[i + half];
+}
+
+int hps_m_uci_rate_match(const uint8_t *d, const hps_m_ucons_t *cons, uint8_t *e) {
+  int N = cons->N;
+  int E_r = cons->E;
+  if (N < 32 || N > HPS_M_UCI_N_MAX || E_r < 1 || E_r > HPS_M_UCI_E_MAX) return -1;
+
+  uint8_t y[HPS_M_UCI_N_MAX];
+  for (int n = 0; n < N; n++) y[n] = d[hps_m_subblock_index(n, N)];
+
+  for (int k = 0; k < E_r; k++) {
+    if (cons->mode == HPS_M_MODE_REP)
+      e[k] = y[k % N];
+    else if (cons->mode == HPS_M_MODE_PUNCT)
+      e[k] = y[k + N - E_r];
+    else
+      e[k] = y[k];
+  }
+  return 0;
+}
+
+static int uci_interleaver_side(int E_r) {
+  int T = 0;
+  while (T * (T + 1) / 2 < E_r) T++;
+  return T;
+}
+
+/* Row i of the triangle holds T - i bits and starts at e index
+   i T - i (i - 1) / 2. Reading goes down each column in turn. */
+void hps_m_uci_channel_deinterleave_index(int E_r, int32_t *index) {
+  int T = uci_interleaver_side(E_r);
+  int k = 0;
+  for (int column = 0; column < T; column++)
+    for (int row = 0; row < T - column; row++) {
+      int position = row * T - row * (row - 1) / 2 + column;
+      if (position < E_r) index[k++] = position;
+    }
+}
+
+void hps_m_uci_channel_interleave(const uint8_t *e, int E_r, uint8_t *g) {
+  int32_t index[HPS_M_UCI_E_MAX];
+  hps_m_uci_channel_deinterleave_index(E_r, index);
+  for (int k = 0; k < E_r; k++) g[k] = e[index[k]];
+}
+
+/* UCI JOB */
+
+int hps_m_encode_uci(const uint8_t *payload, int A, int E, int W, uint16_t n_rnti,
+                     uint16_t n_id, hps_m_uci_t *out) {
+  int status = hps_m_uci_sizes(A, E, W, out);
+  if (status != HPS_M_UCI_VALID) return status;
+  out->n_rnti = n_rnti;
+  out->n_id = n_id;
+  out->c_init = hps_m_uci_c_init(n_rnti, n_id);
+
+  int part = (A + out->filler) / out->C;
+  int source = -out->filler;
+  for (int r = 0; r < out->C; r++) {
+    uint8_t *c = out->c[r];
+    for (int k = 0; k < part; k++, source++) c[k] = source < 0 ? 0 : payload[source] & 1u;
+    hps_m_uci_crc(c, part, out->L, c + part);
+
+    hps_m_uci_polar_encode(c, &out->cons, out->u[r], out->d[r]);
+    hps_m_uci_rate_match(out->d[r], &out->cons, out->e[r]);
+    hps_m_uci_channel_interleave(out->e[r], out->E_r, out->g + r * out->E_r);
+  }
+
+  uint8_t gold[HPS_M_UCI_E_MAX];
+  hps_m_gold(out->c_init, E, gold);
+  for (int k = 0; k < E; k++) out->f[k] = (out->g[k] ^ gold[k]) & 1u;
+  hps_m_qpsk(out->f, E, out->iq);
+  return HPS_M_UCI_VALID;
+}
+
+/* UCI RATE RECOVERY */
+
+static int saturate_llr(int value) {
+  if (value > HPS_M_LLR_MAX) return HPS_M_LLR_MAX;
+  if (value < -HPS_M_LLR_MAX) return -HPS_M_LLR_MAX;
+  return value;
+}
+
+/* Copies are added one at a time in bank order, and the sum saturates after
+   every addition. Once a sum has saturated the order matters, so rate recovery
+   in the RTL must add the copies in the same order. */
+int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int block,
+                           int8_t *llr) {
+  const hps_m_ucons_t *cons = &sizes->cons;
+  int N = cons->N;
+  int E_r = sizes->E_r;
+  if (block < 0 || block >= sizes->C || sizes->C * E_r != sizes->E) return -1;
+  if (E_r != cons->E || sizes->K != cons->K || N < 32 || N > HPS_M_UCI_N_MAX) return -1;
+  if (sizes->W < 0 || 4 * sizes->W + sizes->E > HPS_M_BANK_LLRS) return -1;
+
+  uint8_t gold[HPS_M_UCI_E_MAX];
+  int32_t index[HPS_M_UCI_E_MAX];
+  hps_m_gold(sizes->c_init, sizes->E, gold);
+  hps_m_uci_channel_deinterleave_index(E_r, index);
+
+  int offset = block * E_r;
+  const int8_t *window = bank + 4 * sizes->W + offset;
+  int y[HPS_M_UCI_N_MAX];
+  for (int n = 0; n < N; n++)
+    y[n] = (cons->mode == HPS_M_MODE_SHORT && n >= E_r) ? HPS_M_LLR_MAX : 0;
+
+  for (int k = 0; k < E_r; k++) {
+    int lambda = gold[offset + k] ? -window[k] : window[k];
+    int position = index[k];
+    if (cons->mode == HPS_M_MODE_REP)
+      position %= N;
+    else if (cons->mode == HPS_M_MODE_PUNCT)
+      position += N - E_r;
+    y[position] = saturate_llr(y[position] + lambda);
+  }
+
+  for (int n = 0; n < N; n++) llr[hps_m_subblock_index(n, N)] = (int8_t)y[n];
+  return 0;
+}

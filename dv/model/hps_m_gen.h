@@ -105,6 +105,21 @@ int hps_m_rate_recover(const int8_t *bank, int cce, int al, int K, int A, uint32
 #define HPS_M_UCI_E_MAX 8192
 #define HPS_M_UCI_PAYLOAD_BITS 1728
 #define HPS_M_UCI_PAYLOAD_WORDS 54 /* 32-bit staging words */
+#define HPS_M_UCI_A_SEG_LONG 1013  /* two blocks from this A on */
+#define HPS_M_UCI_A_SEG_SHORT 360  /* two blocks from this A when E >= HPS_M_UCI_E_SEG */
+#define HPS_M_UCI_E_SEG 1088
+#define HPS_M_UCI_A_CRC11 20       /* CRC6 and parity-check bits below */
+#define HPS_M_UCI_PC_BITS 3
+#define HPS_M_UCI_PC_WM_LIMIT 192  /* E_r - K_r + 3 above this adds n_PC^wm */
+
+/* results of hps_m_uci_sizes, in the order the rules are checked */
+enum {
+  HPS_M_UCI_VALID = 0,
+  HPS_M_UCI_BAD_A = 1,    /* A outside 12 to 1,706 */
+  HPS_M_UCI_BAD_E = 2,    /* E odd or outside 18 to 8,192 */
+  HPS_M_UCI_BAD_W = 3,    /* 4W + E above the bank */
+  HPS_M_UCI_BAD_RATE = 4  /* K_r + n_PC above E_r */
+};
 
 typedef struct {
   int32_t K;                             /* K_r, payload part plus CRC */
@@ -145,7 +160,7 @@ typedef struct {
 /* payload a_0 is bit A - 1 of the 1,728-bit little-endian number in words */
 void hps_m_uci_payload_from_words(const uint32_t *words, int A, uint8_t *bits);
 void hps_m_uci_payload_to_words(const uint8_t *bits, int A, uint32_t *words);
-/* sizes of (A, E, W); 0 when the descriptor is valid, else the INVALID rule broken */
+/* sizes and construction of (A, E, W); HPS_M_UCI_VALID, or the first INVALID rule broken */
 int hps_m_uci_sizes(int A, int E, int W, hps_m_uci_t *out);
 uint32_t hps_m_uci_c_init(uint16_t n_rnti, uint16_t n_id);
 void hps_m_uci_crc(const uint8_t *bits, int length, int L, uint8_t *crc);
@@ -156,7 +171,8 @@ void hps_m_uci_channel_interleave(const uint8_t *e, int E_r, uint8_t *g);
 void hps_m_uci_channel_deinterleave_index(int E_r, int32_t *index); /* g index -> e index */
 int hps_m_encode_uci(const uint8_t *payload, int A, int E, int W, uint16_t n_rnti,
                      uint16_t n_id, hps_m_uci_t *out);
-/* LLRs of block r of a UCI job in a bank into the N decoder LLRs (positive means 0) */
+/* LLRs of block r of a UCI job in a bank into the N decoder LLRs (positive means 0);
+   sizes comes from hps_m_uci_sizes with c_init filled in */
 int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int block,
                            int8_t *llr);
 
