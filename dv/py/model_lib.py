@@ -549,3 +549,226 @@ def scl_decode(llr, construction, A):
     result = SclResult()
     status = function(_ptr(llr, ctypes.c_int8), ctypes.byref(construction), A, ctypes.byref(result))
     return status, result
+
+
+# UCI CODING
+
+UCI_A_MIN = 12
+UCI_A_MAX = 1706
+UCI_K_MAX = 1023
+UCI_N_MAX = 1024
+UCI_E_MIN = 18
+UCI_E_MAX = 8192
+UCI_PAYLOAD_WORDS = 54
+UCI_VALID, UCI_BAD_A, UCI_BAD_E, UCI_BAD_W, UCI_BAD_RATE = range(5)
+
+
+class Ucons(ctypes.Structure):
+    _fields_ = [
+        ("K", ctypes.c_int32),
+        ("E", ctypes.c_int32),
+        ("n", ctypes.c_int32),
+        ("N", ctypes.c_int32),
+        ("mode", ctypes.c_int32),
+        ("n_pc", ctypes.c_int32),
+        ("n_pc_wm", ctypes.c_int32),
+        ("info", ctypes.c_uint8 * UCI_N_MAX),
+        ("pc", ctypes.c_uint8 * UCI_N_MAX),
+        ("rm_frozen", ctypes.c_uint8 * UCI_N_MAX),
+        ("info_pos", ctypes.c_uint16 * UCI_K_MAX),
+    ]
+
+    def info_set(self):
+        return np.array(self.info_pos[: self.K], dtype=int)
+
+    def info_map(self):
+        return np.array(self.info[: self.N], dtype=int)
+
+    def pc_set(self):
+        return np.flatnonzero(np.array(self.pc[: self.N]))
+
+    def rm_frozen_set(self):
+        return np.flatnonzero(np.array(self.rm_frozen[: self.N]))
+
+    def mode_name(self):
+        return MODES[self.mode]
+
+
+class Uci(ctypes.Structure):
+    _fields_ = [
+        ("A", ctypes.c_int32),
+        ("E", ctypes.c_int32),
+        ("W", ctypes.c_int32),
+        ("C", ctypes.c_int32),
+        ("filler", ctypes.c_int32),
+        ("L", ctypes.c_int32),
+        ("K", ctypes.c_int32),
+        ("E_r", ctypes.c_int32),
+        ("n_rnti", ctypes.c_uint16),
+        ("n_id", ctypes.c_uint16),
+        ("c_init", ctypes.c_uint32),
+        ("cons", Ucons),
+        ("c", (ctypes.c_uint8 * UCI_K_MAX) * 2),
+        ("u", (ctypes.c_uint8 * UCI_N_MAX) * 2),
+        ("d", (ctypes.c_uint8 * UCI_N_MAX) * 2),
+        ("e", (ctypes.c_uint8 * UCI_E_MAX) * 2),
+        ("g", ctypes.c_uint8 * UCI_E_MAX),
+        ("f", ctypes.c_uint8 * UCI_E_MAX),
+        ("iq", ctypes.c_int16 * UCI_E_MAX),
+    ]
+
+    def block(self, name, r, length):
+        return np.array(getattr(self, name)[r][:length], dtype=int)
+
+    def bits(self, name, length):
+        return np.array(getattr(self, name)[:length], dtype=int)
+
+
+_PROTOTYPES.update({
+    "hps_m_uci_payload_from_words": (None, [_U32P, ctypes.c_int, _U8P]),
+    "hps_m_uci_payload_to_words": (None, [_U8P, ctypes.c_int, _U32P]),
+    "hps_m_uci_sizes": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.POINTER(Uci)]),
+    "hps_m_uci_c_init": (ctypes.c_uint32, [ctypes.c_uint16, ctypes.c_uint16]),
+    "hps_m_uci_crc": (None, [_U8P, ctypes.c_int, ctypes.c_int, _U8P]),
+    "hps_m_uci_cons": (
+        ctypes.c_int, [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.POINTER(Ucons)]
+    ),
+    "hps_m_uci_polar_encode": (None, [_U8P, ctypes.POINTER(Ucons), _U8P, _U8P]),
+    "hps_m_uci_rate_match": (ctypes.c_int, [_U8P, ctypes.POINTER(Ucons), _U8P]),
+    "hps_m_uci_channel_interleave": (None, [_U8P, ctypes.c_int, _U8P]),
+    "hps_m_uci_channel_deinterleave_index": (None, [ctypes.c_int, _I32P]),
+    "hps_m_encode_uci": (
+        ctypes.c_int,
+        [_U8P, ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_uint16, ctypes.c_uint16, ctypes.POINTER(Uci)],
+    ),
+    "hps_m_uci_rate_recover": (ctypes.c_int, [_I8P, ctypes.POINTER(Uci), ctypes.c_int, _I8P]),
+})
+
+
+_UCI_LAYOUT_PROBE = """#include <stddef.h>
+#include <stdio.h>
+#include "hps_m_gen.h"
+#define AT(type, field) printf("%s %zu\\n", #field, offsetof(type, field))
+int main(void) {
+  printf("ucons %zu\\nuci %zu\\n", sizeof(hps_m_ucons_t), sizeof(hps_m_uci_t));
+  AT(hps_m_ucons_t, n_pc_wm); AT(hps_m_ucons_t, info); AT(hps_m_ucons_t, pc);
+  AT(hps_m_ucons_t, rm_frozen); AT(hps_m_ucons_t, info_pos);
+  AT(hps_m_uci_t, E_r); AT(hps_m_uci_t, n_rnti); AT(hps_m_uci_t, n_id); AT(hps_m_uci_t, c_init);
+  AT(hps_m_uci_t, cons); AT(hps_m_uci_t, c); AT(hps_m_uci_t, u); AT(hps_m_uci_t, d); AT(hps_m_uci_t, e);
+  AT(hps_m_uci_t, g); AT(hps_m_uci_t, f); AT(hps_m_uci_t, iq);
+  return 0;
+}
+"""
+
+
+def uci_layout_matches():
+    # Compared with the header, as for the list decoder result
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    source = BUILD_DIR / f"uci_layout.{os.getpid()}.c"
+    binary = BUILD_DIR / f"uci_layout.{os.getpid()}"
+    source.write_text(_UCI_LAYOUT_PROBE)
+    result = subprocess.run(["cc", "-O2", "-I", str(MODEL_DIR), "-o", str(binary), str(source)],
+                            capture_output=True, text=True)
+    source.unlink()
+    if result.returncode != 0:
+        return False, result.stderr
+    output = subprocess.run([str(binary)], capture_output=True, text=True).stdout.split()
+    binary.unlink()
+    actual = {name: int(value) for name, value in zip(output[::2], output[1::2])}
+    expected = {"ucons": ctypes.sizeof(Ucons), "uci": ctypes.sizeof(Uci)}
+    for structure in (Ucons, Uci):
+        for name, _ in structure._fields_:
+            if name in actual and name not in expected:
+                expected[name] = getattr(structure, name).offset
+    return actual == expected, f"header layout {actual}, binding {expected}"
+
+
+def uci_payload_from_words(words, A):
+    library = load()
+    words = np.ascontiguousarray(words, dtype=np.uint32)
+    bits = np.zeros(A, np.uint8)
+    library.hps_m_uci_payload_from_words(_ptr(words, ctypes.c_uint32), A, _ptr(bits, ctypes.c_uint8))
+    return bits.astype(int)
+
+
+def uci_payload_to_words(bits):
+    library = load()
+    bits = _u8(bits)
+    words = np.zeros(UCI_PAYLOAD_WORDS, np.uint32)
+    library.hps_m_uci_payload_to_words(_ptr(bits, ctypes.c_uint8), bits.size, _ptr(words, ctypes.c_uint32))
+    return words
+
+
+def uci_sizes(A, E, W):
+    result = Uci()
+    status = load().hps_m_uci_sizes(A, E, W, ctypes.byref(result))
+    return status, result
+
+
+def uci_c_init(n_rnti, n_id):
+    return int(load().hps_m_uci_c_init(n_rnti, n_id))
+
+
+def uci_crc(bits, L):
+    bits = _u8(bits)
+    crc = np.zeros(L, np.uint8)
+    load().hps_m_uci_crc(_ptr(bits, ctypes.c_uint8), bits.size, L, _ptr(crc, ctypes.c_uint8))
+    return crc.astype(int)
+
+
+def uci_cons(K, E_r, n_pc=0, n_pc_wm=0):
+    result = Ucons()
+    status = load().hps_m_uci_cons(K, E_r, n_pc, n_pc_wm, ctypes.byref(result))
+    return result if status == 0 else None
+
+
+def uci_polar_encode(c, construction):
+    c = _u8(c, UCI_K_MAX)
+    u = np.zeros(UCI_N_MAX, np.uint8)
+    d = np.zeros(UCI_N_MAX, np.uint8)
+    load().hps_m_uci_polar_encode(_ptr(c, ctypes.c_uint8), ctypes.byref(construction), _ptr(u, ctypes.c_uint8),
+                                  _ptr(d, ctypes.c_uint8))
+    return u[: construction.N].astype(int), d[: construction.N].astype(int)
+
+
+def uci_rate_match(d, construction):
+    d = _u8(d, UCI_N_MAX)
+    e = np.zeros(UCI_E_MAX, np.uint8)
+    status = load().hps_m_uci_rate_match(_ptr(d, ctypes.c_uint8), ctypes.byref(construction),
+                                         _ptr(e, ctypes.c_uint8))
+    if status != 0:
+        raise ValueError("hps_m_uci_rate_match refused its arguments")
+    return e[: construction.E].astype(int)
+
+
+def uci_channel_interleave(e):
+    e = _u8(e)
+    g = np.zeros(e.size, np.uint8)
+    load().hps_m_uci_channel_interleave(_ptr(e, ctypes.c_uint8), e.size, _ptr(g, ctypes.c_uint8))
+    return g.astype(int)
+
+
+def uci_channel_deinterleave_index(E_r):
+    index = np.zeros(E_r, np.int32)
+    load().hps_m_uci_channel_deinterleave_index(E_r, _ptr(index, ctypes.c_int32))
+    return index.astype(int)
+
+
+def encode_uci(payload, E, W, n_rnti, n_id):
+    payload = _u8(payload)
+    result = Uci()
+    status = load().hps_m_encode_uci(_ptr(payload, ctypes.c_uint8), payload.size, E, W, n_rnti, n_id,
+                                     ctypes.byref(result))
+    return status, result
+
+
+def uci_rate_recover(bank, job, block):
+    bank = np.ascontiguousarray(bank, dtype=np.int8)
+    if bank.size != BANK_LLRS:
+        raise ValueError("a bank holds 8192 LLRs")
+    llr = np.zeros(UCI_N_MAX, np.int8)
+    status = load().hps_m_uci_rate_recover(_ptr(bank, ctypes.c_int8), ctypes.byref(job), block,
+                                           _ptr(llr, ctypes.c_int8))
+    if status != 0:
+        raise ValueError("hps_m_uci_rate_recover refused its arguments")
+    return llr[: job.cons.N].astype(int)
