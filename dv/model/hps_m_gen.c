@@ -479,9 +479,13 @@ void hps_m_uci_channel_deinterleave_index(int E_r, int32_t *index) {
 }
 
 void hps_m_uci_channel_interleave(const uint8_t *e, int E_r, uint8_t *g) {
-  int32_t index[HPS_M_UCI_E_MAX];
-  hps_m_uci_channel_deinterleave_index(E_r, index);
-  for (int k = 0; k < E_r; k++) g[k] = e[index[k]];
+  int T = uci_interleaver_side(E_r);
+  int k = 0;
+  for (int column = 0; column < T; column++)
+    for (int row = 0; row < T - column; row++) {
+      int position = row * T - row * (row - 1) / 2 + column;
+      if (position < E_r) g[k++] = e[position];
+    }
 }
 
 /* UCI JOB */
@@ -534,9 +538,7 @@ int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int blo
   if (sizes->W < 0 || 4 * sizes->W + sizes->E > HPS_M_BANK_LLRS) return -1;
 
   uint8_t gold[HPS_M_UCI_E_MAX];
-  int32_t index[HPS_M_UCI_E_MAX];
   hps_m_gold(sizes->c_init, sizes->E, gold);
-  hps_m_uci_channel_deinterleave_index(E_r, index);
 
   int offset = block * E_r;
   const int8_t *window = bank + 4 * sizes->W + offset;
@@ -544,15 +546,21 @@ int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int blo
   for (int n = 0; n < N; n++)
     y[n] = (cons->mode == HPS_M_MODE_SHORT && n >= E_r) ? HPS_M_LLR_MAX : 0;
 
-  for (int k = 0; k < E_r; k++) {
-    int lambda = gold[offset + k] ? -window[k] : window[k];
-    int position = index[k];
-    if (cons->mode == HPS_M_MODE_REP)
-      position %= N;
-    else if (cons->mode == HPS_M_MODE_PUNCT)
-      position += N - E_r;
-    y[position] = saturate_llr(y[position] + lambda);
-  }
+  int T = uci_interleaver_side(E_r);
+  int k = 0;
+  for (int column = 0; column < T; column++)
+    for (int row = 0; row < T - column; row++) {
+      int position = row * T - row * (row - 1) / 2 + column;
+      if (position >= E_r) continue;
+      int lambda = gold[offset + k] ? -window[k] : window[k];
+      k++;
+
+      if (cons->mode == HPS_M_MODE_REP)
+        position %= N;
+      else if (cons->mode == HPS_M_MODE_PUNCT)
+        position += N - E_r;
+      y[position] = saturate_llr(y[position] + lambda);
+    }
 
   for (int n = 0; n < N; n++) llr[hps_m_subblock_index(n, N)] = (int8_t)y[n];
   return 0;
