@@ -96,6 +96,12 @@ def ceil_log2(value):
 
 
 @functools.lru_cache(maxsize=None)
+def reliability_order(N):
+    # most reliable first
+    return [int(q) for q in reversed(py3gpp.helper.frozen_pos_table) if q < N]
+
+
+@functools.lru_cache(maxsize=None)
 def reference_construction(K, E, n_pc, n_pc_wm):
     m = ceil_log2(E)
     if Fraction(E) <= Fraction(9, 8) * 2 ** (m - 1) and Fraction(K, E) < Fraction(9, 16):
@@ -111,7 +117,7 @@ def reference_construction(K, E, n_pc, n_pc_wm):
         mode = "REP"
     elif Fraction(K, E) <= Fraction(7, 16):
         mode = "PUNCT"
-        frozen |= {int(J[i]) for i in range(N - E)}
+        frozen |= set(J[:N - E].tolist())
         if Fraction(E) >= Fraction(3 * N, 4):
             T = math.ceil(Fraction(3 * N, 4) - Fraction(E, 2))
         else:
@@ -119,10 +125,9 @@ def reference_construction(K, E, n_pc, n_pc_wm):
         frozen |= set(range(T))
     else:
         mode = "SHORT"
-        frozen |= {int(J[i]) for i in range(E, N)}
+        frozen |= set(J[E:].tolist())
 
-    # most reliable first
-    ranked = [int(q) for q in reversed(py3gpp.helper.frozen_pos_table) if q < N and q not in frozen]
+    ranked = [q for q in reliability_order(N) if q not in frozen]
     chosen = ranked[: K + n_pc]
     pc = set(chosen[K + n_pc_wm:])
     if n_pc_wm:
@@ -304,6 +309,29 @@ def check_construction_reach():
     check(count > 100000, f"construction reach covered only {count} descriptors")
 
 
+def check_construction_grid():
+    # Odd E_r and E_r of 2 mod 4 make the ceilings of the puncturing rule
+    # bite, and only blocks of a segmented job or a small E reach them.
+    count = 0
+    for E_r in range(18, 1024):
+        limit = 7 * E_r // 16
+        picks = {limit, limit + 1, int(rng.integers(18, max(limit, 19)))}
+        for K in sorted(k for k in picks if 18 <= k <= E_r - 3):
+            n_pc = 3 if K <= 25 else 0
+            n_pc_wm = int(n_pc == 3 and E_r - K + 3 > 192)
+            cons = model.uci_cons(K, E_r, n_pc, n_pc_wm)
+            reference = reference_construction(K, E_r, n_pc, n_pc_wm)
+            if not check(cons is not None, f"construction refused K {K} E_r {E_r}"):
+                continue
+            ok = (cons.n, cons.mode_name()) == (reference["n"], reference["mode"])
+            ok = ok and set(cons.rm_frozen_set().tolist()) == reference["frozen"]
+            ok = ok and set(cons.pc_set().tolist()) == reference["pc"]
+            ok = ok and cons.info_set().tolist() == reference["info"]
+            check(ok, f"construction grid K {K} E_r {E_r} n_PC {n_pc} n_PC^wm {n_pc_wm}")
+            count += 1
+    check(count > 2000, f"construction grid covered only {count} pairs")
+
+
 def check_c_init():
     for n_rnti, n_id in ((0, 0), (0, 1023), (0xFFFF, 0), (0xFFFF, 1023), (0x4E21, 301), (1, 0)):
         seed = model.uci_c_init(n_rnti, n_id)
@@ -345,6 +373,8 @@ def check_job(A, E, W, n_rnti, n_id, tag):
     if not check(status == 0 and isinstance(expected, dict), f"{tag}: encode status {status}, reference {expected}"):
         return None
     C, K, E_r, L = job.C, job.K, job.E_r, job.L
+    got = dict(C=C, filler=job.filler, L=L, K=K, E_r=E_r, n_pc=job.cons.n_pc, n_pc_wm=job.cons.n_pc_wm)
+    check(got == expected, f"{tag}: sizes {got}, expected {expected}")
     part = K - L
     cons = job.cons
     reference = reference_construction(K, E_r, expected["n_pc"], expected["n_pc_wm"])
@@ -459,13 +489,14 @@ def main():
     check_c_init()
     check_crc()
     check_interleaver_index()
+    check_construction_grid()
     check_construction_reach()
 
     directed = [
         (12, 36, 0), (12, 36, 5), (19, 64, 0), (12, 208, 0), (13, 208, 0), (12, 22, 0),
         (359, 1088, 0), (360, 1088, 0), (360, 1086, 0), (361, 1090, 1), (1012, 2048, 0), (1013, 2048, 3),
         (441 - 11, 1008, 0), (442 - 11, 1008, 0), (12, 8192, 0), (1706, 8192, 0), (200, 1728, 1616),
-        (1013, 1036, 0), (20, 40, 100), (140, 300, 7), (401, 1728, 1616), (12, 36, 2039),
+        (1013, 1036, 0), (12, 42, 0), (20, 40, 100), (140, 300, 7), (401, 1728, 1616), (12, 36, 2039),
     ]
     modes = set()
     for A, E, W in directed:
