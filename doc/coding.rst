@@ -235,3 +235,76 @@ the K decided bits in CRC order, and the decode cycle count. Metric,
 syndrome and bits are defined for live paths only. A decode that ends early
 reports every path failed. The syndrome recomputes the CRC of the
 path's bits as in the Payload and CRC section.
+
+UCI mode
+--------
+
+A UCI job follows TS 38.212 section 6.3.1 for PUCCH formats 2, 3 and 4. Its
+sizes (C, L, K_r, E_r, n_PC and n_PC^wm) and the INVALID rules are those of
+the Interface specification, UCI jobs. The rules below fix what that table
+leaves open.
+
+Blocks and CRC
+~~~~~~~~~~~~~~
+
+- The payload a_0 to a_(A-1) is bit A - 1 down to bit 0 of the staged
+  1,728-bit number, as for DCI.
+- With two blocks and A odd, one zero filler bit is placed before a_0, and
+  block 0 takes the first A'/2 bits of the padded payload. The filler bit is
+  covered by the CRC of block 0 like any payload bit.
+- The CRC register starts at zero, and no ones are fed before the payload.
+  p_0, the first CRC bit after the payload part, is the most significant bit
+  of the remainder. CRC6 divides by D^6 + D^5 + 1 and CRC11 by
+  D^11 + D^10 + D^9 + D^5 + 1.
+- c_r holds the payload part then the CRC, K_r bits. There is no CRC
+  interleaving, so c_0 is the first bit placed.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+- N, the rate-matching mode and the frozen positions follow the Code
+  construction section with n_max = 10 and K = K_r, E = E_r. The parity-check
+  bits do not count in K.
+- The K_r + n_PC most reliable remaining positions form Q_I. The
+  n_PC - n_PC^wm least reliable of them carry parity-check bits. With
+  n_PC^wm = 1 the last parity-check bit goes to the position of least
+  popcount among the K_r most reliable of Q_I, the more reliable one on a
+  tie. The other K_r positions of Q_I carry c in ascending order.
+- For example A 19, E 64 gives N 64 with parity-check bits at 42, 44 and 49.
+
+Encoding
+~~~~~~~~
+
+- The parity-check bit at position n is the XOR of the information bits u_m
+  with m < n and m = n mod 5. It is never fed back, so at A 19, E 64 the bit
+  u_49 repeats u_44 and is not their XOR.
+- d = u G_N. With shortening, d is zero at every shortened position.
+
+Rate matching, scrambling and mapping of a UCI job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Each block is selected as a PDCCH codeword is, with E = E_r.
+- The coded-bit interleaver takes the least T with T (T + 1) / 2 >= E_r. Row
+  i of the triangle holds T - i bits and starts at selected bit
+  i T - i (i - 1) / 2. Output bit k of the block is the k-th existing entry
+  read down column 0, then column 1, and so on.
+- g is block 0's E_r interleaved bits followed by block 1's. Bit j of g is
+  scrambled with c(j) of the Gold sequence from
+  c_init = n_RNTI 2^15 + n_ID, so block 1 continues the sequence at E_r.
+- QPSK maps bits 2i and 2i + 1 to symbol i as for PDCCH. With E_r odd one
+  symbol carries the last bit of block 0 and the first of block 1.
+
+Rate recovery of a UCI block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Block r reads bank LLRs 4W + r E_r to 4W + (r + 1) E_r - 1 and negates
+  LLR j of the job where c(j) = 1.
+- Each LLR goes to its selected-bit index through the interleaver, then to
+  its circular-buffer position as for PDCCH.
+- Repetition copies are added one at a time in bank order, and the sum is
+  clamped to -127..+127 after every addition. A copy that arrives after
+  the sum has saturated can therefore pull it back, and the result depends on
+  the order. A saturated sum of +127 followed by copies -31 and +31 ends at
+  127 when added in that order, but at 96 when +31 comes first.
+- Punctured positions are 0, shortened positions +127, and the result is
+  written at address J(n) as for PDCCH.
