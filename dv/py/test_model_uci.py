@@ -353,6 +353,8 @@ def check_crc():
         same(model.uci_crc(np.concatenate([[0, 0, 0], bits]), L), model.uci_crc(bits, L),
              f"CRC{L} with leading zeros")
         same(model.uci_crc(np.zeros(length, int), L), np.zeros(L, int), f"CRC{L} of zeros")
+        encoded = np.asarray(py3gpp.nrCRCEncode(bits, str(L)), dtype=int)[:, 0]
+        same(model.uci_crc(bits, L), encoded[-L:], f"CRC{L} against py3gpp, {length} bits")
 
 
 def check_interleaver_index():
