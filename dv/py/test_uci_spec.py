@@ -1,0 +1,780 @@
+#!/usr/bin/env python3
+import ctypes
+import functools
+import importlib
+import math
+import os
+import pathlib
+import subprocess
+import sys
+
+import numpy as np
+import py3gpp
+import py3gpp.helper
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import model_lib as model  # noqa: E402
+import uci_spec as spec  # noqa: E402
+
+K_MAX = 1023
+N_MAX = 1024
+E_MAX = 8192
+PAYLOAD_WORDS = 54
+MODES = {0: "REP", 1: "PUNCT", 2: "SHORT"}
+RANDOM_JOBS = 300
+PY3GPP_ENCODE_LIMIT = 60  # nrPolarEncode builds G_N on every call
+SUBBLOCK = importlib.import_module("py3gpp.nrRateMatchPolar").subblock_interleaving
+
+rng = np.random.default_rng(0x0C1)
+passed = 0
+failed = 0
+
+# (n_RNTI, n_ID) pairs of the scrambling checks
+SCRAMBLING_IDS = [(0, 0), (0, 1023), (0xFFFF, 0), (0xFFFF, 1023), (0x4E21, 301), (0x8000, 512)]
+SCRAMBLING_IDS += [(int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1024))) for _ in range(4)]
+
+
+def check(condition, message):
+    global passed, failed
+    if condition:
+        passed += 1
+    else:
+        failed += 1
+        print("FAIL:", message)
+    return condition
+
+
+def same(actual, expected, message):
+    actual = np.asarray(actual, dtype=int).ravel()
+    expected = np.asarray(expected, dtype=int).ravel()
+    if actual.shape != expected.shape:
+        return check(False, f"{message}: length {actual.size}, expected {expected.size}")
+    wrong = np.flatnonzero(actual != expected)
+    detail = "" if wrong.size == 0 else f": {wrong.size} differ, first at {wrong[0]} ({actual[wrong[0]]} vs {expected[wrong[0]]})"
+    return check(wrong.size == 0, message + detail)
+
+
+def guarded(function, *arguments, **options):
+    # py3gpp calls exit() on inputs it does not cover, which would end this
+    # test with status 0. Turn that into an error.
+    try:
+        return function(*arguments, **options)
+    except SystemExit as stop:
+        raise RuntimeError(f"{function.__name__} called exit({stop.code})") from None
+
+
+def section(function):
+    # An exception ends its own group of checks as one failure, so the groups
+    # that do not need the failing part still run.
+    global failed
+    try:
+        function()
+    except Exception as error:
+        failed += 1
+        print(f"FAIL: {function.__name__}: {type(error).__name__}: {error}")
+
+
+# PY3GPP REFERENCES
+
+def py3gpp_crc(bits, L):
+    return guarded(py3gpp.nrCRCEncode, np.asarray(bits, dtype=int), str(L))[:, 0][-L:]
+
+
+def py3gpp_encode(c, E, n):
+    return guarded(py3gpp.nrPolarEncode, np.asarray(c, dtype=int), E, nmax=n, iil=False)
+
+
+def py3gpp_repeat(d, K, E):
+    return guarded(py3gpp.nrRateMatchPolar, np.asarray(d, dtype=int), K, E, ibil=False)
+
+
+@functools.lru_cache(maxsize=None)
+def py3gpp_gold(seed):
+    sequence = guarded(py3gpp.nrPRBS, seed, E_MAX).astype(int)
+    sequence.setflags(write=False)
+    return sequence
+
+
+def py3gpp_iq(bits):
+    symbols = guarded(py3gpp.nrSymbolModulate, np.asarray(bits, dtype=int), "QPSK") * math.sqrt(2) * 8192
+    iq = np.empty(2 * symbols.size, dtype=int)
+    iq[0::2] = np.rint(symbols.real)
+    iq[1::2] = np.rint(symbols.imag)
+    return iq
+
+
+# C MODEL BINDING
+
+class UciCons(ctypes.Structure):
+    _fields_ = [
+        ("K", ctypes.c_int32),
+        ("E", ctypes.c_int32),
+        ("n", ctypes.c_int32),
+        ("N", ctypes.c_int32),
+        ("mode", ctypes.c_int32),
+        ("n_pc", ctypes.c_int32),
+        ("n_pc_wm", ctypes.c_int32),
+        ("info", ctypes.c_uint8 * N_MAX),
+        ("pc", ctypes.c_uint8 * N_MAX),
+        ("rm_frozen", ctypes.c_uint8 * N_MAX),
+        ("info_pos", ctypes.c_uint16 * K_MAX),
+    ]
+
+    def positions(self, name):
+        return np.flatnonzero(np.array(getattr(self, name)[: self.N])).tolist()
+
+
+class Uci(ctypes.Structure):
+    _fields_ = [
+        ("A", ctypes.c_int32),
+        ("E", ctypes.c_int32),
+        ("W", ctypes.c_int32),
+        ("C", ctypes.c_int32),
+        ("filler", ctypes.c_int32),
+        ("L", ctypes.c_int32),
+        ("K", ctypes.c_int32),
+        ("E_r", ctypes.c_int32),
+        ("n_rnti", ctypes.c_uint16),
+        ("n_id", ctypes.c_uint16),
+        ("c_init", ctypes.c_uint32),
+        ("cons", UciCons),
+        ("c", (ctypes.c_uint8 * K_MAX) * 2),
+        ("u", (ctypes.c_uint8 * N_MAX) * 2),
+        ("d", (ctypes.c_uint8 * N_MAX) * 2),
+        ("e", (ctypes.c_uint8 * E_MAX) * 2),
+        ("g", ctypes.c_uint8 * E_MAX),
+        ("f", ctypes.c_uint8 * E_MAX),
+        ("iq", ctypes.c_int16 * E_MAX),
+    ]
+
+    def block(self, name, r, length):
+        return np.array(getattr(self, name)[r][:length], dtype=int)
+
+    def bits(self, name, length):
+        return np.array(getattr(self, name)[:length], dtype=int)
+
+
+_U8P = ctypes.POINTER(ctypes.c_uint8)
+_U32P = ctypes.POINTER(ctypes.c_uint32)
+_I32P = ctypes.POINTER(ctypes.c_int32)
+_CONSP = ctypes.POINTER(UciCons)
+_UCIP = ctypes.POINTER(Uci)
+_INT = ctypes.c_int
+
+PROTOTYPES = {
+    "hps_m_uci_payload_from_words": (None, [_U32P, _INT, _U8P]),
+    "hps_m_uci_payload_to_words": (None, [_U8P, _INT, _U32P]),
+    "hps_m_uci_sizes": (_INT, [_INT, _INT, _INT, _UCIP]),
+    "hps_m_uci_c_init": (ctypes.c_uint32, [ctypes.c_uint16, ctypes.c_uint16]),
+    "hps_m_uci_crc": (None, [_U8P, _INT, _INT, _U8P]),
+    "hps_m_uci_cons": (_INT, [_INT, _INT, _INT, _INT, _CONSP]),
+    "hps_m_uci_polar_encode": (None, [_U8P, _CONSP, _U8P, _U8P]),
+    "hps_m_uci_rate_match": (_INT, [_U8P, _CONSP, _U8P]),
+    "hps_m_uci_channel_interleave": (None, [_U8P, _INT, _U8P]),
+    "hps_m_uci_channel_deinterleave_index": (None, [_INT, _I32P]),
+    "hps_m_encode_uci": (_INT, [_U8P, _INT, _INT, _INT, ctypes.c_uint16, ctypes.c_uint16, _UCIP]),
+}
+
+LAYOUT_PROBE = r"""
+#include <stddef.h>
+#include <stdio.h>
+#include "hps_m_gen.h"
+int main(void) {
+  printf("%zu %zu %zu %zu %zu %zu\n", sizeof(hps_m_ucons_t), offsetof(hps_m_ucons_t, info),
+         offsetof(hps_m_ucons_t, pc), offsetof(hps_m_ucons_t, rm_frozen), offsetof(hps_m_ucons_t, info_pos),
+         sizeof(hps_m_uci_t));
+  printf("%zu %zu %zu %zu %zu %zu %zu %zu %zu\n", offsetof(hps_m_uci_t, n_rnti), offsetof(hps_m_uci_t, c_init),
+         offsetof(hps_m_uci_t, cons), offsetof(hps_m_uci_t, c), offsetof(hps_m_uci_t, u), offsetof(hps_m_uci_t, d),
+         offsetof(hps_m_uci_t, e), offsetof(hps_m_uci_t, g), offsetof(hps_m_uci_t, iq));
+  return 0;
+}
+"""
+
+_bound = None
+
+
+def layout_matches():
+    model.BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    source = model.BUILD_DIR / f"uci_layout.{os.getpid()}.c"
+    binary = model.BUILD_DIR / f"uci_layout.{os.getpid()}"
+    source.write_text(LAYOUT_PROBE)
+    result = subprocess.run(["cc", "-O2", "-I", str(model.MODEL_DIR), "-o", str(binary), str(source)],
+                            capture_output=True, text=True)
+    source.unlink()
+    if result.returncode != 0:
+        return False, result.stderr
+    output = subprocess.run([str(binary)], capture_output=True, text=True).stdout.split()
+    binary.unlink()
+    expected = [ctypes.sizeof(UciCons), UciCons.info.offset, UciCons.pc.offset, UciCons.rm_frozen.offset,
+                UciCons.info_pos.offset, ctypes.sizeof(Uci), Uci.n_rnti.offset, Uci.c_init.offset,
+                Uci.cons.offset, Uci.c.offset, Uci.u.offset, Uci.d.offset, Uci.e.offset, Uci.g.offset,
+                Uci.iq.offset]
+    actual = [int(value) for value in output]
+    return actual == expected, f"header layout {actual}, binding {expected}"
+
+
+def c_model():
+    global _bound
+    if _bound is None:
+        library = model.load()
+        missing = [name for name in PROTOTYPES if not hasattr(library, name)]
+        if missing:
+            raise RuntimeError("C model lacks " + ", ".join(missing))
+        for name, (result, arguments) in PROTOTYPES.items():
+            function = getattr(library, name)
+            function.restype = result
+            function.argtypes = arguments
+        matches, detail = layout_matches()
+        if not matches:
+            raise RuntimeError("UCI structures do not match hps_m_gen.h: " + detail)
+        _bound = library
+    return _bound
+
+
+def _u8(values, length=None):
+    array = np.ascontiguousarray(values, dtype=np.uint8)
+    if length is not None and array.size < length:
+        array = np.concatenate([array, np.zeros(length - array.size, np.uint8)])
+    return array
+
+
+def _ptr(array, kind):
+    return array.ctypes.data_as(ctypes.POINTER(kind))
+
+
+def c_payload_from_words(words, A):
+    words = np.ascontiguousarray(words, dtype=np.uint32)
+    bits = np.zeros(A, np.uint8)
+    c_model().hps_m_uci_payload_from_words(_ptr(words, ctypes.c_uint32), A, _ptr(bits, ctypes.c_uint8))
+    return bits
+
+
+def c_payload_to_words(bits):
+    bits = _u8(bits)
+    words = np.zeros(PAYLOAD_WORDS, np.uint32)
+    c_model().hps_m_uci_payload_to_words(_ptr(bits, ctypes.c_uint8), bits.size, _ptr(words, ctypes.c_uint32))
+    return words
+
+
+def c_sizes(A, E, W):
+    out = Uci()
+    status = c_model().hps_m_uci_sizes(A, E, W, ctypes.byref(out))
+    return status, out
+
+
+def c_crc(bits, L):
+    bits = _u8(bits)
+    parity = np.zeros(L, np.uint8)
+    c_model().hps_m_uci_crc(_ptr(bits, ctypes.c_uint8), bits.size, L, _ptr(parity, ctypes.c_uint8))
+    return parity
+
+
+def c_cons(K, E_r, n_pc, n_pc_wm):
+    construction = UciCons()
+    status = c_model().hps_m_uci_cons(K, E_r, n_pc, n_pc_wm, ctypes.byref(construction))
+    return status, construction
+
+
+def c_polar_encode(c, construction):
+    c = _u8(c, K_MAX)
+    u = np.zeros(N_MAX, np.uint8)
+    d = np.zeros(N_MAX, np.uint8)
+    c_model().hps_m_uci_polar_encode(_ptr(c, ctypes.c_uint8), ctypes.byref(construction),
+                                     _ptr(u, ctypes.c_uint8), _ptr(d, ctypes.c_uint8))
+    return u[: construction.N], d[: construction.N]
+
+
+def c_rate_match(d, construction):
+    d = _u8(d, N_MAX)
+    e = np.zeros(E_MAX, np.uint8)
+    status = c_model().hps_m_uci_rate_match(_ptr(d, ctypes.c_uint8), ctypes.byref(construction),
+                                            _ptr(e, ctypes.c_uint8))
+    if status != 0:
+        raise ValueError(f"hps_m_uci_rate_match returned {status} for K {construction.K} E {construction.E}")
+    return e[: construction.E]
+
+
+def c_channel_interleave(e):
+    e = _u8(e)
+    g = np.zeros(e.size, np.uint8)
+    c_model().hps_m_uci_channel_interleave(_ptr(e, ctypes.c_uint8), e.size, _ptr(g, ctypes.c_uint8))
+    return g
+
+
+def c_deinterleave_index(E_r):
+    index = np.zeros(E_r, np.int32)
+    c_model().hps_m_uci_channel_deinterleave_index(E_r, _ptr(index, ctypes.c_int32))
+    return index
+
+
+def c_encode(payload, E, W, n_rnti, n_id):
+    payload = _u8(payload)
+    out = Uci()
+    status = c_model().hps_m_encode_uci(_ptr(payload, ctypes.c_uint8), payload.size, E, W, n_rnti, n_id,
+                                        ctypes.byref(out))
+    return status, out
+
+
+# CASE HELPERS
+
+def random_payload(A):
+    return rng.integers(0, 2, A)
+
+
+def spec_construction(K, E_r):
+    return spec.construct(K, E_r, *spec.parity_counts(K, E_r))
+
+
+def valid_pair(A, E):
+    return not spec.invalid_rules(A, E, 0)
+
+
+def random_job_size():
+    while True:
+        if rng.random() < 0.4:
+            A = int(round(math.exp(rng.uniform(math.log(spec.A_MIN), math.log(spec.A_MAX)))))
+        else:
+            A = int(rng.integers(spec.A_MIN, spec.A_MAX + 1))
+        if rng.random() < 0.3:
+            K = spec.sizes(A, 8192)["K"]
+            E = 2 * int(rng.integers(K // 2, min(K + 64, E_MAX // 2) + 1))
+        else:
+            E = 2 * int(rng.integers(spec.E_MIN // 2, E_MAX // 2 + 1))
+        if valid_pair(A, E):
+            return A, E
+
+
+def compare_construction(construction, reference, tag):
+    same([construction.n, construction.N, construction.n_pc, construction.n_pc_wm],
+         [reference["n"], reference["N"], reference["n_pc"], reference["n_pc_wm"]],
+         f"{tag}: n, N, n_PC, n_PC^wm")
+    check(MODES.get(construction.mode) == reference["mode"],
+          f"{tag}: mode {MODES.get(construction.mode, construction.mode)}, expected {reference['mode']}")
+    same(construction.positions("rm_frozen"), sorted(reference["frozen"]), f"{tag}: rate-matching frozen set")
+    same(construction.positions("pc"), reference["parity"], f"{tag}: parity-check positions")
+    same(construction.positions("info"), reference["information"], f"{tag}: information positions")
+    same(construction.info_pos[: reference["K"]], reference["information"], f"{tag}: info_pos")
+
+
+def parity_by_residue(u, construction):
+    # Each parity-check bit is the XOR of the earlier information bits whose
+    # index has its own residue mod 5.
+    information = construction["information"]
+    expected = [sum(int(u[m]) for m in information if m < n and m % 5 == n % 5) % 2 for n in construction["parity"]]
+    return [int(u[n]) for n in construction["parity"]], expected
+
+
+# SPECIFICATION AGAINST PY3GPP
+
+def spec_against_py3gpp():
+    for L in (6, 11):
+        for length in list(range(1, 40)) + [int(x) for x in rng.integers(40, 1013, 30)]:
+            bits = random_payload(length)
+            same(spec.crc(bits, L), py3gpp_crc(bits, L), f"spec CRC{L} of {length} bits against py3gpp")
+
+    for n in range(5, 11):
+        N = 2 ** n
+        same(spec.subblock_pattern(N), SUBBLOCK(np.arange(N)),
+             f"spec sub-block pattern, N {N}")
+
+    # repetition at every N and no parity-check bits, where py3gpp applies
+    for n in range(5, 11):
+        N = 2 ** n
+        for _ in range(4):
+            if n == 5:
+                K, E = int(rng.integers(31, 33)), 32
+            elif n == 10:
+                K, E = int(rng.integers(65, K_MAX + 1)), int(rng.integers(N, E_MAX + 1))
+            else:
+                E = int(rng.integers(N, N + N // 8 + 1))
+                K = int(rng.integers(max(31, N // 16 + 1), math.ceil(9 * E / 16)))
+            construction = spec_construction(K, E)
+            if not check((construction["N"], construction["mode"]) == (N, "REP"),
+                         f"spec K {K} E {E}: N {construction['N']} {construction['mode']}, expected N {N} REP"):
+                continue
+            c = random_payload(K)
+            _, py3gpp_info = py3gpp.helper.generate_5g_ranking(K, N)
+            same(construction["information"], py3gpp_info, f"spec information set, K {K} E {E}")
+            d = spec.polar_transform(spec.encoder_input(c, construction))
+            same(d, py3gpp_encode(c, E, n), f"spec polar encoding against py3gpp, K {K} E {E} N {N}")
+            same(spec.rate_match(d, K, E), py3gpp_repeat(d, K, E), f"spec repetition against py3gpp, K {K} E {E}")
+
+    for n_rnti, n_id in SCRAMBLING_IDS:
+        seed = spec.c_init(n_rnti, n_id)
+        same(spec.gold(seed, E_MAX), py3gpp_gold(seed), f"spec Gold sequence, c_init {seed:#x}")
+    bits = random_payload(64)
+    check(np.allclose(spec.qpsk(bits), guarded(py3gpp.nrSymbolModulate, bits, "QPSK")), "spec QPSK against py3gpp")
+
+
+def spec_against_pdcch_model():
+    # The PDCCH construction of the release model is the same rule at n_max 9
+    # with no parity-check bits, and py3gpp has no puncturing or shortening.
+    modes = set()
+    for _ in range(1500):
+        K = int(rng.integers(1, model.K_MAX + 1))
+        E = int(rng.integers(K, model.E_MAX + 1))
+        reference = spec.construct(K, E, 0, 0, n_max=9)
+        construction = model.cons(K, E)
+        if not check(construction is not None, f"PDCCH construction refused K {K} E {E}"):
+            continue
+        modes.add(reference["mode"])
+        ok = (construction.N, construction.mode_name()) == (reference["N"], reference["mode"])
+        ok = ok and set(construction.rm_frozen_set().tolist()) == reference["frozen"]
+        ok = ok and construction.info_set().tolist() == reference["information"]
+        check(ok, f"spec at n_max 9 against the PDCCH construction, K {K} E {E}")
+    check(modes == {"REP", "PUNCT", "SHORT"}, f"PDCCH comparison covers the modes {sorted(modes)}")
+
+
+# C MODEL AGAINST PY3GPP
+
+def c_model_against_py3gpp():
+    for L in (6, 11):
+        for length in list(range(1, 40)) + [int(x) for x in rng.integers(40, 1013, 60)] + [853, 1012 + 6 - L]:
+            bits = random_payload(length)
+            same(c_crc(bits, L), py3gpp_crc(bits, L), f"C CRC{L} of {length} bits against py3gpp")
+
+    # N = 1,024 with no rate-matching or parity-check freezing
+    for K in [65, 100, 400, 518, 864, 1000, 1023] + [int(x) for x in rng.integers(65, K_MAX + 1, 12)]:
+        E = int(rng.integers(max(K, 1024), E_MAX + 1))
+        status, construction = c_cons(K, E, 0, 0)
+        if not check(status == 0, f"C construction refused K {K} E {E}"):
+            continue
+        check(construction.N == 1024, f"C construction K {K} E {E}: N {construction.N}, expected 1024")
+        c = random_payload(K)
+        u, d = c_polar_encode(c, construction)
+        same(d, py3gpp_encode(c, E, 10), f"C polar encoding at N 1024 against py3gpp, K {K} E {E}")
+        same(c_rate_match(d, construction), py3gpp_repeat(d, K, E), f"C repetition against py3gpp, K {K} E {E}")
+
+    # repetition at smaller N
+    for K, E in ((18, 32), (18, 8192), (25, 64), (31, 256), (40, 1000), (100, 512), (200, 2000)):
+        n_pc, n_pc_wm = spec.parity_counts(K, E)
+        status, construction = c_cons(K, E, n_pc, n_pc_wm)
+        if not check(status == 0, f"C construction refused K {K} E {E}"):
+            continue
+        d = random_payload(construction.N)
+        check(MODES.get(construction.mode) == "REP", f"C construction K {K} E {E}: expected repetition")
+        same(c_rate_match(d, construction), py3gpp_repeat(d, K, E),
+             f"C repetition against py3gpp, K {K} E {E} N {construction.N}")
+
+
+# C MODEL AGAINST THE SPECIFICATION
+
+def payload_words():
+    for A in (12, 19, 20, 31, 32, 33, 359, 360, 1012, 1013, 1705, 1706):
+        number = 0
+        for _ in range(28):
+            number = (number << 62) | int(rng.integers(0, 1 << 62))
+        number &= (1 << 1728) - 1
+        words = np.array([(number >> (32 * w)) & 0xFFFFFFFF for w in range(PAYLOAD_WORDS)], dtype=np.uint32)
+        bits = spec.payload_bits(number, A)
+        same(c_payload_from_words(words, A), bits, f"payload bits from words, A {A}, upper bits set")
+        low = number & ((1 << A) - 1)
+        low_words = np.array([(low >> (32 * w)) & 0xFFFFFFFF for w in range(PAYLOAD_WORDS)], dtype=np.uint32)
+        same(c_payload_to_words(bits), low_words, f"payload words from bits, A {A}")
+
+
+def scrambling_seed():
+    for n_rnti, n_id in SCRAMBLING_IDS:
+        seed = int(c_model().hps_m_uci_c_init(n_rnti, n_id))
+        check(seed == spec.c_init(n_rnti, n_id),
+              f"c_init(n_RNTI {n_rnti:#06x}, n_ID {n_id}) = {seed:#x}, expected {spec.c_init(n_rnti, n_id):#x}")
+
+
+def descriptor_sizes():
+    A_edges = [0, 11, 12, 13, 19, 20, 21, 359, 360, 361, 1012, 1013, 1014, 1705, 1706, 1707, 2047]
+    E_edges = [0, 16, 17, 18, 19, 20, 21, 22, 64, 208, 1086, 1087, 1088, 1090, 4096, 8190, 8191, 8192, 8193, 8194,
+               16382]
+    cases = set()
+    for A in A_edges:
+        for E in E_edges:
+            for W in (0, 1, max((8192 - E) // 4, 0), max((8192 - E) // 4, 0) + 1, 2047):
+                cases.add((A, E, W))
+
+    # K_r + n_PC against E_r, on both sides, for every A
+    for A in range(spec.A_MIN, spec.A_MAX + 1):
+        single = spec.sizes(A, 64)
+        need = single["K"] + single["n_pc"]
+        for E in range(need - 2, need + 3):
+            cases.add((A, E, 0))
+        if A >= 360:
+            need = 2 * (math.ceil(A / 2) + 11)
+            for E in range(need - 3, need + 3):
+                cases.add((A, E, 0))
+    for _ in range(2000):
+        cases.add((int(rng.integers(0, 1800)), int(rng.integers(0, 8400)), int(rng.integers(0, 2048))))
+
+    codes = {}
+    valid = 0
+    mismatches = 0
+    for A, E, W in sorted(cases):
+        broken = spec.invalid_rules(A, E, W)
+        status, out = c_sizes(A, E, W)
+        if bool(status) != bool(broken):
+            mismatches += 1
+            if mismatches <= 20:
+                check(False, f"hps_m_uci_sizes(A {A}, E {E}, W {W}) returned {status}, "
+                             f"expected {'INVALID: ' + '; '.join(broken) if broken else 'valid'}")
+            continue
+        if len(broken) == 1:
+            codes.setdefault(broken[0], set()).add(status)
+        if broken:
+            continue
+        valid += 1
+        size = spec.sizes(A, E)
+        actual = [out.A, out.E, out.W, out.C, out.filler, out.L, out.K, out.E_r]
+        expected = [A, E, W, size["C"], size["filler"], size["L"], size["K"], size["E_r"]]
+        if actual != expected:
+            mismatches += 1
+            if mismatches <= 20:
+                check(False, f"hps_m_uci_sizes(A {A}, E {E}, W {W}): A E W C filler L K E_r {actual}, "
+                             f"expected {expected}")
+    check(mismatches == 0, f"hps_m_uci_sizes differs from the INVALID rules in {mismatches} of {len(cases)} cases")
+    check(valid > 1000, f"only {valid} valid descriptors among the size cases")
+
+    for rule in (spec.INVALID_A, spec.INVALID_E, spec.INVALID_BANK, spec.INVALID_RATE):
+        check(rule in codes, f"no size case breaks only the rule '{rule}'")
+    for rule, seen in codes.items():
+        check(len(seen) == 1, f"rule '{rule}' gives the codes {sorted(seen)}")
+    distinct = [next(iter(seen)) for seen in codes.values() if len(seen) == 1]
+    check(len(set(distinct)) == len(distinct), f"two INVALID rules share a code: {codes}")
+    print("INVALID codes of hps_m_uci_sizes: " + "; ".join(f"{rule}: {sorted(seen)}" for rule, seen in codes.items()))
+
+
+def construction_grid():
+    pairs = set()
+    for _ in range(300):
+        K = int(rng.choice([int(rng.integers(18, 26)), int(rng.integers(31, K_MAX + 1))]))
+        if rng.random() < 0.5:
+            E_r = int(rng.integers(K + 3, min(K + 200, E_MAX) + 1))
+        else:
+            E_r = int(rng.integers(K + 3, E_MAX + 1))
+        pairs.add((K, E_r))
+
+    # n_PC^wm threshold, and K/E exactly 7/16 or 9/16
+    for K in range(18, 26):
+        pairs |= {(K, K + 188), (K, K + 189), (K, K + 190), (K, K + 3)}
+    for E_r in range(32, 1232, 16):
+        for K in (7 * E_r // 16, 7 * E_r // 16 + 1, 9 * E_r // 16, 9 * E_r // 16 - 1):
+            if (18 <= K <= 25 or 31 <= K <= K_MAX) and K + 3 <= E_r:
+                pairs.add((K, E_r))
+
+    # n1 rule at E_r = 9 2^(m - 4) and powers of two
+    for m in range(6, 12):
+        for E_r in (9 * 2 ** (m - 4) - 1, 9 * 2 ** (m - 4), 9 * 2 ** (m - 4) + 1, 2 ** m - 1, 2 ** m, 2 ** m + 1):
+            for K in (18, 25, 31, 40, 64, 65, E_r // 2, 9 * E_r // 16 - 1, 9 * E_r // 16, 9 * E_r // 16 + 1):
+                if (18 <= K <= 25 or 31 <= K <= K_MAX) and K + 3 <= E_r <= E_MAX:
+                    pairs.add((K, E_r))
+
+    lengths = set()
+    modes = set()
+    for K, E_r in sorted(pairs):
+        reference = spec_construction(K, E_r)
+        status, construction = c_cons(K, E_r, reference["n_pc"], reference["n_pc_wm"])
+        if not check(status == 0, f"C construction refused K {K} E_r {E_r}"):
+            continue
+        compare_construction(construction, reference, f"construction K {K} E_r {E_r}")
+        lengths.add(reference["N"])
+        modes.add((reference["N"], reference["mode"]))
+    check(lengths == {32, 64, 128, 256, 512, 1024}, f"construction grid reaches N {sorted(lengths)}")
+    check({(1024, "PUNCT"), (1024, "SHORT"), (1024, "REP")} <= modes, "construction grid lacks a mode at N 1024")
+
+    # parity-check placement with n_PC^wm forced on either way
+    for K, E_r in ((18, 40), (25, 64), (20, 100), (22, 300), (18, 8192)):
+        for n_pc_wm in (0, 1):
+            reference = spec.construct(K, E_r, 3, n_pc_wm)
+            status, construction = c_cons(K, E_r, 3, n_pc_wm)
+            if check(status == 0, f"C construction refused K {K} E_r {E_r} n_PC^wm {n_pc_wm}"):
+                compare_construction(construction, reference, f"construction K {K} E_r {E_r} n_PC^wm {n_pc_wm}")
+
+
+def block_steps():
+    for K, E_r in ((18, 21), (19, 64), (25, 64), (18, 208), (19, 208), (31, 100), (64, 200), (300, 700), (441, 1008),
+                   (442, 1008), (518, 520), (864, 4096), (1023, 1024), (600, 1000), (200, 8192)):
+        reference = spec_construction(K, E_r)
+        status, construction = c_cons(K, E_r, reference["n_pc"], reference["n_pc_wm"])
+        if not check(status == 0, f"C construction refused K {K} E_r {E_r}"):
+            continue
+        tag = f"K {K} E_r {E_r} N {reference['N']} {reference['mode']}"
+        for _ in range(3):
+            c = random_payload(K)
+            u = spec.encoder_input(c, reference)
+            d = spec.polar_transform(u)
+            c_u, c_d = c_polar_encode(c, construction)
+            same(c_u, u, f"{tag}: encoder input u")
+            same(c_d, d, f"{tag}: codeword")
+            seen, expected = parity_by_residue(c_u, reference)
+            same(seen, expected, f"{tag}: parity-check bits by residue mod 5")
+            e = spec.rate_match(d, K, E_r)
+            same(c_rate_match(d, construction), e, f"{tag}: sub-block interleaving and bit selection")
+            if reference["mode"] == "SHORT":
+                J = spec.subblock_pattern(reference["N"])
+                same(d[list(J[E_r:])], np.zeros(reference["N"] - E_r), f"{tag}: shortened bits are zero")
+
+
+def coded_bit_interleaver():
+    lengths = list(range(1, 200)) + [4095, 4096, 4097, 8128, 8129, 8191, 8192]
+    for T in (20, 45, 64, 90, 127, 128):
+        lengths += [T * (T + 1) // 2 - 1, T * (T + 1) // 2, T * (T + 1) // 2 + 1]
+    lengths += [int(x) for x in rng.integers(200, E_MAX + 1, 40)]
+    for E_r in sorted(set(x for x in lengths if 1 <= x <= E_MAX)):
+        e = random_payload(E_r)
+        positions = spec.coded_bit_positions(E_r)
+        same(c_channel_interleave(e), e[positions], f"coded-bit interleaver, E_r {E_r}")
+        same(c_deinterleave_index(E_r), positions, f"coded-bit deinterleave index, E_r {E_r}")
+    check(spec.triangle_size(8192) == 128, "T of E_r 8192 is not 128")
+
+
+# WHOLE JOBS
+
+def job(A, E, W, n_rnti, n_id, payload, tag, budget):
+    reference = spec.encode(payload, E, n_rnti, n_id)
+    status, out = c_encode(payload, E, W, n_rnti, n_id)
+    if not check(status == 0, f"{tag}: hps_m_encode_uci returned {status}"):
+        return reference, None
+    construction = reference["construction"]
+    C, K, E_r, N = reference["C"], reference["K"], reference["E_r"], construction["N"]
+
+    same([out.A, out.E, out.W, out.C, out.filler, out.L, out.K, out.E_r, out.n_rnti, out.n_id, out.c_init],
+         [A, E, W, C, reference["filler"], reference["L"], K, E_r, n_rnti, n_id, reference["c_init"]],
+         f"{tag}: A E W C filler L K E_r n_RNTI n_ID c_init")
+    compare_construction(out.cons, construction, f"{tag}: construction")
+
+    for r in range(C):
+        block = f"{tag} block {r}"
+        same(out.block("c", r, K), reference["c"][r], f"{block}: c")
+        same(out.block("u", r, N), reference["u"][r], f"{block}: u")
+        same(out.block("d", r, N), reference["d"][r], f"{block}: d")
+        same(out.block("e", r, E_r), reference["e"][r], f"{block}: e")
+
+        # py3gpp on the same block
+        L = reference["L"]
+        same(out.block("c", r, K)[K - L:], py3gpp_crc(out.block("c", r, K - L), L), f"{block}: CRC against py3gpp")
+        if construction["mode"] == "REP":
+            same(out.block("e", r, E_r), py3gpp_repeat(out.block("d", r, N), K, E_r),
+                 f"{block}: repetition against py3gpp")
+            if N == 1024 and budget["encode"] > 0:
+                budget["encode"] -= 1
+                same(out.block("d", r, N), py3gpp_encode(out.block("c", r, K), E_r, 10),
+                     f"{block}: polar encoding against py3gpp")
+
+    same(out.bits("g", E), reference["g"], f"{tag}: g")
+    same(out.bits("f", E), reference["scrambled"], f"{tag}: scrambled f")
+    same(out.bits("f", E), out.bits("g", E) ^ py3gpp_gold(out.c_init)[:E], f"{tag}: scrambling against py3gpp")
+    expected_iq = np.empty(E, dtype=int)
+    expected_iq[0::2] = np.rint(reference["symbols"].real * math.sqrt(2) * 8192)
+    expected_iq[1::2] = np.rint(reference["symbols"].imag * math.sqrt(2) * 8192)
+    same(out.bits("iq", E), expected_iq, f"{tag}: QPSK")
+    same(out.bits("iq", E), py3gpp_iq(out.bits("f", E)), f"{tag}: QPSK against py3gpp")
+    return reference, out
+
+
+def boundary_jobs():
+    # puncturing against shortening at N = 1,024, one block
+    pairs = []
+    for E in (600, 768, 800, 1008, 1022):
+        for A in range(20, 1013):
+            K = A + 11
+            if spec.block_count(A, E) != 1 or K + 1 > E:
+                continue
+            first = spec.construct(K, E, 0, 0)
+            second = spec.construct(K + 1, E, 0, 0)
+            if first["N"] == second["N"] == 1024 and (first["mode"], second["mode"]) == ("PUNCT", "SHORT"):
+                pairs.append((A, E))
+                pairs.append((A + 1, E))
+    return pairs
+
+
+def directed_jobs():
+    budget = {"encode": PY3GPP_ENCODE_LIMIT // 2}
+    n_rnti, n_id = 0x4E21, 301
+
+    # A 19, E 64: parity-check bits at 42, 44 and 49, residues 2, 4, 4
+    payload = random_payload(19)
+    payload[3], payload[6] = 1, 0
+    reference, out = job(19, 64, 0, n_rnti, n_id, payload, "A 19 E 64", budget)
+    check(reference["construction"]["parity"] == [42, 44, 49],
+          f"A 19 E 64: spec parity-check positions {reference['construction']['parity']}")
+    if out is not None:
+        u = out.block("u", 0, 64)
+        check(out.cons.positions("pc") == [42, 44, 49], f"A 19 E 64: C parity-check positions {out.cons.positions('pc')}")
+        check(u[44] == 1 and u[49] == 1, f"A 19 E 64 with a_3 != a_6: u_44 {u[44]} and u_49 {u[49]}, expected 1 and 1")
+        check(u[42] == payload[2], f"A 19 E 64: u_42 {u[42]}, expected a_2 = {payload[2]}")
+
+    # n_PC^wm on both sides of its threshold
+    for A, wm in ((13, 0), (12, 1)):
+        reference, out = job(A, 208, 5, n_rnti, n_id, random_payload(A), f"A {A} E 208", budget)
+        check(reference["n_pc_wm"] == wm, f"A {A} E 208: spec n_PC^wm {reference['n_pc_wm']}, expected {wm}")
+        if out is not None:
+            check(out.cons.n_pc_wm == wm, f"A {A} E 208: C n_PC^wm {out.cons.n_pc_wm}, expected {wm}")
+
+    # segmentation boundaries, odd A and odd E_r
+    for A, E, C in ((359, 1088, 1), (360, 1088, 2), (360, 1086, 1), (1012, 1040, 1), (1013, 1040, 2),
+                    (361, 1088, 2), (1705, 1728, 2), (1706, 1728, 2), (1706, 8192, 2), (400, 1090, 2),
+                    (1013, 2002, 2), (1013, 8190, 2), (999, 1094, 2)):
+        reference, out = job(A, E, 0, n_rnti, n_id, random_payload(A), f"A {A} E {E}", budget)
+        check(reference["C"] == C, f"A {A} E {E}: spec C {reference['C']}, expected {C}")
+        if out is not None:
+            check(out.C == C, f"A {A} E {E}: C model C {out.C}, expected {C}")
+            if A % 2 and C == 2:
+                check(out.c[0][0] == 0 and out.filler == 1, f"A {A} E {E}: block 0 does not start with the filler")
+
+    # puncturing against shortening at N = 1,024
+    pairs = boundary_jobs()
+    check(len(pairs) >= 4, f"found {len(pairs) // 2} puncturing and shortening boundaries at N 1024")
+    for A, E in pairs[:8]:
+        job(A, E, 0, n_rnti, n_id, random_payload(A), f"A {A} E {E} (boundary)", budget)
+
+    # most repetition, the smallest E, the last LLR of the bank
+    job(12, 8192, 0, n_rnti, n_id, random_payload(12), "A 12 E 8192", budget)
+    job(12, 22, 0, n_rnti, n_id, random_payload(12), "A 12 E 22", budget)
+    job(20, 32, 2040, 0xFFFF, 1023, random_payload(20), "A 20 E 32 W 2040", budget)
+    job(1706, 8192, 0, 0, 0, np.ones(1706, dtype=int), "A 1706 E 8192 all ones", budget)
+
+    # descriptors the model must refuse
+    for A, E, W in ((11, 64, 0), (1707, 8192, 0), (12, 21, 0), (12, 20, 0), (20, 8194, 0), (20, 64, 2033),
+                    (1013, 1034, 0), (31, 30, 0)):
+        status, _ = c_encode(random_payload(max(A, 1)), E, W, n_rnti, n_id)
+        check(status != 0, f"hps_m_encode_uci accepted A {A} E {E} W {W}, which breaks {spec.invalid_rules(A, E, W)}")
+
+
+def random_jobs():
+    budget = {"encode": PY3GPP_ENCODE_LIMIT // 2}
+    segmented = 0
+    modes = set()
+    for index in range(RANDOM_JOBS):
+        A, E = random_job_size()
+        W = int(rng.integers(0, (8192 - E) // 4 + 1))
+        n_rnti, n_id = SCRAMBLING_IDS[index % len(SCRAMBLING_IDS)]
+        reference, _ = job(A, E, W, n_rnti, n_id, random_payload(A), f"random job {index}: A {A} E {E} W {W}", budget)
+        segmented += reference["C"] == 2
+        modes.add(reference["construction"]["mode"])
+    check(segmented >= 20, f"only {segmented} of the random jobs are segmented")
+    check(modes == {"REP", "PUNCT", "SHORT"}, f"random jobs cover the modes {sorted(modes)}")
+    print(f"{RANDOM_JOBS} random jobs, {segmented} segmented")
+
+
+def main():
+    section(spec_against_py3gpp)
+    section(spec_against_pdcch_model)
+    section(c_model_against_py3gpp)
+    section(payload_words)
+    section(scrambling_seed)
+    section(descriptor_sizes)
+    section(construction_grid)
+    section(block_steps)
+    section(coded_bit_interleaver)
+    section(directed_jobs)
+    section(random_jobs)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not passed else 0
+
+
+if __name__ == "__main__":
+    try:
+        status = main()
+    except Exception as error:  # a check that cannot run counts as failed
+        failed += 1
+        print(f"FAIL: {type(error).__name__}: {error}")
+        print(f"{passed} passed, {failed} failed")
+        status = 1
+    sys.exit(status)
