@@ -1,11 +1,8 @@
 #!/usr/bin/env python3
-import ctypes
 import functools
 import importlib
 import math
-import os
 import pathlib
-import subprocess
 import sys
 
 import numpy as np
@@ -17,10 +14,13 @@ import model_lib as model  # noqa: E402
 import uci_spec as spec  # noqa: E402
 
 K_MAX = 1023
-N_MAX = 1024
 E_MAX = 8192
 PAYLOAD_WORDS = 54
-MODES = {0: "REP", 1: "PUNCT", 2: "SHORT"}
+INVALID_CODES = {spec.INVALID_A: 1, spec.INVALID_E: 2, spec.INVALID_BANK: 3, spec.INVALID_RATE: 4}
+UCI_FUNCTIONS = ("hps_m_uci_payload_from_words", "hps_m_uci_payload_to_words", "hps_m_uci_sizes", "hps_m_uci_c_init",
+                 "hps_m_uci_crc", "hps_m_uci_cons", "hps_m_uci_polar_encode", "hps_m_uci_rate_match",
+                 "hps_m_uci_channel_interleave", "hps_m_uci_channel_deinterleave_index", "hps_m_encode_uci",
+                 "hps_m_uci_rate_recover")
 RANDOM_JOBS = 300
 PY3GPP_ENCODE_LIMIT = 60  # nrPolarEncode builds G_N on every call
 SUBBLOCK = importlib.import_module("py3gpp.nrRateMatchPolar").subblock_interleaving
@@ -72,6 +72,8 @@ def section(function):
     except Exception as error:
         failed += 1
         print(f"FAIL: {function.__name__}: {type(error).__name__}: {error}")
+        return False
+    return True
 
 
 # PY3GPP REFERENCES
@@ -105,214 +107,13 @@ def py3gpp_iq(bits):
 
 # C MODEL BINDING
 
-class UciCons(ctypes.Structure):
-    _fields_ = [
-        ("K", ctypes.c_int32),
-        ("E", ctypes.c_int32),
-        ("n", ctypes.c_int32),
-        ("N", ctypes.c_int32),
-        ("mode", ctypes.c_int32),
-        ("n_pc", ctypes.c_int32),
-        ("n_pc_wm", ctypes.c_int32),
-        ("info", ctypes.c_uint8 * N_MAX),
-        ("pc", ctypes.c_uint8 * N_MAX),
-        ("rm_frozen", ctypes.c_uint8 * N_MAX),
-        ("info_pos", ctypes.c_uint16 * K_MAX),
-    ]
-
-    def positions(self, name):
-        return np.flatnonzero(np.array(getattr(self, name)[: self.N])).tolist()
-
-
-class Uci(ctypes.Structure):
-    _fields_ = [
-        ("A", ctypes.c_int32),
-        ("E", ctypes.c_int32),
-        ("W", ctypes.c_int32),
-        ("C", ctypes.c_int32),
-        ("filler", ctypes.c_int32),
-        ("L", ctypes.c_int32),
-        ("K", ctypes.c_int32),
-        ("E_r", ctypes.c_int32),
-        ("n_rnti", ctypes.c_uint16),
-        ("n_id", ctypes.c_uint16),
-        ("c_init", ctypes.c_uint32),
-        ("cons", UciCons),
-        ("c", (ctypes.c_uint8 * K_MAX) * 2),
-        ("u", (ctypes.c_uint8 * N_MAX) * 2),
-        ("d", (ctypes.c_uint8 * N_MAX) * 2),
-        ("e", (ctypes.c_uint8 * E_MAX) * 2),
-        ("g", ctypes.c_uint8 * E_MAX),
-        ("f", ctypes.c_uint8 * E_MAX),
-        ("iq", ctypes.c_int16 * E_MAX),
-    ]
-
-    def block(self, name, r, length):
-        return np.array(getattr(self, name)[r][:length], dtype=int)
-
-    def bits(self, name, length):
-        return np.array(getattr(self, name)[:length], dtype=int)
-
-
-_U8P = ctypes.POINTER(ctypes.c_uint8)
-_U32P = ctypes.POINTER(ctypes.c_uint32)
-_I32P = ctypes.POINTER(ctypes.c_int32)
-_CONSP = ctypes.POINTER(UciCons)
-_UCIP = ctypes.POINTER(Uci)
-_INT = ctypes.c_int
-
-PROTOTYPES = {
-    "hps_m_uci_payload_from_words": (None, [_U32P, _INT, _U8P]),
-    "hps_m_uci_payload_to_words": (None, [_U8P, _INT, _U32P]),
-    "hps_m_uci_sizes": (_INT, [_INT, _INT, _INT, _UCIP]),
-    "hps_m_uci_c_init": (ctypes.c_uint32, [ctypes.c_uint16, ctypes.c_uint16]),
-    "hps_m_uci_crc": (None, [_U8P, _INT, _INT, _U8P]),
-    "hps_m_uci_cons": (_INT, [_INT, _INT, _INT, _INT, _CONSP]),
-    "hps_m_uci_polar_encode": (None, [_U8P, _CONSP, _U8P, _U8P]),
-    "hps_m_uci_rate_match": (_INT, [_U8P, _CONSP, _U8P]),
-    "hps_m_uci_channel_interleave": (None, [_U8P, _INT, _U8P]),
-    "hps_m_uci_channel_deinterleave_index": (None, [_INT, _I32P]),
-    "hps_m_encode_uci": (_INT, [_U8P, _INT, _INT, _INT, ctypes.c_uint16, ctypes.c_uint16, _UCIP]),
-}
-
-LAYOUT_PROBE = r"""
-#include <stddef.h>
-#include <stdio.h>
-#include "hps_m_gen.h"
-int main(void) {
-  printf("%zu %zu %zu %zu %zu %zu\n", sizeof(hps_m_ucons_t), offsetof(hps_m_ucons_t, info),
-         offsetof(hps_m_ucons_t, pc), offsetof(hps_m_ucons_t, rm_frozen), offsetof(hps_m_ucons_t, info_pos),
-         sizeof(hps_m_uci_t));
-  printf("%zu %zu %zu %zu %zu %zu %zu %zu %zu\n", offsetof(hps_m_uci_t, n_rnti), offsetof(hps_m_uci_t, c_init),
-         offsetof(hps_m_uci_t, cons), offsetof(hps_m_uci_t, c), offsetof(hps_m_uci_t, u), offsetof(hps_m_uci_t, d),
-         offsetof(hps_m_uci_t, e), offsetof(hps_m_uci_t, g), offsetof(hps_m_uci_t, iq));
-  return 0;
-}
-"""
-
-_bound = None
-
-
-def layout_matches():
-    model.BUILD_DIR.mkdir(parents=True, exist_ok=True)
-    source = model.BUILD_DIR / f"uci_layout.{os.getpid()}.c"
-    binary = model.BUILD_DIR / f"uci_layout.{os.getpid()}"
-    source.write_text(LAYOUT_PROBE)
-    result = subprocess.run(["cc", "-O2", "-I", str(model.MODEL_DIR), "-o", str(binary), str(source)],
-                            capture_output=True, text=True)
-    source.unlink()
-    if result.returncode != 0:
-        return False, result.stderr
-    output = subprocess.run([str(binary)], capture_output=True, text=True).stdout.split()
-    binary.unlink()
-    expected = [ctypes.sizeof(UciCons), UciCons.info.offset, UciCons.pc.offset, UciCons.rm_frozen.offset,
-                UciCons.info_pos.offset, ctypes.sizeof(Uci), Uci.n_rnti.offset, Uci.c_init.offset,
-                Uci.cons.offset, Uci.c.offset, Uci.u.offset, Uci.d.offset, Uci.e.offset, Uci.g.offset,
-                Uci.iq.offset]
-    actual = [int(value) for value in output]
-    return actual == expected, f"header layout {actual}, binding {expected}"
-
-
-def c_model():
-    global _bound
-    if _bound is None:
-        library = model.load()
-        missing = [name for name in PROTOTYPES if not hasattr(library, name)]
-        if missing:
-            raise RuntimeError("C model lacks " + ", ".join(missing))
-        for name, (result, arguments) in PROTOTYPES.items():
-            function = getattr(library, name)
-            function.restype = result
-            function.argtypes = arguments
-        matches, detail = layout_matches()
-        if not matches:
-            raise RuntimeError("UCI structures do not match hps_m_gen.h: " + detail)
-        _bound = library
-    return _bound
-
-
-def _u8(values, length=None):
-    array = np.ascontiguousarray(values, dtype=np.uint8)
-    if length is not None and array.size < length:
-        array = np.concatenate([array, np.zeros(length - array.size, np.uint8)])
-    return array
-
-
-def _ptr(array, kind):
-    return array.ctypes.data_as(ctypes.POINTER(kind))
-
-
-def c_payload_from_words(words, A):
-    words = np.ascontiguousarray(words, dtype=np.uint32)
-    bits = np.zeros(A, np.uint8)
-    c_model().hps_m_uci_payload_from_words(_ptr(words, ctypes.c_uint32), A, _ptr(bits, ctypes.c_uint8))
-    return bits
-
-
-def c_payload_to_words(bits):
-    bits = _u8(bits)
-    words = np.zeros(PAYLOAD_WORDS, np.uint32)
-    c_model().hps_m_uci_payload_to_words(_ptr(bits, ctypes.c_uint8), bits.size, _ptr(words, ctypes.c_uint32))
-    return words
-
-
-def c_sizes(A, E, W):
-    out = Uci()
-    status = c_model().hps_m_uci_sizes(A, E, W, ctypes.byref(out))
-    return status, out
-
-
-def c_crc(bits, L):
-    bits = _u8(bits)
-    parity = np.zeros(L, np.uint8)
-    c_model().hps_m_uci_crc(_ptr(bits, ctypes.c_uint8), bits.size, L, _ptr(parity, ctypes.c_uint8))
-    return parity
-
-
-def c_cons(K, E_r, n_pc, n_pc_wm):
-    construction = UciCons()
-    status = c_model().hps_m_uci_cons(K, E_r, n_pc, n_pc_wm, ctypes.byref(construction))
-    return status, construction
-
-
-def c_polar_encode(c, construction):
-    c = _u8(c, K_MAX)
-    u = np.zeros(N_MAX, np.uint8)
-    d = np.zeros(N_MAX, np.uint8)
-    c_model().hps_m_uci_polar_encode(_ptr(c, ctypes.c_uint8), ctypes.byref(construction),
-                                     _ptr(u, ctypes.c_uint8), _ptr(d, ctypes.c_uint8))
-    return u[: construction.N], d[: construction.N]
-
-
-def c_rate_match(d, construction):
-    d = _u8(d, N_MAX)
-    e = np.zeros(E_MAX, np.uint8)
-    status = c_model().hps_m_uci_rate_match(_ptr(d, ctypes.c_uint8), ctypes.byref(construction),
-                                            _ptr(e, ctypes.c_uint8))
-    if status != 0:
-        raise ValueError(f"hps_m_uci_rate_match returned {status} for K {construction.K} E {construction.E}")
-    return e[: construction.E]
-
-
-def c_channel_interleave(e):
-    e = _u8(e)
-    g = np.zeros(e.size, np.uint8)
-    c_model().hps_m_uci_channel_interleave(_ptr(e, ctypes.c_uint8), e.size, _ptr(g, ctypes.c_uint8))
-    return g
-
-
-def c_deinterleave_index(E_r):
-    index = np.zeros(E_r, np.int32)
-    c_model().hps_m_uci_channel_deinterleave_index(E_r, _ptr(index, ctypes.c_int32))
-    return index
-
-
-def c_encode(payload, E, W, n_rnti, n_id):
-    payload = _u8(payload)
-    out = Uci()
-    status = c_model().hps_m_encode_uci(_ptr(payload, ctypes.c_uint8), payload.size, E, W, n_rnti, n_id,
-                                        ctypes.byref(out))
-    return status, out
+def c_model_ready():
+    missing = [name for name in UCI_FUNCTIONS if not model.has_symbol(name)]
+    if missing:
+        raise RuntimeError("C model lacks " + ", ".join(missing))
+    matches, detail = model.uci_layout_matches()
+    if not matches:
+        raise RuntimeError("UCI structures do not match hps_m_gen.h: " + detail)
 
 
 # CASE HELPERS
@@ -348,12 +149,12 @@ def compare_construction(construction, reference, tag):
     same([construction.n, construction.N, construction.n_pc, construction.n_pc_wm],
          [reference["n"], reference["N"], reference["n_pc"], reference["n_pc_wm"]],
          f"{tag}: n, N, n_PC, n_PC^wm")
-    check(MODES.get(construction.mode) == reference["mode"],
-          f"{tag}: mode {MODES.get(construction.mode, construction.mode)}, expected {reference['mode']}")
-    same(construction.positions("rm_frozen"), sorted(reference["frozen"]), f"{tag}: rate-matching frozen set")
-    same(construction.positions("pc"), reference["parity"], f"{tag}: parity-check positions")
-    same(construction.positions("info"), reference["information"], f"{tag}: information positions")
-    same(construction.info_pos[: reference["K"]], reference["information"], f"{tag}: info_pos")
+    mode = model.MODES.get(construction.mode, construction.mode)
+    check(mode == reference["mode"], f"{tag}: mode {mode}, expected {reference['mode']}")
+    same(construction.rm_frozen_set(), sorted(reference["frozen"]), f"{tag}: rate-matching frozen set")
+    same(construction.pc_set(), reference["parity"], f"{tag}: parity-check positions")
+    same(np.flatnonzero(construction.info_map()), reference["information"], f"{tag}: information positions")
+    same(construction.info_set(), reference["information"], f"{tag}: info_pos")
 
 
 def parity_by_residue(u, construction):
@@ -374,8 +175,7 @@ def spec_against_py3gpp():
 
     for n in range(5, 11):
         N = 2 ** n
-        same(spec.subblock_pattern(N), SUBBLOCK(np.arange(N)),
-             f"spec sub-block pattern, N {N}")
+        same(spec.subblock_pattern(N), SUBBLOCK(np.arange(N)), f"spec sub-block pattern, N {N}")
 
     # repetition at every N and no parity-check bits, where py3gpp applies
     for n in range(5, 11):
@@ -431,29 +231,29 @@ def c_model_against_py3gpp():
     for L in (6, 11):
         for length in list(range(1, 40)) + [int(x) for x in rng.integers(40, 1013, 60)] + [853, 1012 + 6 - L]:
             bits = random_payload(length)
-            same(c_crc(bits, L), py3gpp_crc(bits, L), f"C CRC{L} of {length} bits against py3gpp")
+            same(model.uci_crc(bits, L), py3gpp_crc(bits, L), f"C CRC{L} of {length} bits against py3gpp")
 
     # N = 1,024 with no rate-matching or parity-check freezing
     for K in [65, 100, 400, 518, 864, 1000, 1023] + [int(x) for x in rng.integers(65, K_MAX + 1, 12)]:
         E = int(rng.integers(max(K, 1024), E_MAX + 1))
-        status, construction = c_cons(K, E, 0, 0)
-        if not check(status == 0, f"C construction refused K {K} E {E}"):
+        construction = model.uci_cons(K, E, 0, 0)
+        if not check(construction is not None, f"C construction refused K {K} E {E}"):
             continue
         check(construction.N == 1024, f"C construction K {K} E {E}: N {construction.N}, expected 1024")
         c = random_payload(K)
-        u, d = c_polar_encode(c, construction)
+        _, d = model.uci_polar_encode(c, construction)
         same(d, py3gpp_encode(c, E, 10), f"C polar encoding at N 1024 against py3gpp, K {K} E {E}")
-        same(c_rate_match(d, construction), py3gpp_repeat(d, K, E), f"C repetition against py3gpp, K {K} E {E}")
+        same(model.uci_rate_match(d, construction), py3gpp_repeat(d, K, E), f"C repetition against py3gpp, K {K} E {E}")
 
     # repetition at smaller N
     for K, E in ((18, 32), (18, 8192), (25, 64), (31, 256), (40, 1000), (100, 512), (200, 2000)):
         n_pc, n_pc_wm = spec.parity_counts(K, E)
-        status, construction = c_cons(K, E, n_pc, n_pc_wm)
-        if not check(status == 0, f"C construction refused K {K} E {E}"):
+        construction = model.uci_cons(K, E, n_pc, n_pc_wm)
+        if not check(construction is not None, f"C construction refused K {K} E {E}"):
             continue
         d = random_payload(construction.N)
-        check(MODES.get(construction.mode) == "REP", f"C construction K {K} E {E}: expected repetition")
-        same(c_rate_match(d, construction), py3gpp_repeat(d, K, E),
+        check(construction.mode_name() == "REP", f"C construction K {K} E {E}: expected repetition")
+        same(model.uci_rate_match(d, construction), py3gpp_repeat(d, K, E),
              f"C repetition against py3gpp, K {K} E {E} N {construction.N}")
 
 
@@ -467,15 +267,15 @@ def payload_words():
         number &= (1 << 1728) - 1
         words = np.array([(number >> (32 * w)) & 0xFFFFFFFF for w in range(PAYLOAD_WORDS)], dtype=np.uint32)
         bits = spec.payload_bits(number, A)
-        same(c_payload_from_words(words, A), bits, f"payload bits from words, A {A}, upper bits set")
+        same(model.uci_payload_from_words(words, A), bits, f"payload bits from words, A {A}, upper bits set")
         low = number & ((1 << A) - 1)
         low_words = np.array([(low >> (32 * w)) & 0xFFFFFFFF for w in range(PAYLOAD_WORDS)], dtype=np.uint32)
-        same(c_payload_to_words(bits), low_words, f"payload words from bits, A {A}")
+        same(model.uci_payload_to_words(bits), low_words, f"payload words from bits, A {A}")
 
 
 def scrambling_seed():
     for n_rnti, n_id in SCRAMBLING_IDS:
-        seed = int(c_model().hps_m_uci_c_init(n_rnti, n_id))
+        seed = model.uci_c_init(n_rnti, n_id)
         check(seed == spec.c_init(n_rnti, n_id),
               f"c_init(n_RNTI {n_rnti:#06x}, n_ID {n_id}) = {seed:#x}, expected {spec.c_init(n_rnti, n_id):#x}")
 
@@ -503,20 +303,21 @@ def descriptor_sizes():
     for _ in range(2000):
         cases.add((int(rng.integers(0, 1800)), int(rng.integers(0, 8400)), int(rng.integers(0, 2048))))
 
-    codes = {}
+    alone = set()
     valid = 0
     mismatches = 0
     for A, E, W in sorted(cases):
         broken = spec.invalid_rules(A, E, W)
-        status, out = c_sizes(A, E, W)
-        if bool(status) != bool(broken):
+        expected_code = INVALID_CODES[broken[0]] if broken else 0
+        status, out = model.uci_sizes(A, E, W)
+        if len(broken) == 1:
+            alone.add(broken[0])
+        if status != expected_code:
             mismatches += 1
             if mismatches <= 20:
-                check(False, f"hps_m_uci_sizes(A {A}, E {E}, W {W}) returned {status}, "
-                             f"expected {'INVALID: ' + '; '.join(broken) if broken else 'valid'}")
+                check(False, f"hps_m_uci_sizes(A {A}, E {E}, W {W}) returned {status}, expected {expected_code} "
+                             f"({'; '.join(broken) if broken else 'valid'})")
             continue
-        if len(broken) == 1:
-            codes.setdefault(broken[0], set()).add(status)
         if broken:
             continue
         valid += 1
@@ -528,16 +329,12 @@ def descriptor_sizes():
             if mismatches <= 20:
                 check(False, f"hps_m_uci_sizes(A {A}, E {E}, W {W}): A E W C filler L K E_r {actual}, "
                              f"expected {expected}")
+        elif valid % 20 == 0:
+            compare_construction(out.cons, spec_construction(size["K"], size["E_r"]),
+                                 f"hps_m_uci_sizes(A {A}, E {E}, W {W}) construction")
     check(mismatches == 0, f"hps_m_uci_sizes differs from the INVALID rules in {mismatches} of {len(cases)} cases")
     check(valid > 1000, f"only {valid} valid descriptors among the size cases")
-
-    for rule in (spec.INVALID_A, spec.INVALID_E, spec.INVALID_BANK, spec.INVALID_RATE):
-        check(rule in codes, f"no size case breaks only the rule '{rule}'")
-    for rule, seen in codes.items():
-        check(len(seen) == 1, f"rule '{rule}' gives the codes {sorted(seen)}")
-    distinct = [next(iter(seen)) for seen in codes.values() if len(seen) == 1]
-    check(len(set(distinct)) == len(distinct), f"two INVALID rules share a code: {codes}")
-    print("INVALID codes of hps_m_uci_sizes: " + "; ".join(f"{rule}: {sorted(seen)}" for rule, seen in codes.items()))
+    check(alone == set(INVALID_CODES), f"size cases break these rules alone: {sorted(alone)}")
 
 
 def construction_grid():
@@ -569,8 +366,8 @@ def construction_grid():
     modes = set()
     for K, E_r in sorted(pairs):
         reference = spec_construction(K, E_r)
-        status, construction = c_cons(K, E_r, reference["n_pc"], reference["n_pc_wm"])
-        if not check(status == 0, f"C construction refused K {K} E_r {E_r}"):
+        construction = model.uci_cons(K, E_r, reference["n_pc"], reference["n_pc_wm"])
+        if not check(construction is not None, f"C construction refused K {K} E_r {E_r}"):
             continue
         compare_construction(construction, reference, f"construction K {K} E_r {E_r}")
         lengths.add(reference["N"])
@@ -582,8 +379,8 @@ def construction_grid():
     for K, E_r in ((18, 40), (25, 64), (20, 100), (22, 300), (18, 8192)):
         for n_pc_wm in (0, 1):
             reference = spec.construct(K, E_r, 3, n_pc_wm)
-            status, construction = c_cons(K, E_r, 3, n_pc_wm)
-            if check(status == 0, f"C construction refused K {K} E_r {E_r} n_PC^wm {n_pc_wm}"):
+            construction = model.uci_cons(K, E_r, 3, n_pc_wm)
+            if check(construction is not None, f"C construction refused K {K} E_r {E_r} n_PC^wm {n_pc_wm}"):
                 compare_construction(construction, reference, f"construction K {K} E_r {E_r} n_PC^wm {n_pc_wm}")
 
 
@@ -591,21 +388,21 @@ def block_steps():
     for K, E_r in ((18, 21), (19, 64), (25, 64), (18, 208), (19, 208), (31, 100), (64, 200), (300, 700), (441, 1008),
                    (442, 1008), (518, 520), (864, 4096), (1023, 1024), (600, 1000), (200, 8192)):
         reference = spec_construction(K, E_r)
-        status, construction = c_cons(K, E_r, reference["n_pc"], reference["n_pc_wm"])
-        if not check(status == 0, f"C construction refused K {K} E_r {E_r}"):
+        construction = model.uci_cons(K, E_r, reference["n_pc"], reference["n_pc_wm"])
+        if not check(construction is not None, f"C construction refused K {K} E_r {E_r}"):
             continue
         tag = f"K {K} E_r {E_r} N {reference['N']} {reference['mode']}"
         for _ in range(3):
             c = random_payload(K)
             u = spec.encoder_input(c, reference)
             d = spec.polar_transform(u)
-            c_u, c_d = c_polar_encode(c, construction)
+            c_u, c_d = model.uci_polar_encode(c, construction)
             same(c_u, u, f"{tag}: encoder input u")
             same(c_d, d, f"{tag}: codeword")
             seen, expected = parity_by_residue(c_u, reference)
             same(seen, expected, f"{tag}: parity-check bits by residue mod 5")
             e = spec.rate_match(d, K, E_r)
-            same(c_rate_match(d, construction), e, f"{tag}: sub-block interleaving and bit selection")
+            same(model.uci_rate_match(d, construction), e, f"{tag}: sub-block interleaving and bit selection")
             if reference["mode"] == "SHORT":
                 J = spec.subblock_pattern(reference["N"])
                 same(d[list(J[E_r:])], np.zeros(reference["N"] - E_r), f"{tag}: shortened bits are zero")
@@ -619,8 +416,8 @@ def coded_bit_interleaver():
     for E_r in sorted(set(x for x in lengths if 1 <= x <= E_MAX)):
         e = random_payload(E_r)
         positions = spec.coded_bit_positions(E_r)
-        same(c_channel_interleave(e), e[positions], f"coded-bit interleaver, E_r {E_r}")
-        same(c_deinterleave_index(E_r), positions, f"coded-bit deinterleave index, E_r {E_r}")
+        same(model.uci_channel_interleave(e), e[positions], f"coded-bit interleaver, E_r {E_r}")
+        same(model.uci_channel_deinterleave_index(E_r), positions, f"coded-bit deinterleave index, E_r {E_r}")
     check(spec.triangle_size(8192) == 128, "T of E_r 8192 is not 128")
 
 
@@ -628,7 +425,7 @@ def coded_bit_interleaver():
 
 def job(A, E, W, n_rnti, n_id, payload, tag, budget):
     reference = spec.encode(payload, E, n_rnti, n_id)
-    status, out = c_encode(payload, E, W, n_rnti, n_id)
+    status, out = model.encode_uci(payload, E, W, n_rnti, n_id)
     if not check(status == 0, f"{tag}: hps_m_encode_uci returned {status}"):
         return reference, None
     construction = reference["construction"]
@@ -665,7 +462,42 @@ def job(A, E, W, n_rnti, n_id, payload, tag, budget):
     expected_iq[1::2] = np.rint(reference["symbols"].imag * math.sqrt(2) * 8192)
     same(out.bits("iq", E), expected_iq, f"{tag}: QPSK")
     same(out.bits("iq", E), py3gpp_iq(out.bits("f", E)), f"{tag}: QPSK against py3gpp")
+    rate_recovery_signs(reference, out, tag)
     return reference, out
+
+
+def rate_recovery_signs(reference, out, tag):
+    # Clean +-31 LLRs in the job's range and noise around it. Only signs are
+    # checked, because the combining of copies is the project's own choice.
+    A, E, W = reference["A"], reference["E"], out.W
+    bank = rng.integers(-31, 32, model.BANK_LLRS)
+    bank[4 * W:4 * W + E] = 31 * (1 - 2 * out.bits("f", E))
+    status, sizes = model.uci_sizes(A, E, W)
+    if not check(status == 0, f"{tag}: hps_m_uci_sizes returned {status}"):
+        return
+    sizes.c_init = out.c_init
+
+    construction = reference["construction"]
+    N, K, E_r, mode = construction["N"], reference["K"], reference["E_r"], construction["mode"]
+    J = spec.subblock_pattern(N)
+    if mode == "REP":
+        reached = {J[k % N] for k in range(E_r)}
+    elif mode == "PUNCT":
+        reached = {J[k + N - E_r] for k in range(E_r)}
+    else:
+        reached = {J[k] for k in range(E_r)}
+    reached = sorted(reached)
+    others = sorted(set(range(N)) - set(reached))
+
+    for r in range(reference["C"]):
+        llr = model.uci_rate_recover(bank, sizes, r)
+        d = reference["d"][r]
+        same(np.where(llr[reached] > 0, 0, np.where(llr[reached] < 0, 1, 2)), d[reached],
+             f"{tag} block {r}: recovered LLR signs give the codeword")
+        if mode == "PUNCT":
+            same(llr[others], np.zeros(len(others)), f"{tag} block {r}: punctured positions read zero")
+        elif mode == "SHORT":
+            check(bool(np.all(llr[others] > 0)), f"{tag} block {r}: shortened positions are not all known zeros")
 
 
 def boundary_jobs():
@@ -696,7 +528,8 @@ def directed_jobs():
           f"A 19 E 64: spec parity-check positions {reference['construction']['parity']}")
     if out is not None:
         u = out.block("u", 0, 64)
-        check(out.cons.positions("pc") == [42, 44, 49], f"A 19 E 64: C parity-check positions {out.cons.positions('pc')}")
+        positions = out.cons.pc_set().tolist()
+        check(positions == [42, 44, 49], f"A 19 E 64: C parity-check positions {positions}")
         check(u[44] == 1 and u[49] == 1, f"A 19 E 64 with a_3 != a_6: u_44 {u[44]} and u_49 {u[49]}, expected 1 and 1")
         check(u[42] == payload[2], f"A 19 E 64: u_42 {u[42]}, expected a_2 = {payload[2]}")
 
@@ -711,7 +544,9 @@ def directed_jobs():
     for A, E, C in ((359, 1088, 1), (360, 1088, 2), (360, 1086, 1), (1012, 1040, 1), (1013, 1040, 2),
                     (361, 1088, 2), (1705, 1728, 2), (1706, 1728, 2), (1706, 8192, 2), (400, 1090, 2),
                     (1013, 2002, 2), (1013, 8190, 2), (999, 1094, 2)):
-        reference, out = job(A, E, 0, n_rnti, n_id, random_payload(A), f"A {A} E {E}", budget)
+        payload = random_payload(A)
+        payload[0] = 1
+        reference, out = job(A, E, 0, n_rnti, n_id, payload, f"A {A} E {E}", budget)
         check(reference["C"] == C, f"A {A} E {E}: spec C {reference['C']}, expected {C}")
         if out is not None:
             check(out.C == C, f"A {A} E {E}: C model C {out.C}, expected {C}")
@@ -721,7 +556,7 @@ def directed_jobs():
     # puncturing against shortening at N = 1,024
     pairs = boundary_jobs()
     check(len(pairs) >= 4, f"found {len(pairs) // 2} puncturing and shortening boundaries at N 1024")
-    for A, E in pairs[:8]:
+    for A, E in pairs:
         job(A, E, 0, n_rnti, n_id, random_payload(A), f"A {A} E {E} (boundary)", budget)
 
     # most repetition, the smallest E, the last LLR of the bank
@@ -733,7 +568,7 @@ def directed_jobs():
     # descriptors the model must refuse
     for A, E, W in ((11, 64, 0), (1707, 8192, 0), (12, 21, 0), (12, 20, 0), (20, 8194, 0), (20, 64, 2033),
                     (1013, 1034, 0), (31, 30, 0)):
-        status, _ = c_encode(random_payload(max(A, 1)), E, W, n_rnti, n_id)
+        status, _ = model.encode_uci(random_payload(max(A, 1)), E, W, n_rnti, n_id)
         check(status != 0, f"hps_m_encode_uci accepted A {A} E {E} W {W}, which breaks {spec.invalid_rules(A, E, W)}")
 
 
@@ -756,15 +591,10 @@ def random_jobs():
 def main():
     section(spec_against_py3gpp)
     section(spec_against_pdcch_model)
-    section(c_model_against_py3gpp)
-    section(payload_words)
-    section(scrambling_seed)
-    section(descriptor_sizes)
-    section(construction_grid)
-    section(block_steps)
-    section(coded_bit_interleaver)
-    section(directed_jobs)
-    section(random_jobs)
+    if section(c_model_ready):
+        for group in (c_model_against_py3gpp, payload_words, scrambling_seed, descriptor_sizes, construction_grid,
+                      block_steps, coded_bit_interleaver, directed_jobs, random_jobs):
+            section(group)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not passed else 0
 
