@@ -574,18 +574,23 @@ def directed_jobs():
 
 def random_jobs():
     budget = {"encode": PY3GPP_ENCODE_LIMIT // 2}
-    segmented = 0
-    modes = set()
+    classes = {}
     for index in range(RANDOM_JOBS):
         A, E = random_job_size()
         W = int(rng.integers(0, (8192 - E) // 4 + 1))
         n_rnti, n_id = SCRAMBLING_IDS[index % len(SCRAMBLING_IDS)]
         reference, _ = job(A, E, W, n_rnti, n_id, random_payload(A), f"random job {index}: A {A} E {E} W {W}", budget)
-        segmented += reference["C"] == 2
-        modes.add(reference["construction"]["mode"])
+        construction = reference["construction"]
+        key = (reference["C"], construction["N"], construction["mode"], construction["n_pc"] > 0)
+        classes[key] = classes.get(key, 0) + 1
+
+    segmented = sum(count for key, count in classes.items() if key[0] == 2)
+    modes = {key[2] for key in classes}
     check(segmented >= 20, f"only {segmented} of the random jobs are segmented")
     check(modes == {"REP", "PUNCT", "SHORT"}, f"random jobs cover the modes {sorted(modes)}")
-    print(f"{RANDOM_JOBS} random jobs, {segmented} segmented")
+    print(f"random jobs by blocks, N, mode and parity-check bits ({RANDOM_JOBS} in all):")
+    for (C, N, mode, parity), count in sorted(classes.items()):
+        print(f"  C {C} N {N:4d} {mode:5s} {'n_PC 3' if parity else '      '}  {count:3d}")
 
 
 def main():
