@@ -79,7 +79,10 @@ build_one() {
   for source in "$@"; do
     local object="$dir/c/$(basename "${source%.c}").o"
     cc -std=gnu11 -O2 -fPIC -c "$source" -o "$object" >>"$log" 2>&1 || { echo 1 >"$dir/built"; return; }
-    objects+=("$PWD/$object")
+    case $object in
+      /*) objects+=("$object") ;;
+      *) objects+=("$PWD/$object") ;;
+    esac
   done
   verilator --binary --assert --timing -Wno-fatal -j 2 -O1 --x-assign unique --x-initial unique \
     "${options[@]}" \
