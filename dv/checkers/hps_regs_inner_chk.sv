@@ -13,6 +13,8 @@ module hps_regs_inner_chk
     input logic                pslverr,
     input logic                irq,
     input logic                begin_valid,
+    input logic                srch_push,
+    input logic                srch_uci,
 
     input logic [  IrqW-1:0] irq_status,
     input logic [  IrqW-1:0] irq_enable,
@@ -33,6 +35,10 @@ module hps_regs_inner_chk
 
   epoch_stable_otherwise :
   assert property (disable iff (!checking) !commit_apply |=> epoch == $past(epoch));
+
+  // The decode direction is not built, so a UCI search push is never raised
+  no_uci_search_push :
+  assert property (disable iff (!checking) srch_push |-> !srch_uci);
 
   // INTERRUPT
   irq_is_enabled_status :

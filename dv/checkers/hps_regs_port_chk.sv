@@ -15,6 +15,9 @@ module hps_regs_port_chk
 
     input logic               gen_push_valid,
     input logic               gen_push_ready,
+    input kind_e              gen_push_kind,
+    input logic               pay_free,
+    input logic               pay_busy,
     input logic               srch_push_valid,
     input logic               srch_push_ready,
     input logic [QueueIdxW:0] gen_count,
@@ -134,6 +137,20 @@ module hps_regs_port_chk
 
   srch_push_not_full :
   assert property (disable iff (!checking) srch_push_valid |-> 32'(srch_count) < QueueDepth);
+
+  // A UCI push needs a free payload entry and no copy in progress
+  uci_push_entry_free :
+  assert property (disable iff (!checking) gen_push_valid && gen_push_kind == KindUci |->
+                   pay_free && !pay_busy);
+
+  // A payload staging write completes only if it was taken with no copy running
+  logic pay_write_done;
+
+  assign pay_write_done = pready && pwrite && !pslverr && paddr >= RegUciPayload &&
+                          paddr < RegUciPayload + ApbAddrW'(4 * UciPayloadRegs);
+
+  pay_write_outside_copy :
+  assert property (disable iff (!checking) &run_q && pay_write_done |-> !$past(pay_busy));
 
   one_request :
   assert property (disable iff (!checking) $onehot0({gen_push_valid, srch_push_valid, abort_valid}));

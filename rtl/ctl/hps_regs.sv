@@ -34,6 +34,8 @@ module hps_regs
   localparam int unsigned StopBinShift = $clog2(StopBinStride);
   localparam int unsigned StopAlShift = $clog2(StopAlStride);
   localparam int unsigned StopTopShift = StopAlShift + AlCodeW;  // one bank spans 0x200
+  localparam int unsigned PayWordW = $clog2(UciPayloadRegs);
+  localparam logic [ApbAddrW-1:0] RegUciPayloadEnd = RegUciPayload + ApbAddrW'(4 * UciPayloadRegs);
 
   typedef enum logic [3:0] {
     AreaNone,
@@ -42,6 +44,7 @@ module hps_regs
     AreaGenPush,
     AreaSrchDesc,
     AreaSrchPush,
+    AreaUciPayload,
     AreaShadow,
     AreaActive,
     AreaStopShadow,
@@ -73,6 +76,7 @@ module hps_regs
     if (byte_addr == RegGenPush) return AreaGenPush;
     if (byte_addr >= RegSrchDesc && byte_addr < RegSrchPush) return AreaSrchDesc;
     if (byte_addr == RegSrchPush) return AreaSrchPush;
+    if (byte_addr >= RegUciPayload && byte_addr < RegUciPayloadEnd) return AreaUciPayload;
     if (ue_region == RegShadowUe[ApbAddrW-1:UeShift+UeW] && ue_fits) return AreaShadow;
     if (ue_region == RegActiveUe[ApbAddrW-1:UeShift+UeW] && ue_fits) return AreaActive;
     if (stop_region == RegShadowStop[ApbAddrW-1:StopTopShift] && stop_fits) return AreaStopShadow;
@@ -129,9 +133,15 @@ module hps_regs
   logic wr_take;
   logic gen_full;
   logic srch_full;
+  logic gen_uci;
+  logic srch_uci;
+  kind_e srch_kind;
+  logic gen_refused;
+  logic srch_refused;
   logic push_full;
   logic push_wait;
   logic abort_wait;
+  logic pay_wait;
   logic unmapped;
   logic [ApbDataW-1:0] wr_mask;
 
@@ -139,11 +149,23 @@ module hps_regs
   assign gen_full = 32'(host.gen_count) >= QueueDepth;
   assign srch_full = 32'(host.srch_count) >= QueueDepth;
   assign unmapped = (req_area == AreaNone);
-  assign push_full = req_write && ((req_area == AreaGenPush && gen_full) ||
-                                   (req_area == AreaSrchPush && srch_full));
 
-  assign host.gen_push_valid = request && req_write && req_area == AreaGenPush && !gen_full;
-  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_full;
+  // A UCI push needs a free payload entry, and a UCI decode push is refused
+  // until the decode direction exists
+  assign gen_uci = host.gen_push_desc.kind == KindUci;
+  assign srch_uci = srch_kind == KindUci;
+  assign gen_refused = gen_full || (gen_uci && !host.pay_free);
+  assign srch_refused = srch_full || srch_uci;
+  assign push_full = req_write && ((req_area == AreaGenPush && gen_refused) ||
+                                   (req_area == AreaSrchPush && srch_refused));
+
+  // Payload staging writes and UCI pushes wait for the copy of the last push
+  assign pay_wait = request && req_write && host.pay_busy &&
+                    (req_area == AreaUciPayload || (req_area == AreaGenPush && gen_uci));
+
+  assign host.gen_push_valid = request && req_write && req_area == AreaGenPush && !gen_refused &&
+                               !pay_wait;
+  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_refused;
   assign host.abort_valid = request && req_write && req_area == AreaCtrl && req_addr == RegAbort;
   assign host.abort_slot = req_wdata[SlotW-1:0];
 
@@ -151,7 +173,7 @@ module hps_regs
                      (host.srch_push_valid && !host.srch_push_ready);
   assign abort_wait = host.abort_valid && !host.abort_ready;
 
-  assign take = request && !push_wait && !abort_wait;
+  assign take = request && !push_wait && !abort_wait && !pay_wait;
   assign wr_take = take && req_write && !unmapped;
 
   always_comb begin
@@ -378,12 +400,15 @@ module hps_regs
 
   // STAGING AND BANKS
   logic [3:0] srch_word;
+  logic [PayWordW-1:0] pay_word;
   logic [ApbDataW-1:0] gen_rd_data;
   logic [ApbDataW-1:0] srch_rd_data;
+  logic [ApbDataW-1:0] pay_rd_data;
   logic [ApbDataW-1:0] bank_rd_data;
   logic [PmBaseW-1:0] stop_rd_data;
 
   assign srch_word = 4'((req_addr - RegSrchDesc) >> 2);
+  assign pay_word  = PayWordW'((req_addr - RegUciPayload) >> 2);
 
   hps_regs_stage u_stage (
       .clk         (clk),
@@ -396,8 +421,13 @@ module hps_regs
       .rd_word     (req_area == AreaGenDesc ? 4'(req_addr[4:2]) : srch_word),
       .gen_rd_data (gen_rd_data),
       .srch_rd_data(srch_rd_data),
+      .pay_wr_en   (wr_take && req_area == AreaUciPayload),
+      .pay_word    (pay_word),
+      .pay_rd_data (pay_rd_data),
+      .uci_payload (host.uci_payload),
       .gen_desc    (host.gen_push_desc),
-      .srch_desc   (host.srch_push_desc)
+      .srch_desc   (host.srch_push_desc),
+      .srch_kind   (srch_kind)
   );
 
   hps_regs_bank u_bank (
@@ -448,6 +478,7 @@ module hps_regs
       AreaCtrl: read_data = ctrl_rd_data;
       AreaGenDesc: read_data = gen_rd_data;
       AreaSrchDesc: read_data = srch_rd_data;
+      AreaUciPayload: read_data = pay_rd_data;
       AreaShadow, AreaActive: read_data = bank_rd_data;
       AreaStopShadow, AreaStopActive: read_data = ApbDataW'(stop_rd_data);
       default: read_data = '0;

@@ -40,6 +40,10 @@ module hps_regs_bank
       UeRnti01[4:2]: data = {rec.rnti[1], rec.rnti[0]};
       UeRnti23[4:2]: data = {rec.rnti[3], rec.rnti[2]};
       UeSizes[4:2]: data[15:0] = {rec.size[1], rec.size[0]};
+      UeUci[4:2]: begin
+        data[15:0]  = rec.uci_rnti;
+        data[25:16] = rec.uci_nid;
+      end
       default: data = '0;
     endcase
     return data;
@@ -59,6 +63,10 @@ module hps_regs_bank
       UeRnti01[4:2]: {next.rnti[1], next.rnti[0]} = data;
       UeRnti23[4:2]: {next.rnti[3], next.rnti[2]} = data;
       UeSizes[4:2]: {next.size[1], next.size[0]} = data[15:0];
+      UeUci[4:2]: begin
+        next.uci_rnti = data[15:0];
+        next.uci_nid  = data[25:16];
+      end
       default: next = rec;
     endcase
     return next;

@@ -1,7 +1,9 @@
-// Staging words of the generate and search descriptors and their unpacking for a push.
+// Staging words of the descriptors and the UCI payload, and their unpacking for a push.
 module hps_regs_stage
   import hps_pkg::*;
-(
+#(
+    localparam int unsigned PayWordW = $clog2(UciPayloadRegs)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -14,8 +16,15 @@ module hps_regs_stage
     output logic [ApbDataW-1:0] gen_rd_data,
     output logic [ApbDataW-1:0] srch_rd_data,
 
+    // UCI PAYLOAD
+    input  logic                      pay_wr_en,
+    input  logic [      PayWordW-1:0] pay_word,
+    output logic [      ApbDataW-1:0] pay_rd_data,
+    output logic [UciPayloadBits-1:0] uci_payload,
+
     output gen_desc_t  gen_desc,
-    output srch_desc_t srch_desc
+    output srch_desc_t srch_desc,
+    output kind_e      srch_kind
 );
 
   localparam int unsigned CceWordsPerAl = CandPerAl / 4;
@@ -47,6 +56,27 @@ module hps_regs_stage
   assign gen_rd_data  = gen_words[rd_word[2:0]];
   assign srch_rd_data = (32'(rd_word) < SrchDescWords) ? srch_words[rd_word] : '0;
 
+  // UCI PAYLOAD WORDS
+  logic [ApbDataW-1:0] pay_words[UciPayloadRegs];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int word = 0; word < UciPayloadRegs; word++) begin
+        pay_words[word] <= '0;
+      end
+    end else if (pay_wr_en) begin
+      pay_words[pay_word] <= (pay_words[pay_word] & ~wr_mask) | (wr_data & wr_mask);
+    end
+  end
+
+  assign pay_rd_data = (32'(pay_word) < UciPayloadRegs) ? pay_words[pay_word] : '0;
+
+  always_comb begin
+    for (int word = 0; word < UciPayloadRegs; word++) begin
+      uci_payload[ApbDataW*word+:ApbDataW] = pay_words[word];
+    end
+  end
+
   // GENERATE DESCRIPTOR
   logic [AMax-1:0] payload;
 
@@ -57,15 +87,23 @@ module hps_regs_stage
     end
   end
 
+  // The UCI form leaves the PDCCH fields zero, and the PDCCH form the UCI ones
   always_comb begin
     gen_desc = '0;
-    gen_desc.payload = payload;
+    gen_desc.kind = kind_e'(gen_words[7][DescKindBit]);
     gen_desc.slot = gen_words[5][15:0];
-    gen_desc.a = gen_words[5][23:16];
-    gen_desc.rnti = gen_words[6][15:0];
     gen_desc.ue = gen_words[6][18:16];
-    gen_desc.al = gen_words[6][21:19];
-    gen_desc.cce = gen_words[6][28:22];
+    if (gen_desc.kind == KindUci) begin
+      gen_desc.a = gen_words[5][26:16];
+      gen_desc.e = gen_words[6][13:0];
+      gen_desc.llr_word = gen_words[6][29:19];
+    end else begin
+      gen_desc.payload = payload;
+      gen_desc.a = UciAW'(gen_words[5][23:16]);
+      gen_desc.rnti = gen_words[6][15:0];
+      gen_desc.al = gen_words[6][21:19];
+      gen_desc.cce = gen_words[6][28:22];
+    end
     gen_desc.snr = gen_words[7][15:0];
     gen_desc.noise_off = gen_words[7][16];
     gen_desc.loopback = gen_words[7][17];
@@ -73,6 +111,8 @@ module hps_regs_stage
   end
 
   // SEARCH DESCRIPTOR
+  assign srch_kind = kind_e'(srch_words[0][DescKindBit]);
+
   always_comb begin
     srch_desc = '0;
     srch_desc.slot = srch_words[0][15:0];

@@ -10,6 +10,7 @@ package regs_tb_pkg;
     logic [7:0] srch_seq;
     logic [15:0] slot;
     logic loaded;
+    logic pay_free;
   } regs_ctx_t;
 
   class regs_model;
@@ -28,8 +29,9 @@ package regs_tb_pkg;
     bit [31:0] hits_dropped_count;
     bit [31:0] gen_words[8];
     bit [31:0] srch_words[12];
-    bit [31:0] shadow[8][5];
-    bit [31:0] active[2][8][5];
+    bit [31:0] pay_words[54];
+    bit [31:0] shadow[8][6];
+    bit [31:0] active[2][8][6];
     bit [15:0] stop_shadow[5][4][3];
     bit [15:0] stop_active[2][5][4][3];
     int unsigned commits;
@@ -55,6 +57,7 @@ package regs_tb_pkg;
       hits_dropped_count = 0;
       foreach (gen_words[word]) gen_words[word] = 0;
       foreach (srch_words[word]) srch_words[word] = 0;
+      foreach (pay_words[word]) pay_words[word] = 0;
       foreach (shadow[ue, word]) shadow[ue][word] = 0;
       foreach (active[bank, ue, word]) active[bank][ue][word] = 0;
       foreach (stop_shadow[al, bin, point]) stop_shadow[al][bin][point] = StopReset[al][bin][point];
@@ -70,6 +73,7 @@ package regs_tb_pkg;
         1: return 32'h0000_FFFF;
         2, 3: return 32'hFFFF_FFFF;
         4: return 32'h0000_FFFF;
+        5: return 32'h03FF_FFFF;
         default: return 0;
       endcase
     endfunction
@@ -81,7 +85,7 @@ package regs_tb_pkg;
     endfunction
 
     static function bit in_record(input bit [11:0] addr, input bit [11:0] base);
-      return addr >= base && addr < base + 12'h100 && addr[4:0] < 5'h14;
+      return addr >= base && addr < base + 12'h100 && addr[4:0] < 5'h18;
     endfunction
 
     // Threshold tables: AL code a in bits 8:6, K bin in 5:4, checkpoint in 3:2
@@ -89,9 +93,22 @@ package regs_tb_pkg;
       return addr >= base && addr < base + 12'h200 && addr[8:6] < 5 && addr[3:2] < 3;
     endfunction
 
+    static function bit in_payload(input bit [11:0] addr);
+      return addr >= 12'h200 && addr < 12'h2D8;
+    endfunction
+
+    function bit gen_uci();
+      return gen_words[7][31];
+    endfunction
+
+    function bit srch_uci();
+      return srch_words[0][31];
+    endfunction
+
     function bit mapped(input bit [11:0] addr);
       addr[1:0] = 0;
       if (addr <= 12'h03C) return 1;
+      if (in_payload(addr)) return 1;
       if (addr >= 12'h100 && addr <= 12'h120) return 1;
       if (addr >= 12'h140 && addr <= 12'h170) return 1;
       if (in_stop(addr, 12'h800) || in_stop(addr, 12'hA00)) return 1;
@@ -102,7 +119,9 @@ package regs_tb_pkg;
       addr[1:0] = 0;
       if (!mapped(addr)) return 1;
       if (write && addr == 12'h120 && ctx.gen_count >= 64) return 1;
+      if (write && addr == 12'h120 && gen_uci() && !ctx.pay_free) return 1;
       if (write && addr == 12'h170 && ctx.srch_count >= 64) return 1;
+      if (write && addr == 12'h170 && srch_uci()) return 1;
       return 0;
     endfunction
 
@@ -116,6 +135,7 @@ package regs_tb_pkg;
       end
       if (addr >= 12'h100 && addr < 12'h120) return gen_words[addr[4:2]];
       if (addr >= 12'h140 && addr < 12'h170) return srch_words[(addr-12'h140)>>2];
+      if (in_payload(addr)) return pay_words[(addr-12'h200)>>2];
       case (addr)
         12'h000: return 32'h4850_5301;
         12'h004:
@@ -154,6 +174,8 @@ package regs_tb_pkg;
         gen_words[addr[4:2]] = merged;
       end else if (addr >= 12'h140 && addr < 12'h170) begin
         srch_words[(addr-12'h140)>>2] = merged;
+      end else if (in_payload(addr)) begin
+        pay_words[(addr-12'h200)>>2] = merged;
       end else begin
         case (addr)
           12'h008: irq_status &= ~(data[6:0] & mask[6:0]);
@@ -195,7 +217,7 @@ package regs_tb_pkg;
       distance = slot - commit_target;
       if (commit_armed && distance >= 0) begin
         for (int ue = 0; ue < 8; ue++) begin
-          for (int word = 0; word < 5; word++) active[~epoch[0]][ue][word] = shadow[ue][word];
+          for (int word = 0; word < 6; word++) active[~epoch[0]][ue][word] = shadow[ue][word];
         end
         stop_active[~epoch[0]] = stop_shadow;
         epoch++;
@@ -236,7 +258,7 @@ package regs_tb_pkg;
 
     function ue_cfg_t cfg(input bit parity, input int unsigned ue);
       ue_cfg_t rec;
-      bit [31:0] w[5];
+      bit [31:0] w[6];
       foreach (w[word]) w[word] = active[parity][ue][word];
       rec.valid = w[0][0];
       rec.rnti_valid = w[0][7:4];
@@ -248,6 +270,8 @@ package regs_tb_pkg;
       rec.rnti[3] = w[3][31:16];
       rec.size[0] = w[4][7:0];
       rec.size[1] = w[4][15:8];
+      rec.uci_rnti = w[5][15:0];
+      rec.uci_nid = w[5][25:16];
       return rec;
     endfunction
 
@@ -260,22 +284,39 @@ package regs_tb_pkg;
       return row;
     endfunction
 
+    // The register file leaves pay_entry zero
     function gen_desc_t gen_desc();
       gen_desc_t desc;
       bit [159:0] payload;
-      for (int word = 0; word < 5; word++) payload[32*word+:32] = gen_words[word];
-      desc.payload = payload[139:0];
+      desc = '0;
       desc.slot = gen_words[5][15:0];
-      desc.a = gen_words[5][23:16];
-      desc.rnti = gen_words[6][15:0];
       desc.ue = gen_words[6][18:16];
-      desc.al = gen_words[6][21:19];
-      desc.cce = gen_words[6][28:22];
+      if (gen_uci()) begin
+        desc.kind = KindUci;
+        desc.a = gen_words[5][26:16];
+        desc.e = gen_words[6][13:0];
+        desc.llr_word = gen_words[6][29:19];
+      end else begin
+        for (int word = 0; word < 5; word++) payload[32*word+:32] = gen_words[word];
+        desc.kind = KindPdcch;
+        desc.payload = payload[139:0];
+        desc.a = 11'(gen_words[5][23:16]);
+        desc.rnti = gen_words[6][15:0];
+        desc.al = gen_words[6][21:19];
+        desc.cce = gen_words[6][28:22];
+      end
       desc.snr = gen_words[7][15:0];
       desc.noise_off = gen_words[7][16];
       desc.loopback = gen_words[7][17];
       desc.sym_out = gen_words[7][18];
       return desc;
+    endfunction
+
+    // UCI payload staging as one number, word 0 at the bottom
+    function bit [1727:0] payload();
+      bit [1727:0] bits;
+      foreach (pay_words[word]) bits[32*word+:32] = pay_words[word];
+      return bits;
     endfunction
 
     function srch_desc_t srch_desc();

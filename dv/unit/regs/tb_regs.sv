@@ -79,6 +79,8 @@ module tb;
   logic stub_llr_drop;
   logic stub_table_full;
   logic stub_hits_dropped;
+  logic stub_pay_free;
+  logic stub_pay_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,6 +126,8 @@ module tb;
   assign host.overrun_event = stub_overrun;
   assign host.table_full_event = stub_table_full;
   assign host.hits_dropped_event = stub_hits_dropped;
+  assign host.pay_free = stub_pay_free;
+  assign host.pay_busy = stub_pay_busy;
   assign csr.llr_drop = stub_llr_drop;
   assign slot_bus.slot = stub_slot;
   assign slot_bus.slot_loaded = stub_loaded;
@@ -173,6 +177,8 @@ module tb;
   longint unsigned strobe_at = 0;
   int unsigned load_event_takes = 0;
   int unsigned clear_event_takes = 0;
+  int unsigned pay_waits = 0;
+  int unsigned uci_pushes = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -199,6 +205,7 @@ module tb;
     ctx.srch_seq = stub_srch_seq;
     ctx.slot = stub_slot;
     ctx.loaded = stub_loaded;
+    ctx.pay_free = stub_pay_free;
 
     // Search read port, one cycle after the address; the banks are known
     // from the cycle after the first reset cycle
@@ -240,8 +247,13 @@ module tb;
         access_first = cycle;
       end
 
-      // Take
+      // Take; payload staging writes and UCI pushes wait out a copy
       take = psel && penable && !pready && !(slot_strobe || model_hold != 0);
+      if (take && pwrite && stub_pay_busy &&
+          (regs_model::in_payload(paddr) || (paddr == RegGenPush && model.gen_uci()))) begin
+        take = 1'b0;
+        pay_waits++;
+      end
       push_gen = 1'b0;
       push_srch = 1'b0;
       if (take) begin
@@ -268,6 +280,7 @@ module tb;
       expect_eq("srch push", host.srch_push_valid && host.srch_push_ready, push_srch);
       if (push_gen) begin
         expect_eq("gen descriptor", host.gen_push_desc, model.gen_desc());
+        if (model.gen_uci()) uci_pushes++;
       end
       if (push_srch) begin
         expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
@@ -285,6 +298,10 @@ module tb;
       expect_eq("slot load value", host.slot_load_value, model.load_value);
       expect_eq("cfg_gen", cfg_gen.cfg, model.cfg(gen_parity, gen_ue));
       expect_eq("cfg_srch", cfg_srch.cfg, model.cfg(srch_parity, srch_ue));
+      checks++;
+      if (host.uci_payload !== model.payload()) begin
+        fail("uci payload differs from the staging words written");
+      end
 
       // State update
       if (take) begin
@@ -376,13 +393,16 @@ module tb;
       12'h13C,
       12'h174,
       12'h17C,
+      12'h1FC,
+      12'h2D8,
+      12'h2FC,
+      12'h300,
       12'h3FC,
-      12'h414,
       12'h418,
       12'h41C,
-      12'h4F4,
+      12'h4F8,
       12'h500,
-      12'h614,
+      12'h618,
       12'h6FC,
       12'h700,
       12'h80C,
@@ -885,6 +905,159 @@ module tb;
     read_all();
   endtask
 
+  // UCI STAGING AND PUSHES
+  function automatic logic [ApbAddrW-1:0] pay_addr(input int unsigned word);
+    return RegUciPayload + ApbAddrW'(4 * word);
+  endfunction
+
+  // A write that starts with pay_busy high and the cycles it waited for it
+  task automatic write_in_copy(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
+                               input int unsigned busy_cycles, output int unsigned waited);
+    longint unsigned start;
+    @(negedge clk);
+    stub_pay_busy = 1'b1;
+    start = cycle;
+    fork
+      wr(addr, data);
+      begin
+        idle(busy_cycles);
+        stub_pay_busy = 1'b0;
+      end
+    join
+    waited = int'(last_done - start);
+  endtask
+
+  task automatic stage_uci(input logic [15:0] slot, input logic [10:0] a, input logic [13:0] e,
+                           input logic [2:0] ue, input logic [10:0] llr_word);
+    wr(RegGenDesc + 12'h014, {5'h1F, a, slot});
+    wr(RegGenDesc + 12'h018, {2'b11, llr_word, ue, 2'b11, e});
+    wr(RegGenDesc + 12'h01C, {1'b1, 12'hABC, 3'b101, 16'hFF38});
+  endtask
+
+  task automatic check_uci();
+    int unsigned waited;
+    int unsigned pushes_before;
+
+    // Staging words read back as written, under byte enables
+    for (int unsigned word = 0; word < UciPayloadRegs; word++) begin
+      wr(pay_addr(word), 32'h9E37_79B9 * (word + 1));
+    end
+    for (int unsigned word = 0; word < UciPayloadRegs; word += 7) rd(pay_addr(word));
+    wr(pay_addr(53), 32'h0000_0000, 4'b0110);
+    expect_read("UCI_PAYLOAD53 after a byte write", pay_addr(53),
+                (32'h9E37_79B9 * 54) & 32'hFF00_00FF);
+
+    // Both descriptor forms, with and without a free entry
+    stub_pay_free = 1'b1;
+    pushes_before = uci_pushes;
+    stage_uci(16'h1234, 11'd1706, 14'd8192, 3'd5, 11'd2047);
+    for (int word = 0; word < 5; word++) wr(RegGenDesc + ApbAddrW'(4 * word), 32'hFFFF_FFFF);
+    wr(RegGenPush, 0);
+    if (last_err) fail("pslverr on a UCI push with a free entry");
+    if (uci_pushes != pushes_before + 1) fail("UCI push not raised");
+    stub_pay_free = 1'b0;
+    wr(RegIrqStatus, IrqAll);
+    wr(RegGenPush, 0);
+    if (!last_err) fail("no pslverr on a UCI push without a free entry");
+    if (uci_pushes != pushes_before + 1) fail("UCI push raised without a free entry");
+    expect_read("PUSH_FULL after a UCI push without an entry", RegIrqStatus, 32'd1 << IrqPushFull);
+    wr(RegIrqStatus, IrqAll);
+    stub_gen_count = 7'(QueueDepth);
+    stub_pay_free  = 1'b1;
+    wr(RegGenPush, 0);
+    if (!last_err) fail("no pslverr on a UCI push to a full queue");
+    stub_gen_count = '0;
+    wr(RegGenDesc + 12'h01C, 32'h0007_0000);
+    stub_pay_free = 1'b0;
+    wr(RegGenPush, 0);
+    if (last_err) fail("pslverr on a PDCCH push without a free payload entry");
+    stub_pay_free = 1'b1;
+
+    // Waits during a copy: payload writes and UCI pushes wait, the rest not
+    write_in_copy(pay_addr(3), 32'h0BAD_CAFE, 9, waited);
+    if (waited < 9) fail($sformatf("payload write completed %0d cycles into a copy", waited));
+    write_in_copy(RegGenDesc + 12'h014, 32'h0000_0021, 9, waited);
+    if (waited > 4) fail("descriptor write waited for a copy");
+    write_in_copy(RegGenPush, 0, 9, waited);
+    if (waited > 4) fail("PDCCH push waited for a copy");
+    stage_uci(16'h0007, 11'd12, 14'd18, 3'd0, 11'd0);
+    pushes_before = uci_pushes;
+    write_in_copy(RegGenPush, 0, 12, waited);
+    if (waited < 12) fail($sformatf("UCI push completed %0d cycles into a copy", waited));
+    if (uci_pushes != pushes_before + 1) fail("UCI push lost after waiting for a copy");
+    fork
+      rd(pay_addr(3));
+      begin
+        stub_pay_busy = 1'b1;
+        idle(6);
+        stub_pay_busy = 1'b0;
+      end
+    join
+    if (last_rdata != 32'h0BAD_CAFE) fail("payload word written after a copy reads back wrong");
+
+    // A copy that ends in the strobe hold: the write waits for both
+    fork
+      write_in_copy(pay_addr(20), 32'h1111_2222, 4, waited);
+      begin
+        idle(3);
+        strobe();
+      end
+    join
+
+    // A UCI decode push is refused whatever the queue holds
+    wr(RegSrchDesc, 32'h8005_0010);
+    wr(RegIrqStatus, IrqAll);
+    wr(RegSrchPush, 0);
+    if (!last_err) fail("no pslverr on a UCI decode push");
+    expect_read("PUSH_FULL after a UCI decode push", RegIrqStatus, 32'd1 << IrqPushFull);
+    wr(RegIrqStatus, IrqAll);
+    wr(RegSrchDesc, 32'h0005_0010);
+    wr(RegSrchPush, 0);
+    if (last_err) fail("pslverr on a PDCCH search push");
+
+    // The UCI word of the UE record, through a commit
+    wr(RegShadowUe + ApbAddrW'(UeStride * 6) + UeUci, 32'hFFFF_FFFF);
+    expect_read("UE_UCI keeps its fields", RegShadowUe + ApbAddrW'(UeStride * 6) + UeUci,
+                32'h03FF_FFFF);
+    wr(RegShadowUe + ApbAddrW'(UeStride * 6) + UeUci, 32'h0155_4321);
+    rd(RegSlot);
+    wr(RegCommit, {16'd0, last_rdata[15:0] + 16'd1});
+    strobe();
+    idle(6);
+    expect_read("active UE_UCI after the commit", RegActiveUe + ApbAddrW'(UeStride * 6) + UeUci,
+                32'h0155_4321);
+    for (int parity = 0; parity < BankNum; parity++) begin
+      @(negedge clk);
+      gen_ue = 3'd6;
+      gen_parity = 1'(parity);
+      srch_ue = 3'd6;
+      srch_parity = 1'(parity);
+      idle(1);
+    end
+
+    // Staging words are reset, and taken in the first access after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle(2);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = pay_addr(20);
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_strobe = 0;
+    penable = 1'b1;
+    @(posedge clk);
+    if (pready) fail("completion in the first cycle after reset");
+    @(posedge clk);
+    if (!pready || prdata != 0) fail("payload word not read as zero right after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    wr(RegShadowUe + UeUci, 32'h0000_1357);
+    rd(RegShadowUe + UeUci);
+  endtask
+
   task automatic random_traffic(input int unsigned cycles);
     longint unsigned stop;
     logic [ApbAddrW-1:0] addr;
@@ -900,6 +1073,11 @@ module tb;
             addr = RegShadowUe + ApbAddrW'($urandom_range(0, 255) & 32'hFC);
           end else if (pick < 85) begin
             addr = RegShadowStop + ApbAddrW'($urandom_range(0, 16'h3FF) & 32'h3FC);
+          end else if (pick < 92) begin
+            addr = RegUciPayload + ApbAddrW'($urandom_range(0, 16'hFF) & 32'hFC);
+          end else if (pick < 96) begin
+            wr(RegGenDesc + 12'h01C, {1'($urandom_range(0, 3) != 0), 31'($urandom())});
+            addr = RegGenPush;
           end else begin
             addr = ApbAddrW'($urandom_range(0, 16'h17F) & 32'hFFC);
           end
@@ -933,7 +1111,12 @@ module tb;
             stub_gen_count  = 7'($urandom_range(60, 64));
             stub_srch_count = 7'($urandom_range(60, 64));
           end
+          if ($urandom_range(0, 31) == 0) stub_pay_free = $urandom_range(0, 3) != 0;
+          if (stub_pay_busy ? $urandom_range(0, 7) == 0 : $urandom_range(0, 63) == 0) begin
+            stub_pay_busy = !stub_pay_busy;
+          end
         end
+        stub_pay_busy = 1'b0;
         stub_llr_drop = 1'b0;
         stub_overrun = 1'b0;
         stub_late = 1'b0;
@@ -965,6 +1148,8 @@ module tb;
     stub_llr_drop = 1'b0;
     stub_table_full = 1'b0;
     stub_hits_dropped = 1'b0;
+    stub_pay_free = 1'b1;
+    stub_pay_busy = 1'b0;
     gen_ue = '0;
     srch_ue = '0;
     gen_parity = 1'b0;
@@ -996,6 +1181,8 @@ module tb;
     check_counters();
     $display("report flag counters and interrupt");
     check_report_counters();
+    $display("uci staging and pushes");
+    check_uci();
     $display("reset in traffic");
     check_reset();
     $display("random traffic");
@@ -1013,6 +1200,9 @@ module tb;
     read_all();
 
     if (completions < 1000) fail($sformatf("only %0d accesses completed", completions));
+    if (pay_waits < 100 || uci_pushes < 20) begin
+      fail($sformatf("only %0d copy waits and %0d UCI pushes", pay_waits, uci_pushes));
+    end
     if (errors == 0) begin
       $display("PASS tb_regs: %0d checks, %0d accesses, seed %0d", checks, completions, seed);
     end else begin
