@@ -34,6 +34,7 @@ module hps_slot_formal_chk
     input logic       [ EpochW-1:0] epoch,
     input logic                     late_event,
     input logic                     overrun_event,
+    input logic                     pay_busy,  // generate issue waits for the payload copy
 
     // SNAPSHOT READS
     input logic    [UeW-1:0] cfg_gen_ue,
@@ -163,7 +164,7 @@ module hps_slot_formal_chk
       .clk              (clk),
       .rst_n            (rst_n),
       .watch            ('0),
-      .busy             (busy),
+      .busy             (busy || pay_busy),
       .begin_cycle      (begin_cycle),
       .apply_cycle      (apply_cycle),
       .next_slot        (next_slot),

@@ -12,5 +12,14 @@ bind hps_slot hps_slot_inner_chk u_inner_chk (
     .epoch_prev (epoch_prev),
     .strobe_busy(strobe_busy),
     .gen_issue  (u_gen_queue.issue),
-    .srch_issue (u_srch_queue.issue)
+    .srch_issue (u_srch_queue.issue),
+    .held_count (u_port_chk.held_count),
+    .pay_held   (pay_held),
+    .pay_take   (pay_take),
+    .copy_busy  (copy_busy),
+    .copy_entry (copy_entry),
+    .rd_en      (pay.rd_en),
+    .rd_entry   (pay.rd_entry),
+    .release_valid(pay.release_valid),
+    .release_entry(pay.release_entry)
 );

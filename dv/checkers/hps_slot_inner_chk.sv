@@ -21,7 +21,18 @@ module hps_slot_inner_chk
     input logic [EpochW-1:0] epoch_prev,
     input logic              strobe_busy,
     input logic              gen_issue,
-    input logic              srch_issue
+    input logic              srch_issue,
+
+    // UCI PAYLOADS
+    input logic [$clog2(UciPayloadEntries+1)-1:0] held_count,
+    input logic [     UciPayloadEntries-1:0] pay_held,
+    input logic [     UciPayloadEntries-1:0] pay_take,
+    input logic                              copy_busy,
+    input logic [        UciPayloadIdxW-1:0] copy_entry,
+    input logic                              rd_en,
+    input logic [        UciPayloadIdxW-1:0] rd_entry,
+    input logic                              release_valid,
+    input logic [        UciPayloadIdxW-1:0] release_entry
 );
 
   default clocking cb @(posedge clk);
@@ -42,6 +53,31 @@ module hps_slot_inner_chk
 
   no_issue_in_strobe :
   assert property (strobe_busy |-> !gen_issue && !srch_issue);
+
+  // UCI PAYLOADS
+  take_is_free :
+  assert property ((pay_take & pay_held) == '0);
+
+  take_one_entry :
+  assert property ($onehot0(pay_take));
+
+  release_is_held :
+  assert property (release_valid |-> pay_held[release_entry]);
+
+  read_is_held :
+  assert property (rd_en |-> pay_held[rd_entry]);
+
+  copy_apart_from_read :
+  assert property (copy_busy && rd_en |-> rd_entry != copy_entry);
+
+  copy_entry_held :
+  assert property (copy_busy |-> pay_held[copy_entry]);
+
+  held_matches_pushes :
+  assert property (32'($countones(pay_held)) == 32'(held_count));
+
+  no_gen_issue_in_copy :
+  assert property (copy_busy |-> !gen_issue);
 
   // A job that leaves a queue entry in a kill cycle would miss that kill
   no_issue_in_kill :

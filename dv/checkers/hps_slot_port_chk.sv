@@ -36,6 +36,11 @@ module hps_slot_port_chk
     // HOST SIDE
     input logic gen_push_valid,
     input logic gen_push_ready,
+    input kind_e gen_push_kind,
+    input logic pay_free,
+    input logic pay_busy,
+    input logic pay_rd_en,
+    input logic pay_release,
     input logic srch_push_valid,
     input logic srch_push_ready,
     input logic late_event,
@@ -160,6 +165,49 @@ module hps_slot_port_chk
   late_with_push :
   assert property (late_event |-> (gen_push_valid && gen_push_ready) ||
                                   (srch_push_valid && srch_push_ready));
+
+  // UCI PAYLOADS
+  // Entries held, counted from UCI pushes and releases, and the cycles of
+  // copy left after the last push
+  localparam int unsigned HeldW = $clog2(UciPayloadEntries + 1);
+  localparam int unsigned CopyW = $clog2(UciPayloadWords + 1);
+  logic uci_push;
+  logic [HeldW-1:0] held_count;
+  logic [CopyW-1:0] copy_left;
+
+  assign uci_push = gen_push_valid && gen_push_ready && gen_push_kind == KindUci;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+      copy_left  <= '0;
+    end else begin
+      held_count <= held_count + HeldW'(uci_push) - HeldW'(pay_release);
+      if (uci_push) begin
+        copy_left <= CopyW'(UciPayloadWords);
+      end else if (copy_left != '0) begin
+        copy_left <= copy_left - 1'b1;
+      end
+    end
+  end
+
+  uci_push_has_entry :
+  assert property (uci_push |-> pay_free && !pay_busy && 32'(held_count) < UciPayloadEntries);
+
+  held_bound :
+  assert property (32'(held_count) <= UciPayloadEntries);
+
+  release_of_held :
+  assert property (pay_release |-> held_count != '0);
+
+  pay_free_follows_count :
+  assert property (pay_free == (32'(held_count) < UciPayloadEntries));
+
+  pay_busy_for_copy :
+  assert property (pay_busy == (copy_left != '0));
+
+  read_of_held :
+  assert property (pay_rd_en |-> held_count != '0);
 
   // SLOT TIMING
   start_after_strobe :

@@ -1,4 +1,4 @@
-// Slot sequencer: slot counter, job queues, abort and overrun marking, dispatch and report merge.
+// Slot sequencer: slot counter, job queues, UCI payload store, dispatch and report merge.
 module hps_slot
   import hps_pkg::*;
 #(
@@ -11,6 +11,7 @@ module hps_slot
     hps_host_if.slot       host,
     hps_cfg_if.reader      cfg_gen,
     hps_cfg_if.reader      cfg_srch,
+    hps_pay_if.store       pay,
     hps_slot_if.source     slot_bus,
     hps_gen_job_if.source  gen_job,
     hps_srch_job_if.source srch_job,
@@ -23,6 +24,10 @@ module hps_slot
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned GenDescW = $bits(gen_desc_t);
   localparam int unsigned SrchDescW = $bits(srch_desc_t);
+  localparam int unsigned PayTiles = 2;
+  localparam int unsigned PayTileDepth = UciPayloadEntries / PayTiles * (1 << UciPayloadWordIdxW);
+  localparam int unsigned PayTileAddrW = $clog2(PayTileDepth);
+  localparam int unsigned PayStageWords = 1 << UciPayloadWordIdxW;
 
   // SLOT STATE
   logic slot_loaded;
@@ -143,6 +148,119 @@ module hps_slot
     end
   end
 
+  // UCI PAYLOAD ENTRIES
+  // A UCI push takes the lowest free entry, and only hps_dci or a reset frees one
+  logic [UciPayloadEntries-1:0] pay_held;
+  logic [UciPayloadEntries-1:0] pay_take;
+  logic [UciPayloadEntries-1:0] pay_drop;
+  logic [UciPayloadEntries-1:0] pay_held_next;
+  logic [UciPayloadIdxW-1:0] free_entry;
+  logic pay_free;
+  logic uci_push;
+  gen_desc_t gen_push_desc;
+
+  always_comb begin
+    free_entry = '0;
+    for (int entry = UciPayloadEntries - 1; entry >= 0; entry--) begin
+      if (!pay_held[entry]) begin
+        free_entry = UciPayloadIdxW'(entry);
+      end
+    end
+  end
+
+  assign pay_take = uci_push ? UciPayloadEntries'(1) << free_entry : '0;
+  assign pay_drop = pay.release_valid ? UciPayloadEntries'(1) << pay.release_entry : '0;
+  assign pay_held_next = (pay_held | pay_take) & ~pay_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pay_held <= '0;
+      pay_free <= 1'b1;
+    end else begin
+      pay_held <= pay_held_next;
+      pay_free <= !(&pay_held_next);
+    end
+  end
+
+  assign host.pay_free = pay_free;
+
+  always_comb begin
+    gen_push_desc = host.gen_push_desc;
+    gen_push_desc.pay_entry = (host.gen_push_desc.kind == KindUci) ? free_entry : '0;
+  end
+
+  // PAYLOAD COPY
+  // The staging words are copied 64 bits a cycle in the 27 cycles after the
+  // push, while hps_regs holds staging writes and UCI pushes.
+  logic copy_busy;
+  logic [UciPayloadIdxW-1:0] copy_entry;
+  logic [UciPayloadWordIdxW-1:0] copy_word;
+  logic [UciPayloadWordW-1:0] stage_word[PayStageWords];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_busy  <= 1'b0;
+      copy_entry <= '0;
+      copy_word  <= '0;
+    end else if (uci_push) begin
+      copy_busy  <= 1'b1;
+      copy_entry <= free_entry;
+      copy_word  <= '0;
+    end else if (copy_busy) begin
+      copy_word <= copy_word + 1'b1;
+      if (copy_word == UciPayloadWordIdxW'(UciPayloadWords - 1)) begin
+        copy_busy <= 1'b0;
+      end
+    end
+  end
+
+  assign host.pay_busy = copy_busy;
+
+  always_comb begin
+    for (int word = 0; word < PayStageWords; word++) begin
+      stage_word[word] = '0;
+      if (word < UciPayloadWords) begin
+        stage_word[word] = host.uci_payload[UciPayloadWordW*word+:UciPayloadWordW];
+      end
+    end
+  end
+
+  // PAYLOAD RAM
+  // Two register-file tiles of four entries each, selected by the top bit of
+  // the entry. The read data is registered once more after the tile select.
+  logic [UciPayloadWordW-1:0] tile_rd_data[PayTiles];
+  logic rd_tile;
+  logic [UciPayloadWordW-1:0] pay_rd_data;
+
+  for (genvar tile = 0; tile < PayTiles; tile++) begin : g_pay_tile
+    hps_ram_tp #(
+        .Depth(PayTileDepth),
+        .Width(UciPayloadWordW)
+    ) u_pay_ram (
+        .clk    (clk),
+        .wr_en  (copy_busy && copy_entry[UciPayloadIdxW-1] == 1'(tile)),
+        .wr_addr(PayTileAddrW'({copy_entry[UciPayloadIdxW-2:0], copy_word})),
+        .wr_data(stage_word[copy_word]),
+        .rd_en  (pay.rd_en && pay.rd_entry[UciPayloadIdxW-1] == 1'(tile)),
+        .rd_addr(PayTileAddrW'({pay.rd_entry[UciPayloadIdxW-2:0], pay.rd_word})),
+        .rd_data(tile_rd_data[tile])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tile <= 1'b0;
+    end else if (pay.rd_en) begin
+      rd_tile <= pay.rd_entry[UciPayloadIdxW-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pay_rd_data <= tile_rd_data[rd_tile];
+  end
+
+  assign pay.rd_data = pay_rd_data;
+
   // QUEUES
   logic push_open;
   logic issue_hold;
@@ -164,6 +282,7 @@ module hps_slot
   assign host.gen_count = (QueueIdxW + 1)'(gen_count);
   assign host.srch_count = (QueueIdxW + 1)'(srch_count);
   assign host.late_event = (gen_push && gen_late) || (srch_push && srch_late);
+  assign uci_push = gen_push && host.gen_push_desc.kind == KindUci;
 
   hps_slot_queue #(
       .Depth(Depth),
@@ -173,7 +292,7 @@ module hps_slot
       .clk          (clk),
       .rst_n        (rst_n),
       .push_en      (gen_push),
-      .push_desc    (host.gen_push_desc),
+      .push_desc    (gen_push_desc),
       .push_slot    (host.gen_push_desc.slot),
       .push_ue      (host.gen_push_desc.ue),
       .push_late    (gen_late),
@@ -191,7 +310,7 @@ module hps_slot
       .abort_compare(abort_compare),
       .abort_slot   (abort_slot),
       .abort_apply  (abort_apply),
-      .issue_hold   (issue_hold),
+      .issue_hold   (issue_hold || copy_busy),
       .kill_valid   (kill.valid),
       .kill_status  (kill.status),
       .kill_en      (kill.gen_en),

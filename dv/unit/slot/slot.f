@@ -7,6 +7,7 @@ rtl/if/hps_csr_if.sv
 rtl/if/hps_gen_job_if.sv
 rtl/if/hps_srch_job_if.sv
 rtl/if/hps_rpt_if.sv
+rtl/if/hps_pay_if.sv
 rtl/common/hps_ram_tp.sv
 rtl/ctl/hps_regs_bank.sv
 rtl/ctl/hps_regs_stage.sv

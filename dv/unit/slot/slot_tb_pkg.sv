@@ -14,6 +14,9 @@ package slot_tb_pkg;
     bit [7:0] seq;
     bit [2:0] ue;
     bit [DescBits-1:0] desc;
+    bit uci;
+    bit [UciPayloadIdxW-1:0] entry;
+    bit [UciPayloadBits-1:0] payload;
   endclass
 
   class slot_model;
@@ -27,6 +30,8 @@ package slot_tb_pkg;
     int unsigned lates;
     int unsigned overruns_marked;
     int unsigned aborts_marked;
+    bit pay_held[UciPayloadEntries];
+    int unsigned copy_left;
 
     function new();
       regs = new();
@@ -44,6 +49,25 @@ package slot_tb_pkg;
       pushes[0] = 0;
       pushes[1] = 0;
       lates = 0;
+      foreach (pay_held[entry]) pay_held[entry] = 0;
+      copy_left = 0;
+    endfunction
+
+    function bit pay_free();
+      foreach (pay_held[entry]) if (!pay_held[entry]) return 1;
+      return 0;
+    endfunction
+
+    // Lowest free payload entry, taken by a UCI push
+    function int take_entry();
+      foreach (pay_held[entry]) begin
+        if (!pay_held[entry]) begin
+          pay_held[entry] = 1;
+          copy_left = UciPayloadWords;
+          return entry;
+        end
+      end
+      return -1;
     endfunction
 
     static function bit earlier(input bit [15:0] a, input bit [15:0] b);

@@ -40,6 +40,7 @@ module tb;
   hps_rpt_if gen_rpt ();
   hps_rpt_if srch_rpt ();
   hps_rpt_if rpt_out ();
+  hps_pay_if pay ();
 
   hps_regs u_regs (
       .clk        (clk),
@@ -76,6 +77,7 @@ module tb;
       .host       (host.slot),
       .cfg_gen    (cfg_gen.reader),
       .cfg_srch   (cfg_srch.reader),
+      .pay        (pay.store),
       .slot_bus   (slot_bus.source),
       .gen_job    (gen_job.source),
       .srch_job   (srch_job.source),
@@ -116,6 +118,55 @@ module tb;
       fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, want));
     end
   endfunction
+
+  // PAYLOAD READER STUB
+  // Reads the entry of every dispatched UCI job with OK status word by word,
+  // as hps_dci does, and releases the entry of every UCI job or token.
+  typedef struct {
+    logic [UciPayloadIdxW-1:0] entry;
+    logic read;
+  } pay_job_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [UciPayloadIdxW-1:0] entry;
+    logic [UciPayloadWordIdxW-1:0] word;
+  } pay_read_t;
+
+  pay_job_t pay_jobs[$];
+  pay_read_t pay_reads[$];
+  logic [UciPayloadBits-1:0] entry_payload[UciPayloadEntries];
+  int unsigned pay_next_word;
+  int unsigned pay_ready_pct = 70;
+  int unsigned uci_pushed = 0;
+  int unsigned uci_refused = 0;
+  int unsigned pay_words_checked = 0;
+  int unsigned pay_releases = 0;
+  int unsigned copy_waits = 0;
+
+  always @(negedge clk) begin
+    pay.rd_en = 1'b0;
+    pay.rd_entry = 'x;
+    pay.rd_word = 'x;
+    pay.release_valid = 1'b0;
+    pay.release_entry = 'x;
+    if (!rst_n) begin
+      pay_jobs.delete();
+      pay_next_word = 0;
+    end else if (pay_jobs.size() != 0 && $urandom_range(1, 100) <= pay_ready_pct) begin
+      if (pay_jobs[0].read && pay_next_word < UciPayloadWords) begin
+        pay.rd_en = 1'b1;
+        pay.rd_entry = pay_jobs[0].entry;
+        pay.rd_word = UciPayloadWordIdxW'(pay_next_word);
+        pay_next_word++;
+      end else begin
+        pay.release_valid = 1'b1;
+        pay.release_entry = pay_jobs[0].entry;
+        void'(pay_jobs.pop_front());
+        pay_next_word = 0;
+      end
+    end
+  end
 
   // DOWNSTREAM STUB
   // Holds each dispatched job like a pipeline stage, applies kills to it until
@@ -241,6 +292,9 @@ module tb;
                 want.epoch[0], want.ue));
     end
     status_seen[queue][seen]++;
+    if (want.uci) begin
+      pay_jobs.push_back('{entry: want.entry, read: seen == StOk || $urandom_range(0, 1) == 0});
+    end
     job.status = seen;
     job.tag = tag;
     job.meta = meta;
@@ -267,6 +321,8 @@ module tb;
     packet_t want_packet;
     rpt_header_t header;
     job_entry job;
+    bit pay_free_now;
+    bit copy_busy_now;
 
     if (!rst_n) begin
       model.reset();
@@ -277,6 +333,7 @@ module tb;
         eligible_wait[queue] = 0;
       end
       out_packet.delete();
+      pay_reads.delete();
       reports_out = '{0, 0};
       dispatched = '{0, 0};
       overrun_reports = 0;
@@ -295,6 +352,23 @@ module tb;
     end else begin
       reset_seen = 1'b0;
 
+      // Payload entries and copy
+      pay_free_now = model.pay_free();
+      copy_busy_now = model.copy_left != 0;
+      expect_eq("pay free", host.pay_free, pay_free_now);
+      expect_eq("pay busy", host.pay_busy, copy_busy_now);
+      if (copy_busy_now) model.copy_left--;
+      while (pay_reads.size() != 0 && pay_reads[0].due == cycle) begin
+        pay_read_t read;
+        read = pay_reads.pop_front();
+        expect_eq($sformatf("payload entry %0d word %0d", read.entry, read.word), pay.rd_data,
+                  entry_payload[read.entry][UciPayloadWordW*read.word+:UciPayloadWordW]);
+        pay_words_checked++;
+      end
+      if (pay.rd_en) begin
+        pay_reads.push_back('{due: cycle + 2, entry: pay.rd_entry, word: pay.rd_word});
+      end
+
       // Dispatches
       if (gen_job.valid && gen_job.ready) begin
         take_job(0, gen_job.job.meta, DescBits'(gen_job.job.desc), gen_job.job.desc.slot,
@@ -308,6 +382,8 @@ module tb;
       // Prompt dispatch of an eligible head
       for (int queue = 0; queue < 2; queue++) begin
         if (queue == 0 ? (gen_job.valid && gen_job.ready) : (srch_job.valid && srch_job.ready)) begin
+          eligible_wait[queue] = 0;
+        end else if (queue == 0 && copy_busy_now) begin
           eligible_wait[queue] = 0;
         end else if (model.head_eligible(queue) && (queue == 0 ? gen_ready : srch_ready)) begin
           eligible_wait[queue]++;
@@ -367,6 +443,7 @@ module tb;
       ctx.srch_seq = 8'(model.pushes[1]);
       ctx.slot = model.slot;
       ctx.loaded = model.loaded;
+      ctx.pay_free = pay_free_now;
       // An access is taken in its first access cycle outside the strobe hold,
       // judged there, and completes in the next cycle
       expect_eq("pready", pready, apb_taken);
@@ -395,17 +472,29 @@ module tb;
         end
       end
       apb_taken = psel && penable && !pready && !(slot_strobe || hold_model != 0);
+      if (apb_taken && pwrite && copy_busy_now &&
+          (regs_model::in_payload(paddr) || (paddr == RegGenPush && model.regs.gen_uci()))) begin
+        apb_taken = 1'b0;
+        copy_waits++;
+      end
       if (apb_taken) begin
         apb_ctx = ctx;
         apb_want_err = model.regs.error(paddr, pwrite, ctx);
         apb_want_rdata = model.regs.read(paddr, ctx);
+        if (pwrite && apb_want_err && paddr == RegGenPush && model.regs.gen_uci()) begin
+          uci_refused++;
+        end
         if (pwrite && !apb_want_err && paddr == RegGenPush) begin
-          job = model.push(
-            0,
-            DescBits'(model.regs.gen_desc()),
-            model.regs.gen_desc().slot,
-            model.regs.gen_desc().ue
-          );
+          gen_desc_t desc;
+          desc = model.regs.gen_desc();
+          if (model.regs.gen_uci()) begin
+            desc.pay_entry = UciPayloadIdxW'(model.take_entry());
+            entry_payload[desc.pay_entry] = model.regs.payload();
+            uci_pushed++;
+          end
+          job = model.push(0, DescBits'(desc), desc.slot, desc.ue);
+          job.uci = model.regs.gen_uci();
+          job.entry = desc.pay_entry;
           model.regs.events(1'b0, 1'b0, job.status == StLate);
         end
         if (pwrite && !apb_want_err && paddr == RegSrchPush) begin
@@ -432,6 +521,15 @@ module tb;
         model.regs.access(paddr, pwrite, pwdata, pstrb, ctx);
       end
       expect_eq("irq", irq, |(model.regs.irq_status & model.regs.irq_enable));
+
+      // A release frees its entry after the push of the same cycle has taken one
+      if (pay.release_valid) begin
+        if (!model.pay_held[pay.release_entry]) begin
+          fail($sformatf("stub released free payload entry %0d", pay.release_entry));
+        end
+        model.pay_held[pay.release_entry] = 1'b0;
+        pay_releases++;
+      end
 
       // Merge input: round robin at packet starts
       for (int queue = 0; queue < 2; queue++) begin
@@ -628,6 +726,23 @@ module tb;
     wr(RegSrchDesc, {13'd0, ue, tag});
     wr(RegSrchDesc + 12'h004, $urandom());
     for (int word = 2; word < 12; word++) wr(RegSrchDesc + ApbAddrW'(4 * word), $urandom());
+  endtask
+
+  // Rewrites the given number of random payload words, all of them for 54
+  task automatic stage_uci(input logic [15:0] tag, input logic [2:0] ue, input int unsigned words);
+    for (int unsigned count = 0; count < words; count++) begin
+      wr(RegUciPayload + ApbAddrW'(4 * (words >= UciPayloadRegs ? count : $urandom_range(0, 53))),
+         $urandom());
+    end
+    wr(RegGenDesc + 12'h014, {5'd0, 11'(12 + $urandom_range(0, 1694)), tag});
+    wr(RegGenDesc + 12'h018, {2'd0, 11'($urandom()), ue, 2'd0, 14'($urandom())});
+    wr(RegGenDesc + 12'h01C, {1'b1, 12'd0, 3'($urandom()), 16'($urandom())});
+  endtask
+
+  task automatic push_uci(input logic [15:0] tag, input logic [2:0] ue = 0,
+                          input int unsigned words = UciPayloadRegs);
+    stage_uci(tag, ue, words);
+    wr(RegGenPush, 0);
   endtask
 
   task automatic push_gen(input logic [15:0] tag, input logic [2:0] ue = 0);
@@ -887,6 +1002,62 @@ module tb;
     if (last_rdata[6:0] != 0) fail("aborted tokens did not leave the queue");
   endtask
 
+  task automatic check_payloads();
+    logic [15:0] tag;
+    int unsigned releases;
+
+    // Every entry held by jobs of a later slot, then one push too many
+    tag = model.slot + 16'd3;
+    for (int unsigned count = 0; count < UciPayloadEntries; count++) begin
+      push_uci(tag, 3'd1, count == 0 ? UciPayloadRegs : 3);
+      if (last_err) fail($sformatf("pslverr on UCI push %0d", count));
+    end
+    rd(RegIrqStatus);
+    wr(RegIrqStatus, last_rdata);
+    push_uci(tag, 3'd1, 1);
+    if (!last_err) fail("no pslverr on a UCI push with every entry held");
+    rd(RegIrqStatus);
+    if (!last_rdata[IrqPushFull]) fail("PUSH_FULL not set by a UCI push without an entry");
+    push_gen(tag, 3'd1);
+    if (last_err) fail("pslverr on a PDCCH push with every payload entry held");
+
+    // Aborted jobs pass as tokens and free their entries
+    releases = pay_releases;
+    wr(RegAbort, {16'd0, tag});
+    idle(300);
+    if (pay_releases != releases + UciPayloadEntries) fail("aborted UCI jobs kept their entries");
+
+    // Jobs of the current slot read while later pushes copy, with backpressure
+    sink_ready_pct = '{60, 100};
+    pay_ready_pct = 40;
+    for (int unsigned count = 0; count < 12; count++) begin
+      push_uci(model.slot, 3'($urandom_range(0, 3)), count < 4 ? UciPayloadRegs : 2);
+      if ($urandom_range(0, 1) == 0) push_gen(model.slot, 3'($urandom_range(0, 3)));
+    end
+    idle(400);
+    sink_ready_pct = '{100, 100};
+    pay_ready_pct = 70;
+
+    // Reset with entries held frees them all. The first access after reset
+    // stages the kind, and eight UCI pushes follow.
+    for (int unsigned count = 0; count < 5; count++) push_uci(model.slot + 16'd2, 3'd0, 1);
+    if (!model.pay_held[4]) fail("five UCI pushes did not hold entry 4");
+    do_reset();
+    wr(RegGenDesc + 12'h01C, 32'h8000_0000);
+    wr(RegGenPush, 0);
+    if (last_err) fail("pslverr on a UCI push right after reset");
+    for (int unsigned count = 1; count < UciPayloadEntries; count++) push_uci(16'd40, 3'd0, 1);
+    rd(RegStatus);
+    if (last_rdata[6:0] != 7'(UciPayloadEntries)) fail("UCI pushes after reset not all queued");
+    push_uci(16'd40, 3'd0, 0);
+    if (!last_err) fail("no pslverr on a ninth UCI push after reset");
+    for (int ue = 0; ue < 4; ue++) cfg_ue(ue, 1'b1);
+    wr(RegSlotLoad, 32'h8000_0028);
+    commit(16'd40);
+    strobe();  // slot 40
+    idle(600);
+  endtask
+
   task automatic random_traffic(input int unsigned cycles);
     longint unsigned stop;
     stop = cycle + cycles;
@@ -897,7 +1068,11 @@ module tb;
           logic [15:0] tag;
           pick = $urandom_range(0, 99);
           tag  = model.slot + 16'($urandom_range(0, 4)) - 16'd2;
-          if (pick < 35) begin
+          if (pick < 8) begin
+            if (model.queued[0].size() < QueueDepth - 8) begin
+              push_uci(tag, 3'($urandom_range(0, 3)), $urandom_range(0, 4));
+            end
+          end else if (pick < 35) begin
             if (model.queued[0].size() < QueueDepth - 8) push_gen(tag, 3'($urandom_range(0, 3)));
           end else if (pick < 70) begin
             if (model.queued[1].size() < QueueDepth - 8) push_srch(tag, 3'($urandom_range(0, 3)));
@@ -962,6 +1137,10 @@ module tb;
     check_full();
     drain();
 
+    $display("uci payloads");
+    check_payloads();
+    drain();
+
     $display("random traffic");
     random_traffic(60000);
     drain();
@@ -1004,6 +1183,11 @@ module tb;
         end
       end
     end
+    $display("uci: %0d pushes, %0d refused, %0d copy waits, %0d words read, %0d releases",
+             uci_pushed, uci_refused, copy_waits, pay_words_checked, pay_releases);
+    if (uci_pushed < 100 || uci_refused < 2 || copy_waits < 50 || pay_words_checked < 1000) begin
+      fail("UCI pushes, refusals, copy waits or payload reads too few");
+    end
     if (errors == 0) begin
       $display("PASS tb_slot: %0d checks, seed %0d", checks, seed);
     end else begin
@@ -1030,7 +1214,7 @@ bind hps_slot hps_slot_formal_chk #(
     .slot_strobe    (slot_strobe),
     .gen_push_valid (host.gen_push_valid),
     .gen_push_ready (host.gen_push_ready),
-    .gen_push_desc  (host.gen_push_desc),
+    .gen_push_desc  (gen_push_desc),
     .srch_push_valid(host.srch_push_valid),
     .srch_push_ready(host.srch_push_ready),
     .srch_push_desc (host.srch_push_desc),
@@ -1049,6 +1233,7 @@ bind hps_slot hps_slot_formal_chk #(
     .epoch          (host.epoch),
     .late_event     (host.late_event),
     .overrun_event  (host.overrun_event),
+    .pay_busy       (host.pay_busy),
     .cfg_gen_ue     (cfg_gen.ue),
     .cfg_gen_parity (cfg_gen.parity),
     .cfg_gen        (cfg_gen.cfg),
