@@ -22,6 +22,7 @@
 #define HPS_GEN_PUSH          0x120u
 #define HPS_SRCH_DESC(word)   (0x140u + 4u * (word))
 #define HPS_SRCH_PUSH         0x170u
+#define HPS_UCI_PAYLOAD(word) (0x200u + 4u * (word))
 #define HPS_SHADOW_UE(ue)     (0x400u + 0x20u * (ue))
 #define HPS_ACTIVE_UE(ue)     (0x600u + 0x20u * (ue))
 #define HPS_SHADOW_STOP(al, bin, point) (0x800u + 0x40u * (al) + 0x10u * (bin) + 4u * (point))
@@ -30,11 +31,22 @@
 #define HPS_GEN_DESC_WORDS    8u
 #define HPS_SRCH_DESC_WORDS   12u
 #define HPS_UE_COUNT          8u
-#define HPS_UE_WORDS          5u
+#define HPS_UE_WORDS          6u
 #define HPS_QUEUE_DEPTH       64u
 #define HPS_STOP_AL_CODES     5u
 #define HPS_STOP_K_BINS       4u
 #define HPS_STOP_POINTS       3u
+
+/* UCI SIZES */
+#define HPS_UCI_A_MIN               12u
+#define HPS_UCI_A_MAX               1706u
+#define HPS_UCI_N_MAX               1024u
+#define HPS_UCI_K_MAX               1023u
+#define HPS_UCI_E_MIN               18u
+#define HPS_UCI_E_MAX               8192u
+#define HPS_UCI_PAYLOAD_BITS        1728u
+#define HPS_UCI_PAYLOAD_WORDS       54u
+#define HPS_UCI_PAYLOAD_ENTRIES     8u
 
 /* RESET AND FIXED VALUES */
 #define HPS_ID_VALUE          0x48505301u
@@ -81,6 +93,7 @@
 #define HPS_UE_RNTI01                     0x08u
 #define HPS_UE_RNTI23                     0x0Cu
 #define HPS_UE_SIZES                      0x10u
+#define HPS_UE_UCI                        0x14u
 
 #define HPS_UE_CTRL_VALID                 (1u << 0)
 #define HPS_UE_CTRL_RNTI_VALID_SHIFT      4u
@@ -96,6 +109,10 @@
 #define HPS_UE_SIZE0_MASK                 0x000000FFu
 #define HPS_UE_SIZE1_SHIFT                8u
 #define HPS_UE_SIZE1_MASK                 0x0000FF00u
+#define HPS_UE_UCI_RNTI_SHIFT             0u
+#define HPS_UE_UCI_RNTI_MASK              0x0000FFFFu
+#define HPS_UE_UCI_NID_SHIFT              16u
+#define HPS_UE_UCI_NID_MASK               0x03FF0000u
 
 /* METRIC-STOP THRESHOLDS: al is the AL code, point the checkpoint */
 #define HPS_STOP_THRESHOLD_MASK           0x0000FFFFu
@@ -121,6 +138,19 @@
 #define HPS_GEN_W7_NOISE_OFF              (1u << 16)
 #define HPS_GEN_W7_LOOPBACK               (1u << 17)
 #define HPS_GEN_W7_SYM_OUT                (1u << 18)
+#define HPS_GEN_W7_KIND_UCI               (1u << 31)
+
+/* GENERATE DESCRIPTOR, UCI FORM: the payload is staged in UCI_PAYLOAD, a_0 at bit A - 1 */
+#define HPS_UGEN_W5_SLOT_SHIFT            0u
+#define HPS_UGEN_W5_SLOT_MASK             0x0000FFFFu
+#define HPS_UGEN_W5_A_SHIFT               16u
+#define HPS_UGEN_W5_A_MASK                0x07FF0000u
+#define HPS_UGEN_W6_E_SHIFT               0u
+#define HPS_UGEN_W6_E_MASK                0x00003FFFu
+#define HPS_UGEN_W6_UE_SHIFT              16u
+#define HPS_UGEN_W6_UE_MASK               0x00070000u
+#define HPS_UGEN_W6_LLR_WORD_SHIFT        19u
+#define HPS_UGEN_W6_LLR_WORD_MASK         0x3FF80000u
 
 /* SEARCH DESCRIPTOR: start i of AL code c in byte (i mod 4) of word 2 + 2c + i / 4 */
 #define HPS_SRCH_W0_SLOT_SHIFT            0u
@@ -133,5 +163,46 @@
 #define HPS_SRCH_CCE_SHIFT(start)         (8u * ((start) % 4u))
 #define HPS_SRCH_CCE_MASK                 0x0000007Fu
 #define HPS_SRCH_STARTS_PER_AL            8u
+#define HPS_SRCH_W0_KIND_UCI              (1u << 31)
+
+/* SEARCH DESCRIPTOR, UCI DECODE FORM */
+#define HPS_UDEC_W1_A_SHIFT               0u
+#define HPS_UDEC_W1_A_MASK                0x000007FFu
+#define HPS_UDEC_W1_E_SHIFT               16u
+#define HPS_UDEC_W1_E_MASK                0x3FFF0000u
+#define HPS_UDEC_W2_LLR_WORD_SHIFT        0u
+#define HPS_UDEC_W2_LLR_WORD_MASK         0x000007FFu
+
+/* REPORT HEADER, beat 0 */
+#define HPS_RPT_KIND_UCI                  (1ull << 61)
+
+/* UCI GENERATE REPORT, beat 1 */
+#define HPS_RPT_UGEN_SYMBOLS_SHIFT        0u
+#define HPS_RPT_UGEN_SYMBOLS_MASK         0x000000000000FFFFull
+#define HPS_RPT_UGEN_A_SHIFT              16u
+#define HPS_RPT_UGEN_A_MASK               0x0000000007FF0000ull
+#define HPS_RPT_UGEN_E_SHIFT              27u
+#define HPS_RPT_UGEN_E_MASK               0x000001FFF8000000ull
+#define HPS_RPT_UGEN_LLR_WORD_SHIFT       41u
+#define HPS_RPT_UGEN_LLR_WORD_MASK        0x000FFE0000000000ull
+
+/* UCI DECODE REPORT, beat 1, then beat 2 when OK, then ceil(A / 64) payload beats */
+#define HPS_RPT_UDEC_A_SHIFT              0u
+#define HPS_RPT_UDEC_A_MASK               0x00000000000007FFull
+#define HPS_RPT_UDEC_E_SHIFT              11u
+#define HPS_RPT_UDEC_E_MASK               0x0000000001FFF800ull
+#define HPS_RPT_UDEC_LLR_WORD_SHIFT       25u
+#define HPS_RPT_UDEC_LLR_WORD_MASK        0x0000000FFE000000ull
+#define HPS_RPT_UDEC_TWO_BLOCKS           (1ull << 36)
+#define HPS_RPT_UDEC_PASS0                (1ull << 37)
+#define HPS_RPT_UDEC_PASS1                (1ull << 38)
+#define HPS_RPT_UDEC_METRIC0_SHIFT        0u
+#define HPS_RPT_UDEC_METRIC0_MASK         0x000000000000FFFFull
+#define HPS_RPT_UDEC_CYCLES0_SHIFT        16u
+#define HPS_RPT_UDEC_CYCLES0_MASK         0x00000000FFFF0000ull
+#define HPS_RPT_UDEC_METRIC1_SHIFT        32u
+#define HPS_RPT_UDEC_METRIC1_MASK         0x0000FFFF00000000ull
+#define HPS_RPT_UDEC_CYCLES1_SHIFT        48u
+#define HPS_RPT_UDEC_CYCLES1_MASK         0xFFFF000000000000ull
 
 #endif

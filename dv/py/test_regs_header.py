@@ -31,6 +31,8 @@ def read_package(path):
             continue
         name, expr = match.group(1), match.group(2).strip()
         expr = re.sub(r"\d*'[hdbo][0-9a-fA-F_]+", lambda m: str(sv_literal(m.group(0))), expr)
+        # SystemVerilog divides integer parameters without a remainder
+        expr = expr.replace("/", "//")
         try:
             params[name] = eval(expr, {"__builtins__": {}}, dict(params))
         except (NameError, SyntaxError):
@@ -45,7 +47,7 @@ def read_header(path):
         if not match or match.group(1).endswith("_H"):
             continue
         name, args, body = match.group(1), match.group(3), match.group(4)
-        body = re.sub(r"\b(0x[0-9a-fA-F]+|\d+)u\b", r"\1", body)
+        body = re.sub(r"\b(0x[0-9a-fA-F]+|\d+)u(ll)?\b", r"\1", body)
         body = body.replace("/", "//")
         if args is not None:
             arg_names = [arg.strip() for arg in args.split(",")]
@@ -77,6 +79,50 @@ def package_k_bin(bounds, k):
         if k < limit:
             return bin_index
     return len(bounds)
+
+
+def type_width(path, kind, params):
+    """Width of a one-bit logic, an enum or a packed struct of the package."""
+    if kind == "logic":
+        return 1
+    text = path.read_text()
+    match = re.search(r"typedef enum logic(?:\s*\[(\d+):0\])?\s*\{[^{}]*\}\s*" + kind + r"\s*;", text)
+    if match:
+        return int(match.group(1)) + 1 if match.group(1) else 1
+    fields = read_struct(path, kind, params)
+    if fields is None:
+        return None
+    return sum(width for _, width in fields.values())
+
+
+def read_struct(path, name, params):
+    """Fields of a packed struct of the package as (name, low bit, width), first field at the top."""
+    text = path.read_text()
+    match = re.search(r"typedef struct packed \{([^{}]*)\}\s*" + name + r"\s*;", text)
+    if not match:
+        return None
+    fields = []
+    for line in match.group(1).splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        field = re.fullmatch(r"(\w+)\s*(?:\[([^:\]]+):0\])?\s*(\w+);", line)
+        if not field:
+            return None
+        kind, top, field_name = field.groups()
+        if top is not None:
+            width = eval(top.replace("/", "//"), {"__builtins__": {}}, dict(params)) + 1
+        else:
+            width = type_width(path, kind, params)
+        if width is None:
+            return None
+        fields.append((field_name, width))
+    placed = []
+    low = sum(width for _, width in fields)
+    for field_name, width in fields:
+        low -= width
+        placed.append((field_name, low, width))
+    return {field_name: (low, width) for field_name, low, width in placed}
 
 
 def bit_count(mask):
@@ -142,6 +188,8 @@ def main():
     c.equal("active UE stride", c.h("HPS_ACTIVE_UE")(1) - c.h("HPS_ACTIVE_UE")(0), c.p("UeStride"))
     c.equal("GEN_DESC stride", c.h("HPS_GEN_DESC")(1) - c.h("HPS_GEN_DESC")(0), 4)
     c.equal("SRCH_DESC stride", c.h("HPS_SRCH_DESC")(1) - c.h("HPS_SRCH_DESC")(0), 4)
+    c.equal("HPS_UCI_PAYLOAD(0)", c.h("HPS_UCI_PAYLOAD")(0), c.p("RegUciPayload"))
+    c.equal("UCI_PAYLOAD stride", c.h("HPS_UCI_PAYLOAD")(1) - c.h("HPS_UCI_PAYLOAD")(0), 4)
 
     # Sizes and fixed values
     c.equal("HPS_GEN_DESC_WORDS", c.h("HPS_GEN_DESC_WORDS"), c.p("GenDescWords"))
@@ -156,6 +204,26 @@ def main():
     c.equal("HPS_ID_VALUE", c.h("HPS_ID_VALUE"), c.p("IdValue"))
     c.equal("HPS_GAIN_RESET", c.h("HPS_GAIN_RESET"), c.p("GainReset"))
     c.check("UE record fits its stride", c.h("HPS_UE_WORDS") * 4 <= c.p("UeStride"))
+
+    # UCI sizes and the payload staging area
+    for name, param in {"HPS_UCI_A_MIN": "UciAMin", "HPS_UCI_A_MAX": "UciAMax",
+                        "HPS_UCI_N_MAX": "UciNMax", "HPS_UCI_K_MAX": "UciKMax",
+                        "HPS_UCI_E_MIN": "UciEMin", "HPS_UCI_E_MAX": "UciEMax",
+                        "HPS_UCI_PAYLOAD_BITS": "UciPayloadBits",
+                        "HPS_UCI_PAYLOAD_WORDS": "UciPayloadRegs",
+                        "HPS_UCI_PAYLOAD_ENTRIES": "UciPayloadEntries"}.items():
+        c.equal(name, c.h(name), c.p(param))
+    c.equal("payload words hold the payload bits", c.h("HPS_UCI_PAYLOAD_WORDS") * 32,
+            c.h("HPS_UCI_PAYLOAD_BITS"))
+    c.check("payload staging holds HPS_UCI_A_MAX bits",
+            c.h("HPS_UCI_A_MAX") <= c.h("HPS_UCI_PAYLOAD_BITS"))
+    payload_end = c.h("HPS_UCI_PAYLOAD")(c.h("HPS_UCI_PAYLOAD_WORDS"))
+    c.check("payload staging lies between the search push and the UE records",
+            c.h("HPS_UCI_PAYLOAD")(0) > c.h("HPS_SRCH_PUSH") and payload_end <= c.h("HPS_SHADOW_UE")(0))
+    c.check("A, K, E and N fit their package widths",
+            c.h("HPS_UCI_A_MAX") < 1 << c.p("UciAW") and c.h("HPS_UCI_K_MAX") < 1 << c.p("UciKW")
+            and c.h("HPS_UCI_E_MAX") < 1 << c.p("UciEW")
+            and c.h("HPS_UCI_N_MAX") == 1 << c.p("UciNLog2Max"))
 
     # Metric-stop threshold tables
     shadow_stop = c.h("HPS_SHADOW_STOP")
@@ -202,7 +270,7 @@ def main():
     # UE record word offsets
     for name, param in {"HPS_UE_CTRL": "UeCtrl", "HPS_UE_NRNTI": "UeNrnti",
                         "HPS_UE_RNTI01": "UeRnti01", "HPS_UE_RNTI23": "UeRnti23",
-                        "HPS_UE_SIZES": "UeSizes"}.items():
+                        "HPS_UE_SIZES": "UeSizes", "HPS_UE_UCI": "UeUci"}.items():
         c.equal(name, c.h(name), c.p(param))
 
     # Field widths: mask name, shift name or None, width in the package
@@ -237,6 +305,16 @@ def main():
         ("HPS_SRCH_W1_COUNT_MASK", None, c.p("CandCountW")),
         ("HPS_SRCH_CCE_MASK", None, c.p("CceW")),
         ("HPS_STOP_THRESHOLD_MASK", None, c.p("PmBaseW")),
+        ("HPS_UE_UCI_RNTI_MASK", "HPS_UE_UCI_RNTI_SHIFT", c.p("RntiW")),
+        ("HPS_UE_UCI_NID_MASK", "HPS_UE_UCI_NID_SHIFT", c.p("NidW")),
+        ("HPS_UGEN_W5_SLOT_MASK", "HPS_UGEN_W5_SLOT_SHIFT", c.p("SlotW")),
+        ("HPS_UGEN_W5_A_MASK", "HPS_UGEN_W5_A_SHIFT", c.p("UciAW")),
+        ("HPS_UGEN_W6_E_MASK", "HPS_UGEN_W6_E_SHIFT", c.p("UciEW")),
+        ("HPS_UGEN_W6_UE_MASK", "HPS_UGEN_W6_UE_SHIFT", c.p("UeW")),
+        ("HPS_UGEN_W6_LLR_WORD_MASK", "HPS_UGEN_W6_LLR_WORD_SHIFT", c.p("WordAddrW")),
+        ("HPS_UDEC_W1_A_MASK", "HPS_UDEC_W1_A_SHIFT", c.p("UciAW")),
+        ("HPS_UDEC_W1_E_MASK", "HPS_UDEC_W1_E_SHIFT", c.p("UciEW")),
+        ("HPS_UDEC_W2_LLR_WORD_MASK", "HPS_UDEC_W2_LLR_WORD_SHIFT", c.p("WordAddrW")),
     ]
     for mask_name, shift_name, width in fields:
         mask = c.h(mask_name)
@@ -245,11 +323,48 @@ def main():
         if shift_name is not None:
             c.equal(f"{shift_name}", c.h(shift_name), (mask & -mask).bit_length() - 1)
 
+    # UCI report beats against the packed structs of the package
+    report_fields = [
+        ("rpt_ugen_t", "symbols", "HPS_RPT_UGEN_SYMBOLS_MASK", "HPS_RPT_UGEN_SYMBOLS_SHIFT"),
+        ("rpt_ugen_t", "a", "HPS_RPT_UGEN_A_MASK", "HPS_RPT_UGEN_A_SHIFT"),
+        ("rpt_ugen_t", "e", "HPS_RPT_UGEN_E_MASK", "HPS_RPT_UGEN_E_SHIFT"),
+        ("rpt_ugen_t", "llr_word", "HPS_RPT_UGEN_LLR_WORD_MASK", "HPS_RPT_UGEN_LLR_WORD_SHIFT"),
+        ("rpt_udec_t", "a", "HPS_RPT_UDEC_A_MASK", "HPS_RPT_UDEC_A_SHIFT"),
+        ("rpt_udec_t", "e", "HPS_RPT_UDEC_E_MASK", "HPS_RPT_UDEC_E_SHIFT"),
+        ("rpt_udec_t", "llr_word", "HPS_RPT_UDEC_LLR_WORD_MASK", "HPS_RPT_UDEC_LLR_WORD_SHIFT"),
+        ("rpt_udec_t", "two_blocks", "HPS_RPT_UDEC_TWO_BLOCKS", None),
+        ("rpt_udec_t", "pass0", "HPS_RPT_UDEC_PASS0", None),
+        ("rpt_udec_t", "pass1", "HPS_RPT_UDEC_PASS1", None),
+        ("rpt_udec_blocks_t", "metric0", "HPS_RPT_UDEC_METRIC0_MASK", "HPS_RPT_UDEC_METRIC0_SHIFT"),
+        ("rpt_udec_blocks_t", "cycles0", "HPS_RPT_UDEC_CYCLES0_MASK", "HPS_RPT_UDEC_CYCLES0_SHIFT"),
+        ("rpt_udec_blocks_t", "metric1", "HPS_RPT_UDEC_METRIC1_MASK", "HPS_RPT_UDEC_METRIC1_SHIFT"),
+        ("rpt_udec_blocks_t", "cycles1", "HPS_RPT_UDEC_CYCLES1_MASK", "HPS_RPT_UDEC_CYCLES1_SHIFT"),
+        ("rpt_header_t", "kind", "HPS_RPT_KIND_UCI", None),
+    ]
+    structs = {}
+    for struct, field, mask_name, shift_name in report_fields:
+        if struct not in structs:
+            structs[struct] = read_struct(PACKAGE, struct, package)
+            c.check(f"{struct} found in the package", structs[struct] is not None)
+            if structs[struct] is not None:
+                size = sum(width for _, width in structs[struct].values())
+                c.equal(f"{struct} fills one report beat", size, c.p("RptW"))
+        if structs[struct] is None or field not in structs[struct]:
+            c.check(f"{struct}.{field} found in the package", False)
+            continue
+        low, width = structs[struct][field]
+        mask = c.h(mask_name)
+        c.equal(f"{mask_name}", mask, ((1 << width) - 1) << low)
+        if shift_name is not None:
+            c.equal(f"{shift_name}", c.h(shift_name), low)
+
     # Single-bit fields
     for name in ["HPS_STATUS_COMMIT_ARMED", "HPS_STATUS_SLOT_LOADED", "HPS_STATUS_SLOT_LOAD_ARMED",
                  "HPS_SLOT_LOAD_ARM", "HPS_COMMIT_ARMED", "HPS_UE_CTRL_VALID",
                  "HPS_GEN_W7_NOISE_OFF", "HPS_GEN_W7_LOOPBACK", "HPS_GEN_W7_SYM_OUT"]:
         c.check(f"{name} is one bit", bit_count(c.h(name)) == 1)
+    c.equal("HPS_GEN_W7_KIND_UCI", c.h("HPS_GEN_W7_KIND_UCI"), 1 << c.p("DescKindBit"))
+    c.equal("HPS_SRCH_W0_KIND_UCI", c.h("HPS_SRCH_W0_KIND_UCI"), 1 << c.p("DescKindBit"))
 
     # Fields of one register never overlap
     registers = {
@@ -266,8 +381,12 @@ def main():
         "GEN word 6": ["HPS_GEN_W6_RNTI_MASK", "HPS_GEN_W6_UE_MASK", "HPS_GEN_W6_AL_MASK",
                        "HPS_GEN_W6_CCE_MASK"],
         "GEN word 7": ["HPS_GEN_W7_SNR_MASK", "HPS_GEN_W7_NOISE_OFF", "HPS_GEN_W7_LOOPBACK",
-                       "HPS_GEN_W7_SYM_OUT"],
-        "SRCH word 0": ["HPS_SRCH_W0_SLOT_MASK", "HPS_SRCH_W0_UE_MASK"],
+                       "HPS_GEN_W7_SYM_OUT", "HPS_GEN_W7_KIND_UCI"],
+        "SRCH word 0": ["HPS_SRCH_W0_SLOT_MASK", "HPS_SRCH_W0_UE_MASK", "HPS_SRCH_W0_KIND_UCI"],
+        "UE_UCI": ["HPS_UE_UCI_RNTI_MASK", "HPS_UE_UCI_NID_MASK"],
+        "UCI GEN word 5": ["HPS_UGEN_W5_SLOT_MASK", "HPS_UGEN_W5_A_MASK"],
+        "UCI GEN word 6": ["HPS_UGEN_W6_E_MASK", "HPS_UGEN_W6_UE_MASK", "HPS_UGEN_W6_LLR_WORD_MASK"],
+        "UCI decode word 1": ["HPS_UDEC_W1_A_MASK", "HPS_UDEC_W1_E_MASK"],
     }
     for register, names in registers.items():
         seen = 0
