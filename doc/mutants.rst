@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 93 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 106 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -77,6 +77,10 @@ took their place. The later rows were drawn per file.
   left out before, the new reset stage and the files that had lost a row.
 - m92 left the table because its fault does not build (a cast to a negative
   width), and m104 was drawn for the path state in its place.
+- m120 to m132 were drawn with ``-f 2`` from the UCI lines of ``hps_regs``,
+  ``hps_regs_stage``, ``hps_regs_bank`` and ``hps_slot``, each new block of
+  lines a group of its own. Eight rows of those files moved to the new lines
+  of their identical text.
 
 Fault operators
 ---------------
@@ -205,7 +209,7 @@ unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 Results
 -------
 
-Of the 93 rows, 83 are killed, five are proven equivalent and five survive
+Of the 106 rows, 95 are killed, six are proven equivalent and five survive
 as known gaps, one of which (m20) rests on an equivalence argument without a
 proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
 could not run, because a core checker fired in the first cycle from the
@@ -242,8 +246,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
      - 0
      - 0
    * - regs
-     - 8
-     - 6
+     - 17
+     - 15
      - 2 (m27, m40)
      - 0
    * - rr
@@ -257,9 +261,9 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
      - 0
      - 3 (m72, m73, m74)
    * - slot
-     - 9
-     - 7
-     - 2 (m48, m80)
+     - 13
+     - 10
+     - 3 (m48, m80, m131)
      - 0
    * - sort
      - 2
@@ -289,7 +293,7 @@ Two survivors got new tests, which now kill them.
   command's slot in the cycle the core takes it, checks that its buffer half
   stays free and checks the next decode.
 
-Five rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
+Six rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 ``dv/mutants/m24.eqy``. The proof is run from the repository root after
 ``make mutants ID=m24`` has made the copy::
@@ -313,7 +317,7 @@ complete proof). Each file has a task for the generate queue and one for
 the search queue, with their descriptor widths and lags. Both RAMs read one
 free word (``hps_ram_tp_shared.sv``), which covers every content; the miter
 asserts that the two RAMs see the same ports, and the queue only forwards
-the word. The proofs of m27, m40, m48 and m80 are run from the repository root after
+the word. The proofs of m27, m40, m48, m80 and m131 are run from the repository root after
 ``make mutants ID=ROW`` has made the copy, and are not part of
 ``make mutants`` either::
 
@@ -358,6 +362,15 @@ zero (``hps_regs_abort_check.sv``, induction, smtbmc with bitwuzla, depth
 2, 12 s). A signal that is zero in every cycle can be tied to zero. A cover
 of the same check reaches an abort that the sequencer takes, so the check is
 not vacuous.
+
+m131 makes the lowest free payload entry of ``hps_slot`` default to 7
+instead of 0 when all eight entries are held. The entry is used only by a
+UCI push, and ``hps_regs`` refuses a UCI push while ``pay_free`` is low.
+``dv/mutants/m131.sby`` connects the two units in the same way
+(``hps_slot_entry_check.sv``) and proves that ``pay_free`` is high exactly
+when an entry is free and that no UCI push meets eight held entries
+(induction, smtbmc with bitwuzla, depth 2). Its cover task reaches a UCI
+push, so the check is not vacuous.
 
 As a check that the miters can fail, we ran the m48 miter without its begin
 assumption and the m80 miter against a copy whose read stage drops the

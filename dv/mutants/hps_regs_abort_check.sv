@@ -28,6 +28,7 @@ module hps_regs_abort_check
   hps_rpt_if gen_rpt ();
   hps_rpt_if srch_rpt ();
   hps_rpt_if rpt_out ();
+  hps_pay_if pay ();
 
   logic [ApbDataW-1:0] prdata;
   logic pready;
@@ -50,6 +51,7 @@ module hps_regs_abort_check
       .host    (host.slot),
       .cfg_gen (cfg_gen.reader),
       .cfg_srch(cfg_srch.reader),
+      .pay     (pay.store),
       .slot_bus(slot_bus.source),
       .gen_job (gen_job.source),
       .srch_job(srch_job.source),

@@ -11,7 +11,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang --top hps_regs_abort_check hps_pkg.sv hps_slot_if.sv hps_host_if.sv hps_cfg_if.sv hps_stop_if.sv hps_csr_if.sv hps_gen_job_if.sv hps_srch_job_if.sv hps_rpt_if.sv hps_regs_bank.sv hps_regs_stage.sv hps_regs_stop.sv hps_regs.sv hps_ram_tp.sv hps_slot_queue.sv hps_slot_merge.sv hps_slot.sv hps_regs_abort_check.sv
+read_slang --top hps_regs_abort_check hps_pkg.sv hps_slot_if.sv hps_host_if.sv hps_cfg_if.sv hps_stop_if.sv hps_csr_if.sv hps_gen_job_if.sv hps_srch_job_if.sv hps_rpt_if.sv hps_pay_if.sv hps_regs_bank.sv hps_regs_stage.sv hps_regs_stop.sv hps_regs.sv hps_ram_tp.sv hps_slot_queue.sv hps_slot_merge.sv hps_slot.sv hps_regs_abort_check.sv
 prep -top hps_regs_abort_check
 setundef -anyseq
 memory_map
@@ -27,6 +27,7 @@ opt -fast
 ../../rtl/if/hps_gen_job_if.sv
 ../../rtl/if/hps_srch_job_if.sv
 ../../rtl/if/hps_rpt_if.sv
+../../rtl/if/hps_pay_if.sv
 ../../rtl/ctl/hps_regs_bank.sv
 ../../rtl/ctl/hps_regs_stage.sv
 ../../rtl/ctl/hps_regs_stop.sv
