@@ -692,7 +692,9 @@ token passes. A reset frees every entry.
      - the access waits (``pready`` low) until the copy has ended, so a push
        always copies the staging words as they were when it was taken
    * - dispatch of a generate job during a copy
-     - waits until the copy has ended
+     - a job still in the generate queue waits until the copy has ended; a
+       job already in the dispatch stages goes on, because its own payload
+       was copied before it left the queue
    * - ``ABORT`` of a job whose entry is held
      - the job reports ABORTED in queue order and frees its entry as its
        token passes the first stage of the chain

@@ -4,8 +4,8 @@ hps_regs
 hps_regs is the APB4 slave of the block. It holds the control registers, the
 shadow bank and the two active banks of UE records, the shadow table and the
 two active tables of metric-stop thresholds, the epoch counter, the commit and
-slot-load arming, the staging words of the two descriptors, the counters and
-the interrupt. Job pushes and aborts are passed to hps_slot over
+slot-load arming, the staging words of the two descriptors and of the UCI
+payload, the counters and the interrupt. Job pushes and aborts are passed to hps_slot over
 ``hps_host_if``. hps_slot reads UE records from the active banks over
 ``cfg_gen`` and ``cfg_srch``, and hps_srch reads thresholds over
 ``stop_bank``. All storage is flops.
@@ -30,6 +30,7 @@ An access is taken in one cycle of its access phase and completes in the next:
 .. code-block:: none
 
    take    = psel & penable & !ready_q & !hold & !push_wait & !abort_wait
+             & !pay_wait
    hold    = slot_strobe | (hold_count != 0)
    ready_q <= take             (reset to 0)
    pready  = ready_q
@@ -60,13 +61,16 @@ Errors
 ~~~~~~
 
 An address outside the map completes with ``pslverr`` and sets
-``ADDR_ERROR``. Unused words inside a UE record (offsets 0x14 to 0x1C), the
-words 0x124 to 0x13C and 0x174 to 0x17C, word 3 of each K bin group of the
+``ADDR_ERROR``. Unused words inside a UE record (offsets 0x18 and 0x1C), the
+words 0x124 to 0x13C and 0x174 to 0x17C, the words from 0x2D8 to 0x2FC after
+the payload staging, word 3 of each K bin group of the
 threshold tables and the threshold addresses with an AL code above 4 (0x940
 to 0x9FF and 0xB40 to 0xBFF) are outside the map. A push to a queue whose
 count (as reported by hps_slot) is ``QueueDepth`` completes with ``pslverr``,
-queues nothing and sets ``PUSH_FULL``. Writes to read-only registers complete
-without error and change nothing.
+queues nothing and sets ``PUSH_FULL``. The same happens to a ``GEN_PUSH`` of
+the UCI form while ``host.pay_free`` is low and to every ``SRCH_PUSH`` whose
+staged KIND is 1. Writes to read-only registers complete without error and
+change nothing.
 
 Configuration banks and commit
 ------------------------------
@@ -121,6 +125,40 @@ A write to ``GEN_PUSH`` or ``SRCH_PUSH`` raises the matching push request in
 its take cycle when the queue is not full. The data written is ignored.
 hps_slot stamps the job and gives it its sequence number, and ``SEQUENCE``
 shows the next sequence number of each queue.
+
+UCI jobs
+~~~~~~~~
+
+``GEN_DESC7[31]`` selects the form in which ``hps_regs_stage`` unpacks the
+generate descriptor. The UCI form takes A from word 5 bits 26:16 and E, UE and
+W from word 6, and leaves the payload, RNTI, AL and CCE fields zero. The PDCCH
+form leaves ``e`` and ``llr_word`` zero and widens its 8-bit A. ``pay_entry``
+is always zero here, because hps_slot fills it in at the push.
+
+The 54 payload words at 0x200 are plain read-write words like the other
+staging words, and all 1,728 bits go to hps_slot on ``host.uci_payload``.
+hps_slot copies them into a payload entry in the 27 cycles after a UCI push
+and holds ``host.pay_busy`` high meanwhile. We add one more wait term to the
+take:
+
+.. code-block:: none
+
+   pay_wait = request & write & host.pay_busy &
+              (payload word | (GEN_PUSH & staged KIND = 1))
+
+A payload write or UCI push met by a copy waits with ``pready`` low and is
+judged once the copy has ended, so a push always copies the words as they
+stood when it was taken. Other accesses, PDCCH pushes included, do not wait.
+``host.pay_free`` comes from a flop in hps_slot and shows whether an entry is
+free in the take cycle. An entry that hps_dci frees in that cycle is not seen.
+
+The search side has no UCI path yet. ``SRCH_DESC0[31]`` is decoded only to
+refuse the push, and no search descriptor field changes with it.
+
+The UE record has a sixth word, ``UE_UCI`` at offset 0x14, with ``uci_rnti``
+and ``uci_nid`` of ``ue_cfg_t``. It lives in the shadow bank and both active
+banks like the other five words, is copied by a commit and travels with the
+job snapshot.
 
 Status, counters and interrupt
 ------------------------------
@@ -303,7 +341,20 @@ The directed part covers:
   completion cycle of a taken write, and an access whose setup phase lies in
   the last reset cycle and whose access phase starts in the first cycle after
   it;
-- random traffic with strobes and events, and a reset in random traffic.
+- the payload words read back under byte enables, both descriptor forms
+  with junk in the unused bits, a UCI push with and without a free entry and
+  to a full queue, a PDCCH push without a free entry, payload writes, UCI
+  pushes, descriptor writes and PDCCH pushes met by a copy (only the first
+  two wait), a copy that ends in the strobe hold, a refused UCI decode push,
+  ``UE_UCI`` through a commit to both snapshot ports, and a payload read in
+  the first access after reset;
+- random traffic with strobes, events, payload writes, UCI pushes and random
+  ``pay_free`` and ``pay_busy``, and a reset in random traffic.
+
+The model checks ``host.uci_payload`` against the staging words in every
+cycle. The bound port checker asserts that a UCI push is raised only with a
+free entry and no copy, and that a payload write completes only if it was
+taken outside a copy.
 
 .. code-block:: none
 

@@ -4,8 +4,8 @@ hps_slot
 hps_slot keeps the slot counter and the two job queues. It stamps every job
 with its epoch and status, dispatches jobs in queue order when their window
 opens, marks jobs that an abort or a closed window ends, broadcasts the kill
-that ends them downstream, and merges the generate and search reports onto the
-report stream. It is parameterized by the queue depth (``Depth``, a power of
+that ends them downstream, holds the payloads of UCI generate jobs, and
+merges the generate and search reports onto the report stream. It is parameterized by the queue depth (``Depth``, a power of
 two, ``QueueDepth`` = 64 in the block) so that the job-tracking properties can
 be proved at small sizes.
 
@@ -63,7 +63,7 @@ Queues
 
 Each queue keeps, per entry, the slot tag, epoch, status, a valid bit and a
 window-open bit in flops, and the descriptor with its sequence number and UE
-in a two-port RAM (``hps_ram_tp``, 64 x 223 bits for generate and 64 x 330
+in a two-port RAM (``hps_ram_tp``, 64 x 255 bits for generate and 64 x 330
 for search). The queue is a ring with a write and a read pointer and a count.
 ``host.gen_count`` and ``host.srch_count`` are the entries in the ring, not
 counting the two dispatch stages.
@@ -150,6 +150,58 @@ still OK after a kill of the same cycle, and whose UE is not valid, becomes
 INVALID. A job's ``seq`` is the number of pushes before it in its queue since
 reset, modulo 256.
 
+UCI payloads
+------------
+
+The payload store holds eight entries of 1,728 bits for UCI generate jobs.
+An entry is held from the UCI push that takes it until hps_dci releases it on
+``pay``, and only a release or a reset frees it.
+
+We keep one held bit per entry. A UCI push takes the lowest free entry in its
+push cycle and writes its index into ``pay_entry`` of the descriptor that
+enters the generate queue, and a PDCCH push gets zero there. A release sets
+the entry free at the end of its cycle. ``host.pay_free`` is a flop loaded
+with "some entry is free after this cycle", so hps_regs judges a UCI push
+against the state of its take cycle and never sees a release of the same
+cycle. A UCI push never meets eight held entries, because hps_regs refuses
+it while ``pay_free`` is low.
+
+The push also starts the copy. In the 27 cycles after it, word w of the
+staging words (bits 64w + 63 to 64w of ``host.uci_payload``) is written to
+word w of the entry, one word a cycle, and ``host.pay_busy`` is high. hps_regs
+holds payload writes and UCI pushes for those cycles, so the staging words
+cannot change under the copy.
+
+The store is two ``hps_ram_tp`` tiles of 128 x 64 bits (one
+``fakeregfile_128x64`` each under ``HPS_RAM_MACROS``), entries 0 to 3 in the
+first and 4 to 7 in the second, each entry at 32 words of which 27 are used.
+The copy writes one tile and a read can use either tile in the same cycle.
+A read on ``pay`` with ``rd_en`` in cycle t gives ``rd_data`` in cycle t + 2,
+one cycle for the tile and one for the flop after the tile select.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - payload store
+   * - UCI push taken in cycle t
+     - lowest free entry held from t + 1; copy in t + 1 to t + 27;
+       ``pay_busy`` high in t + 1 to t + 27
+   * - generate issue during a copy
+     - held, the job leaves the ring after the copy
+   * - release from hps_dci
+     - entry free from the next cycle, whatever the job's status
+   * - abort, overrun, LATE or INVALID
+     - no change; the token passes hps_dci, which releases the entry
+   * - reset
+     - every entry free, no copy running
+
+Generate issue waits while ``pay_busy`` is high. A UCI job leaves the ring
+no earlier than two cycles after its own copy has ended, and hps_dci cannot
+read its entry before then. A job already in the read stage or the dispatch
+register when a copy starts is dispatched as usual, because its own payload
+was copied before it left the ring.
+
 Report merge
 ------------
 
@@ -182,6 +234,10 @@ Ports
    * - ``cfg_gen``, ``cfg_srch``
      - reader
      - UE record of the dispatched job
+   * - ``pay``
+     - store
+     - payload reads of hps_dci, two cycles from address to data, and entry
+       releases
    * - ``slot_bus``
      - source
      - ``slot_start``, ``slot_loaded``, ``slot``, ``fill_bank``, ``kill``
@@ -214,6 +270,13 @@ Decisions
   are only known by their reports.
 - A kill in the cycle a job enters the dispatch register is applied before the
   UE check, so such a job reports ABORTED or OVERRUN rather than INVALID.
+- The payload store is two register-file tiles instead of one 256-word
+  memory, because the kit has no two-port macro of 256 x 64. The copy and
+  the reads of hps_dci need separate ports, so a single-port 256-word macro
+  was not taken.
+- A copy holds generate issue rather than the dispatch handshake, which
+  keeps the AXI4-Stream rule on ``gen_job`` and still keeps every UCI job
+  behind its own copy.
 - A ``SLOT_LOAD`` after the first only changes the counter. Queued jobs are
   judged by range against the new slot, but the kill names only slots s - 1
   and s - 2, so a reload should be made with no job in flight.
@@ -240,9 +303,29 @@ a search push in each cycle of strobe processing, aborts of queued, waiting
 and in-flight jobs with a push for the aborted slot after the abort, an abort
 while the dispatch stages drain in each of the four cycles after it, an abort
 next to a strobe, a full queue, a reset in random traffic and a slot counter
-wrapping through 0xFFFF. Random traffic with commits, aborts and random
-backpressure fills the rest, and the test fails unless each queue has
+wrapping through 0xFFFF. Random traffic with commits, aborts, UCI pushes and
+random backpressure fills the rest, and the test fails unless each queue has
 dispatched jobs of every status.
+
+For UCI jobs the testbench also plays hps_dci on ``pay``. It reads all 27
+words of the entry of every dispatched UCI job with status OK (and of some
+tokens), with random gaps, checks each word two cycles later against the
+staging words at the push, and then releases the entry. The model keeps the
+held entries, predicts the entry of each push, ``pay_free``, ``pay_busy`` and
+the accesses that wait for a copy, and allows a generate head to wait out a
+copy. A directed section fills all eight entries with jobs of a later slot,
+checks the refused ninth push and an accepted PDCCH push, aborts the jobs so
+that their tokens free the entries, runs twelve UCI jobs of the current slot
+under backpressure while later pushes copy, and resets with five entries held,
+after which eight UCI pushes are taken (the first access after reset stages
+the kind) and a ninth is refused. The test fails with fewer than 100 UCI
+pushes, 50 waits for a copy or 1,000 payload words read.
+
+The bound checkers assert that an entry is taken only while free and released
+only while held, that a read or the copy addresses only a held entry, that
+the copy never meets a read of its own entry, that no generate issue falls in
+a copy, that ``pay_free`` and ``pay_busy`` follow the UCI pushes and releases
+seen at the ports, and that at most eight entries are held.
 
 .. code-block:: none
 
