@@ -44,6 +44,10 @@ task. The environment it allows:
        and at no other time
    * - UE snapshot
      - free in every cycle
+   * - generate descriptor
+     - free, except that KIND is PDCCH and ``pay_entry`` is zero
+   * - UCI payload port
+     - staging words zero, no read and no release
    * - pipelines
      - ``ready`` free; report streams keep AXI4-Stream rules, every header
        carries the source bit and the sequence number of the next job of its
@@ -180,7 +184,15 @@ Not proved:
   module as the generate queue, left out to keep the run short);
 - a slot load taken with jobs queued or in flight, which host software must
   not do;
-- anything about the descriptor RAM beyond its contents moving unchanged.
+- anything about the descriptor RAM beyond its contents moving unchanged;
+- the UCI payload store. We push PDCCH jobs only and tie the ``pay`` port
+  off, because the payload RAM adds 13,824 bits of state that the queue
+  properties do not need, and because a copy holds generate issue for 27
+  cycles, which no progress bound of depth 6 can span. The lemma
+  ``l_pay_idle`` states that no copy then runs and an entry is free. The
+  free list, the copy and the read port are checked by the unit test and the
+  bound slot checkers, and ``hps_slot_formal_chk`` in the unit test counts a
+  copy as a hold of the generate queue in ``p_progress``.
 
 Search controller
 -----------------

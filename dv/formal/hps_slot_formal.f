@@ -5,6 +5,7 @@ hps_slot_if.sv
 hps_gen_job_if.sv
 hps_srch_job_if.sv
 hps_rpt_if.sv
+hps_pay_if.sv
 hps_ram_tp.sv
 hps_slot_queue.sv
 hps_slot_merge.sv

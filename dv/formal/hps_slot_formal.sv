@@ -93,6 +93,7 @@ module hps_slot_formal
   hps_rpt_if gen_rpt ();
   hps_rpt_if srch_rpt ();
   hps_rpt_if rpt_out ();
+  hps_pay_if pay ();
 
   logic [EpochW-1:0] epoch;
 
@@ -105,6 +106,12 @@ module hps_slot_formal
   assign host.slot_load_armed = slot_load_armed;
   assign host.slot_load_value = slot_load_value;
   assign host.epoch = epoch;
+  assign host.uci_payload = '0;
+  assign pay.rd_en = 1'b0;
+  assign pay.rd_entry = '0;
+  assign pay.rd_word = '0;
+  assign pay.release_valid = 1'b0;
+  assign pay.release_entry = '0;
   assign cfg_gen.cfg = gen_cfg;
   assign cfg_srch.cfg = srch_cfg;
   assign gen_job.ready = gen_job_ready;
@@ -126,6 +133,7 @@ module hps_slot_formal
       .host       (host.slot),
       .cfg_gen    (cfg_gen.reader),
       .cfg_srch   (cfg_srch.reader),
+      .pay        (pay.store),
       .slot_bus   (slot_bus.source),
       .gen_job    (gen_job.source),
       .srch_job   (srch_job.source),
@@ -710,6 +718,10 @@ module hps_slot_formal
     a_gen_not_full : assume (!gen_push_valid || 32'(host.gen_count) < Depth);
     a_srch_not_full : assume (!srch_push_valid || 32'(host.srch_count) < Depth);
 
+    // PDCCH pushes only, so no payload is copied and generate issue is never
+    // held for a copy. The payload store is covered by the unit test.
+    a_pdcch_only : assume (gen_push_desc.kind == KindPdcch && gen_push_desc.pay_entry == '0);
+
     // Host software reloads the counter only with no job queued or in flight
     a_reload_idle :
     assume (!(slot_strobe && slot_load_armed && tl_loaded &&
@@ -745,6 +757,7 @@ module hps_slot_formal
       p_begin_slot : assert (!host.begin_valid || host.begin_slot == tl_next_slot);
       p_push_ready : assert (host.gen_push_ready == !tl_busy && host.srch_push_ready == !tl_busy);
       p_abort_ready : assert (host.abort_ready == !tl_busy);
+      l_pay_idle : assert (!host.pay_busy && host.pay_free);
       p_slot_start : assert (slot_bus.slot_start == tl_start_cycle);
       p_slot_loaded : assert (slot_bus.slot_loaded == tl_loaded);
       p_slot_value : assert (!tl_loaded || slot_bus.slot == tl_slot);
