@@ -350,7 +350,7 @@ assumes that a shadow write has a word below ``UeWords``. The task decode
 proves that assumption on ``hps_regs`` (``hps_regs_decode_check.sv``): the
 area and the word of a request are copied from the same address in every
 cycle of ``psel``, so for any inputs that keep the APB4 rule of a setup
-cycle before the access, a shadow write never has words 5 to 7. Both tasks
+cycle before the access, a shadow write never has words 6 and 7. Both tasks
 passed in 12 s of wall time.
 
 m27 ties ``abort_wait`` of ``hps_regs`` to zero. ``dv/mutants/m27.sby``
