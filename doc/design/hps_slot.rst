@@ -197,8 +197,9 @@ one cycle for the tile and one for the flop after the tile select.
      - every entry free, no copy running
 
 Generate issue waits while ``pay_busy`` is high. A UCI job leaves the ring
-no earlier than two cycles after its own copy has ended, and hps_dci cannot
-read its entry before then. A job already in the read stage or the dispatch
+at the earliest in the cycle after its own copy ends and reaches ``gen_job``
+two cycles later, so hps_dci never reads an entry that is still being
+copied. A job already in the read stage or the dispatch
 register when a copy starts is dispatched as usual, because its own payload
 was copied before it left the ring.
 
