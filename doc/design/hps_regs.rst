@@ -214,9 +214,9 @@ enables, but no longer ``pready``.
 
 A few paths still cross the unit from port to port, each for a reason:
 
-- ``psel``, ``penable``, ``slot_strobe``, the queue counts and the ready
-  inputs reach the push and abort requests, because hps_slot must see a
-  request in its take cycle.
+- ``psel``, ``penable``, ``slot_strobe``, the queue counts, ``pay_free``,
+  ``pay_busy`` and the ready inputs reach the push and abort requests,
+  because hps_slot must see a request in its take cycle.
 - ``cfg_gen.ue`` and ``cfg_srch.ue`` with their parity reach ``cfg``, because
   the snapshot read is defined as same-cycle.
 
