@@ -3,26 +3,29 @@ module hps_cons
   import hps_pkg::*;
   import hps_rom_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          hps_cons_if.server gen_port,
-          hps_cons_if.server srch_port
+    input logic                  clk,
+    input logic                  rst_n,
+          hps_gen_cons_if.server gen_port,
+          hps_cons_if.server     srch_port
 );
 
   localparam int unsigned Lanes = 8;
   localparam int unsigned LaneW = $clog2(Lanes);
-  localparam int unsigned RelRows = (NMax + NMax / 2 + NMax / 4 + NMax / 8 + NMax / 16) / Lanes;
+  localparam int unsigned RelRows = (UciNMax + NMax + NMax / 2 + NMax / 4 + NMax / 8 + NMax / 16) / Lanes;
   localparam int unsigned RelRowW = $clog2(RelRows);
-  localparam int unsigned RowCountW = NAddrW - LaneW + 1;
+  localparam int unsigned RowCountW = UciNAddrW - LaneW + 1;
   localparam int unsigned Blocks = 32;
   localparam int unsigned BlockW = $clog2(Blocks);
-  localparam int unsigned ShiftW = 3;  // n - 5, 0..4
-  localparam int unsigned LogW = 4;  // ceil(log2 E) up to 11
-  localparam int unsigned BoundW = NAddrW + 1;  // position bounds up to 512
-  localparam int unsigned ProdW = 16;  // 9 E, 16 K and their kin
+  localparam int unsigned ShiftW = 3;  // n - 5, 0..5
+  localparam int unsigned LogW = 4;  // ceil(log2 E) up to 13
+  localparam int unsigned BoundW = UciNAddrW + 1;  // position bounds up to 1,024
+  localparam int unsigned ProdW = 18;  // 9 E, 16 K and their kin
+  localparam int unsigned WeightW = $clog2(UciNAddrW + 1);  // log2 of the row weight
+  localparam int unsigned PcFirstK = UciAMin + UciCrcShortW;  // K range with parity-check bits
+  localparam int unsigned PcLastK = UciAShortCrc - 1 + UciCrcShortW;
 
-  typedef logic [Lanes-1:0][NAddrW-1:0] rel_row_t;
-  typedef logic [RelRows-1:0][Lanes-1:0][NAddrW-1:0] rel_table_t;
+  typedef logic [Lanes-1:0][UciNAddrW-1:0] rel_row_t;
+  typedef logic [RelRows-1:0][Lanes-1:0][UciNAddrW-1:0] rel_table_t;
   typedef logic [Blocks-1:0][BlockW-1:0] block_table_t;
 
   typedef enum logic [2:0] {
@@ -32,6 +35,7 @@ module hps_cons
     SizeMode,
     Walk,
     Drain,
+    PcMove,
     Respond
   } state_e;
 
@@ -59,11 +63,11 @@ module hps_cons
     for (int unsigned row = 0; row < RelRows; row++) begin
       table_rows[row] = '0;
     end
-    for (int unsigned n_log2 = NLog2Min; n_log2 <= NLog2Max; n_log2++) begin
+    for (int unsigned n_log2 = NLog2Min; n_log2 <= UciNLog2Max; n_log2++) begin
       count = 0;
       for (int index = REL_SEQ_LEN - 1; index >= 0; index--) begin
         if (int'(REL_SEQ[index]) < (1 << n_log2)) begin
-          table_rows[row_base(n_log2)+count/Lanes][count%Lanes] = NAddrW'(REL_SEQ[index]);
+          table_rows[row_base(n_log2)+count/Lanes][count%Lanes] = UciNAddrW'(REL_SEQ[index]);
           count++;
         end
       end
@@ -83,10 +87,10 @@ module hps_cons
   localparam block_table_t BlockInverse = build_block_inverse();
 
   // Bit length of value - 1, i.e. ceil(log2 value) for value >= 1
-  function automatic logic [LogW-1:0] ceil_log2(input logic [EW-1:0] value);
-    logic [  EW-1:0] below = value - EW'(1);
-    logic [LogW-1:0] length = '0;
-    for (int unsigned bit_index = 0; bit_index < EW; bit_index++) begin
+  function automatic logic [LogW-1:0] ceil_log2(input logic [UciEW-1:0] value);
+    logic [UciEW-1:0] below = value - UciEW'(1);
+    logic [ LogW-1:0] length = '0;
+    for (int unsigned bit_index = 0; bit_index < UciEW; bit_index++) begin
       if (below[bit_index]) begin
         length = LogW'(bit_index + 1);
       end
@@ -95,11 +99,11 @@ module hps_cons
   endfunction
 
   // Position n of y for u position u: inverse of the sub-block interleaver
-  function automatic logic [NAddrW-1:0] subblock_inverse(input logic [NAddrW-1:0] position,
-                                                         input logic [ShiftW-1:0] shift);
+  function automatic logic [UciNAddrW-1:0] subblock_inverse(input logic [UciNAddrW-1:0] position,
+                                                            input logic [ShiftW-1:0] shift);
     logic [BlockW-1:0] block = BlockW'(position >> shift);
-    logic [NAddrW-1:0] low_mask = ~({NAddrW{1'b1}} << shift);
-    return (NAddrW'(BlockInverse[block]) << shift) | (position & low_mask);
+    logic [UciNAddrW-1:0] low_mask = ~({UciNAddrW{1'b1}} << shift);
+    return (UciNAddrW'(BlockInverse[block]) << shift) | (position & low_mask);
   endfunction
 
   // ARBITER
@@ -111,7 +115,7 @@ module hps_cons
   logic grant_srch;
   logic accept;
   logic owner_flush;
-  cons_req_t request;
+  gen_cons_req_t request;
 
   assign gen_request = gen_port.req_valid && !gen_port.flush;
   assign srch_request = srch_port.req_valid && !srch_port.flush;
@@ -119,8 +123,17 @@ module hps_cons
   assign gen_port.req_ready = state == Idle && gen_request && !grant_srch;
   assign srch_port.req_ready = state == Idle && grant_srch;
   assign accept = gen_port.req_ready || srch_port.req_ready;
-  assign request = grant_srch ? srch_port.req : gen_port.req;
   assign owner_flush = owner == OwnerSrch ? srch_port.flush : gen_port.flush;
+
+  always_comb begin
+    if (grant_srch) begin
+      request.kind = KindPdcch;
+      request.k = UciKW'(srch_port.req.k);
+      request.e = UciEW'(srch_port.req.e);
+    end else begin
+      request = gen_port.req;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,11 +144,14 @@ module hps_cons
   end
 
   // SIZE AND MODE
-  logic [KW-1:0] k_q;
-  logic [EW-1:0] e_q;
+  kind_e kind_q;
+  logic [UciKW-1:0] k_q;
+  logic [UciEW-1:0] e_q;
   logic [LogW-1:0] e_log_q;
   logic [LogW-1:0] k8_log_q;
   logic low_rate_q;
+  logic pc_on_q;  // n_PC = 3
+  logic pc_weight_q;  // n_PC^wm = 1
   logic [NLog2W-1:0] n_log2_q;
   rm_mode_e mode_q;
   logic [BoundW-1:0] punct_below_q;
@@ -145,15 +161,17 @@ module hps_cons
 
   logic [NLog2W-1:0] n1;
   logic [NLog2W-1:0] n_pick;
+  logic [NLog2W-1:0] n_limit;
   logic [ProdW-1:0] n_full;
   logic [ProdW-1:0] e_wide;
   logic [ProdW-1:0] k_wide;
   logic [ProdW-1:0] head_large;
   logic [ProdW-1:0] head_small;
 
-  assign e_wide = ProdW'(e_q);
-  assign k_wide = ProdW'(k_q);
-  assign n_full = ProdW'(1) << n_log2_q;
+  assign e_wide  = ProdW'(e_q);
+  assign k_wide  = ProdW'(k_q);
+  assign n_full  = ProdW'(1) << n_log2_q;
+  assign n_limit = kind_q == KindUci ? NLog2W'(UciNLog2Max) : NLog2W'(NLog2Max);
 
   always_comb begin
     n1 = NLog2W'(e_log_q);
@@ -161,8 +179,8 @@ module hps_cons
       n1 = NLog2W'(e_log_q - LogW'(1));
     end
     n_pick = n1 < NLog2W'(k8_log_q) ? n1 : NLog2W'(k8_log_q);
-    if (n_pick > NLog2W'(NLog2Max)) begin
-      n_pick = NLog2W'(NLog2Max);
+    if (n_pick > n_limit) begin
+      n_pick = n_limit;
     end
     if (n_pick < NLog2W'(NLog2Min)) begin
       n_pick = NLog2W'(NLog2Min);
@@ -175,13 +193,16 @@ module hps_cons
 
   always_ff @(posedge clk) begin
     if (accept) begin
+      kind_q <= request.kind;
       k_q <= request.k;
       e_q <= request.e;
     end
     if (state == SizeLog) begin
       e_log_q <= ceil_log2(e_q);
-      k8_log_q <= ceil_log2(EW'(k_q)) + LogW'(3);
+      k8_log_q <= ceil_log2(UciEW'(k_q)) + LogW'(3);
       low_rate_q <= 16 * k_wide < 9 * e_wide;
+      pc_on_q <= kind_q == KindUci && k_q >= UciKW'(PcFirstK) && k_q <= UciKW'(PcLastK);
+      pc_weight_q <= e_wide + ProdW'(UciPcNum) > k_wide + ProdW'(UciPcWmLimit);
     end
     if (state == SizeN) begin
       n_log2_q <= n_pick;
@@ -190,7 +211,7 @@ module hps_cons
     if (state == SizeMode) begin
       punct_below_q <= '0;
       head_below_q  <= '0;
-      short_from_q  <= BoundW'(NMax);
+      short_from_q  <= BoundW'(UciNMax);
       if (e_wide >= n_full) begin
         mode_q <= RmRepeat;
       end else if (16 * k_wide <= 7 * e_wide) begin
@@ -207,9 +228,13 @@ module hps_cons
   // RELIABILITY WALK
   logic [RelRowW-1:0] row_q;
   logic [RowCountW-1:0] rows_left_q;
-  logic [KW-1:0] remain_q;
+  logic [UciKW-1:0] remain_q;  // picks still wanted, K + n_PC in all
+  logic [UciKW-1:0] info_left_q;  // picks still going to the information set
+  logic [UciKW-1:0] top_left_q;  // picks still among the K most reliable
+  logic weighted;
   logic issue;
 
+  assign weighted = pc_on_q && pc_weight_q;
   assign issue = state == Walk && rows_left_q != '0 && remain_q != '0;
 
   always_ff @(posedge clk) begin
@@ -237,43 +262,58 @@ module hps_cons
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [NAddrW-1:0] y_index;
+      logic [UciNAddrW-1:0] y_index;
       y_index = subblock_inverse(read_row_q[lane], shift_q);
       keep[lane] = !(BoundW'(y_index) < punct_below_q || BoundW'(read_row_q[lane]) < head_below_q ||
                      BoundW'(y_index) >= short_from_q);
     end
   end
 
-  // Stage 3: first K kept positions
+  // Stage 3: first K + n_PC kept positions
   logic pick_valid_q;
   logic [Lanes-1:0] pick_q;
+  logic [Lanes-1:0] pick_info_q;
+  logic [Lanes-1:0] pick_top_q;
   rel_row_t pick_row_q;
   logic [Lanes-1:0] pick;
+  logic [Lanes-1:0] pick_info;
+  logic [Lanes-1:0] pick_top;
   logic [LaneW:0] kept_count;
 
   always_comb begin
     logic [LaneW:0] ahead;
     ahead = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      pick[lane] = keep_valid_q && keep_q[lane] && KW'(ahead) < remain_q;
+      pick[lane] = keep_valid_q && keep_q[lane] && UciKW'(ahead) < remain_q;
+      pick_info[lane] = UciKW'(ahead) < info_left_q;
+      pick_top[lane] = UciKW'(ahead) < top_left_q;
       ahead += (LaneW + 1)'(keep_q[lane]);
     end
     kept_count = ahead;
   end
+
+  // Stage 4: bitmap, and row weights for the weighted parity-check bit
+  logic weigh_valid_q;
+  logic [Lanes-1:0] weigh_q;
+  rel_row_t weigh_row_q;
+  logic [Lanes-1:0][WeightW-1:0] weight_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       keep_valid_q <= 1'b0;
       pick_valid_q <= 1'b0;
+      weigh_valid_q <= 1'b0;
     end else if (!(state == Walk || state == Drain) || owner_flush) begin
       read_valid_q <= 1'b0;
       keep_valid_q <= 1'b0;
       pick_valid_q <= 1'b0;
+      weigh_valid_q <= 1'b0;
     end else begin
       read_valid_q <= issue;
       keep_valid_q <= read_valid_q;
       pick_valid_q <= keep_valid_q;
+      weigh_valid_q <= pick_valid_q && weighted;
     end
   end
 
@@ -283,30 +323,81 @@ module hps_cons
     keep_q <= keep;
     pick_row_q <= keep_row_q;
     pick_q <= pick;
+    pick_info_q <= pick_info;
+    pick_top_q <= pick_top;
+    weigh_row_q <= pick_row_q;
+    weigh_q <= pick_q & pick_top_q;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      weight_q[lane] <= WeightW'($countones(pick_row_q[lane]));
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       remain_q <= '0;
+      info_left_q <= '0;
+      top_left_q <= '0;
     end else if (state == SizeMode) begin
-      remain_q <= k_q;
+      remain_q <= pc_on_q ? k_q + UciKW'(UciPcNum) : k_q;
+      info_left_q <= weighted ? k_q + UciKW'(1) : k_q;
+      top_left_q <= k_q;
     end else if (keep_valid_q) begin
-      remain_q <= KW'(kept_count) >= remain_q ? '0 : remain_q - KW'(kept_count);
+      remain_q <= UciKW'(kept_count) >= remain_q ? '0 : remain_q - UciKW'(kept_count);
+      info_left_q <= UciKW'(kept_count) >= info_left_q ? '0 : info_left_q - UciKW'(kept_count);
+      top_left_q <= UciKW'(kept_count) >= top_left_q ? '0 : top_left_q - UciKW'(kept_count);
     end
   end
 
-  // Stage 4: bitmap
-  logic [NMax-1:0] info_q;
+  logic [UciNMax-1:0] info_q;
+  logic [UciNMax-1:0] pc_q;
+
+  // Stage 5: lightest of the K most reliable, ties to the more reliable
+  logic [WeightW-1:0] best_weight_q;
+  logic [UciNAddrW-1:0] best_row_q;
+  logic [WeightW-1:0] row_weight;
+  logic [UciNAddrW-1:0] row_lightest;
+  logic row_any;
+
+  always_comb begin
+    row_weight = '1;
+    row_lightest = '0;
+    row_any = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (weigh_q[lane] && (!row_any || weight_q[lane] < row_weight)) begin
+        row_weight = weight_q[lane];
+        row_lightest = weigh_row_q[lane];
+        row_any = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (accept) begin
+      best_weight_q <= '1;
+      best_row_q <= '0;
+    end else if (weigh_valid_q && row_any && row_weight < best_weight_q) begin
+      best_weight_q <= row_weight;
+      best_row_q <= row_lightest;
+    end
+  end
+
+  // Bitmaps
+  always_ff @(posedge clk) begin
+    if (accept) begin
       info_q <= '0;
+      pc_q   <= '0;
     end else if (pick_valid_q) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (pick_q[lane]) begin
+        if (pick_q[lane] && pick_info_q[lane]) begin
           info_q[pick_row_q[lane]] <= 1'b1;
         end
+        if (pick_q[lane] && !pick_info_q[lane]) begin
+          pc_q[pick_row_q[lane]] <= 1'b1;
+        end
       end
+    end else if (state == PcMove) begin
+      info_q[best_row_q] <= 1'b0;
+      pc_q[best_row_q]   <= 1'b1;
     end
   end
 
@@ -314,7 +405,7 @@ module hps_cons
   logic walk_done;
   logic rsp_taken;
 
-  assign walk_done = !issue && !read_valid_q && !keep_valid_q && !pick_valid_q;
+  assign walk_done = !issue && !read_valid_q && !keep_valid_q && !pick_valid_q && !weigh_valid_q;
   assign rsp_taken = state == Respond && (owner == OwnerSrch ? srch_port.rsp_ready : gen_port.rsp_ready);
 
   always_ff @(posedge clk) begin
@@ -341,9 +432,10 @@ module hps_cons
         end
         Drain: begin
           if (walk_done) begin
-            state <= Respond;
+            state <= weighted ? PcMove : Respond;
           end
         end
+        PcMove: state <= Respond;
         Respond: begin
           if (rsp_taken) begin
             state <= Idle;
@@ -355,15 +447,15 @@ module hps_cons
   end
 
   // RESPONSE
-  cons_rsp_t response;
-
-  assign response.n_log2 = n_log2_q;
-  assign response.mode = mode_q;
-  assign response.info = info_q;
-
   assign gen_port.rsp_valid = state == Respond && owner == OwnerGen;
-  assign gen_port.rsp = response;
+  assign gen_port.rsp.n_log2 = n_log2_q;
+  assign gen_port.rsp.mode = mode_q;
+  assign gen_port.rsp.info = info_q;
+  assign gen_port.rsp.pc = pc_q;
+
   assign srch_port.rsp_valid = state == Respond && owner == OwnerSrch;
-  assign srch_port.rsp = response;
+  assign srch_port.rsp.n_log2 = n_log2_q;
+  assign srch_port.rsp.mode = mode_q;
+  assign srch_port.rsp.info = info_q[NMax-1:0];
 
 endmodule
