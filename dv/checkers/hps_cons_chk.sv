@@ -2,10 +2,10 @@
 module hps_cons_chk
   import hps_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          hps_cons_if.server gen_port,
-          hps_cons_if.server srch_port
+    input logic                  clk,
+    input logic                  rst_n,
+          hps_gen_cons_if.server gen_port,
+          hps_cons_if.server     srch_port
 );
 
   // START OF CHECKING
@@ -39,7 +39,8 @@ module hps_cons_chk
 
   // ENGINE TRACKING
   logic busy_q;
-  logic [KW-1:0] k_q;
+  logic [UciKW-1:0] k_q;
+  logic uci_q;
   logic [LatencyW-1:0] age_q;
   logic gen_accept;
   logic srch_accept;
@@ -60,7 +61,8 @@ module hps_cons_chk
     end else if (gen_accept || srch_accept) begin
       busy_q <= 1'b1;
       owner_srch_q <= srch_accept;
-      k_q <= srch_accept ? srch_port.req.k : gen_port.req.k;
+      k_q <= srch_accept ? UciKW'(srch_port.req.k) : gen_port.req.k;
+      uci_q <= gen_accept && gen_port.req.kind == KindUci;
       age_q <= '0;
     end else if (busy_q && (owner_srch_q ? srch_done : gen_done)) begin
       busy_q <= 1'b0;
@@ -70,13 +72,28 @@ module hps_cons_chk
   end
 
   function automatic logic info_ok(input logic [NLog2W-1:0] n_log2, input logic [NMax-1:0] info,
-                                   input logic [KW-1:0] k);
+                                   input logic [UciKW-1:0] k);
     logic [NMax-1:0] above_n;
     int unsigned ones;
     above_n = {NMax{1'b1}} << (1 << n_log2);
     ones = $countones(info);
     return n_log2 >= NLog2W'(NLog2Min) && n_log2 <= NLog2W'(NLog2Max) && (info & above_n) == '0 &&
         ones == int'(k);
+  endfunction
+
+  // UCI constructions have N up to 1,024 and three parity-check bits for K 18 to 25
+  function automatic logic gen_info_ok(input gen_cons_rsp_t rsp, input logic [UciKW-1:0] k,
+                                       input logic uci);
+    logic [UciNMax-1:0] above_n;
+    int unsigned n_limit;
+    int unsigned pc_count;
+    above_n = {UciNMax{1'b1}} << (1 << rsp.n_log2);
+    n_limit = uci ? UciNLog2Max : NLog2Max;
+    pc_count = uci && k >= UciKW'(UciAMin + UciCrcShortW) && k < UciKW'(UciAShortCrc + UciCrcShortW) ?
+        UciPcNum : 0;
+    return rsp.n_log2 >= NLog2W'(NLog2Min) && rsp.n_log2 <= NLog2W'(n_limit) &&
+        ((rsp.info | rsp.pc) & above_n) == '0 && (rsp.info & rsp.pc) == '0 &&
+        $countones(rsp.info) == int'(k) && $countones(rsp.pc) == int'(pc_count);
   endfunction
 
   // RESET
@@ -87,11 +104,16 @@ module hps_cons_chk
   // REQUESTS
   a_k_within_e :
   assert property (@(posedge clk) disable iff (!checking)
-                   (gen_accept || srch_accept) |->
-                   (srch_accept ? EW'(srch_port.req.k) <= srch_port.req.e && srch_port.req.k != '0 :
-                    EW'(gen_port.req.k) <= gen_port.req.e && gen_port.req.k != '0) &&
-                   (srch_accept ? srch_port.req.e : gen_port.req.e) <= EW'(EMax))
+                   srch_accept |-> EW'(srch_port.req.k) <= srch_port.req.e && srch_port.req.k != '0 &&
+                   srch_port.req.e <= EW'(EMax))
   else report_failure("a_k_within_e");
+
+  a_gen_k_within_e :
+  assert property (@(posedge clk) disable iff (!checking)
+                   gen_accept |-> gen_port.req.k != '0 && UciEW'(gen_port.req.k) <= gen_port.req.e &&
+                   (gen_port.req.kind == KindUci ? gen_port.req.e <= UciEW'(UciEMax) :
+                    gen_port.req.e <= UciEW'(EMax) && gen_port.req.k <= UciKW'(KMax)))
+  else report_failure("a_gen_k_within_e");
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!checking) !(gen_port.req_ready && srch_port.req_ready))
@@ -166,8 +188,8 @@ module hps_cons_chk
   else report_failure("a_client_quiet_in_flush");
 
   a_gen_info :
-  assert property (@(posedge clk) disable iff (!checking) gen_port.rsp_valid |-> info_ok(
-      gen_port.rsp.n_log2, gen_port.rsp.info, k_q
+  assert property (@(posedge clk) disable iff (!checking) gen_port.rsp_valid |-> gen_info_ok(
+      gen_port.rsp, k_q, uci_q
   ))
   else report_failure("a_gen_info");
 

@@ -2,12 +2,13 @@
 module hps_dci_chk
   import hps_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-          hps_slot_if.sink    slot_bus,
-          hps_gen_job_if.sink job_in,
-          hps_cons_if.client  cons,
-          hps_cbits_if.source cbits
+    input logic                  clk,
+    input logic                  rst_n,
+          hps_slot_if.sink       slot_bus,
+          hps_gen_job_if.sink    job_in,
+          hps_pay_if.reader      pay,
+          hps_gen_cons_if.client cons,
+          hps_cbits_if.source    cbits
 );
 
   // START OF CHECKING
@@ -49,12 +50,54 @@ module hps_dci_chk
   endfunction
 
   logic [KW:0] k_out;
+  logic out_uci;
+  logic out_ok;
+  logic out_take;
   assign k_out = (KW + 1)'(cbits.job.desc.a) + (KW + 1)'(CrcW);
+  assign out_uci = cbits.job.desc.kind == KindUci;
+  assign out_ok = cbits.valid && cbits.job.meta.status == StOk;
+  assign out_take = cbits.valid && cbits.ready;
+
+  // PAYLOAD ENTRY TRACKING
+  // A UCI job owes one release of its entry from its acceptance on
+  logic owe_q;
+  logic [UciPayloadIdxW-1:0] owed_entry_q;
+  logic job_uci_q;
+  logic accept;
+
+  assign accept = job_in.valid && job_in.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owe_q <= 1'b0;
+      job_uci_q <= 1'b0;
+    end else if (accept) begin
+      owe_q <= job_in.job.desc.kind == KindUci;
+      owed_entry_q <= job_in.job.desc.pay_entry;
+      job_uci_q <= job_in.job.desc.kind == KindUci;
+    end else if (pay.release_valid) begin
+      owe_q <= 1'b0;
+    end
+  end
+
+  // BLOCK ORDER TRACKING
+  // After a first block without last, the next beat is block 1 of the same job
+  logic open_q;
+  logic [SeqW-1:0] open_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (out_take) begin
+      open_q <= !cbits.last;
+      open_seq_q <= cbits.job.meta.seq;
+    end
+  end
 
   // RESET
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !cbits.valid && !cons.req_valid && !cons.rsp_ready &&
-                   !cons.flush)
+                   !cons.flush && !pay.release_valid)
   else report_failure("a_reset_quiet");
 
   // JOB INPUT
@@ -103,9 +146,40 @@ module hps_dci_chk
   // Only descriptors that pass the check reach construction
   a_req_in_range :
   assert property (@(posedge clk) disable iff (!checking)
-                   cons.req_valid |-> cons.req.k >= KW'(KMin) && cons.req.k <= KW'(KMax) &&
-                   EW'(cons.req.k) <= cons.req.e)
+                   cons.req_valid && cons.req.kind == KindPdcch |->
+                   cons.req.k >= UciKW'(KMin) && cons.req.k <= UciKW'(KMax) &&
+                   UciEW'(cons.req.k) <= cons.req.e)
   else report_failure("a_req_in_range");
+
+  a_uci_req_in_range :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cons.req_valid && cons.req.kind == KindUci |->
+                   cons.req.k >= UciKW'(UciAMin + UciCrcShortW) && cons.req.k <= UciKW'(UciKMax) &&
+                   (UciEW + 1)'(cons.req.k) + (UciEW + 1)'(cons.req.k < UciKW'(UciAShortCrc + UciCrcShortW) ?
+                    UciPcNum : 0) <= (UciEW + 1)'(cons.req.e))
+  else report_failure("a_uci_req_in_range");
+
+  // PAYLOAD PORT
+  a_read_owed :
+  assert property (@(posedge clk) disable iff (!checking)
+                   pay.rd_en |-> owe_q && !pay.release_valid && pay.rd_entry == owed_entry_q &&
+                   pay.rd_word < UciPayloadWordIdxW'(UciPayloadWords))
+  else report_failure("a_read_owed");
+
+  a_release_owed :
+  assert property (@(posedge clk) disable iff (!checking)
+                   pay.release_valid |-> owe_q && pay.release_entry == owed_entry_q)
+  else report_failure("a_release_owed");
+
+  // A job is accepted only once the last UCI job has released its entry
+  a_release_before_next :
+  assert property (@(posedge clk) disable iff (!checking) accept && owe_q |-> pay.release_valid)
+  else report_failure("a_release_before_next");
+
+  a_pdcch_no_payload :
+  assert property (@(posedge clk) disable iff (!checking)
+                   !job_uci_q |-> !pay.rd_en && !pay.release_valid)
+  else report_failure("a_pdcch_no_payload");
 
   // BITS OUTPUT
   a_out_held :
@@ -119,6 +193,8 @@ module hps_dci_chk
       cbits.cbits
   ) && $stable(
       cbits.cons
+  ) && $stable(
+      {cbits.blk, cbits.block, cbits.last}
   ) && status_moved_ok(
       cbits.job.meta.status,
       $past(
@@ -134,12 +210,37 @@ module hps_dci_chk
 
   a_out_shape :
   assert property (@(posedge clk) disable iff (!checking)
-                   cbits.valid && cbits.job.meta.status == StOk |->
-                   cbits.job.desc.a >= AW'(AMin) && cbits.job.desc.a <= AW'(AMax) &&
+                   out_ok && !out_uci |->
+                   cbits.job.desc.a >= UciAW'(AMin) && cbits.job.desc.a <= UciAW'(AMax) &&
                    (cbits.cbits >> k_out) == '0 && $countones(
       cbits.cons.info
-  ) == int'(k_out) && cbits.cons.n_log2 >= NLog2W'(NLog2Min) &&
+  ) == int'(k_out) && cbits.cons.pc == '0 && cbits.cons.n_log2 >= NLog2W'(NLog2Min) &&
       cbits.cons.n_log2 <= NLog2W'(NLog2Max))
   else report_failure("a_out_shape");
+
+  a_pdcch_one_beat :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cbits.valid && !out_uci |-> cbits.last && !cbits.block && cbits.blk == '0)
+  else report_failure("a_pdcch_one_beat");
+
+  a_uci_shape :
+  assert property (@(posedge clk) disable iff (!checking)
+                   out_ok && out_uci |->
+                   cbits.blk.k >= UciKW'(UciAMin + UciCrcShortW) && (cbits.cbits >> cbits.blk.k) == '0 &&
+                   $countones(
+      cbits.cons.info
+  ) == int'(cbits.blk.k) && cbits.cons.n_log2 >= NLog2W'(NLog2Min) &&
+      cbits.cons.n_log2 <= NLog2W'(UciNLog2Max) && cbits.last == (!cbits.blk.two_blocks || cbits.block))
+  else report_failure("a_uci_shape");
+
+  a_filler_zero :
+  assert property (@(posedge clk) disable iff (!checking)
+                   out_ok && out_uci && cbits.blk.filler && !cbits.block |-> !cbits.cbits[0])
+  else report_failure("a_filler_zero");
+
+  a_second_block :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cbits.valid && open_q |-> cbits.block && cbits.last && cbits.job.meta.seq == open_seq_q)
+  else report_failure("a_second_block");
 
 endmodule
