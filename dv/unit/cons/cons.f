@@ -1,7 +1,9 @@
 rtl/pkg/hps_pkg.sv
 rtl/pkg/hps_rom_pkg.sv
 rtl/if/hps_cons_if.sv
+rtl/if/hps_gen_cons_if.sv
 rtl/gen/hps_cons.sv
 dv/checkers/hps_cons_chk.sv
 dv/unit/cons/cons_client.sv
+dv/unit/cons/cons_gen_client.sv
 dv/unit/cons/tb_cons.sv

@@ -1,4 +1,4 @@
-// Construction unit testbench: two clients against the reference model.
+// Construction unit testbench: two clients, PDCCH and UCI, against the reference model.
 module tb;
   import hps_pkg::*;
 
@@ -8,7 +8,7 @@ module tb;
   logic rst_n;
   int   cycle;
 
-  hps_cons_if gen_port ();
+  hps_gen_cons_if gen_port ();
   hps_cons_if srch_port ();
 
   int checked[2];
@@ -25,7 +25,7 @@ module tb;
       .srch_port(srch_port.server)
   );
 
-  cons_client #(
+  cons_gen_client #(
       .Client(0)
   ) u_gen (
       .clk    (clk),
