@@ -451,7 +451,7 @@ module hps_dci
   assign block_windows = BuildIdxW'((part_q + UciKW'(PayloadW - 1)) >> WordBitW);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || phase == UciSize) begin
+    if (!rst_n || phase == Check) begin
       block_q <= 1'b0;
     end else if (leave) begin
       block_q <= 1'b1;
