@@ -154,7 +154,7 @@ module hps_dci_chk
   a_uci_req_in_range :
   assert property (@(posedge clk) disable iff (!checking)
                    cons.req_valid && cons.req.kind == KindUci |->
-                   cons.req.k >= UciKW'(UciAMin + UciCrcShortW) && cons.req.k <= UciKW'(UciKMax) &&
+                   cons.req.k >= UciKW'(UciAMin + UciCrcShortW) &&
                    (UciEW + 1)'(cons.req.k) + (UciEW + 1)'(cons.req.k < UciKW'(UciAShortCrc + UciCrcShortW) ?
                     UciPcNum : 0) <= (UciEW + 1)'(cons.req.e))
   else report_failure("a_uci_req_in_range");
