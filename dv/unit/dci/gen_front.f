@@ -3,6 +3,8 @@ rtl/pkg/hps_rom_pkg.sv
 rtl/if/hps_slot_if.sv
 rtl/if/hps_gen_job_if.sv
 rtl/if/hps_cons_if.sv
+rtl/if/hps_gen_cons_if.sv
+rtl/if/hps_pay_if.sv
 rtl/if/hps_cbits_if.sv
 rtl/if/hps_cw_if.sv
 rtl/if/hps_sym_if.sv

@@ -76,7 +76,11 @@ module tb;
   // DUT
   hps_slot_if slot_bus ();
   hps_gen_job_if gen_job ();
-  hps_cons_if cons_gen ();
+  hps_gen_cons_if cons_gen ();
+  hps_pay_if pay ();
+
+  // PDCCH jobs never read the payload memory, which the checker holds
+  assign pay.rd_data = '0;
   hps_cons_if cons_srch ();
   hps_cbits_if cbits ();
   hps_cw_if codeword ();
@@ -87,6 +91,7 @@ module tb;
       .rst_n   (rst_n),
       .slot_bus(slot_bus.sink),
       .job_in  (gen_job.sink),
+      .pay     (pay.reader),
       .cons    (cons_gen.client),
       .cbits   (cbits.source)
   );
@@ -149,7 +154,11 @@ module tb;
     int status_code;
     job.desc.payload = AMax'({$urandom, $urandom, $urandom, $urandom, $urandom});
     job.desc.slot = slot;
-    job.desc.a = AW'(a);
+    job.desc.kind = KindPdcch;
+    job.desc.a = UciAW'(a);
+    job.desc.e = '0;
+    job.desc.llr_word = '0;
+    job.desc.pay_entry = '0;
     job.desc.rnti = RntiW'($urandom);
     job.desc.ue = UeW'($urandom);
     job.desc.al = al_code_t'(al);
