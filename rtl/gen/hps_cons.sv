@@ -372,7 +372,7 @@ module hps_cons
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (state == SizeLog) begin
       best_weight_q <= '1;
       best_row_q <= '0;
     end else if (weigh_valid_q && row_any && row_weight < best_weight_q) begin
@@ -383,7 +383,7 @@ module hps_cons
 
   // Bitmaps
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (state == SizeLog) begin
       info_q <= '0;
       pc_q   <= '0;
     end else if (pick_valid_q) begin
