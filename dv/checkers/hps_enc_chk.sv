@@ -46,8 +46,8 @@ module hps_enc_chk
     return now == earlier || (earlier == StOk && killed && now == kill_status);
   endfunction
 
-  logic [NMax-1:0] above_n;
-  assign above_n = {NMax{1'b1}} << (1 << codeword.cons.n_log2);
+  logic [UciNMax-1:0] above_n;
+  assign above_n = {UciNMax{1'b1}} << (1 << codeword.cons.n_log2);
 
   // RESET
   a_reset_quiet :
@@ -66,6 +66,8 @@ module hps_enc_chk
       codeword.cons
   ) && $stable(
       codeword.codeword
+  ) && $stable(
+      {codeword.blk, codeword.block, codeword.last}
   ) && status_moved_ok(
       codeword.job.meta.status,
       $past(
@@ -85,5 +87,34 @@ module hps_enc_chk
                    codeword.valid && codeword.job.meta.status == StOk |->
                    (codeword.codeword & above_n) == '0)
   else report_failure("a_codeword_length");
+
+  // BLOCKS
+  a_info_pc_apart :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cbits.valid && cbits.job.meta.status == StOk |->
+                   (cbits.cons.info & cbits.cons.pc) == '0)
+  else report_failure("a_info_pc_apart");
+
+  a_pdcch_one_block :
+  assert property (@(posedge clk) disable iff (!checking)
+                   codeword.valid && codeword.job.desc.kind == KindPdcch |->
+                   codeword.last && !codeword.block && codeword.cons.pc == '0)
+  else report_failure("a_pdcch_one_block");
+
+  // Block 1 follows block 0 of the same job
+  logic second_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_due <= 1'b0;
+    end else if (codeword.valid && codeword.ready) begin
+      second_due <= !codeword.last;
+    end
+  end
+
+  a_block_order :
+  assert property (@(posedge clk) disable iff (!checking)
+                   codeword.valid |-> codeword.block == second_due)
+  else report_failure("a_block_order");
 
 endmodule
