@@ -35,7 +35,7 @@ module hps_rm_chk
     $error("%m: %s failed", name);
   endfunction
 
-  localparam int unsigned PairsW = EW;
+  localparam int unsigned PairsW = UciEW;
 
   // PAIR COUNT
   logic [PairsW-1:0] pairs_q;
@@ -43,7 +43,8 @@ module hps_rm_chk
   logic beat_taken;
 
   assign beat_taken = sym.valid && sym.ready;
-  assign pairs_due  = PairsW'(e_of_al(sym.beat.job.desc.al) >> 1);
+  assign pairs_due = sym.beat.job.desc.kind == KindUci ? PairsW'(sym.beat.job.desc.e >> 1) :
+      PairsW'(e_of_al(sym.beat.job.desc.al) >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,5 +101,42 @@ module hps_rm_chk
       sym.beat.job.desc
   )))
   else report_failure("a_job_steady");
+
+  // CODEWORD BLOCKS
+  // Block 1 of a job is taken while its block 0 is read out, and no block 0 of
+  // the next job is taken before the job's last pair has left.
+  logic second_due;
+  logic job_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_due <= 1'b0;
+      job_open   <= 1'b0;
+    end else begin
+      if (codeword.valid && codeword.ready) begin
+        second_due <= !codeword.last;
+      end
+      if (codeword.valid && codeword.ready && !second_due) begin
+        job_open <= 1'b1;
+      end else if (beat_taken && sym.beat.last) begin
+        job_open <= 1'b0;
+      end
+    end
+  end
+
+  a_block_taken_in_order :
+  assert property (@(posedge clk) disable iff (!checking)
+                   codeword.valid && codeword.ready |-> codeword.block == second_due)
+  else report_failure("a_block_taken_in_order");
+
+  a_one_job_at_a_time :
+  assert property (@(posedge clk) disable iff (!checking)
+                   codeword.valid && codeword.ready && !second_due |-> !job_open)
+  else report_failure("a_one_job_at_a_time");
+
+  a_second_block_waits :
+  assert property (@(posedge clk) disable iff (!checking)
+                   second_due && !codeword.valid |-> codeword.ready)
+  else report_failure("a_second_block_waits");
 
 endmodule
