@@ -18,6 +18,9 @@ module hps_chan_chk
     input logic                      rpt_last,
     input logic                      loop_valid,
     input logic                      loop_ready,
+    input logic      [WordAddrW-1:0] loop_addr,
+    input logic      [WordAddrW-1:0] loop_first,
+    input logic      [WordAddrW-1:0] loop_last,
     input logic                      clear_valid,
     input logic      [WordAddrW-1:0] clear_first,
     input logic      [WordAddrW-1:0] clear_last,
@@ -86,8 +89,17 @@ module hps_chan_chk
   assert property (@(posedge clk) disable iff (!checking) clear_valid |-> clear_first <= clear_last)
   else $error("hps_chan: clear range reversed");
 
+  // Every loopback word lies in its job's clear range
+  assert property (@(posedge clk) disable iff (!checking)
+      loop_valid |-> loop_first <= loop_addr && loop_addr <= loop_last)
+  else $error("hps_chan: loopback word %0d outside the job's range %0d to %0d", loop_addr, loop_first, loop_last);
+
   // REPORT SHAPE
+  localparam int unsigned KindBit = 61;
+  localparam int unsigned UgenUsedW = 52;
+
   logic report_phase;
+  logic report_uci;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -96,6 +108,16 @@ module hps_chan_chk
       report_phase <= !report_phase;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (rpt_valid && rpt_ready && !report_phase) begin
+      report_uci <= rpt_data[KindBit];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking)
+      rpt_valid && report_phase && report_uci |-> rpt_data[RptW-1:UgenUsedW] == '0)
+  else $error("hps_chan: UCI generate beat with bits set above W");
 
   assert property (@(posedge clk) disable iff (!checking)
       rpt_valid && !report_phase |-> !rpt_last && !rpt_data[3])

@@ -1,4 +1,4 @@
-// AWGN channel, symbol stream, loopback quantizer and generate reports.
+// AWGN channel, symbol stream, loopback quantizer and generate reports of both kinds.
 module hps_chan
   import hps_pkg::*;
 (
@@ -33,7 +33,7 @@ module hps_chan
   localparam int unsigned LowProductW = QuantShift + GainW;
   localparam int unsigned HighProductW = SumW - QuantShift + GainW;
   localparam int unsigned QuantW = SumW;
-  localparam int unsigned SymIndexW = 10;  // up to 864 symbols a job
+  localparam int unsigned SymIndexW = UciEW - 1;  // up to 4,096 symbols a job
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = 2;
   localparam logic signed [SymW-1:0] SymMax = 16'sh7FFF;
@@ -46,10 +46,13 @@ module hps_chan
     logic [SlotW-1:0] slot;
     logic [EpochW-1:0] epoch;
     logic [UeW-1:0] ue;
+    kind_e kind;
     logic [RntiW-1:0] rnti;
-    logic [AW-1:0] a;
+    logic [UciAW-1:0] a;
     al_code_t al;
     logic [CceW-1:0] cce;
+    logic [UciEW-1:0] e;
+    logic [WordAddrW-1:0] llr_word;
     logic noise_off;
     logic loopback;
     logic sym_out;
@@ -171,6 +174,9 @@ module hps_chan
       .snr       ($signed(sym.beat.job.desc.snr)),
       .cce       (sym.beat.job.desc.cce),
       .al        (sym.beat.job.desc.al),
+      .uci       (sym.beat.job.desc.kind == KindUci),
+      .llr_word  (sym.beat.job.desc.llr_word),
+      .e         (sym.beat.job.desc.e),
       .done      (amp_done),
       .done_tag  (amp_tag),
       .sigma     (amp_sigma),
@@ -348,7 +354,7 @@ module hps_chan
   assign push_symbol = retire && pipe_symbol[Last] && retire_live && info[retire_tag].sym_out;
   assign push_close = retire && pipe_last[Last] && packet_open && !push_symbol;
   assign write_word = retire && pipe_symbol[Last] && retire_live && info[retire_tag].loopback
-      && sym_index[0];
+      && (sym_index[0] || pipe_last[Last]);
   assign finish = retire && pipe_last[Last];
 
   always_ff @(posedge clk) begin
@@ -379,9 +385,12 @@ module hps_chan
   end
 
   // LOOPBACK WRITE
+  // A UCI job with E / 2 odd ends on an even symbol, whose word is written
+  // at once with zero in its upper two LLRs.
   assign loop_wr.valid = write_word;
   assign loop_wr.addr  = word_first[retire_tag] + WordAddrW'(sym_index >> 1);
-  assign loop_wr.data  = {llr_q_s22, llr_i_s22, pair_llr};
+  assign loop_wr.data  = sym_index[0] ? {llr_q_s22, llr_i_s22, pair_llr} :
+      {(2 * ChLlrW)'(0), llr_q_s22, llr_i_s22};
 
   // SYMBOL OUTPUT BUFFER
   sym_out_t out_buffer[OutDepth];
@@ -571,7 +580,10 @@ module hps_chan
       info[alloc_ptr].epoch <= sym.beat.job.meta.epoch;
       info[alloc_ptr].ue <= sym.beat.job.desc.ue;
       info[alloc_ptr].rnti <= sym.beat.job.desc.rnti;
+      info[alloc_ptr].kind <= sym.beat.job.desc.kind;
       info[alloc_ptr].a <= sym.beat.job.desc.a;
+      info[alloc_ptr].e <= sym.beat.job.desc.e;
+      info[alloc_ptr].llr_word <= sym.beat.job.desc.llr_word;
       info[alloc_ptr].al <= sym.beat.job.desc.al;
       info[alloc_ptr].cce <= sym.beat.job.desc.cce;
       info[alloc_ptr].noise_off <= sym.beat.job.desc.noise_off;
@@ -602,6 +614,7 @@ module hps_chan
   // REPORTS
   rpt_header_t header;
   rpt_gen_t gen_beat;
+  rpt_ugen_t ugen_beat;
   logic report_load;
   logic rpt_valid_q;
   logic rpt_last_q;
@@ -611,6 +624,7 @@ module hps_chan
     header = '0;
     header.status = killed_now[report_ptr] ? kill_status[report_ptr] : status[report_ptr];
     header.is_search = 1'b0;
+    header.kind = info[report_ptr].kind;
     header.seq = info[report_ptr].seq;
     header.slot = info[report_ptr].slot;
     header.ue = info[report_ptr].ue;
@@ -620,9 +634,15 @@ module hps_chan
     gen_beat = '0;
     gen_beat.symbols = 16'(symbols[report_ptr]);
     gen_beat.rnti = info[report_ptr].rnti;
-    gen_beat.a = info[report_ptr].a;
+    gen_beat.a = AW'(info[report_ptr].a);
     gen_beat.al = info[report_ptr].al;
     gen_beat.cce = info[report_ptr].cce;
+
+    ugen_beat = '0;
+    ugen_beat.symbols = 16'(symbols[report_ptr]);
+    ugen_beat.a = info[report_ptr].a;
+    ugen_beat.e = info[report_ptr].e;
+    ugen_beat.llr_word = info[report_ptr].llr_word;
   end
 
   assign report_load = (!rpt_valid_q || rpt.ready) && busy[report_ptr] && done[report_ptr]
@@ -647,7 +667,13 @@ module hps_chan
 
   always_ff @(posedge clk) begin
     if (report_load) begin
-      rpt_data_q <= report_phase ? RptW'(gen_beat) : RptW'(header);
+      if (!report_phase) begin
+        rpt_data_q <= RptW'(header);
+      end else if (info[report_ptr].kind == KindUci) begin
+        rpt_data_q <= RptW'(ugen_beat);
+      end else begin
+        rpt_data_q <= RptW'(gen_beat);
+      end
       rpt_last_q <= report_phase;
     end
   end

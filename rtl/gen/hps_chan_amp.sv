@@ -14,6 +14,9 @@ module hps_chan_amp
     input  logic signed [     SnrW-1:0] snr,
     input  logic        [     CceW-1:0] cce,
     input  al_code_t                    al,
+    input  logic                        uci,
+    input  logic        [WordAddrW-1:0] llr_word,
+    input  logic        [    UciEW-1:0] e,
     output logic                        done,
     output logic        [     TagW-1:0] done_tag,
     output logic        [   SigmaW-1:0] sigma,
@@ -111,8 +114,13 @@ module hps_chan_amp
   logic [WordAddrW-1:0] last_delay [Depth-1];
 
   always_ff @(posedge clk) begin
-    first_s0 <= WordAddrW'(cce) * WordAddrW'(WordsPerCce);
-    span_s0 <= (al < AlCodeW'(AlNum)) ? SpanMinusOne[al] : SpanMinusOne[AlNum-1];
+    if (uci) begin
+      first_s0 <= llr_word;
+      span_s0  <= WordAddrW'((e - UciEW'(1)) >> 2);
+    end else begin
+      first_s0 <= WordAddrW'(cce) * WordAddrW'(WordsPerCce);
+      span_s0  <= (al < AlCodeW'(AlNum)) ? SpanMinusOne[al] : SpanMinusOne[AlNum-1];
+    end
     first_delay[0] <= first_s0;
     last_delay[0] <= first_s0 + span_s0;
     for (int stage = 1; stage < Depth - 1; stage++) begin

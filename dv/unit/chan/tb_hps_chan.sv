@@ -170,6 +170,9 @@ class job_rec;
   int a;
   int rnti;
   int ue;
+  bit uci;
+  int e;  // UCI only
+  int llr_word;  // UCI only
   int epoch;
   int snr;
   bit noise_off;
@@ -263,6 +266,10 @@ module tb;
   int symbols_checked;
   int words_checked;
   int clears_checked;
+  int uci_words;
+  int uci_partial_words;
+  int uci_clears;
+  int uci_reports;
   int truncated_seen;
   int killed_whole;
   longint last_clear_cycle;
@@ -344,13 +351,44 @@ module tb;
     return job;
   endfunction
 
+  // A UCI job of E bits from bank word W
+  function automatic job_rec make_uci_job(int e, int llr_word, int snr, bit noise_off, bit loopback,
+                                          bit sym_out, status_e start_status);
+    job_rec job = make_job(0, snr, noise_off, loopback, sym_out, start_status);
+    job.uci = 1'b1;
+    job.e = e;
+    job.llr_word = llr_word;
+    job.a = 12 + $urandom % 1695;
+    job.nsym = e / 2;
+    job.bits = new[job.nsym];
+    foreach (job.bits[i]) job.bits[i] = 2'($urandom);
+    return job;
+  endfunction
+
+  // E even from 18, mostly short, and W such that 4W + E fits the bank
+  function automatic job_rec random_uci_job(int snr, bit noise_off, bit loopback, bit sym_out,
+                                            status_e st);
+    int e = chance(10) ? 18 + 2 * ($urandom % 4088) : 18 + 2 * ($urandom % 300);
+    int llr_word = chance(20) ? (BankLlrs - e) / 4 : $urandom % ((BankLlrs - e) / 4 + 1);
+    return make_uci_job(e, llr_word, snr, noise_off, loopback, sym_out, st);
+  endfunction
+
   function automatic job_rec random_job();
     int al = $urandom % 5;
     int snr = int'($urandom % 11500) - 2500;
     status_e st = StOk;
     if (chance(10)) st = status_e'(1 + $urandom % 4);
+    if (chance(30)) return random_uci_job(snr, chance(15), chance(60), chance(75), st);
     if (al == 4 && chance(50)) al = $urandom % 3;
     return make_job(al, snr, chance(15), chance(60), chance(75), st);
+  endfunction
+
+  function automatic int job_first_word(job_rec job);
+    return job.uci ? job.llr_word : 27 * job.cce;
+  endfunction
+
+  function automatic int job_last_word(job_rec job);
+    return job.uci ? job.llr_word + (job.e + 3) / 4 - 1 : 27 * (job.cce + (1 << job.al)) - 1;
   endfunction
 
   // BEATS
@@ -360,7 +398,10 @@ module tb;
     beat.job.meta.epoch = EpochW'(job.epoch);
     beat.job.meta.status = job.drv_status;
     beat.job.desc.slot = SlotW'(job.slot);
-    beat.job.desc.a = AW'(job.a);
+    beat.job.desc.kind = job.uci ? KindUci : KindPdcch;
+    beat.job.desc.a = UciAW'(job.a);
+    beat.job.desc.e = UciEW'(job.e);
+    beat.job.desc.llr_word = WordAddrW'(job.llr_word);
     beat.job.desc.rnti = RntiW'(job.rnti);
     beat.job.desc.ue = UeW'(job.ue);
     beat.job.desc.al = AlCodeW'(job.al);
@@ -578,6 +619,7 @@ module tb;
   task automatic check_report(logic [RptW-1:0] header_bits, logic [RptW-1:0] gen_bits);
     rpt_header_t header = rpt_header_t'(header_bits);
     rpt_gen_t gen = rpt_gen_t'(gen_bits);
+    rpt_ugen_t ugen = rpt_ugen_t'(gen_bits);
     job_rec job;
     int words;
     longint expected_clear;
@@ -599,7 +641,16 @@ module tb;
         || header.reserved != 0 || header.reserved_ue != 0) begin
       fail($sformatf("job %0d: header fields %h", job.id, header_bits));
     end
-    if (int'(gen.rnti) != job.rnti || int'(gen.a) != job.a || int'(gen.al) != job.al
+    if (header.kind != (job.uci ? KindUci : KindPdcch)) begin
+      fail($sformatf("job %0d: header kind %0d", job.id, header.kind));
+    end
+    if (job.uci) begin
+      uci_reports++;
+      if (int'(ugen.a) != job.a || int'(ugen.e) != job.e || int'(ugen.llr_word) != job.llr_word
+          || ugen.reserved != 0) begin
+        fail($sformatf("job %0d: UCI generate beat fields %h", job.id, gen_bits));
+      end
+    end else if (int'(gen.rnti) != job.rnti || int'(gen.a) != job.a || int'(gen.al) != job.al
         || int'(gen.cce) != job.cce || gen.reserved != 0) begin
       fail($sformatf("job %0d: generate beat fields %h", job.id, gen_bits));
     end
@@ -631,24 +682,33 @@ module tb;
            ));
     end
 
-    // Loopback words of this job
+    // Loopback words of this job. With E / 2 odd the last word holds one
+    // symbol and two zero LLRs, and it is written once the last symbol is.
     words = (job.loopback && job.start_status == StOk) ? int'(gen.symbols) / 2 : 0;
+    if (job.loopback && job.start_status == StOk && int'(gen.symbols) == job.nsym) begin
+      words = (job.nsym + 1) / 2;
+    end
     for (int k = 0; k < words; k++) begin
       int expected_data;
       if (writes.size() == 0) begin
         fail($sformatf("job %0d: loopback word %0d missing", job.id, k));
         break;
       end
-      expected_data = (job.exp_llr_q[2*k+1] & 63) << 18 | (job.exp_llr_i[2*k+1] & 63) << 12
-          | (job.exp_llr_q[2*k] & 63) << 6 | (job.exp_llr_i[2*k] & 63);
-      if (writes[0].addr != 27 * job.cce + k || writes[0].data != expected_data) begin
+      expected_data = (job.exp_llr_q[2*k] & 63) << 6 | (job.exp_llr_i[2*k] & 63);
+      if (2 * k + 1 < job.nsym) begin
+        expected_data |= (job.exp_llr_q[2*k+1] & 63) << 18 | (job.exp_llr_i[2*k+1] & 63) << 12;
+      end else begin
+        uci_partial_words++;
+      end
+      if (job.uci) uci_words++;
+      if (writes[0].addr != job_first_word(job) + k || writes[0].data != expected_data) begin
         fail($sformatf(
              "job %0d word %0d: got %0d:%h, expected %0d:%h",
              job.id,
              k,
              writes[0].addr,
              writes[0].data,
-             27 * job.cce + k,
+             job_first_word(job) + k,
              expected_data
              ));
       end
@@ -656,8 +716,9 @@ module tb;
         if (clears.size() == 0) begin
           fail($sformatf("job %0d: no clear after a cut loopback", job.id));
         end else begin
-          if (clears[0].bank != job.slot % 2 || clears[0].first != 27 * job.cce
-              || clears[0].last != 27 * (job.cce + (1 << job.al)) - 1)
+          if (job.uci) uci_clears++;
+          if (clears[0].bank != job.slot % 2 || clears[0].first != job_first_word(job)
+              || clears[0].last != job_last_word(job))
             fail($sformatf(
                  "job %0d: clear %0d %0d..%0d",
                  job.id,
@@ -827,6 +888,23 @@ module tb;
     release_all();
     wait_idle(20000);
 
+    // UCI jobs from word W, E / 2 odd and even, at both ends of the bank
+    $display("phase: UCI loopback");
+    begin
+      automatic int sizes[6] = '{18, 20, 1086, 1088, 8190, 8192};
+      foreach (sizes[n]) begin
+        void'(make_uci_job(sizes[n], 0, 0, 1'b1, 1'b1, 1'b1, StOk));
+        void'(make_uci_job(sizes[n], (BankLlrs - sizes[n]) / 4, 1500, 1'b0, 1'b1, 1'b1, StOk));
+        void'(make_uci_job(sizes[n], $urandom % ((BankLlrs - sizes[n]) / 4 + 1), 700, 1'b0, 1'b1,
+                           1'b0, StOk));
+      end
+      void'(make_uci_job(64, 7, 0, 1'b1, 1'b1, 1'b1, StInvalid));
+      void'(make_job(2, 0, 1'b1, 1'b1, 1'b1, StOk));
+      void'(make_uci_job(66, 2031, 0, 1'b1, 1'b1, 1'b1, StOk));
+    end
+    release_all();
+    wait_idle(100000);
+
     // Loopback at AL 16 near the accuracy point, where the symbol stream clips
     // often. About a fifth of these LLRs change if the saturated symbol is
     // quantized instead of the unclipped sum, and at least a tenth must.
@@ -981,7 +1059,32 @@ module tb;
       wait_idle(50000);
     end
 
+    // UCI jobs aborted and overrun in mid-job, in their last symbols and after them
+    $display("phase: UCI aborts");
+    p_valid  = 80;
+    p_tready = 70;
+    p_rready = 60;
+    for (int round = 0; round < 30; round++) begin
+      automatic job_rec job = random_uci_job(1000, chance(30), 1'b1, chance(70), StOk);
+      automatic int delay = $urandom % (job.nsym + 60);
+      release_all();
+      repeat (delay) @(posedge clk);
+      if (chance(30)) begin
+        next_slot();
+        @(posedge clk);
+        kill(cur_slot - 1, StOverrun);
+      end else begin
+        kill(cur_slot, StAborted);
+      end
+      wait_idle(50000);
+      next_slot();
+    end
+
     check_end();
+    $display("UCI reports %0d, words %0d, partial words %0d, clears %0d", uci_reports, uci_words,
+             uci_partial_words, uci_clears);
+    if (uci_partial_words == 0 || uci_clears == 0 || uci_words == 0)
+      fail("UCI loopback cases not reached");
     $display("draws %0d, jobs %0d, cycles %0d", model.draws, jobs.size(), cycle);
     $display("symbols %0d, words %0d, clears %0d, truncated packets %0d, whole jobs killed %0d",
              symbols_checked, words_checked, clears_checked, truncated_seen, killed_whole);
