@@ -21,11 +21,13 @@ typedef struct {
 } cmd_spec_t;
 
 static const cmd_spec_t specs[] = {
-    {"cfg", HPS_CMD_CFG, " ue rnti nid sizes nrnti valid ", " ue "},
+    {"cfg", HPS_CMD_CFG, " ue rnti nid sizes nrnti valid uci_rnti uci_nid ", " ue "},
     {"commit", HPS_CMD_COMMIT, " slot ", " slot "},
     {"gen", HPS_CMD_GEN, " slot ue rnti a al cce dci snr_db loop sym count ",
      " slot ue rnti a al cce dci "},
     {"search", HPS_CMD_SEARCH, " slot ue al1 al2 al4 al8 al16 count ", " slot ue "},
+    {"ugen", HPS_CMD_UGEN, " slot ue a e llr uci snr_db loop sym count ", " slot ue a e llr uci "},
+    {"udec", HPS_CMD_UDEC, " slot ue a e llr count ", " slot ue a e llr "},
     {"abort", HPS_CMD_ABORT, " slot busy ", " slot "},
     {"slot_load", HPS_CMD_SLOT_LOAD, " slot arm ", " slot "},
     {"strobe", HPS_CMD_STROBE, " count every after on lead measure ", ""},
@@ -36,7 +38,8 @@ static const cmd_spec_t specs[] = {
     {"reset", HPS_CMD_RESET, " cycles busy ", ""},
     {"apb", HPS_CMD_APB, " read write addr data expect mask err strb busy ", " addr "},
     {"expect", HPS_CMD_EXPECT, " decodes table_full hits_dropped both_finish budget after_reset hits ", ""},
-    {"random", HPS_CMD_RANDOM, " slots first ues gen search period commit abort load measure ",
+    {"random", HPS_CMD_RANDOM,
+     " slots first ues gen search period commit abort load measure uci uci_e uci_snr ",
      " slots first "},
     {"fer", CMD_FER, " slots first ue rnti nid a al snr_db ", " slots first a al snr_db "},
     {"noise_search", CMD_NOISE_SEARCH, " slots first ue rnti nid a al snr_db signal noise stop ",
@@ -128,6 +131,16 @@ int hps_cmd_parse(const char *text, int line, hps_cmd_t *cmd, char *error, int e
     cmd->field_count++;
   }
 
+  if (cmd->kind == HPS_CMD_UGEN && hps_cmd_has(cmd, "uci")) {
+    uint32_t words[HPS_CMD_UCI_WORDS];
+    if (hps_cmd_uci_payload(cmd, "uci", words) != 0) {
+      snprintf(error, (size_t)error_len, "line %d: uci= needs at most 432 hexadecimal digits",
+               line);
+      cmd->kind = HPS_CMD_ERROR;
+      return -1;
+    }
+  }
+
   char required[128];
   snprintf(required, sizeof required, "%s", spec->required);
   char *save_required = required;
@@ -171,9 +184,9 @@ int hps_cmd_list(const hps_cmd_t *cmd, const char *key, long long *values, int m
   return count;
 }
 
-/* Payload in hexadecimal, any length up to 160 bits, low word first */
-int hps_cmd_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words) {
-  memset(words, 0, sizeof(uint32_t) * HPS_CMD_PAYLOAD_WORDS);
+/* Payload in hexadecimal into count words, low word first */
+static int hex_words(const hps_cmd_t *cmd, const char *key, uint32_t *words, int count) {
+  memset(words, 0, sizeof(uint32_t) * (size_t)count);
   const hps_cmd_field_t *field = find(cmd, key);
   if (!field) return -1;
   const char *digits = field->value;
@@ -185,11 +198,21 @@ int hps_cmd_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words) {
     if (c == '_') continue;
     if (!isxdigit((unsigned char)c)) return -1;
     int value = isdigit((unsigned char)c) ? c - '0' : (tolower((unsigned char)c) - 'a' + 10);
-    if (nibble >= 8 * HPS_CMD_PAYLOAD_WORDS) return -1;
+    if (nibble >= 8 * count) return -1;
     words[nibble / 8] |= (uint32_t)value << (4 * (nibble % 8));
     nibble++;
   }
   return 0;
+}
+
+/* DCI payload, up to 160 bits */
+int hps_cmd_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words) {
+  return hex_words(cmd, key, words, HPS_CMD_PAYLOAD_WORDS);
+}
+
+/* UCI payload, up to 1,728 bits */
+int hps_cmd_uci_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words) {
+  return hex_words(cmd, key, words, HPS_CMD_UCI_WORDS);
 }
 
 /* Decimal with up to two places, returned in hundredths */
@@ -331,6 +354,9 @@ typedef struct {
   int nid;
   int nrnti;
   int size[2];
+  int uci;  /* the UE carries a UCI word */
+  int uci_rnti;
+  int uci_nid;
 } random_ue_t;
 
 static void random_ue(random_ue_t *ue, int index) {
@@ -343,6 +369,14 @@ static void random_ue(random_ue_t *ue, int index) {
   ue->size[1] = draw_below(3) == 0 ? 0 : 12 + draw_below(129);
 }
 
+/* UCI scrambling fields, drawn only in runs with UCI jobs so that the other
+   runs keep their command streams */
+static void random_uci_word(random_ue_t *ue) {
+  ue->uci = 1;
+  ue->uci_rnti = 1 + draw_below(0xFFFF);
+  ue->uci_nid = draw_below(1024);
+}
+
 static void emit_cfg(int index, const random_ue_t *ue) {
   char text[HPS_CMD_TEXT_LEN];
   char rntis[64] = "";
@@ -351,8 +385,88 @@ static void emit_cfg(int index, const random_ue_t *ue) {
     snprintf(one, sizeof one, "%s0x%04x", r ? "," : "", ue->rnti[r]);
     strcat(rntis, one);
   }
-  snprintf(text, sizeof text, "cfg ue=%d rnti=%s nid=%d sizes=%d,%d nrnti=0x%04x", index, rntis,
-           ue->nid, ue->size[0], ue->size[1], ue->nrnti);
+  int length = snprintf(text, sizeof text, "cfg ue=%d rnti=%s nid=%d sizes=%d,%d nrnti=0x%04x",
+                        index, rntis, ue->nid, ue->size[0], ue->size[1], ue->nrnti);
+  if (ue->uci)
+    snprintf(text + length, sizeof text - (size_t)length, " uci_rnti=0x%04x uci_nid=%d",
+             ue->uci_rnti, ue->uci_nid);
+  hps_cmd_push_text(text);
+}
+
+/* UCI JOBS */
+
+/* A, and the least E that codes it, from one of the size classes: parity-check
+   bits, one block, two blocks when E is large enough, always two blocks */
+static int uci_least_e(int a, int e) {
+  int blocks = (a >= 1013 || (a >= 360 && e >= 1088)) ? 2 : 1;
+  int a_prime = blocks == 2 ? 2 * ((a + 1) / 2) : a;
+  int k = a_prime / blocks + (a >= 20 ? 11 : 6);
+  int least = blocks * (k + (a <= 19 ? 3 : 0));
+  least += least & 1;
+  return least < 18 ? 18 : least;
+}
+
+static void draw_uci_size(int max_e, int *a, int *e) {
+  int size = 12;
+  switch (draw_below(5)) {
+    case 0: size = 12 + draw_below(8); break;
+    case 1: size = 20 + draw_below(340); break;
+    case 2: size = 360 + draw_below(653); break;
+    case 3: size = 1013 + draw_below(694); break;
+    default: size = 12 + draw_below(1695); break;
+  }
+  while (size > 12 && uci_least_e(size, max_e) > max_e) size = 12 + draw_below(size - 12);
+  int least = uci_least_e(size, 18);
+  if (least > max_e) least = uci_least_e(size, max_e);
+  int span = max_e - least;
+  *a = size;
+  *e = least + 2 * draw_below(span / 2 + 1);
+  /* the segmentation rule depends on E, so the least E is found again */
+  if (*e < uci_least_e(size, *e)) *e = uci_least_e(size, *e);
+}
+
+static void random_hex(char *text, int bits) {
+  int digits = (bits + 3) / 4;
+  text[0] = '0';
+  text[1] = 'x';
+  for (int d = 0; d < digits; d++) text[2 + d] = "0123456789abcdef"[draw_below(16)];
+  text[2 + digits] = '\0';
+}
+
+/* One UCI generate job of the slot. A loopback job takes bank words no other
+   UCI job of the slot has and marks their CCEs, so that the PDCCH jobs keep
+   clear of it. Noise comes only with the symbols, which the model needs to
+   predict noisy loopback LLRs. */
+static void emit_uci(int slot, int u, int max_e, int snr_percent, uint8_t *words_used, int *cce_used) {
+  char text[HPS_CMD_TEXT_LEN];
+  char payload[HPS_CMD_VALUE_LEN];
+  int a, e;
+  draw_uci_size(max_e, &a, &e);
+  int words = (e + 3) / 4;
+  int loop = draw_below(4) != 0;
+  int w = -1;
+  for (int attempt = 0; loop && attempt < 20 && w < 0; attempt++) {
+    int start = draw_below(2048 - words + 1);
+    int clash = 0;
+    for (int x = start; x < start + words; x++) clash |= words_used[x];
+    if (!clash) w = start;
+  }
+  if (w < 0) {
+    loop = 0;
+    w = draw_below(2048 - words + 1);
+  }
+  if (loop) {
+    for (int x = w; x < w + words; x++) words_used[x] = 1;
+    for (int c = w / 27; c <= (w + words - 1) / 27 && c < 75; c++) cce_used[c] = 1;
+  }
+  int noisy = draw_below(100) < snr_percent;
+  int sym = noisy || draw_below(2);
+  random_hex(payload, a);
+  int length = snprintf(text, sizeof text, "ugen slot=%d ue=%d a=%d e=%d llr=%d uci=%s loop=%d sym=%d",
+                        slot, u, a, e, w, payload, loop, sym);
+  if (noisy)
+    snprintf(text + length, sizeof text - (size_t)length, " snr_db=%d.%02d", 2 + draw_below(20),
+             draw_below(100));
   hps_cmd_push_text(text);
 }
 
@@ -420,6 +534,9 @@ static void expand_random(const hps_cmd_t *cmd) {
   int abort_percent = (int)hps_cmd_int(cmd, "abort", 0);
   int load = (int)hps_cmd_int(cmd, "load", 0);
   int measure = (int)hps_cmd_int(cmd, "measure", 0);
+  int ucis = (int)hps_cmd_int(cmd, "uci", 0);
+  int uci_max_e = (int)hps_cmd_int(cmd, "uci_e", 2048);
+  int uci_snr = (int)hps_cmd_int(cmd, "uci_snr", 0);
   if (ues < 1) ues = 1;
   if (ues > 8) ues = 8;
 
@@ -428,6 +545,7 @@ static void expand_random(const hps_cmd_t *cmd) {
   for (int u = 0; u < ues; u++) {
     random_ue(&ue[u], u);
     if (load) load_sizes(&ue[u]);
+    if (ucis) random_uci_word(&ue[u]);
     emit_cfg(u, &ue[u]);
   }
   snprintf(text, sizeof text, "commit slot=%d", first & 0xFFFF);
@@ -443,14 +561,24 @@ static void expand_random(const hps_cmd_t *cmd) {
         int u = draw_below(ues);
         random_ue(&ue[u], u);
         if (load) load_sizes(&ue[u]);
+        if (ucis) random_uci_word(&ue[u]);
         emit_cfg(u, &ue[u]);
       }
       snprintf(text, sizeof text, "commit slot=%d", slot);
       hps_cmd_push_text(text);
     }
 
-    /* generate jobs of this slot on disjoint CCE ranges */
+    /* generate jobs of this slot on disjoint CCE ranges, and UCI jobs before
+       and after them */
     int used[75] = {0};
+    uint8_t words_used[2048] = {0};
+    int ucis_later = 0;
+    for (int x = 0; x < ucis; x++) {
+      if (draw_below(2))
+        ucis_later++;
+      else
+        emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, words_used, used);
+    }
     int cand_al[16];
     int cand_cce[16];
     int cand_ue[16];
@@ -485,6 +613,9 @@ static void expand_random(const hps_cmd_t *cmd) {
       cand_ue[cand_count] = u;
       cand_count++;
     }
+
+    for (int x = 0; x < ucis_later; x++)
+      emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, words_used, used);
 
     if (load) emit_load(slot, load, ue, ues);
 
@@ -727,6 +858,12 @@ int hps_cmd_word(const char *key, int index) {
   uint32_t words[HPS_CMD_PAYLOAD_WORDS];
   if (hps_cmd_payload(&script.current, key, words) != 0) return 0;
   return index >= 0 && index < HPS_CMD_PAYLOAD_WORDS ? (int)words[index] : 0;
+}
+
+int hps_cmd_uci_word(const char *key, int index) {
+  uint32_t words[HPS_CMD_UCI_WORDS];
+  if (hps_cmd_uci_payload(&script.current, key, words) != 0) return 0;
+  return index >= 0 && index < HPS_CMD_UCI_WORDS ? (int)words[index] : 0;
 }
 
 int hps_cmd_snr(const char *key, int fallback) {

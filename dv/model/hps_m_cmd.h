@@ -10,10 +10,11 @@ extern "C" {
 /* SIZES */
 #define HPS_CMD_FIELDS 24
 #define HPS_CMD_KEY_LEN 16
-#define HPS_CMD_VALUE_LEN 192
-#define HPS_CMD_TEXT_LEN 768
+#define HPS_CMD_VALUE_LEN 448 /* a 1,728-bit payload in hexadecimal */
+#define HPS_CMD_TEXT_LEN 1024
 #define HPS_CMD_LIST_MAX 8
 #define HPS_CMD_PAYLOAD_WORDS 5
+#define HPS_CMD_UCI_WORDS 54
 
 typedef enum {
   HPS_CMD_ERROR = -1,
@@ -30,7 +31,9 @@ typedef enum {
   HPS_CMD_RESET = 10,
   HPS_CMD_APB = 11,
   HPS_CMD_EXPECT = 12,
-  HPS_CMD_RANDOM = 13
+  HPS_CMD_RANDOM = 13,
+  HPS_CMD_UGEN = 14,
+  HPS_CMD_UDEC = 15
 } hps_cmd_kind_t;
 
 typedef struct {
@@ -53,6 +56,7 @@ int hps_cmd_has(const hps_cmd_t *cmd, const char *key);
 long long hps_cmd_int(const hps_cmd_t *cmd, const char *key, long long fallback);
 int hps_cmd_list(const hps_cmd_t *cmd, const char *key, long long *values, int max);
 int hps_cmd_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words);
+int hps_cmd_uci_payload(const hps_cmd_t *cmd, const char *key, uint32_t *words);
 int hps_cmd_centi(const hps_cmd_t *cmd, const char *key, int fallback);
 int hps_cmd_al_code(int al);
 
@@ -70,6 +74,7 @@ int hps_cmd_get(const char *key, int fallback);
 int hps_cmd_count(const char *key);
 int hps_cmd_item(const char *key, int index);
 int hps_cmd_word(const char *key, int index);
+int hps_cmd_uci_word(const char *key, int index);
 int hps_cmd_snr(const char *key, int fallback);
 
 #ifdef __cplusplus

@@ -32,6 +32,7 @@
 #define REG_GEN_PUSH 0x120
 #define REG_SRCH_DESC 0x140
 #define REG_SRCH_PUSH 0x170
+#define REG_UCI_PAYLOAD 0x200
 #define REG_SHADOW_UE 0x400
 #define REG_ACTIVE_UE 0x600
 #define REG_SHADOW_STOP 0x800
@@ -53,7 +54,7 @@
 #define IRQ_SETTLE 8 /* cycles an event may take to reach IRQ_STATUS and irq */
 
 #define UE_COUNT 8
-#define UE_WORDS 5
+#define UE_WORDS 6
 #define GEN_WORDS 8
 #define SRCH_WORDS 12
 #define AL_CODES 5
@@ -62,11 +63,17 @@
 #define BANK_WORDS 2048
 #define CCE_COUNT 75
 #define LLRS_PER_CCE 108
+#define KIND_BIT 31
+#define UCI_PAYLOAD_REGS 54
+#define UCI_ENTRIES 8
+#define UCI_COPY_CYCLES 27 /* 64-bit payload words copied after a UCI push */
+#define UCI_FREE_SETTLE 3  /* cycles before a released entry is surely free for a push */
 
 /* REPORT HEADER FLAGS */
 #define HEADER_SEARCH_BIT 3
 #define HEADER_TABLE_FULL_BIT 49
 #define HEADER_HITS_DROPPED_BIT 50
+#define HEADER_KIND_BIT 61
 #define FLAG_TABLE_FULL 0
 #define FLAG_HITS_DROPPED 1
 #define FLAG_COUNTERS 2
@@ -86,11 +93,12 @@
 #define WORD_UNSURE 3
 
 static const uint32_t ue_masks[UE_WORDS] = {0x03FF00F1u, 0x0000FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
-                                            0x0000FFFFu};
+                                            0x0000FFFFu, 0x03FFFFFFu};
+/* fields of both descriptor forms */
 static const uint32_t gen_masks[GEN_WORDS] = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
-                                              0xFFFFFFFFu, 0xFFFFFFFFu, 0x00FFFFFFu,
-                                              0x1FFFFFFFu, 0x0007FFFFu};
-static const uint32_t srch_masks[SRCH_WORDS] = {0x0007FFFFu, 0x000FFFFFu, 0x7F7F7F7Fu,
+                                              0xFFFFFFFFu, 0xFFFFFFFFu, 0x07FFFFFFu,
+                                              0x3FFFFFFFu, 0x8007FFFFu};
+static const uint32_t srch_masks[SRCH_WORDS] = {0x8007FFFFu, 0x3FFFFFFFu, 0x7F7F7FFFu,
                                                 0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu,
                                                 0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu,
                                                 0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu};
@@ -104,6 +112,8 @@ typedef struct {
   int nrnti;
   int rnti[4];
   int size[2];
+  int uci_rnti;
+  int uci_nid;
 } ue_t;
 
 typedef struct {
@@ -145,6 +155,16 @@ typedef struct {
   /* report kept for a deferred check */
   long long *beats;
   int beat_count;
+  /* UCI payload and its entry in the payload memory */
+  int kind;
+  uint32_t payload[UCI_PAYLOAD_REGS];
+  int pay_entry;     /* -1 until known */
+  unsigned pay_choices;
+  long long pay_release;
+  /* encoded job, kept for the epoch it was encoded with */
+  void *coded;
+  int coded_epoch;
+  int coded_status;
 } job_t;
 
 typedef struct {
@@ -238,6 +258,11 @@ typedef struct {
   flag_count_t flag_count[FLAG_COUNTERS];
   int gen_seq;
   int srch_seq;
+  uint32_t uci_stage[UCI_PAYLOAD_REGS];
+  int pay_owner[UCI_ENTRIES];            /* job index, -1 when free */
+  long long pay_release[UCI_ENTRIES];    /* cycle the entry was last released */
+  long long copy_end;                    /* last cycle of the payload copy */
+  char report_text[40000];
 
   /* jobs of both queues, in push order */
   job_t *jobs;
@@ -341,6 +366,26 @@ enum {
   COVER_LLR_DROP_AFTER_LAST,
   COVER_LLR_DROP_PAST_SLOT,
   COVER_LLR_DROP_PAST_WORD,
+  COVER_UCI_OK,
+  COVER_UCI_ABORTED,
+  COVER_UCI_OVERRUN,
+  COVER_UCI_LATE,
+  COVER_UCI_INVALID,
+  COVER_UCI_TWO_BLOCKS,
+  COVER_UCI_FILLER,
+  COVER_UCI_PARITY,
+  COVER_UCI_PARITY_WM,
+  COVER_UCI_REPETITION,
+  COVER_UCI_PUNCTURING,
+  COVER_UCI_SHORTENING,
+  COVER_UCI_N1024,
+  COVER_UCI_STRADDLE,
+  COVER_UCI_TAIL,
+  COVER_UCI_BANK_END,
+  COVER_UCI_TRUNCATED,
+  COVER_UCI_CLEARED,
+  COVER_UCI_NO_ENTRY,
+  COVER_UCI_DECODE_REFUSED,
   COVER_POINTS
 };
 
@@ -385,6 +430,26 @@ static const char *const cover_names[COVER_POINTS] = {
     "llr_drop_after_last",
     "llr_drop_past_slot",
     "llr_drop_past_word",
+    "uci_gen_ok",
+    "uci_gen_aborted",
+    "uci_gen_overrun",
+    "uci_gen_late",
+    "uci_gen_invalid",
+    "uci_two_blocks",
+    "uci_filler",
+    "uci_parity_check",
+    "uci_parity_check_wm",
+    "uci_repetition",
+    "uci_puncturing",
+    "uci_shortening",
+    "uci_n1024",
+    "uci_symbol_straddles",
+    "uci_tail_word",
+    "uci_bank_end",
+    "uci_truncated",
+    "uci_loopback_cleared",
+    "uci_push_no_entry",
+    "uci_decode_refused",
 };
 
 static long long cover_count[COVER_POINTS];
@@ -472,6 +537,8 @@ static ue_t ue_decode(const uint32_t *words) {
   ue.rnti[3] = (int)(words[3] >> 16);
   ue.size[0] = (int)(words[4] & 0xFFu);
   ue.size[1] = (int)((words[4] >> 8) & 0xFFu);
+  ue.uci_rnti = (int)(words[5] & 0xFFFFu);
+  ue.uci_nid = (int)((words[5] >> 16) & 0x3FFu);
   return ue;
 }
 
@@ -545,8 +612,55 @@ static int gen_snr(const job_t *job) { return (int16_t)(job->desc[7] & 0xFFFFu);
 static int gen_noise_off(const job_t *job) { return (int)((job->desc[7] >> 16) & 1u); }
 static int gen_loop(const job_t *job) { return (int)((job->desc[7] >> 17) & 1u); }
 static int gen_sym(const job_t *job) { return (int)((job->desc[7] >> 18) & 1u); }
+static int gen_uci(const job_t *job) { return !job->is_search && job->kind; }
 
-static int gen_descriptor_ok(const job_t *job) {
+/* UCI FORM */
+static int uci_a(const job_t *job) { return (int)((job->desc[5] >> 16) & 0x7FFu); }
+static int uci_e(const job_t *job) { return (int)(job->desc[6] & 0x3FFFu); }
+static int uci_w(const job_t *job) { return (int)((job->desc[6] >> 19) & 0x7FFu); }
+
+typedef struct {
+  int C;
+  int filler;
+  int L;
+  int K;
+  int E_r;
+  int n_pc;
+  int n_pc_wm;
+} uci_shape_t;
+
+/* Block sizes of a UCI job; 0 when the descriptor is valid, else the number
+   of the first INVALID rule it breaks */
+static int uci_shape(int A, int E, int W, uci_shape_t *shape) {
+  memset(shape, 0, sizeof(*shape));
+  if (A < HPS_M_UCI_A_MIN || A > HPS_M_UCI_A_MAX) return 1;
+  if ((E & 1) || E < HPS_M_UCI_E_MIN || E > HPS_M_UCI_E_MAX) return 2;
+  if (4 * W + E > BANK_LLRS) return 3;
+  shape->C = (A >= 1013 || (A >= 360 && E >= 1088)) ? 2 : 1;
+  int a_prime = shape->C == 2 ? 2 * ((A + 1) / 2) : A;
+  shape->filler = a_prime - A;
+  shape->L = A >= 20 ? 11 : 6;
+  shape->K = a_prime / shape->C + shape->L;
+  shape->E_r = E / shape->C;
+  shape->n_pc = A <= 19 ? 3 : 0;
+  shape->n_pc_wm = shape->n_pc && shape->E_r - shape->K + 3 > 192;
+  if (shape->K + shape->n_pc > shape->E_r) return 4;
+  return 0;
+}
+
+static int uci_descriptor_ok(const job_t *job) {
+  uci_shape_t shape;
+  return uci_shape(uci_a(job), uci_e(job), uci_w(job), &shape) == 0;
+}
+
+/* LLRs, symbols and loopback words of a generate job of either kind */
+static int gen_e(const job_t *job) {
+  return gen_uci(job) ? uci_e(job) : LLRS_PER_CCE << (gen_al_code(job) & 7);
+}
+static int gen_first_word(const job_t *job) { return gen_uci(job) ? uci_w(job) : 27 * gen_cce(job); }
+static int gen_words(const job_t *job) { return (gen_e(job) + 3) / 4; }
+
+static int pdcch_descriptor_ok(const job_t *job) {
   int a = gen_a(job);
   int code = gen_al_code(job);
   if (a < 12 || a > 140 || code > 4) return 0;
@@ -555,6 +669,12 @@ static int gen_descriptor_ok(const job_t *job) {
   if (gen_cce(job) + al > CCE_COUNT) return 0;
   return 1;
 }
+
+static int gen_descriptor_ok(const job_t *job) {
+  return gen_uci(job) ? uci_descriptor_ok(job) : pdcch_descriptor_ok(job);
+}
+
+static int gen_symbols(const job_t *job) { return gen_descriptor_ok(job) ? gen_e(job) / 2 : 0; }
 
 static int srch_count(const job_t *job, int code) {
   int count = (int)((job->desc[1] >> (4 * code)) & 0xFu);
@@ -576,6 +696,7 @@ static void clear_state(void) {
     free(top->jobs[i].chan_iq);
     free(top->jobs[i].chan_v);
     free(top->jobs[i].beats);
+    free(top->jobs[i].coded);
   }
   free(top->jobs);
   for (int i = 0; i < IMAGES; i++) free(top->window[i].list);
@@ -621,6 +742,11 @@ static void clear_state(void) {
   for (int f = 0; f < FLAG_COUNTERS; f++) top->flag_count[f].cycle = -1000000;
   top->strobe_cycle = -1000000;
   for (int i = 0; i < IMAGES; i++) top->image[i].slot = -1;
+  for (int e = 0; e < UCI_ENTRIES; e++) {
+    top->pay_owner[e] = -1;
+    top->pay_release[e] = -1000000;
+  }
+  top->copy_end = -1000000;
 }
 
 void hps_top_init(int seed) {
@@ -858,18 +984,64 @@ static void header_flags(long long cycle, uint64_t header) {
   }
 }
 
+/* PAYLOAD MEMORY */
+
+/* Free entries a UCI push taken in cycle take surely sees, and those released
+   so recently that it may or may not see them */
+static void pay_free_sets(long long take, unsigned *sure, unsigned *recent) {
+  *sure = 0;
+  *recent = 0;
+  for (int e = 0; e < UCI_ENTRIES; e++) {
+    if (top->pay_owner[e] >= 0) continue;
+    if (take - top->pay_release[e] >= UCI_FREE_SETTLE)
+      *sure |= 1u << e;
+    else
+      *recent |= 1u << e;
+  }
+}
+
+static int lowest_bit(unsigned bits) {
+  for (int b = 0; b < 32; b++)
+    if (bits & (1u << b)) return b;
+  return -1;
+}
+
+/* A staging write or UCI push is taken only after the copy of the last push */
+static void check_copy_wait(int addr, long long end) {
+  check(end > top->copy_end, "access to 0x%03x completed in cycle %lld, inside the payload copy "
+        "that ends in cycle %lld", addr, end, top->copy_end);
+}
+
 static int push_job(int is_search, long long cycle, int pslverr) {
   int low = 0;
   int high = queued_jobs(is_search, &low);
-  if (low >= HPS_TOP_QUEUE_DEPTH) {
-    check(pslverr, "push to a full %s queue (%d queued) completed without pslverr",
-          is_search ? "search" : "generate", low);
-  } else if (high < HPS_TOP_QUEUE_DEPTH) {
-    check(!pslverr, "%s push with %d queued got pslverr", is_search ? "search" : "generate",
-          high);
+  const char *name = is_search ? "search" : "generate";
+  int kind = (int)(((is_search ? top->srch_desc[0] : top->gen_desc[7]) >> KIND_BIT) & 1u);
+  int must_fail = low >= HPS_TOP_QUEUE_DEPTH;
+  int may_pass = high < HPS_TOP_QUEUE_DEPTH;
+  unsigned sure = 0;
+  unsigned recent = 0;
+  if (kind && is_search) {
+    must_fail = 1;
+    may_pass = 0;
+  } else if (kind) {
+    check_copy_wait(REG_GEN_PUSH, cycle);
+    pay_free_sets(cycle - 1, &sure, &recent);
+    if (!sure && !recent) must_fail = 1;
+    if (!sure) may_pass = 0;
   }
+  if (must_fail)
+    check(pslverr, "%s%s push (%d queued, free payload entries 0x%02x) completed without pslverr",
+          kind ? "UCI " : "", name, low, sure | recent);
+  else if (may_pass)
+    check(!pslverr, "%s%s push with %d queued got pslverr", kind ? "UCI " : "", name, high);
   if (pslverr) {
-    cover_count[is_search ? COVER_PUSH_FULL_SEARCH : COVER_PUSH_FULL_GEN]++;
+    if (kind && is_search)
+      cover_count[COVER_UCI_DECODE_REFUSED]++;
+    else if (kind && !sure && low < HPS_TOP_QUEUE_DEPTH)
+      cover_count[COVER_UCI_NO_ENTRY]++;
+    else
+      cover_count[is_search ? COVER_PUSH_FULL_SEARCH : COVER_PUSH_FULL_GEN]++;
     irq_set(IRQ_PUSH_FULL, cycle, 0);
     return 0;
   }
@@ -898,6 +1070,19 @@ static int push_job(int is_search, long long cycle, int pslverr) {
     job->ue = (int)((job->desc[6] >> 16) & 7u);
     job->seq = top->gen_seq;
     top->gen_seq = (top->gen_seq + 1) & 0xFF;
+    job->kind = kind;
+  }
+
+  /* lowest free entry, or one just released below it */
+  job->pay_entry = -1;
+  job->pay_release = -1;
+  if (job->kind) {
+    memcpy(job->payload, top->uci_stage, sizeof top->uci_stage);
+    int entry = lowest_bit(sure ? sure : recent);
+    job->pay_choices = sure ? (1u << entry) | (recent & ((1u << entry) - 1u)) : recent;
+    job->pay_entry = entry;
+    if (entry >= 0) top->pay_owner[entry] = top->job_count - 1;
+    top->copy_end = cycle + UCI_COPY_CYCLES - 1;
   }
 
   /* window rules at the push */
@@ -959,6 +1144,8 @@ static uint32_t reg_read(int addr, int *error) {
     return top->gen_desc[(addr - REG_GEN_DESC) / 4];
   if (addr >= REG_SRCH_DESC && addr < REG_SRCH_DESC + 4 * SRCH_WORDS)
     return top->srch_desc[(addr - REG_SRCH_DESC) / 4];
+  if (addr >= REG_UCI_PAYLOAD && addr < REG_UCI_PAYLOAD + 4 * UCI_PAYLOAD_REGS)
+    return top->uci_stage[(addr - REG_UCI_PAYLOAD) / 4];
   switch (addr) {
     case REG_ID: return ID_VALUE;
     case REG_IRQ_STATUS: return top->irq_status;
@@ -1075,6 +1262,9 @@ int hps_top_apb(long long start, long long end, int write, int addr, int data, i
     int word = (addr - REG_SRCH_DESC) / 4;
     rw_write(&top->srch_desc[word], value, strb, srch_masks[word]);
     rw_write(&top->srch_raw[word], value, strb, 0xFFFFFFFFu);
+  } else if (addr >= REG_UCI_PAYLOAD && addr < REG_UCI_PAYLOAD + 4 * UCI_PAYLOAD_REGS) {
+    check_copy_wait(addr, end);
+    rw_write(&top->uci_stage[(addr - REG_UCI_PAYLOAD) / 4], value, strb, 0xFFFFFFFFu);
   } else if (addr == REG_IRQ_STATUS) {
     /* a bit set just before the clear may land after it and stay set */
     uint32_t clear = value & strobe_mask(strb) & IRQ_ALL;
@@ -1297,6 +1487,11 @@ static job_t *find_job(int is_search, int seq, int need_unreported) {
 }
 
 void hps_top_dispatch(int is_search, int seq, long long cycle) {
+  /* one cycle of slack at each end of the copy */
+  if (!is_search)
+    check(cycle <= top->copy_end - UCI_COPY_CYCLES + 2 || cycle >= top->copy_end - 1,
+          "gen seq %d dispatched in cycle %lld, inside the payload copy that ends in cycle %lld",
+          seq, cycle, top->copy_end);
   for (int i = 0; i < top->job_count; i++) {
     job_t *job = &top->jobs[i];
     if (job->is_search == is_search && job->seq == seq && job->dispatch_cycle < 0 &&
@@ -1308,6 +1503,54 @@ void hps_top_dispatch(int is_search, int seq, long long cycle) {
   }
   fail("dispatch of %s seq %d at cycle %lld matches no queued job", is_search ? "search" : "gen",
        seq, cycle);
+}
+
+/* The entry a UCI job carries out of dispatch, which may differ from the
+   model's pick only where a release came too close to the push */
+void hps_top_pay_entry(int seq, int entry, long long cycle) {
+  job_t *job = NULL;
+  for (int i = 0; i < top->job_count && !job; i++)
+    if (gen_uci(&top->jobs[i]) && top->jobs[i].seq == seq && !top->jobs[i].reported &&
+        top->jobs[i].dispatch_cycle == cycle)
+      job = &top->jobs[i];
+  if (!job) {
+    fail("UCI dispatch of gen seq %d at cycle %lld matches no queued UCI job", seq, cycle);
+    return;
+  }
+  int index = (int)(job - top->jobs);
+  if (entry == job->pay_entry) return;
+  check(entry >= 0 && entry < UCI_ENTRIES && ((job->pay_choices >> entry) & 1u) &&
+            top->pay_owner[entry] < 0,
+        "gen seq %d carries payload entry %d, the lowest free entry at its push was %d", seq,
+        entry, job->pay_entry);
+  if (entry < 0 || entry >= UCI_ENTRIES || top->pay_owner[entry] >= 0) return;
+  if (job->pay_entry >= 0 && top->pay_owner[job->pay_entry] == index)
+    top->pay_owner[job->pay_entry] = -1;
+  top->pay_owner[entry] = index;
+  job->pay_entry = entry;
+}
+
+/* An entry is released by its job, the oldest UCI job still holding one, once
+   that job is past dispatch */
+void hps_top_pay_release(int entry, long long cycle) {
+  job_t *job = NULL;
+  for (int i = 0; i < top->job_count && !job; i++)
+    if (gen_uci(&top->jobs[i]) && top->jobs[i].pay_release < 0 && top->jobs[i].pay_entry >= 0)
+      job = &top->jobs[i];
+  if (!job) {
+    fail("payload entry %d released at cycle %lld, no job holds one", entry, cycle);
+    return;
+  }
+  check(entry == job->pay_entry, "payload entry %d released at cycle %lld, gen seq %d holds %d",
+        entry, cycle, job->seq, job->pay_entry);
+  check(job->dispatch_cycle >= 0 && job->dispatch_cycle < cycle,
+        "payload entry %d of gen seq %d released at cycle %lld before its dispatch", entry,
+        job->seq, cycle);
+  job->pay_release = cycle;
+  if (entry >= 0 && entry < UCI_ENTRIES) {
+    if (top->pay_owner[entry] == (int)(job - top->jobs)) top->pay_owner[entry] = -1;
+    top->pay_release[entry] = cycle;
+  }
 }
 
 static void try_loopback(job_t *job, int status);
@@ -1326,8 +1569,60 @@ void hps_top_unit_report(int is_search, int seq, int status, long long cycle) {
 
 /* GENERATE JOB EXPECTATIONS */
 
-static int gen_encode(const job_t *job, int epoch, hps_m_dci_t *dci);
 static int job_epoch(const job_t *job);
+
+/* The coded job under the configuration of one epoch, kept until asked for
+   another epoch. NULL when the descriptor cannot be coded. */
+static const void *gen_coded(job_t *job, int epoch) {
+  if (job->coded && job->coded_epoch == epoch) return job->coded_status == 0 ? job->coded : NULL;
+  free(job->coded);
+  job->coded = NULL;
+  job->coded_epoch = epoch;
+  ue_t ue = ue_of_epoch(epoch, job->ue);
+  if (gen_uci(job)) {
+    hps_m_uci_t *uci = (hps_m_uci_t *)calloc(1, sizeof(hps_m_uci_t));
+    uint8_t payload[HPS_M_UCI_PAYLOAD_BITS];
+    uci_shape_t shape;
+    int rule = uci_shape(uci_a(job), uci_e(job), uci_w(job), &shape);
+    if (rule == 0) hps_m_uci_payload_from_words(job->payload, uci_a(job), payload);
+    job->coded_status = rule == 0 ? hps_m_encode_uci(payload, uci_a(job), uci_e(job), uci_w(job),
+                                                     (uint16_t)ue.uci_rnti, (uint16_t)ue.uci_nid,
+                                                     uci)
+                                  : -1;
+    if (rule == 0) {
+      check(job->coded_status == 0, "model: UCI A %d E %d W %d is valid but cannot be coded",
+            uci_a(job), uci_e(job), uci_w(job));
+      check(job->coded_status != 0 ||
+                (uci->C == shape.C && uci->filler == shape.filler && uci->L == shape.L &&
+                 uci->K == shape.K && uci->E_r == shape.E_r &&
+                 uci->cons.n_pc == shape.n_pc && uci->cons.n_pc_wm == shape.n_pc_wm &&
+                 uci->c_init == ((uint32_t)ue.uci_rnti << 15) + (uint32_t)ue.uci_nid),
+            "model: UCI A %d E %d coded as C %d K %d E_r %d n_PC %d+%d, the rules give C %d K "
+            "%d E_r %d n_PC %d+%d",
+            uci_a(job), uci_e(job), uci->C, uci->K, uci->E_r, uci->cons.n_pc, uci->cons.n_pc_wm,
+            shape.C, shape.K, shape.E_r, shape.n_pc, shape.n_pc_wm);
+    }
+    job->coded = uci;
+  } else {
+    hps_m_dci_t *dci = (hps_m_dci_t *)calloc(1, sizeof(hps_m_dci_t));
+    uint8_t payload[HPS_M_A_MAX];
+    int valid = pdcch_descriptor_ok(job);
+    if (valid) hps_m_payload_from_words(job->desc, gen_a(job), payload);
+    job->coded_status = valid ? hps_m_encode_dci(payload, gen_a(job), (uint16_t)gen_rnti(job),
+                                                 (uint16_t)ue.nrnti, (uint16_t)ue.nid,
+                                                 1 << gen_al_code(job), dci)
+                              : -1;
+    job->coded = dci;
+  }
+  return job->coded_status == 0 ? job->coded : NULL;
+}
+
+/* Clean QPSK of the job, I of symbol i at 2i and Q at 2i + 1 */
+static const int16_t *gen_iq(job_t *job, int epoch) {
+  const void *coded = gen_coded(job, epoch);
+  if (!coded) return NULL;
+  return gen_uci(job) ? ((const hps_m_uci_t *)coded)->iq : ((const hps_m_dci_t *)coded)->iq;
+}
 
 /* A symbol beat accepted by hps_chan: one draw of the noise source */
 void hps_top_chan_beat(int seq, int index, long long cycle) {
@@ -1351,13 +1646,12 @@ void hps_top_chan_beat(int seq, int index, long long cycle) {
     top->chan_known = 0;
     return;
   }
-  int E = LLRS_PER_CCE << gen_al_code(job);
-  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
-  if (gen_encode(job, job_epoch(job), dci) == 0 && index < E / 2) {
-    x[0] = dci->iq[2 * index];
-    x[1] = dci->iq[2 * index + 1];
+  int E = gen_e(job);
+  const int16_t *iq = gen_iq(job, job_epoch(job));
+  if (iq && index < E / 2) {
+    x[0] = iq[2 * index];
+    x[1] = iq[2 * index + 1];
   }
-  free(dci);
   hps_m_chan_sigma(gen_snr(job), &sigma);
   int32_t v[2];
   hps_m_chan_noisy(&top->chan, &sigma, gen_noise_off(job), x, v);
@@ -1370,14 +1664,6 @@ void hps_top_chan_beat(int seq, int index, long long cycle) {
     }
   }
   job->chan_draws++;
-}
-
-static int gen_encode(const job_t *job, int epoch, hps_m_dci_t *dci) {
-  ue_t ue = ue_of_epoch(epoch, job->ue);
-  uint8_t payload[HPS_M_A_MAX];
-  hps_m_payload_from_words(job->desc, gen_a(job), payload);
-  return hps_m_encode_dci(payload, gen_a(job), (uint16_t)gen_rnti(job), (uint16_t)ue.nrnti,
-                          (uint16_t)ue.nid, 1 << gen_al_code(job), dci);
 }
 
 static int job_epoch(const job_t *job) {
@@ -1413,9 +1699,8 @@ int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast) {
   check(job->seq == seq, "symbol beat with sequence %d inside the packet of seq %d", seq,
         job->seq);
 
-  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
-  int epoch = job_epoch(job);
-  int symbols = gen_descriptor_ok(job) ? LLRS_PER_CCE * (1 << gen_al_code(job)) / 2 : 0;
+  int symbols = gen_symbols(job);
+  const int16_t *iq = truncated ? NULL : gen_iq(job, job_epoch(job));
 
   if (truncated) {
     check(tlast && tdata == 0, "truncating beat of gen seq %d needs tlast and zero tdata", seq);
@@ -1423,7 +1708,7 @@ int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast) {
           seq);
     job->sym_closed = 1;
     job->sym_truncated = 1;
-  } else if (gen_encode(job, epoch, dci) != 0) {
+  } else if (!iq) {
     fail("gen seq %d sent a symbol but its descriptor cannot be encoded", seq);
   } else {
     int i = job->sym_beats;
@@ -1435,8 +1720,8 @@ int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast) {
       if (!job->sym_iq) job->sym_iq = (int16_t *)calloc((size_t)(2 * symbols), sizeof(int16_t));
       job->sym_iq[2 * i] = got_i;
       job->sym_iq[2 * i + 1] = got_q;
-      int ideal_i = dci->iq[2 * i];
-      int ideal_q = dci->iq[2 * i + 1];
+      int ideal_i = iq[2 * i];
+      int ideal_q = iq[2 * i + 1];
       if (gen_noise_off(job)) {
         check(got_i == ideal_i && got_q == ideal_q,
               "gen seq %d symbol %d: got (%d, %d), expected (%d, %d)", seq, i, got_i, got_q,
@@ -1462,7 +1747,6 @@ int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast) {
     check(tlast == (job->sym_beats == symbols), "gen seq %d symbol %d: tlast %d", seq, i, tlast);
     if (tlast) job->sym_closed = 1;
   }
-  free(dci);
   if (job->sym_closed) {
     if (job->unit_cycle >= 0) try_loopback(job, job->unit_status);
     judge_ready();
@@ -1470,14 +1754,14 @@ int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast) {
   return top->errors - errors;
 }
 
-/* Loopback LLRs of a generate job once its outcome is known */
+/* Loopback LLRs of a generate job once its outcome is known. A UCI job whose
+   E is not a multiple of 4 writes zero LLRs after its last one. */
 static void apply_loopback(job_t *job, int epoch, int status) {
   image_t *image = image_of(job->slot);
   if (!image || !gen_loop(job) || !gen_descriptor_ok(job)) return;
-  int al = 1 << gen_al_code(job);
-  int E = LLRS_PER_CCE * al;
-  int first_word = 27 * gen_cce(job);
-  int last_word = first_word + E / 4 - 1;
+  int E = gen_e(job);
+  int first_word = gen_first_word(job);
+  int last_word = first_word + gen_words(job) - 1;
 
   if (status != HPS_TOP_OK) {
     for (int w = first_word; w <= last_word; w++)
@@ -1492,29 +1776,27 @@ static void apply_loopback(job_t *job, int epoch, int status) {
     return;
   }
 
-  hps_m_dci_t *dci = (hps_m_dci_t *)malloc(sizeof(hps_m_dci_t));
-  if (gen_encode(job, epoch, dci) != 0) {
-    free(dci);
-    return;
-  }
+  const int16_t *iq = gen_iq(job, epoch);
+  if (!iq) return;
   int modelled = job->chan_iq && job->chan_draws == E / 2 && top->chan_known;
   int known = gen_noise_off(job) || modelled || (job->sym_iq && job->sym_beats == E / 2);
   if (!known) {
     image_unsure(image, first_word, last_word);
     note("loopback LLRs of gen seq %d are not predicted: noise without SYM_OUT", job->seq);
-    free(dci);
     return;
   }
   for (int w = first_word; w <= last_word; w++) {
     int8_t llr[4];
     for (int j = 0; j < 4; j++) {
       int k = 4 * (w - first_word) + j;
-      int32_t x = gen_noise_off(job) ? dci->iq[k] : modelled ? job->chan_v[k] : job->sym_iq[k];
-      llr[j] = hps_m_quantize(x, (uint16_t)job->gain);
+      int32_t x = k >= E                ? 0
+                  : gen_noise_off(job) ? iq[k]
+                  : modelled           ? job->chan_v[k]
+                                       : job->sym_iq[k];
+      llr[j] = k >= E ? 0 : hps_m_quantize(x, (uint16_t)job->gain);
     }
     image_write(image, w, llr, WORD_LOOP);
   }
-  free(dci);
 }
 
 static void try_loopback(job_t *job, int status) {
@@ -1523,13 +1805,28 @@ static void try_loopback(job_t *job, int status) {
     job->loop_applied = 1;
     return;
   }
-  int E = LLRS_PER_CCE << (gen_al_code(job) & 7);
+  int E = gen_e(job);
   int modelled = job->chan_iq && job->chan_draws == E / 2 && top->chan_known;
   int waiting = status == HPS_TOP_OK && !gen_noise_off(job) && !modelled && gen_sym(job) &&
                 !job->sym_closed;
   if (waiting) return;
   apply_loopback(job, job_epoch(job), status);
   job->loop_applied = 1;
+}
+
+/* A valid-bit clear of the loopback bank covers the CCE range of a PDCCH job
+   or the words of a UCI job, of a job that has not reported OK */
+int hps_top_clear_range(int first, int last) {
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *job = &top->jobs[i];
+    if (job->is_search || !gen_loop(job) || !gen_descriptor_ok(job)) continue;
+    if (job->reported && job->status == HPS_TOP_OK) continue;
+    if (gen_first_word(job) == first && first + gen_words(job) - 1 == last) {
+      if (gen_uci(job)) cover_count[COVER_UCI_CLEARED]++;
+      return 1;
+    }
+  }
+  return 0;
 }
 
 /* SEARCH EXPECTATIONS */
@@ -1770,7 +2067,7 @@ static void loopback_invariant(const job_t *search, int epoch, const long long *
   uint32_t c_init = hps_m_c_init((uint16_t)ue.nrnti, (uint16_t)ue.nid);
   for (int i = 0; i < top->job_count; i++) {
     const job_t *gen = &top->jobs[i];
-    if (gen->is_search || gen->slot != search->slot || !gen_loop(gen)) continue;
+    if (gen->is_search || gen_uci(gen) || gen->slot != search->slot || !gen_loop(gen)) continue;
     int ran = gen->reported ? gen->status == HPS_TOP_OK
                             : gen->unit_cycle >= 0 && gen->unit_status == HPS_TOP_OK;
     if (!ran) continue;
@@ -2006,7 +2303,9 @@ static int report_ready(const job_t *job) {
 static void tally_frames(const job_t *search, const long long *beats, int hit_count) {
   for (int i = 0; i < top->job_count; i++) {
     job_t *gen = &top->jobs[i];
-    if (gen->is_search || gen->framed || gen->slot != search->slot || gen->ue != search->ue) continue;
+    if (gen->is_search || gen_uci(gen) || gen->framed || gen->slot != search->slot ||
+        gen->ue != search->ue)
+      continue;
     if (!gen->checked || gen->status != HPS_TOP_OK || !gen_loop(gen) || gen_noise_off(gen)) continue;
     int code = gen_al_code(gen);
     int covered = 0;
@@ -2033,6 +2332,68 @@ static void tally_frames(const job_t *search, const long long *beats, int hit_co
     total_frame_errors += !right;
   }
 }
+
+/* What a UCI generate report covered */
+static void cover_uci(job_t *job, int epoch, int status, int flags) {
+  if (status >= HPS_TOP_OK && status <= HPS_TOP_INVALID) cover_count[COVER_UCI_OK + status]++;
+  if (flags & 8) cover_count[COVER_UCI_TRUNCATED]++;
+  if (status != HPS_TOP_OK) return;
+  const hps_m_uci_t *uci = (const hps_m_uci_t *)gen_coded(job, epoch);
+  if (!uci) return;
+  if (uci->C == 2) cover_count[COVER_UCI_TWO_BLOCKS]++;
+  if (uci->filler) cover_count[COVER_UCI_FILLER]++;
+  if (uci->cons.n_pc) cover_count[COVER_UCI_PARITY]++;
+  if (uci->cons.n_pc_wm) cover_count[COVER_UCI_PARITY_WM]++;
+  if (uci->cons.mode >= HPS_M_MODE_REP && uci->cons.mode <= HPS_M_MODE_SHORT)
+    cover_count[COVER_UCI_REPETITION + uci->cons.mode]++;
+  if (uci->cons.N == HPS_M_UCI_N_MAX) cover_count[COVER_UCI_N1024]++;
+  if (uci->C == 2 && (uci->E_r & 1)) cover_count[COVER_UCI_STRADDLE]++;
+  if (gen_loop(job) && uci_e(job) % 4) cover_count[COVER_UCI_TAIL]++;
+  if (gen_loop(job) && 4 * uci_w(job) + uci_e(job) == BANK_LLRS) cover_count[COVER_UCI_BANK_END]++;
+}
+
+/* REPORT TEXT, as the commands print a report */
+static void append(char *text, size_t size, const char *format, ...) {
+  size_t used = strlen(text);
+  if (used + 1 >= size) return;
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text + used, size - used, format, args);
+  va_end(args);
+}
+
+static void report_text(const long long *beats, int count) {
+  char *text = top->report_text;
+  size_t size = sizeof top->report_text;
+  uint64_t header = (uint64_t)beats[0];
+  int hits = (int)((header >> 52) & 0x1FF);
+  snprintf(text, size, "report slot=%d ue=%d status=%s seq=%d epoch=%d",
+           (int)((header >> 12) & 0xFFFF), (int)((header >> 28) & 7), status_name((int)(header & 7)),
+           (int)((header >> 4) & 0xFF), (int)((header >> 32) & 0xFFFF));
+  if (!((header >> HEADER_SEARCH_BIT) & 1)) {
+    uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
+    if ((header >> HEADER_KIND_BIT) & 1)
+      append(text, size, " kind=uci a=%d e=%d llr=%d symbols=%d", (int)((beat >> 16) & 0x7FF),
+             (int)((beat >> 27) & 0x3FFF), (int)((beat >> 41) & 0x7FF), (int)(beat & 0xFFFF));
+    else
+      append(text, size, " rnti=0x%04x al=%d cce=%d size=%d symbols=%d",
+             (int)((beat >> 16) & 0xFFFF), 1 << ((beat >> 40) & 7), (int)((beat >> 43) & 0x7F),
+             (int)((beat >> 32) & 0xFF), (int)(beat & 0xFFFF));
+    return;
+  }
+  for (int h = 0; h < hits && 4 + 4 * h < count; h++) {
+    uint64_t beat1 = (uint64_t)beats[1 + 4 * h];
+    int a = (int)((beat1 >> 26) & 0xFF);
+    append(text, size, "\nhit rnti=0x%04x al=%d cce=%d size=%d payload=0x", (int)(beat1 & 0xFFFF),
+           1 << ((beat1 >> 16) & 7), (int)((beat1 >> 19) & 0x7F), a);
+    for (int nibble = (a + 3) / 4 - 1; nibble >= 0; nibble--)
+      append(text, size, "%x", (unsigned)payload_field(beats, h, 4 * nibble, 4));
+    append(text, size, " metric=%d cycles=%d", (int)((beat1 >> 35) & 0xFFFF),
+           (int)(beats[2 + 4 * h] & 0xFFFF));
+  }
+}
+
+const char *hps_top_report_text(void) { return top ? top->report_text : ""; }
 
 static void judge(job_t *job) {
   const long long *beats = job->beats;
@@ -2065,19 +2426,35 @@ static void judge(job_t *job) {
   if ((flags >> 3) & 1 && status == HPS_TOP_ABORTED) cover_count[COVER_TRUNCATED_ABORTED]++;
   if ((flags >> 3) & 1 && status == HPS_TOP_OVERRUN) cover_count[COVER_TRUNCATED_OVERRUN]++;
 
+  check((int)((header >> HEADER_KIND_BIT) & 1) == gen_uci(job),
+        "%s seq %d: header KIND %d for a %s job", kind, job->seq,
+        (int)((header >> HEADER_KIND_BIT) & 1), gen_uci(job) ? "UCI" : "PDCCH");
+
   if (!job->is_search) {
     uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
     int symbols = (int)(beat & 0xFFFF);
-    int full = gen_descriptor_ok(job) ? LLRS_PER_CCE * (1 << gen_al_code(job)) / 2 : 0;
+    int full = gen_symbols(job);
     check(count == 2, "gen seq %d: report of %d beats, expected 2", job->seq, count);
     check(hit_count == 0 && (flags & 7) == 0, "gen seq %d: search fields set in the header",
           job->seq);
-    check((int)((beat >> 16) & 0xFFFF) == gen_rnti(job) &&
-              (int)((beat >> 32) & 0xFF) == gen_a(job) &&
-              (int)((beat >> 40) & 7) == gen_al_code(job) &&
-              (int)((beat >> 43) & 0x7F) == gen_cce(job) && (beat >> 50) == 0,
-          "gen seq %d: report beat 0x%016llx does not echo the descriptor", job->seq,
-          (unsigned long long)beat);
+    if (gen_uci(job))
+      check((int)((beat >> 16) & 0x7FF) == uci_a(job) &&
+                (int)((beat >> 27) & 0x3FFF) == uci_e(job) &&
+                (int)((beat >> 41) & 0x7FF) == uci_w(job) && (beat >> 52) == 0,
+            "gen seq %d: UCI report beat 0x%016llx does not echo A %d E %d W %d", job->seq,
+            (unsigned long long)beat, uci_a(job), uci_e(job), uci_w(job));
+    else
+      check((int)((beat >> 16) & 0xFFFF) == gen_rnti(job) &&
+                (int)((beat >> 32) & 0xFF) == gen_a(job) &&
+                (int)((beat >> 40) & 7) == gen_al_code(job) &&
+                (int)((beat >> 43) & 0x7F) == gen_cce(job) && (beat >> 50) == 0,
+            "gen seq %d: report beat 0x%016llx does not echo the descriptor", job->seq,
+            (unsigned long long)beat);
+    if (gen_uci(job)) {
+      check(job->pay_release >= 0, "gen seq %d reported before its payload entry was released",
+            job->seq);
+      cover_uci(job, epoch, status, flags);
+    }
     if (status == HPS_TOP_OK) {
       check(symbols == full, "gen seq %d: %d symbols, expected %d", job->seq, symbols, full);
       check(!(flags & 8), "gen seq %d: TRUNCATED on an OK job", job->seq);
@@ -2130,7 +2507,7 @@ static void take_report(void) {
   int seq = (int)((header >> 4) & 0xFF);
   int slot = (int)((header >> 12) & 0xFFFF);
   int ue = (int)((header >> 28) & 7);
-  check(((header >> 61) & 7) == 0 && ((header >> 31) & 1) == 0,
+  check(((header >> 62) & 3) == 0 && ((header >> 31) & 1) == 0,
         "report header 0x%016llx has reserved bits set", (unsigned long long)header);
 
   int *next = is_search ? &top->srch_next : &top->gen_next;
@@ -2169,6 +2546,7 @@ int hps_top_rpt_beat(long long cycle, long long data, int last) {
   if (top->rpt_count == 0) header_flags(cycle, (uint64_t)data);
   if (top->rpt_count < RPT_BEATS_MAX) top->rpt[top->rpt_count++] = data;
   if (last) {
+    report_text(top->rpt, top->rpt_count);
     take_report();
     if ((top->rpt[0] & 7) == HPS_TOP_OVERRUN) {
       top->irq_unsure &= ~IRQ_OVERRUN;
@@ -2573,4 +2951,57 @@ int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, 
          "consumers", cycle, 1 << code0, cce0, a0, 1 << code1, cce1, a1, shared);
   }
   return shared;
+}
+
+/* UCI UNIT CHECKS */
+
+/* Construction of a UCI block of K_r and E_r: mon_out[0..31] the information
+   set and mon_out[32..63] the parity-check positions. n_PC follows from K_r,
+   which is 25 or less exactly for A 12 to 19. */
+int hps_mon_ucons(int k, int e) {
+  memset(mon_out, 0, sizeof mon_out);
+  int n_pc = k <= 25 ? 3 : 0;
+  int n_pc_wm = n_pc && e - k + 3 > 192;
+  hps_m_ucons_t *cons = (hps_m_ucons_t *)calloc(1, sizeof(hps_m_ucons_t));
+  int result = -1;
+  if (hps_m_uci_cons(k, e, n_pc, n_pc_wm, cons) == 0) {
+    for (int p = 0; p < cons->N; p++) {
+      out_bit(0, p, cons->info[p]);
+      out_bit(32, p, cons->pc[p]);
+    }
+    result = (cons->n << 8) | cons->mode;
+  }
+  free(cons);
+  return result;
+}
+
+/* The UCI job of gen seq coded with the configuration of epoch: mon_out[0..31]
+   c of block r, [32..63] its information set, [64..95] its parity-check
+   positions, [96..127] its codeword, [128..383] the scrambled bits of the
+   whole job, and at [384..391] C, filler, L, K_r, E_r, n, mode and E */
+int hps_mon_uci(int seq, int epoch, int block) {
+  memset(mon_out, 0, sizeof mon_out);
+  job_t *job = NULL;
+  for (int i = 0; i < top->job_count && !job; i++)
+    if (gen_uci(&top->jobs[i]) && top->jobs[i].seq == seq && !top->jobs[i].reported)
+      job = &top->jobs[i];
+  if (!job || history_index(epoch & 0xFFFF) < 0) return -1;
+  const hps_m_uci_t *uci = (const hps_m_uci_t *)gen_coded(job, epoch & 0xFFFF);
+  if (!uci || block < 0 || block >= uci->C) return -1;
+  for (int k = 0; k < uci->K; k++) out_bit(0, k, uci->c[block][k]);
+  for (int p = 0; p < uci->cons.N; p++) {
+    out_bit(32, p, uci->cons.info[p]);
+    out_bit(64, p, uci->cons.pc[p]);
+    out_bit(96, p, uci->d[block][p]);
+  }
+  for (int j = 0; j < uci->E; j++) out_bit(128, j, uci->f[j]);
+  mon_out[384] = (uint32_t)uci->C;
+  mon_out[385] = (uint32_t)uci->filler;
+  mon_out[386] = (uint32_t)uci->L;
+  mon_out[387] = (uint32_t)uci->K;
+  mon_out[388] = (uint32_t)uci->E_r;
+  mon_out[389] = (uint32_t)uci->cons.n;
+  mon_out[390] = (uint32_t)uci->cons.mode;
+  mon_out[391] = (uint32_t)uci->E;
+  return 0;
 }

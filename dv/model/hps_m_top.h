@@ -31,8 +31,12 @@ int hps_top_llr_beat(long long cycle, int tdata, int tuser, int tlast);
 void hps_top_dispatch(int is_search, int seq, long long cycle);
 void hps_top_unit_report(int is_search, int seq, int status, long long cycle);
 void hps_top_chan_beat(int seq, int index, long long cycle);
+void hps_top_pay_entry(int seq, int entry, long long cycle);
+void hps_top_pay_release(int entry, long long cycle);
+int hps_top_clear_range(int first, int last);
 int hps_top_sym_beat(long long cycle, int tdata, int tuser, int tlast);
 int hps_top_rpt_beat(long long cycle, long long data, int last);
+const char *hps_top_report_text(void);
 int hps_top_finish(long long cycle);
 void hps_top_assert_fail(const char *text);
 
@@ -86,6 +90,8 @@ int hps_mon_rate_recover(int slot, int al_code, int cce, int a, int c_init);
 int hps_mon_decode(int a, int n_log2);
 int hps_mon_cfg(int epoch, int ue);
 int hps_mon_stop(int slot, int al_code, int k);
+int hps_mon_ucons(int k, int e);
+int hps_mon_uci(int seq, int epoch, int block);
 
 #ifdef __cplusplus
 }
