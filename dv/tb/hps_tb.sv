@@ -111,6 +111,7 @@ module hps_tb;
   int strobe_lead = 0;  // cycles from the strobe to the first access-phase cycle
   bit trace_llr = 1'b0;
   bit trace_cmd = 1'b0;
+  bit print_reports = 1'b1;
   int rpt_stall_forced = -1;  // +rpt_stall=P holds the report sink at P percent
 
   // BUDGET MEASUREMENT from a measured strobe to the last report beat
@@ -180,6 +181,7 @@ module hps_tb;
     if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
       void'(hps_top_rpt_beat(cycle, longint'(m_axis_rpt_tdata), int'(m_axis_rpt_tlast)));
       if (m_axis_rpt_tlast) begin
+        if (print_reports) $display("%s", hps_top_report_text());
         last_report = cycle;
         report_idle = u_dut.u_core_mon.idle;
       end
@@ -304,6 +306,8 @@ module hps_tb;
   endtask
 
   // COMMANDS TO REGISTER WRITES
+  int uci_word_written[UeNum];  // last UE_UCI value written, per UE
+
   task automatic do_cfg();
     int ue = hps_cmd_get("ue", 0);
     int base = int'(RegShadowUe) + ue * int'(UeStride);
@@ -311,6 +315,7 @@ module hps_tb;
     int rnti[4] = '{0, 0, 0, 0};
     int rnti_valid = 0;
     int ctrl;
+    int uci;
     for (int r = 0; r < rnti_count && r < 4; r++) begin
       rnti[r] = hps_cmd_item("rnti", r) & 'hFFFF;
       rnti_valid |= 1 << r;
@@ -322,6 +327,13 @@ module hps_tb;
     apb_write(base + int'(UeRnti23), rnti[2] | (rnti[3] << 16));
     apb_write(base + int'(UeSizes),
               (hps_cmd_item("sizes", 0) & 'hFF) | ((hps_cmd_item("sizes", 1) & 'hFF) << 8));
+    // UE_UCI is written when given or when it must go back to zero, so that
+    // the PDCCH cases keep their access timing
+    uci = (hps_cmd_get("uci_rnti", 0) & 'hFFFF) | ((hps_cmd_get("uci_nid", 0) & 'h3FF) << 16);
+    if (has_key("uci_rnti") || has_key("uci_nid") || uci_word_written[ue & 7] != 0) begin
+      apb_write(base + int'(UeUci), uci);
+      uci_word_written[ue & 7] = uci;
+    end
   endtask
 
   task automatic do_gen();
@@ -341,6 +353,31 @@ module hps_tb;
     words[7] = snr | (flags << 16);
     for (int w = 0; w < GenDescWords; w++) apb_write(int'(RegGenDesc) + 4 * w, words[w]);
     repeat (hps_cmd_get("count", 1)) apb_write(int'(RegGenPush), 0);
+  endtask
+
+  task automatic do_ugen();
+    int words[GenDescWords];
+    int flags;
+    for (int w = 0; w < int'(UciPayloadRegs); w++)
+      apb_write(int'(RegUciPayload) + 4 * w, hps_cmd_uci_word("uci", w));
+    words[5] = (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("a", 0) & 'h7FF) << 16);
+    words[6] = (hps_cmd_get("e", 0) & 'h3FFF) | ((hps_cmd_get("ue", 0) & 7) << 16) |
+        ((hps_cmd_get("llr", 0) & 'h7FF) << 19);
+    flags = (has_key("snr_db") ? 0 : 1) | ((hps_cmd_get("loop", 1) & 1) << 1) |
+        ((hps_cmd_get("sym", 1) & 1) << 2);
+    words[7] = (hps_cmd_snr("snr_db", 0) & 'hFFFF) | (flags << 16) | (1 << DescKindBit);
+    for (int w = 5; w < GenDescWords; w++) apb_write(int'(RegGenDesc) + 4 * w, words[w]);
+    repeat (hps_cmd_get("count", 1)) apb_write(int'(RegGenPush), 0);
+  endtask
+
+  task automatic do_udec();
+    apb_write(int'(RegSrchDesc),
+              (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("ue", 0) & 7) << 16) |
+              (1 << DescKindBit));
+    apb_write(int'(RegSrchDesc) + 4,
+              (hps_cmd_get("a", 0) & 'h7FF) | ((hps_cmd_get("e", 0) & 'h3FFF) << 16));
+    apb_write(int'(RegSrchDesc) + 8, hps_cmd_get("llr", 0) & 'h7FF);
+    repeat (hps_cmd_get("count", 1)) apb_write(int'(RegSrchPush), 0);
   endtask
 
   task automatic do_search();
@@ -636,6 +673,7 @@ module hps_tb;
     void'($value$plusargs("rpt_stall=%d", rpt_stall_forced));
     trace_llr = $test$plusargs("trace_llr");
     trace_cmd = $test$plusargs("trace_cmd");
+    print_reports = !$test$plusargs("quiet_reports");
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
     void'($urandom(seed));
     sym_stall = $urandom_range(40);
@@ -665,6 +703,8 @@ module hps_tb;
         CmdCommit: apb_write(int'(RegCommit), hps_cmd_get("slot", 0) & 'hFFFF);
         CmdGen: do_gen();
         CmdSearch: do_search();
+        CmdUgen: do_ugen();
+        CmdUdec: do_udec();
         CmdAbort: begin
           expect_busy("abort");
           apb_write(int'(RegAbort), hps_cmd_get("slot", 0) & 'hFFFF);

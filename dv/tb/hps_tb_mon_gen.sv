@@ -14,6 +14,14 @@ module hps_tb_mon_gen
     input longint cycle
 );
 
+  // Word offsets of the results of hps_mon_uci
+  localparam int UciCbits = 0;
+  localparam int UciInfo = 32;
+  localparam int UciPc = 64;
+  localparam int UciCodeword = 96;
+  localparam int UciBits = 128;
+  localparam int UciSizes = 384;
+
   int errors = 0;
   int checks = 0;
 
@@ -34,15 +42,43 @@ module hps_tb_mon_gen
     return 1'b1;
   endfunction
 
+  // INVALID rules of the UCI form
+  function automatic bit uci_descriptor_ok(gen_desc_t desc);
+    int a = int'(desc.a);
+    int e = int'(desc.e);
+    int blocks;
+    int k;
+    int n_pc;
+    if (a < UciAMin || a > UciAMax) return 1'b0;
+    if (e % 2 != 0 || e < UciEMin || e > UciEMax) return 1'b0;
+    if (4 * int'(desc.llr_word) + e > BankLlrs) return 1'b0;
+    blocks = (a >= UciASegLong || (a >= UciASegShort && e >= UciESeg)) ? 2 : 1;
+    k = (blocks == 2 ? (a + 1) / 2 : a) + (a >= UciAShortCrc ? UciCrcLongW : UciCrcShortW);
+    n_pc = a < UciAShortCrc ? UciPcNum : 0;
+    return k + n_pc <= e / blocks;
+  endfunction
+
+  function automatic bit job_ok(gen_desc_t desc);
+    return desc.kind == KindUci ? uci_descriptor_ok(desc) : descriptor_ok(desc);
+  endfunction
+
   function automatic logic mon_bit(int word, int bit_index);
     int value = hps_mon_get(word);
     return value[bit_index];
   endfunction
 
-  // DISPATCH AND UNIT REPORTS FOR THE MODEL
+  // DISPATCH, PAYLOAD ENTRIES AND UNIT REPORTS FOR THE MODEL
   always @(posedge clk)
-    if (rst_n && hps_tb.u_dut.gen_job.valid && hps_tb.u_dut.gen_job.ready)
-      hps_top_dispatch(0, int'(hps_tb.u_dut.gen_job.job.meta.seq), cycle);
+    if (rst_n) begin
+      if (hps_tb.u_dut.gen_job.valid && hps_tb.u_dut.gen_job.ready) begin
+        hps_top_dispatch(0, int'(hps_tb.u_dut.gen_job.job.meta.seq), cycle);
+        if (hps_tb.u_dut.gen_job.job.desc.kind == KindUci)
+          hps_top_pay_entry(int'(hps_tb.u_dut.gen_job.job.meta.seq),
+                            int'(hps_tb.u_dut.gen_job.job.desc.pay_entry), cycle);
+      end
+      if (hps_tb.u_dut.pay.release_valid)
+        hps_top_pay_release(int'(hps_tb.u_dut.pay.release_entry), cycle);
+    end
 
   bit gen_rpt_open = 1'b0;
   bit gen_rpt_told = 1'b0;
@@ -64,7 +100,7 @@ module hps_tb_mon_gen
     end
   end
 
-  // HPS_DCI: c' and construction of every job that still runs
+  // HPS_DCI: c' and construction of every block of a job that still runs
   status_e dci_in_status[$];
   logic [SeqW-1:0] dci_in_seq[$];
 
@@ -83,12 +119,7 @@ module hps_tb_mon_gen
 
   task automatic check_dci();
     gen_job_t job = hps_tb.u_dut.cbits.job;
-    logic [KMax-1:0] cbits = hps_tb.u_dut.cbits.cbits;
-    cons_rsp_t cons = hps_tb.u_dut.cbits.cons;
     status_e status_in = StOk;
-    int k;
-    int code;
-    logic [AMax+19:0] payload;
 
     if (dci_in_seq.size() == 0) begin
       expect_true(0, "hps_dci", $sformatf("job seq %0d left without entering", job.meta.seq));
@@ -96,21 +127,38 @@ module hps_tb_mon_gen
     end
     expect_true(dci_in_seq[0] == job.meta.seq, "hps_dci",
                 $sformatf("job seq %0d left, seq %0d expected", job.meta.seq, dci_in_seq[0]));
-    status_in = dci_in_status.pop_front();
-    void'(dci_in_seq.pop_front());
+    status_in = dci_in_status[0];
+    if (hps_tb.u_dut.cbits.last) begin
+      void'(dci_in_status.pop_front());
+      void'(dci_in_seq.pop_front());
+    end
 
     if (status_in == StOk && job.meta.status inside {StOk, StInvalid})
-      expect_true((job.meta.status == StOk) == descriptor_ok(job.desc), "hps_dci",
-                  $sformatf("seq %0d status %s for a %s descriptor (a %0d al code %0d cce %0d)",
+      expect_true((job.meta.status == StOk) == job_ok(job.desc), "hps_dci",
+                  $sformatf("seq %0d status %s for a %s %s descriptor (a %0d e %0d w %0d al code %0d cce %0d)",
                             job.meta.seq, job.meta.status.name(),
-                            descriptor_ok(job.desc) ? "valid" : "bad", job.desc.a, job.desc.al,
-                            job.desc.cce));
+                            job_ok(job.desc) ? "valid" : "bad", job.desc.kind.name(), job.desc.a,
+                            job.desc.e, job.desc.llr_word, job.desc.al, job.desc.cce));
     if (status_in != StOk)
       expect_true(job.meta.status == status_in, "hps_dci",
                   $sformatf("seq %0d status changed from %s to %s", job.meta.seq,
                             status_in.name(), job.meta.status.name()));
     if (job.meta.status != StOk) return;
+    if (job.desc.kind == KindUci) check_dci_uci(job);
+    else check_dci_pdcch(job);
+  endtask
 
+  task automatic check_dci_pdcch(gen_job_t job);
+    logic [UciKMax-1:0] cbits = hps_tb.u_dut.cbits.cbits;
+    gen_cons_rsp_t cons = hps_tb.u_dut.cbits.cons;
+    int k;
+    int code;
+    logic [AMax+19:0] payload;
+
+    expect_true(hps_tb.u_dut.cbits.blk == '0 && hps_tb.u_dut.cbits.block == 1'b0 &&
+                    hps_tb.u_dut.cbits.last && cons.pc == '0, "hps_dci",
+                $sformatf("seq %0d: PDCCH job with UCI block fields or parity-check positions",
+                          job.meta.seq));
     payload = '0;
     payload[AMax-1:0] = job.desc.payload;
     hps_mon_clear();
@@ -136,54 +184,146 @@ module hps_tb_mon_gen
       end
   endtask
 
+  // Block sizes, c of the block and the construction against the model's coding of the job
+  task automatic check_dci_uci(gen_job_t job);
+    logic [UciKMax-1:0] cbits = hps_tb.u_dut.cbits.cbits;
+    gen_cons_rsp_t cons = hps_tb.u_dut.cbits.cons;
+    uci_blk_t blk = hps_tb.u_dut.cbits.blk;
+    int block = int'(hps_tb.u_dut.cbits.block);
+    int blocks;
+    int k;
+    string what = $sformatf("seq %0d block %0d", job.meta.seq, block);
+
+    if (hps_mon_uci(int'(job.meta.seq), int'(job.meta.epoch), block) != 0) begin
+      expect_true(0, "hps_dci", $sformatf("%s: the model cannot code the job (a %0d e %0d)", what,
+                                          job.desc.a, job.desc.e));
+      return;
+    end
+    blocks = hps_mon_get(UciSizes);
+    k = hps_mon_get(UciSizes + 3);
+    expect_true(hps_tb.u_dut.cbits.last == (block == blocks - 1), "hps_dci",
+                $sformatf("%s of %0d: last %0d", what, blocks, hps_tb.u_dut.cbits.last));
+    expect_true(blk.two_blocks == (blocks == 2) && int'(blk.filler) == hps_mon_get(UciSizes + 1) &&
+                    blk.long_crc == (hps_mon_get(UciSizes + 2) == int'(UciCrcLongW)) &&
+                    int'(blk.k) == k && int'(blk.e) == hps_mon_get(UciSizes + 4), "hps_dci",
+                $sformatf("%s: blocks %0d filler %0d long CRC %0d K %0d E_r %0d, model C %0d filler %0d L %0d K %0d E_r %0d",
+                          what, blk.two_blocks ? 2 : 1, blk.filler, blk.long_crc, blk.k, blk.e,
+                          blocks, hps_mon_get(UciSizes + 1), hps_mon_get(UciSizes + 2), k,
+                          hps_mon_get(UciSizes + 4)));
+    for (int i = 0; i < k; i++)
+      if (cbits[i] != mon_bit(UciCbits + i / 32, i % 32)) begin
+        expect_true(0, "hps_dci", $sformatf("%s: c_%0d differs from the model", what, i));
+        break;
+      end
+    for (int i = k; i < int'(UciKMax); i++)
+      if (cbits[i] !== 1'b0) begin
+        expect_true(0, "hps_dci", $sformatf("%s: c_%0d set above K %0d", what, i, k));
+        break;
+      end
+    checks++;
+    check_uci_cons("hps_dci", what, cons);
+  endtask
+
+  task automatic check_uci_cons(string unit, string what, gen_cons_rsp_t cons);
+    int n = hps_mon_get(UciSizes + 5);
+    expect_true(int'(cons.n_log2) == n && int'(cons.mode) == hps_mon_get(UciSizes + 6), unit,
+                $sformatf("%s: construction n %0d mode %0d, model n %0d mode %0d", what,
+                          cons.n_log2, cons.mode, n, hps_mon_get(UciSizes + 6)));
+    for (int p = 0; p < int'(UciNMax); p++) begin
+      logic info = p < (1 << n) ? mon_bit(UciInfo + p / 32, p % 32) : 1'b0;
+      logic pc = p < (1 << n) ? mon_bit(UciPc + p / 32, p % 32) : 1'b0;
+      if (cons.info[p] != info || cons.pc[p] != pc) begin
+        expect_true(0, unit, $sformatf("%s: u_%0d information %0d parity check %0d, model %0d %0d",
+                                       what, p, cons.info[p], cons.pc[p], info, pc));
+        break;
+      end
+    end
+  endtask
+
   // HPS_CONS: each client port answers in request order
-  cons_req_t cons_req[2][$];
+  gen_cons_req_t gen_cons_req[$];
+  cons_req_t srch_cons_req[$];
   bit cons_flushed[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cons_req[0].delete();
-      cons_req[1].delete();
+      gen_cons_req.delete();
+      srch_cons_req.delete();
       cons_flushed = '{1'b0, 1'b0};
     end else begin
       if (hps_tb.u_dut.cons_gen.flush) begin
-        cons_req[0].delete();
+        gen_cons_req.delete();
         cons_flushed[0] = 1'b1;
       end
       if (hps_tb.u_dut.cons_srch.flush) begin
-        cons_req[1].delete();
+        srch_cons_req.delete();
         cons_flushed[1] = 1'b1;
       end
       if (hps_tb.u_dut.cons_gen.rsp_valid && hps_tb.u_dut.cons_gen.rsp_ready)
-        check_cons(0, hps_tb.u_dut.cons_gen.rsp);
+        check_gen_cons(hps_tb.u_dut.cons_gen.rsp);
       if (hps_tb.u_dut.cons_srch.rsp_valid && hps_tb.u_dut.cons_srch.rsp_ready)
-        check_cons(1, hps_tb.u_dut.cons_srch.rsp);
+        check_srch_cons(hps_tb.u_dut.cons_srch.rsp);
       if (hps_tb.u_dut.cons_gen.req_valid && hps_tb.u_dut.cons_gen.req_ready)
-        cons_req[0].push_back(hps_tb.u_dut.cons_gen.req);
+        gen_cons_req.push_back(hps_tb.u_dut.cons_gen.req);
       if (hps_tb.u_dut.cons_srch.req_valid && hps_tb.u_dut.cons_srch.req_ready)
-        cons_req[1].push_back(hps_tb.u_dut.cons_srch.req);
+        srch_cons_req.push_back(hps_tb.u_dut.cons_srch.req);
     end
   end
 
-  task automatic check_cons(int port, cons_rsp_t rsp);
-    cons_req_t req;
+  task automatic check_gen_cons(gen_cons_rsp_t rsp);
+    gen_cons_req_t req;
     int code;
-    string name = port == 0 ? "generate" : "search";
-    if (cons_req[port].size() == 0) begin
-      if (!cons_flushed[port])
-        expect_true(0, "hps_cons", $sformatf("%s port answered without a request", name));
+    string what;
+    if (gen_cons_req.size() == 0) begin
+      if (!cons_flushed[0]) expect_true(0, "hps_cons", "generate port answered without a request");
       return;
     end
-    req = cons_req[port].pop_front();
+    req = gen_cons_req.pop_front();
+    what = $sformatf("generate port %s K %0d E %0d", req.kind.name(), req.k, req.e);
+    if (req.kind == KindUci) begin
+      code = hps_mon_ucons(int'(req.k), int'(req.e));
+      expect_true(code >= 0 && int'(rsp.n_log2) == (code >> 8) && int'(rsp.mode) == (code & 3),
+                  "hps_cons", $sformatf("%s: n %0d mode %0d, model n %0d mode %0d", what,
+                                        rsp.n_log2, rsp.mode, code >> 8, code & 3));
+      for (int p = 0; p < int'(UciNMax); p++) begin
+        logic info = p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0;
+        logic pc = p < (1 << (code >> 8)) ? mon_bit(32 + p / 32, p % 32) : 1'b0;
+        if (rsp.info[p] != info || rsp.pc[p] != pc) begin
+          expect_true(0, "hps_cons", $sformatf("%s: u_%0d information %0d parity check %0d, model %0d %0d",
+                                               what, p, rsp.info[p], rsp.pc[p], info, pc));
+          break;
+        end
+      end
+      return;
+    end
     code = hps_mon_cons(int'(req.k), int'(req.e));
     expect_true(code >= 0 && int'(rsp.n_log2) == (code >> 8) && int'(rsp.mode) == (code & 3),
-                "hps_cons", $sformatf("%s port K %0d E %0d: n %0d mode %0d, model n %0d mode %0d",
-                                      name, req.k, req.e, rsp.n_log2, rsp.mode, code >> 8,
-                                      code & 3));
+                "hps_cons", $sformatf("%s: n %0d mode %0d, model n %0d mode %0d", what,
+                                      rsp.n_log2, rsp.mode, code >> 8, code & 3));
+    for (int p = 0; p < int'(UciNMax); p++)
+      if (rsp.info[p] != (p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0) ||
+          rsp.pc[p] != 1'b0) begin
+        expect_true(0, "hps_cons", $sformatf("%s: information set differs at u_%0d", what, p));
+        break;
+      end
+  endtask
+
+  task automatic check_srch_cons(cons_rsp_t rsp);
+    cons_req_t req;
+    int code;
+    if (srch_cons_req.size() == 0) begin
+      if (!cons_flushed[1]) expect_true(0, "hps_cons", "search port answered without a request");
+      return;
+    end
+    req = srch_cons_req.pop_front();
+    code = hps_mon_cons(int'(req.k), int'(req.e));
+    expect_true(code >= 0 && int'(rsp.n_log2) == (code >> 8) && int'(rsp.mode) == (code & 3),
+                "hps_cons", $sformatf("search port K %0d E %0d: n %0d mode %0d, model n %0d mode %0d",
+                                      req.k, req.e, rsp.n_log2, rsp.mode, code >> 8, code & 3));
     for (int p = 0; p < NMax; p++)
-      if (rsp.info[p] != (p < (1 << (code >> 8)) ? mon_bit(p / 32, p%32) : 1'b0)) begin
-        expect_true(0, "hps_cons", $sformatf("%s port K %0d E %0d: information set differs at u_%0d",
-                                             name, req.k, req.e, p));
+      if (rsp.info[p] != (p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0)) begin
+        expect_true(0, "hps_cons", $sformatf("search port K %0d E %0d: information set differs at u_%0d",
+                                             req.k, req.e, p));
         break;
       end
   endtask
@@ -191,9 +331,14 @@ module hps_tb_mon_gen
   // HPS_ENC: codeword of the c' and construction seen at its input
   typedef struct packed {
     logic [SeqW-1:0] seq;
+    logic [EpochW-1:0] epoch;
     status_e status;
-    logic [KMax-1:0] cbits;
-    cons_rsp_t cons;
+    kind_e kind;
+    logic block;
+    logic last;
+    uci_blk_t blk;
+    logic [UciKMax-1:0] cbits;
+    gen_cons_rsp_t cons;
   } enc_in_t;
   enc_in_t enc_in[$];
 
@@ -205,7 +350,12 @@ module hps_tb_mon_gen
       if (hps_tb.u_dut.cbits.valid && hps_tb.u_dut.cbits.ready)
         enc_in.push_back('{
             seq: hps_tb.u_dut.cbits.job.meta.seq,
+            epoch: hps_tb.u_dut.cbits.job.meta.epoch,
             status: hps_tb.u_dut.cbits.job.meta.status,
+            kind: hps_tb.u_dut.cbits.job.desc.kind,
+            block: hps_tb.u_dut.cbits.block,
+            last: hps_tb.u_dut.cbits.last,
+            blk: hps_tb.u_dut.cbits.blk,
             cbits: hps_tb.u_dut.cbits.cbits,
             cons: hps_tb.u_dut.cbits.cons
         });
@@ -214,7 +364,7 @@ module hps_tb_mon_gen
 
   task automatic check_enc();
     gen_job_t job = hps_tb.u_dut.codeword.job;
-    logic [NMax-1:0] codeword = hps_tb.u_dut.codeword.codeword;
+    logic [UciNMax-1:0] codeword = hps_tb.u_dut.codeword.codeword;
     enc_in_t in;
     int k;
     if (enc_in.size() == 0) begin
@@ -222,14 +372,32 @@ module hps_tb_mon_gen
       return;
     end
     in = enc_in.pop_front();
-    expect_true(in.seq == job.meta.seq, "hps_enc",
-                $sformatf("job seq %0d left, seq %0d expected", job.meta.seq, in.seq));
+    expect_true(in.seq == job.meta.seq && in.block == hps_tb.u_dut.codeword.block &&
+                    in.last == hps_tb.u_dut.codeword.last, "hps_enc",
+                $sformatf("job seq %0d block %0d last %0d left, seq %0d block %0d last %0d expected",
+                          job.meta.seq, hps_tb.u_dut.codeword.block, hps_tb.u_dut.codeword.last,
+                          in.seq, in.block, in.last));
     if (job.meta.status != StOk || in.status != StOk) return;
-    expect_true(hps_tb.u_dut.codeword.cons == in.cons, "hps_enc",
-                $sformatf("seq %0d construction record changed", job.meta.seq));
+    expect_true(hps_tb.u_dut.codeword.cons == in.cons && hps_tb.u_dut.codeword.blk == in.blk,
+                "hps_enc", $sformatf("seq %0d construction record or block sizes changed",
+                                     job.meta.seq));
+    if (in.kind == KindUci) begin
+      if (hps_mon_uci(int'(in.seq), int'(in.epoch), int'(in.block)) != 0) begin
+        expect_true(0, "hps_enc", $sformatf("seq %0d: the model cannot code the job", in.seq));
+        return;
+      end
+      for (int p = 0; p < (1 << hps_mon_get(UciSizes + 5)); p++)
+        if (codeword[p] != mon_bit(UciCodeword + p / 32, p % 32)) begin
+          expect_true(0, "hps_enc", $sformatf("seq %0d block %0d: d_%0d differs from the model",
+                                              in.seq, in.block, p));
+          return;
+        end
+      checks++;
+      return;
+    end
     hps_mon_clear();
     for (int w = 0; w < 16; w++) hps_mon_put(w, int'(in.cons.info[32*w+:32]));
-    for (int w = 0; w < 6; w++) hps_mon_put(16 + w, int'({32'b0, in.cbits} >> (32 * w)));
+    for (int w = 0; w < 6; w++) hps_mon_put(16 + w, int'({32'b0, in.cbits[KMax-1:0]} >> (32 * w)));
     k = hps_mon_encode(int'(in.cons.n_log2));
     for (int p = 0; p < (1 << in.cons.n_log2); p++)
       if (codeword[p] != mon_bit(p / 32, p%32)) begin
@@ -240,17 +408,21 @@ module hps_tb_mon_gen
     checks++;
   endtask
 
-  // HPS_RM: scrambled bit pairs of the codeword seen at its input
+  // HPS_RM: scrambled bit pairs of each job, from its first codeword on
   typedef struct packed {
     logic [SeqW-1:0] seq;
+    logic [EpochW-1:0] epoch;
     status_e status;
+    kind_e kind;
     logic [NMax-1:0] codeword;
-    cons_rsp_t cons;
+    logic [NLog2W-1:0] n_log2;
+    rm_mode_e mode;
     al_code_t al;
     logic [CinitW-1:0] c_init;
   } rm_in_t;
   rm_in_t rm_in[$];
-  logic [EMax-1:0] rm_f;
+  logic [UciEMax-1:0] rm_f;
+  int rm_e = 0;
   int rm_index = 0;
   bit rm_started = 1'b0;
 
@@ -260,12 +432,16 @@ module hps_tb_mon_gen
       rm_started = 1'b0;
     end else begin
       if (hps_tb.u_dut.sym.valid && hps_tb.u_dut.sym.ready) check_rm();
-      if (hps_tb.u_dut.codeword.valid && hps_tb.u_dut.codeword.ready)
+      if (hps_tb.u_dut.codeword.valid && hps_tb.u_dut.codeword.ready &&
+          hps_tb.u_dut.codeword.block == 1'b0)
         rm_in.push_back('{
             seq: hps_tb.u_dut.codeword.job.meta.seq,
+            epoch: hps_tb.u_dut.codeword.job.meta.epoch,
             status: hps_tb.u_dut.codeword.job.meta.status,
-            codeword: hps_tb.u_dut.codeword.codeword,
-            cons: hps_tb.u_dut.codeword.cons,
+            kind: hps_tb.u_dut.codeword.job.desc.kind,
+            codeword: hps_tb.u_dut.codeword.codeword[NMax-1:0],
+            n_log2: hps_tb.u_dut.codeword.cons.n_log2,
+            mode: hps_tb.u_dut.codeword.cons.mode,
             al: hps_tb.u_dut.codeword.job.desc.al,
             c_init: c_init_of(
                 hps_tb.u_dut.codeword.job.meta.cfg.n_rnti, hps_tb.u_dut.codeword.job.meta.cfg.n_id
@@ -274,10 +450,30 @@ module hps_tb_mon_gen
     end
   end
 
+  task automatic start_rm(rm_in_t in);
+    rm_started = 1'b1;
+    rm_index = 0;
+    rm_f = '0;
+    rm_e = in.kind == KindUci ? 0 : LlrPerCce << in.al;
+    if (in.status != StOk) return;
+    if (in.kind == KindUci) begin
+      if (hps_mon_uci(int'(in.seq), int'(in.epoch), 0) != 0) begin
+        expect_true(0, "hps_rm", $sformatf("seq %0d: the model cannot code the job", in.seq));
+        return;
+      end
+      rm_e = hps_mon_get(UciSizes + 7);
+      for (int k = 0; k < rm_e; k++) rm_f[k] = mon_bit(UciBits + k / 32, k % 32);
+      return;
+    end
+    hps_mon_clear();
+    for (int w = 0; w < 16; w++) hps_mon_put(w, int'(in.codeword[32*w+:32]));
+    rm_e = hps_mon_rate_match(int'(in.n_log2), int'(in.mode), int'(in.al), int'(in.c_init));
+    for (int k = 0; k < rm_e; k++) rm_f[k] = mon_bit(k / 32, k%32);
+  endtask
+
   task automatic check_rm();
     sym_beat_t beat = hps_tb.u_dut.sym.beat;
     rm_in_t in;
-    int e;
     if (rm_in.size() == 0) begin
       expect_true(0, "hps_rm", $sformatf("beat of seq %0d without a job", beat.job.meta.seq));
       return;
@@ -285,27 +481,16 @@ module hps_tb_mon_gen
     in = rm_in[0];
     expect_true(in.seq == beat.job.meta.seq, "hps_rm",
                 $sformatf("beat of seq %0d, seq %0d expected", beat.job.meta.seq, in.seq));
-    if (!rm_started) begin
-      rm_started = 1'b1;
-      rm_index = 0;
-      rm_f = '0;
-      if (in.status == StOk) begin
-        hps_mon_clear();
-        for (int w = 0; w < 16; w++) hps_mon_put(w, int'(in.codeword[32*w+:32]));
-        e = hps_mon_rate_match(int'(in.cons.n_log2), int'(in.cons.mode), int'(in.al),
-                               int'(in.c_init));
-        for (int k = 0; k < e; k++) rm_f[k] = mon_bit(k / 32, k%32);
-      end
-    end
+    if (!rm_started) start_rm(in);
     if (beat.has_symbol) begin
-      e = LlrPerCce << in.al;
       expect_true(in.status == StOk, "hps_rm",
                   $sformatf("seq %0d with status %s sent a symbol", in.seq, in.status.name()));
       expect_true(beat.bits == {rm_f[2*rm_index], rm_f[2*rm_index+1]}, "hps_rm",
                   $sformatf("seq %0d symbol %0d: bits %b, model %b", in.seq, rm_index, beat.bits,
                             {rm_f[2*rm_index], rm_f[2*rm_index+1]}));
-      expect_true(beat.last == (rm_index == e / 2 - 1) || beat.job.meta.status != StOk, "hps_rm",
-                  $sformatf("seq %0d symbol %0d: last %0d", in.seq, rm_index, beat.last));
+      expect_true(beat.last == (rm_index == rm_e / 2 - 1) || beat.job.meta.status != StOk,
+                  "hps_rm", $sformatf("seq %0d symbol %0d of %0d: last %0d", in.seq, rm_index,
+                                      rm_e / 2, beat.last));
       rm_index++;
     end
     if (beat.last) begin
@@ -333,10 +518,9 @@ module hps_tb_mon_gen
       if (hps_tb.u_dut.slot_bus.slot_start) loop_expect.delete();
       if (hps_tb.u_dut.loop_wr.valid && hps_tb.u_dut.loop_wr.ready) check_loop_write();
       if (hps_tb.u_dut.loop_wr.clear_valid)
-        expect_true(hps_tb.u_dut.loop_wr.clear_first % 27 == 0 &&
-                        (hps_tb.u_dut.loop_wr.clear_last - hps_tb.u_dut.loop_wr.clear_first + 1) inside
-                        {27, 54, 108, 216, 432}, "hps_chan",
-                    $sformatf("valid bits cleared over words %0d..%0d, not a CCE range",
+        expect_true(hps_top_clear_range(int'(hps_tb.u_dut.loop_wr.clear_first),
+                                        int'(hps_tb.u_dut.loop_wr.clear_last)) != 0, "hps_chan",
+                    $sformatf("valid bits cleared over words %0d..%0d, the range of no killed loopback job",
                               hps_tb.u_dut.loop_wr.clear_first, hps_tb.u_dut.loop_wr.clear_last));
       if (hps_tb.u_dut.sym.valid && hps_tb.u_dut.sym.ready) track_chan_input();
     end
@@ -349,18 +533,30 @@ module hps_tb_mon_gen
 
   task automatic track_chan_input();
     sym_beat_t beat = hps_tb.u_dut.sym.beat;
+    int first_word;
+    int symbols;
     if (!chan_started || beat.job.meta.seq != chan_seq) begin
       chan_started = 1'b1;
       chan_seq = beat.job.meta.seq;
       chan_index = 0;
     end
+    first_word = beat.job.desc.kind == KindUci ? int'(beat.job.desc.llr_word) :
+        27 * int'(beat.job.desc.cce);
+    symbols = beat.job.desc.kind == KindUci ? int'(beat.job.desc.e) / 2 :
+        (LlrPerCce << beat.job.desc.al) / 2;
     if (beat.has_symbol && beat.job.meta.status == StOk && beat.job.desc.loopback &&
         beat.job.desc.noise_off) begin
       if (chan_index % 2 == 0) begin
         chan_bits_even = beat.bits;
+        // A last symbol alone in its word leaves two zero LLRs
+        if (chan_index == symbols - 1)
+          loop_expect.push_back('{
+              addr: WordAddrW'(first_word + chan_index / 2),
+              data: {ChLlrW'(0), ChLlrW'(0), ideal_llr(beat.bits[0]), ideal_llr(beat.bits[1])}
+          });
       end else begin
         loop_expect.push_back('{
-            addr: WordAddrW'(27 * int'(beat.job.desc.cce) + chan_index / 2),
+            addr: WordAddrW'(first_word + chan_index / 2),
             data: {
               ideal_llr(beat.bits[0]),
               ideal_llr(beat.bits[1]),

@@ -31,7 +31,7 @@ module hps_tb_mon_rx
   endfunction
 
   function automatic ue_cfg_t cfg_of_words(int ctrl, int nrnti, int rnti01, int rnti23,
-                                           int sizes);
+                                           int sizes, int uci);
     ue_cfg_t cfg;
     cfg.valid = ctrl[0];
     cfg.rnti_valid = ctrl[7:4];
@@ -43,6 +43,8 @@ module hps_tb_mon_rx
     cfg.rnti[3] = rnti23[31:16];
     cfg.size[0] = sizes[7:0];
     cfg.size[1] = sizes[15:8];
+    cfg.uci_rnti = uci[15:0];
+    cfg.uci_nid = uci[25:16];
     return cfg;
   endfunction
 
@@ -68,7 +70,7 @@ module hps_tb_mon_rx
       return;
     end
     cfg = cfg_of_words(hps_mon_get(0), hps_mon_get(1), hps_mon_get(2), hps_mon_get(3),
-                       hps_mon_get(4));
+                       hps_mon_get(4), hps_mon_get(5));
     expect_true(cfg.valid && meta.cfg == cfg, "hps_slot",
                 $sformatf("%s seq %0d: snapshot 0x%0h, epoch %0d holds 0x%0h", name, meta.seq,
                           meta.cfg, meta.epoch, cfg));

@@ -16,6 +16,8 @@ package hps_tb_pkg;
   localparam int CmdReset = 10;
   localparam int CmdApb = 11;
   localparam int CmdExpect = 12;
+  localparam int CmdUgen = 14;
+  localparam int CmdUdec = 15;
 
   // COMMAND TEXT
   import "DPI-C" function int hps_cmd_open(input string path, input int seed);
@@ -28,6 +30,7 @@ package hps_tb_pkg;
   import "DPI-C" function int hps_cmd_count(input string key);
   import "DPI-C" function int hps_cmd_item(input string key, input int index);
   import "DPI-C" function int hps_cmd_word(input string key, input int index);
+  import "DPI-C" function int hps_cmd_uci_word(input string key, input int index);
   import "DPI-C" function int hps_cmd_snr(input string key, input int fallback);
 
   // TRANSACTION-LEVEL MODEL
@@ -49,6 +52,11 @@ package hps_tb_pkg;
                                                input int tuser, input int tlast);
   import "DPI-C" function int hps_top_rpt_beat(input longint cycle, input longint data,
                                                input int last);
+  import "DPI-C" function string hps_top_report_text();
+  import "DPI-C" function void hps_top_pay_entry(input int seq, input int entry,
+                                                 input longint cycle);
+  import "DPI-C" function void hps_top_pay_release(input int entry, input longint cycle);
+  import "DPI-C" function int hps_top_clear_range(input int first, input int last);
   import "DPI-C" function int hps_top_finish(input longint cycle);
   import "DPI-C" function void hps_top_assert_fail(input string text);
   import "DPI-C" function int hps_top_outstanding();
@@ -93,6 +101,8 @@ package hps_tb_pkg;
   import "DPI-C" function int hps_mon_decode(input int a, input int n_log2);
   import "DPI-C" function int hps_mon_cfg(input int epoch, input int ue);
   import "DPI-C" function int hps_mon_stop(input int slot, input int al_code, input int k);
+  import "DPI-C" function int hps_mon_ucons(input int k, input int e);
+  import "DPI-C" function int hps_mon_uci(input int seq, input int epoch, input int block);
   import "DPI-C" function string hps_mon_message();
 
   // Drains the model's messages into $error, so that every simulator fails the run
