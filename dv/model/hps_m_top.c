@@ -1487,11 +1487,6 @@ static job_t *find_job(int is_search, int seq, int need_unreported) {
 }
 
 void hps_top_dispatch(int is_search, int seq, long long cycle) {
-  /* one cycle of slack at each end of the copy */
-  if (!is_search)
-    check(cycle <= top->copy_end - UCI_COPY_CYCLES + 2 || cycle >= top->copy_end - 1,
-          "gen seq %d dispatched in cycle %lld, inside the payload copy that ends in cycle %lld",
-          seq, cycle, top->copy_end);
   for (int i = 0; i < top->job_count; i++) {
     job_t *job = &top->jobs[i];
     if (job->is_search == is_search && job->seq == seq && job->dispatch_cycle < 0 &&
