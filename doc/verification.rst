@@ -72,7 +72,9 @@ uncertain (an overrun of a job already in a pipeline) until the next read of
 ``IRQ_STATUS``. A bit set within 8 cycles of a write that clears it is
 uncertain in the same way.
 
-A run prints ``test NAME seed N: C cycles, K checks`` and then
+Every report is printed as it leaves, in the text form of *Interface*,
+section Commands (``+quiet_reports`` leaves them out). A run prints
+``test NAME seed N: C cycles, K checks`` and then
 ``1 passed, 0 failed`` or ``0 passed, 1 failed``. Any failed check, bound
 assertion or watchdog fails the run, and a failing run ends with ``$fatal``
 so that both simulators exit non-zero.
@@ -110,8 +112,15 @@ cycles it was given, and the scoreboard accepts exactly that set.
        word is held as uncertain, and a search that reads an uncertain word
        is reported as a case error, never judged
    * - loopback job killed
-     - an aborted job's CCE range reads as zero; an overrun job's range is
-       held as uncertain
+     - an aborted job's CCE range (for a UCI job, its words W to
+       W + ceil(E / 4) - 1) reads as zero; an overrun job's range is held as
+       uncertain
+   * - UCI push and an entry released by the first stage
+     - an entry released 3 or more cycles before the take cycle is free, one
+       released later may be free; ``pslverr`` is enforced only where the
+       memory is certainly full or certainly not, and the entry the job
+       carries out of dispatch may be any lowest free entry the push could
+       have seen
    * - ``SKIPPED``, ``TABLE_FULL`` and ``HITS_DROPPED`` of an aborted or
        overrun search job
      - any; no hits and no ``TRUNCATED``
@@ -137,6 +146,18 @@ commit as the UE records), and a decode of (AL, A) takes the active table of
 its window's epoch for its AL code and K bin. The decode cycle count in a hit
 is predicted exactly from the node list, as is the count in every core
 result.
+
+A UCI generate job is coded by ``hps_m_encode_uci`` with the UCI word of its
+epoch's record. The model keeps the payload staging words and the eight
+entries of the payload memory. A UCI push takes the staging words of its
+take cycle and the lowest free entry, and the entry stays held until the
+monitor sees the release on ``pay``. Releases must come in queue order, each
+after its job's dispatch and before its report. A staging write or UCI push
+that completes within 27 cycles of a UCI push fails, because it must wait
+for the copy. The INVALID rules of the UCI form are worked out by the model
+itself from A, E and W, and a coded job whose block sizes disagree with them
+is reported as a model error. A ``SRCH_PUSH`` with KIND 1 must complete with
+``pslverr`` and queue nothing.
 
 Symbols are checked exactly, noise included. The hps_chan monitor tells the
 model every symbol beat that hps_chan accepts, and the model draws one sample
@@ -211,7 +232,14 @@ Commands, plus the directives below, one statement per line (or separated by
        at both sizes of their UE; generate jobs then send symbols only. With
        ``measure`` the strobe that opens the last window is measured against
        a budget of L cycles
-   * - ``count=N`` on ``gen`` and ``search``
+   * - ``uci=N`` on ``random``, with ``uci_e=E`` and ``uci_snr=P``
+     - N UCI generate jobs per slot (0), before and after the PDCCH jobs, of
+       random A from four size classes (A 12 to 19, 20 to 359, 360 to 1,012
+       and 1,013 to 1,706) and random even E from the least that codes A up
+       to E (2,048). Three in four use loopback on bank words no other UCI
+       job of the slot has, whose CCEs the PDCCH jobs then avoid, and P
+       percent (0) carry noise and symbols. Every UE gets random UCI fields
+   * - ``count=N`` on ``gen``, ``search``, ``ugen`` and ``udec``
      - pushes the staged descriptor N times
 
 Monitors
@@ -232,24 +260,31 @@ Monitors
      - ``csr``
      - ``GAIN`` seen by the generate chain equals the register
    * - hps_dci
-     - ``gen_job`` to ``cbits``
-     - job order; INVALID exactly for a bad descriptor; c' and the
-       construction record against the model
+     - ``gen_job`` to ``cbits``, ``pay``
+     - job order; INVALID exactly for a bad descriptor of either form; c' and
+       the construction record against the model; for UCI, per block the
+       block sizes, ``block`` and ``last``, c, the information set and the
+       parity-check positions against the model's coding of the job; the
+       payload entry at dispatch and its release
    * - hps_cons
      - ``cons_gen``, ``cons_srch``
-     - every response against the construction of its request, per client
+     - every response against the construction of its request, per client;
+       UCI requests with n_PC taken from K_r (3 for K_r of 25 or less)
    * - hps_enc
      - ``cbits`` to ``codeword``
      - codeword against the encoding of the c' and information set seen at
-       the input
+       the input; a UCI block against the model's codeword of that block
    * - hps_rm
      - ``codeword`` to ``sym``
      - every bit pair against rate matching and scrambling of the input
-       codeword with the job's c_init; ``last`` on the last symbol
+       codeword with the job's c_init (for UCI, against the model's scrambled
+       bits of both blocks); ``last`` on the last symbol
    * - hps_chan
      - ``sym`` to ``loop_wr``
-     - loopback words of jobs without noise; cleared ranges are whole CCE
-       ranges
+     - loopback words of jobs without noise, with two zero LLRs after the
+       last one of a UCI job whose E is not a multiple of 4; a cleared range
+       is the CCE range or UCI word range of a loopback job that has not
+       reported OK
    * - hps_llrbuf
      - ``llr_rd0`` to ``llr_rd3``
      - read latency of 2 cycles; data against the sealed bank of the model;
@@ -442,6 +477,52 @@ Tests
      - loopback at N = 512 with A = 140 at AL 4, 8 and 16, and codes with
        Rate-0, REP, Rate-1 and SPC nodes, two of them through noise at 1.5
        and 3 dB
+   * - ugen
+     - 1, 2
+     - 8 slots of random traffic with 3 UCI generate jobs per slot (E up to
+       3,200, one in four with noise) among 2 PDCCH generate jobs and 2
+       searches, at 35 percent symbol backpressure
+   * - uci_coding
+     - 1
+     - n_PC^wm off and on (A 13 and 12 at E 208, E_r - K + 3 of 192 and
+       193), A 19 at E 64 with payloads whose a_3 and a_6 differ (parity-check
+       bits at u 42, 44 and 49), A 12 at E 36, puncturing and shortening at
+       N = 1,024 (A 426 and 427 at E 1,000), E / 2 odd, a job ending at the
+       last LLR of the bank, the most repetition (A 12, E 8,192) and the
+       largest payload over the whole bank; every bank is read back by
+       searches over all CCEs
+   * - uci_segment
+     - 2
+     - A 359 and 360 at E 1,088, E 1,086 and 1,088 at A 360, A 1,012 and
+       1,013 at E 1,086, odd A with a symbol across the two blocks
+       (A 361, E 1,090) and K_r = E_r at A 1,706
+   * - uci_invalid
+     - 1
+     - each INVALID rule of the UCI form next to a valid job on its other
+       side (UE not valid, A 11 and 1,707, E odd, 16 and 8,194, 4W + E of
+       8,194, K_r + n_PC above E_r with one and two blocks) among PDCCH jobs;
+       a UCI decode push refused with ``PUSH_FULL`` and nothing queued
+   * - uci_payload
+     - 1
+     - eight waiting UCI jobs hold every payload entry, a ninth push and a
+       later one fail while a PDCCH push goes in; the entries come free as
+       the jobs run, as LATE, INVALID and aborted tokens pass, and eight
+       pushes succeed again
+   * - uci_abort
+     - 3, 4
+     - aborts at seven points of the trip of two UCI jobs mixed with PDCCH
+       jobs, each bank then searched over the cleared ranges; an overrun of
+       a two-block job at 90 percent backpressure with a UCI job behind it
+   * - uci_common
+     - 1
+     - a UE on a common search space (n_RNTI 0) whose UCI fields differ from
+       its PDCCH fields, next to a UE with the same PDCCH fields, over two
+       epochs with a change of the UCI word
+   * - uci_reset
+     - 1
+     - a reset with six payload entries held and an LLR packet under way, an
+       access in the first cycle after it, then eight pushes that all find
+       an entry
 
 The CI line ``unit user`` runs a test of the whole block written as a new
 user would write it, from *Interface* and ``sw/hps_regs.h`` alone
