@@ -402,6 +402,9 @@ module hps_tb;
     expect_busy("access");
     if (has_key("write")) begin
       apb(1'b1, addr, hps_cmd_get("data", 0), hps_cmd_get("strb", 15), rdata, error);
+      if (addr >= int'(RegShadowUe) && addr < int'(RegShadowUe) + UeNum * UeStride &&
+          addr % UeStride == int'(UeUci))
+        uci_word_written[(addr - int'(RegShadowUe)) / UeStride] = -1;
     end else begin
       apb(1'b0, addr, 0, 0, rdata, error);
       if (has_key("expect") &&
