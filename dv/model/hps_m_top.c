@@ -2989,7 +2989,7 @@ int hps_mon_uci(int seq, int epoch, int block) {
     out_bit(64, p, uci->cons.pc[p]);
     out_bit(96, p, uci->d[block][p]);
   }
-  for (int j = 0; j < uci->E; j++) out_bit(128, j, uci->f[j]);
+  for (int j = 0; j < uci_e(job); j++) out_bit(128, j, uci->f[j]);
   mon_out[384] = (uint32_t)uci->C;
   mon_out[385] = (uint32_t)uci->filler;
   mon_out[386] = (uint32_t)uci->L;
@@ -2997,6 +2997,6 @@ int hps_mon_uci(int seq, int epoch, int block) {
   mon_out[388] = (uint32_t)uci->E_r;
   mon_out[389] = (uint32_t)uci->cons.n;
   mon_out[390] = (uint32_t)uci->cons.mode;
-  mon_out[391] = (uint32_t)uci->E;
+  mon_out[391] = (uint32_t)uci_e(job);
   return 0;
 }
