@@ -3,10 +3,16 @@
 #include <string.h>
 
 #define LIST HPS_M_SCL_LIST
-#define STAGES HPS_M_N_MAX_LOG
-#define HALF_MAX (HPS_M_N_MAX / 2)
-#define KBITS_WORDS 3
+#define STAGES HPS_M_UCI_N_MAX_LOG
+#define LEAF_MAX HPS_M_UCI_N_MAX
+#define HALF_MAX (LEAF_MAX / 2)
+#define KBITS_WORDS ((HPS_M_UCI_K_MAX + 63) / 64)
 #define NODE_MAX (1 << HPS_M_NODE_STAGE_MAX)
+
+/* UCI registers */
+#define PC_REGISTER_BITS 5
+#define UCI_CRC6_POLY 0x21u   /* D^6 + D^5 + 1, top term implied */
+#define UCI_CRC11_POLY 0x621u /* D^11 + D^10 + D^9 + D^5 + 1 */
 
 /* STOP TABLE RESET VALUES */
 
@@ -23,11 +29,18 @@ const uint16_t hps_m_stop_reset[HPS_M_STOP_AL_CODES][HPS_M_STOP_K_BINS][HPS_M_ST
 
 /* NODE CLASSIFIER */
 
-static int node_kind(const uint8_t *info, int stage, int first, unsigned node_set) {
+static int node_kind(const uint8_t *info, const uint8_t *pc, int stage, int first,
+                     unsigned node_set) {
   int size = 1 << stage;
   int ones = 0;
-  for (int i = first; i < first + size; i++) ones += info[i] ? 1 : 0;
+  int checks = 0;
+  for (int i = first; i < first + size; i++) {
+    ones += info[i] ? 1 : 0;
+    if (pc) checks += pc[i] ? 1 : 0;
+  }
 
+  /* A parity-check bit is always a leaf of its own. */
+  if (checks > 0) return stage == 0 ? HPS_M_NODE_PC : -1;
   if (ones == 0 && (stage == 0 || !(node_set & HPS_M_NODES_LEAF))) return HPS_M_NODE_RATE0;
   if (stage == 0) return HPS_M_NODE_BIT;
   if (stage > HPS_M_NODE_STAGE_MAX) return -1;
@@ -40,9 +53,9 @@ static int node_kind(const uint8_t *info, int stage, int first, unsigned node_se
 
 /* Top-down, so the first kind found at a leaf is the largest subtree that
    starts there. */
-static void classify(const uint8_t *info, int stage, int first, unsigned node_set,
-                     hps_m_node_t *nodes, int *count) {
-  int type = node_kind(info, stage, first, node_set);
+static void classify(const uint8_t *info, const uint8_t *pc, int stage, int first,
+                     unsigned node_set, hps_m_node_t *nodes, int *count) {
+  int type = node_kind(info, pc, stage, first, node_set);
   if (type >= 0) {
     nodes[*count].type = (uint8_t)type;
     nodes[*count].stage = (uint8_t)stage;
@@ -50,13 +63,19 @@ static void classify(const uint8_t *info, int stage, int first, unsigned node_se
     (*count)++;
     return;
   }
-  classify(info, stage - 1, first, node_set, nodes, count);
-  classify(info, stage - 1, first + (1 << stage) / 2, node_set, nodes, count);
+  classify(info, pc, stage - 1, first, node_set, nodes, count);
+  classify(info, pc, stage - 1, first + (1 << stage) / 2, node_set, nodes, count);
 }
 
 int hps_m_scl_classify(const hps_m_cons_t *cons, unsigned node_set, hps_m_node_t *nodes) {
   int count = 0;
-  classify(cons->info, cons->n, 0, node_set, nodes, &count);
+  classify(cons->info, NULL, cons->n, 0, node_set, nodes, &count);
+  return count;
+}
+
+int hps_m_scl_classify_uci(const hps_m_ucons_t *cons, unsigned node_set, hps_m_node_t *nodes) {
+  int count = 0;
+  classify(cons->info, cons->pc, cons->n, 0, node_set, nodes, &count);
   return count;
 }
 
@@ -64,6 +83,7 @@ int hps_m_scl_node_info(const hps_m_node_t *node) {
   int size = 1 << node->stage;
   switch (node->type) {
     case HPS_M_NODE_RATE0:
+    case HPS_M_NODE_PC:
       return 0;
     case HPS_M_NODE_RATE1:
       return size;
@@ -78,6 +98,7 @@ int hps_m_scl_node_forks(const hps_m_node_t *node) {
   int size = 1 << node->stage;
   switch (node->type) {
     case HPS_M_NODE_RATE0:
+    case HPS_M_NODE_PC:
       return 0;
     case HPS_M_NODE_RATE1:
       return size < HPS_M_RATE1_FORKS ? size : HPS_M_RATE1_FORKS;
@@ -115,10 +136,18 @@ typedef struct {
   int N;
   int K;
   int A;
+  int words;  /* decided bit words in use */
   int node_count;
-  hps_m_node_t node[HPS_M_N_MAX];
-  uint8_t pattern[HPS_M_K_MAX];  /* c index of information bit j */
+  hps_m_node_t node[LEAF_MAX];
+  uint16_t pattern[HPS_M_UCI_K_MAX];  /* c index of information bit j */
   const int8_t *root;
+
+  /* UCI mode */
+  int uci;
+  int crc_len;
+  uint8_t info[LEAF_MAX];
+  uint8_t parity[LIST];  /* 5-bit cyclic register, u_n sits in bit 0 */
+  uint16_t crc[LIST];
 
   int8_t alpha[LIST][STAGES][HALF_MAX];
   uint8_t alpha_ptr[LIST][STAGES];
@@ -268,8 +297,38 @@ static int crc_value(const scl_t *d, int path, int crc_bit) {
 
 /* Unmasked CRC bit number of information bit j, or -1 */
 static int checked_crc_bit(const scl_t *d, int info_index) {
+  if (d->uci) return -1;
   int crc_bit = d->pattern[info_index] - d->A;
   return crc_bit >= 0 && crc_bit < HPS_M_CRC_UNMASKED ? crc_bit : -1;
+}
+
+/* UCI REGISTERS */
+
+static unsigned parity_shift(unsigned reg) {
+  return ((reg >> 1) | (reg << (PC_REGISTER_BITS - 1))) & ((1u << PC_REGISTER_BITS) - 1);
+}
+
+static unsigned crc_shift(unsigned reg, int length, unsigned bit) {
+  unsigned poly = length == 6 ? UCI_CRC6_POLY : UCI_CRC11_POLY;
+  unsigned feedback = ((reg >> (length - 1)) ^ bit) & 1u;
+  reg = (reg << 1) & ((1u << length) - 1);
+  return feedback ? reg ^ poly : reg;
+}
+
+/* Every leaf turns the parity register once. Only information leaves are
+   XORed into it and fed to the CRC register, so a parity-check bit is never
+   fed back. u is NULL for a node without information leaves. */
+static void uci_feed(scl_t *d, int path, int first, int size, const uint8_t *u) {
+  unsigned parity = d->parity[path];
+  unsigned crc = d->crc[path];
+  for (int i = 0; i < size; i++) {
+    parity = parity_shift(parity);
+    if (!u || !d->info[first + i]) continue;
+    parity ^= u[i] & 1u;
+    crc = crc_shift(crc, d->crc_len, u[i] & 1u);
+  }
+  d->parity[path] = (uint8_t)parity;
+  d->crc[path] = (uint16_t)crc;
 }
 
 /* SELECTION */
@@ -315,15 +374,20 @@ static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint32_t *wide,
   if (d->mark >= 0 && d->node_first >= d->mark) record_split(d, in, wide, out);
   d->selections++;
 
+  size_t bit_bytes = sizeof(uint64_t) * (size_t)d->words;
   uint8_t old_alpha_ptr[LIST][STAGES];
   uint8_t old_beta_ptr[LIST][STAGES];
   uint64_t old_bits[LIST][KBITS_WORDS];
   uint8_t old_word[LIST][NODE_MAX];
   uint8_t old_hard[LIST][NODE_MAX];
   uint8_t old_order[LIST][NODE_MAX];
+  uint8_t old_parity[LIST];
+  uint16_t old_crc[LIST];
   memcpy(old_alpha_ptr, d->alpha_ptr, sizeof(old_alpha_ptr));
   memcpy(old_beta_ptr, d->beta_ptr, sizeof(old_beta_ptr));
-  memcpy(old_bits, d->bits, sizeof(old_bits));
+  for (int l = 0; l < LIST; l++) memcpy(old_bits[l], d->bits[l], bit_bytes);
+  memcpy(old_parity, d->parity, sizeof(old_parity));
+  memcpy(old_crc, d->crc, sizeof(old_crc));
   memcpy(old_word, d->word, sizeof(old_word));
   memcpy(old_hard, d->hard, sizeof(old_hard));
   memcpy(old_order, d->order, sizeof(old_order));
@@ -340,7 +404,9 @@ static int select_paths(scl_t *d, const hps_m_cand_t *in, const uint32_t *wide,
     choice[r] = out[r].index & 1;
     memcpy(d->alpha_ptr[r], old_alpha_ptr[parent], STAGES);
     memcpy(d->beta_ptr[r], old_beta_ptr[parent], STAGES);
-    memcpy(d->bits[r], old_bits[parent], sizeof(old_bits[0]));
+    memcpy(d->bits[r], old_bits[parent], bit_bytes);
+    d->parity[r] = old_parity[parent];
+    d->crc[r] = old_crc[parent];
     memcpy(d->word[r], old_word[parent], NODE_MAX);
     memcpy(d->hard[r], old_hard[parent], NODE_MAX);
     memcpy(d->order[r], old_order[parent], NODE_MAX);
@@ -383,7 +449,23 @@ static void rate0(scl_t *d, int stage) {
     const int8_t *alpha = stage_alpha(d, l, stage);
     for (int i = 0; i < size; i++)
       if (alpha[i] < 0) sum[l] += (uint32_t)(-alpha[i]);
-    memset(d->word[l], 0, (size_t)size);
+    if (d->uci) uci_feed(d, l, d->node_first, size, NULL);
+  }
+  normalise(d, sum);
+}
+
+/* A parity-check leaf takes the path's own parity bit like a frozen bit,
+   without a selection. */
+static void parity_check(scl_t *d) {
+  uint32_t sum[LIST];
+  for (int l = 0; l < LIST; l++) {
+    sum[l] = d->metric[l];
+    if (d->failed[l]) continue;
+    int value = (int)(parity_shift(d->parity[l]) & 1u);
+    int alpha = stage_alpha(d, l, 0)[0];
+    if (value != (alpha < 0)) sum[l] += (uint32_t)magnitude_of(alpha);
+    d->word[l][0] = (uint8_t)value;
+    uci_feed(d, l, d->node_first, 1, NULL);
   }
   normalise(d, sum);
 }
@@ -410,10 +492,16 @@ static int one_bit(scl_t *d, int stage, int info_index, const uint8_t *force,
 
   uint8_t choice[LIST];
   int live = select_paths(d, in, wide, choice);
+  int size = 1 << stage;
   for (int r = 0; r < LIST; r++) {
     if (d->failed[r]) continue;
     put_bit(d->bits[r], crc_index, choice[r]);
-    memset(d->word[r], choice[r], (size_t)1 << stage);
+    memset(d->word[r], choice[r], (size_t)size);
+    if (d->uci) {
+      uint8_t u[NODE_MAX] = {0};
+      u[size - 1] = choice[r];
+      uci_feed(d, r, d->node_first, size, u);
+    }
   }
   return live;
 }
@@ -562,6 +650,7 @@ static int finish_node(scl_t *d, int stage, int info_index, int frozen_first) {
     polar_transform(u, size);
     for (int i = frozen_first; i < size; i++)
       put_bit(d->bits[l], d->pattern[info_index + i - frozen_first], u[i]);
+    if (d->uci) uci_feed(d, l, d->node_first, size, u);
   }
   for (int l = 0; l < LIST; l++) {
     if (d->failed[l]) continue;
@@ -606,6 +695,7 @@ static int metric_stop(scl_t *d, const hps_m_scl_stop_t *stop, int decided, int 
 #define TABLE_READY 23
 #define ROW_WIDTH 32
 #define ROW_GAP 2
+#define WINNER_PICK 1
 
 static int stage_rows(int stage) { return stage <= 5 ? 1 : (1 << stage) / ROW_WIDTH; }
 
@@ -614,6 +704,7 @@ static int stage_rows(int stage) { return stage <= 5 ? 1 : (1 << stage) / ROW_WI
 static int node_next(const hps_m_node_t *node) {
   switch (node->type) {
     case HPS_M_NODE_RATE0:
+    case HPS_M_NODE_PC:
       return 3;
     case HPS_M_NODE_BIT:
       return 6;
@@ -656,18 +747,8 @@ int hps_m_scl_schedule(const hps_m_cons_t *cons, const hps_m_node_t *nodes, int 
 
 /* DECODE */
 
-static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A,
-                 unsigned node_set) {
-  if (A < HPS_M_A_MIN || A > HPS_M_A_MAX || cons->K != A + HPS_M_CRC_LEN) return -1;
-  if (cons->n < HPS_M_N_MIN_LOG || cons->n > HPS_M_N_MAX_LOG) return -1;
-  d->n = cons->n;
-  d->N = cons->N;
-  d->K = cons->K;
-  d->A = A;
-  d->root = llr;
-  d->node_count = hps_m_scl_classify(cons, node_set, d->node);
-  if (hps_m_crc_il_pattern(d->K, d->pattern) != d->K) return -1;
-
+static void clear(scl_t *d) {
+  d->words = (d->K + 63) / 64;
   memset(d->alpha_ptr, 0, sizeof(d->alpha_ptr));
   memset(d->beta_ptr, 0, sizeof(d->beta_ptr));
   memset(d->bits, 0, sizeof(d->bits));
@@ -686,12 +767,54 @@ static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A,
   d->prior = 0;
   memset(&d->split, 0, sizeof(d->split));
   d->split.selection = -1;
+  memset(d->parity, 0, sizeof(d->parity));
+  memset(d->crc, 0, sizeof(d->crc));
+}
+
+static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A,
+                 unsigned node_set) {
+  if (A < HPS_M_A_MIN || A > HPS_M_A_MAX || cons->K != A + HPS_M_CRC_LEN) return -1;
+  if (cons->n < HPS_M_N_MIN_LOG || cons->n > HPS_M_N_MAX_LOG) return -1;
+  d->n = cons->n;
+  d->N = cons->N;
+  d->K = cons->K;
+  d->A = A;
+  d->root = llr;
+  d->uci = 0;
+  d->crc_len = 0;
+  d->node_count = hps_m_scl_classify(cons, node_set, d->node);
+  uint8_t pattern[HPS_M_K_MAX];
+  if (hps_m_crc_il_pattern(d->K, pattern) != d->K) return -1;
+  for (int j = 0; j < d->K; j++) d->pattern[j] = pattern[j];
+  clear(d);
   return 0;
+}
+
+/* In UCI mode information bit j is c_j, and the CRC covers the whole block. */
+static int setup_uci(scl_t *d, const int8_t *llr, const hps_m_ucons_t *cons, int crc_len) {
+  if (crc_len != 6 && crc_len != 11) return -1;
+  if (cons->n < HPS_M_N_MIN_LOG || cons->n > HPS_M_UCI_N_MAX_LOG || cons->N != 1 << cons->n) return -1;
+  if (cons->K <= crc_len || cons->K > HPS_M_UCI_K_MAX || cons->K + cons->n_pc > cons->N) return -1;
+  d->n = cons->n;
+  d->N = cons->N;
+  d->K = cons->K;
+  d->A = cons->K - crc_len;
+  d->root = llr;
+  d->uci = 1;
+  d->crc_len = crc_len;
+  d->node_count = hps_m_scl_classify_uci(cons, HPS_M_NODES_FAST, d->node);
+  for (int j = 0; j < d->K; j++) d->pattern[j] = (uint16_t)j;
+  memcpy(d->info, cons->info, (size_t)d->N);
+  clear(d);
+
+  int count = 0;
+  for (int i = 0; i < d->N; i++) count += cons->info[i] ? 1 : 0;
+  return count == d->K ? 0 : -1;
 }
 
 static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uint16_t *trace,
                int *leaves) {
-  uint8_t cur[HPS_M_N_MAX];
+  uint8_t cur[LEAF_MAX];
   int decided = 0;
   int issue = FIRST_ISSUE;
   int final = 0;
@@ -703,7 +826,8 @@ static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uin
     int size = 1 << stage;
     int count = hps_m_scl_node_info(node);
 
-    if (count > 0 && issue < TABLE_READY) issue = TABLE_READY;
+    /* UCI decodes in payload order and has no table to wait for. */
+    if (count > 0 && issue < TABLE_READY && !d->uci) issue = TABLE_READY;
     final = node_final(d->n, node, issue);
     issue = final + node_next(node);
     d->cycles = final + node_last(node);
@@ -730,6 +854,9 @@ static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uin
       case HPS_M_NODE_RATE0:
         rate0(d, stage);
         break;
+      case HPS_M_NODE_PC:
+        parity_check(d);
+        break;
       case HPS_M_NODE_BIT:
         live = single_bit(d, decided, force);
         break;
@@ -754,7 +881,11 @@ static int run(scl_t *d, const hps_m_scl_stop_t *stop, const uint8_t *force, uin
 
     for (int l = 0; l < LIST; l++) {
       if (d->failed[l]) continue;
-      memcpy(cur, d->word[l], (size_t)size);
+      /* A Rate-0 node can be larger than the node word. */
+      if (node->type == HPS_M_NODE_RATE0)
+        memset(cur, 0, (size_t)size);
+      else
+        memcpy(cur, d->word[l], (size_t)size);
       ascend(d, l, stage, first, cur);
     }
   }
@@ -842,6 +973,50 @@ int hps_m_scl_best(const hps_m_scl_result_t *result, uint16_t rnti) {
     if (best < 0 || path->metric < result->path[best].metric) best = l;
   }
   return best;
+}
+
+/* UCI DECODE */
+
+/* The winner is the path of least metric among those whose CRC register is
+   zero, or among all live paths when none is. Path metrics are compared
+   rather than full metrics, because at N = 1,024 the base can saturate. */
+static void report_uci(const scl_t *d, int leaves, hps_m_scl_uci_result_t *out) {
+  memset(out, 0, sizeof(*out));
+  out->leaves = leaves;
+  out->saturations = d->saturations;
+  out->cycles = d->cycles + WINNER_PICK;
+  out->winner = -1;
+  for (int pass = 1; pass >= 0 && out->winner < 0; pass--)
+    for (int l = 0; l < LIST; l++) {
+      if (d->failed[l] || (pass && d->crc[l] != 0)) continue;
+      if (out->winner < 0 || d->metric[l] < d->metric[out->winner]) {
+        out->winner = l;
+        out->pass = (uint8_t)pass;
+      }
+    }
+
+  for (int l = 0; l < LIST; l++) {
+    out->failed[l] = d->failed[l];
+    if (d->failed[l]) continue;
+    out->path_metric[l] = (uint16_t)full_metric(d, l);
+    out->crc[l] = d->crc[l];
+  }
+  if (out->winner < 0) return;
+  out->metric = out->path_metric[out->winner];
+  for (int i = 0; i < d->K; i++) out->bits[i] = (uint8_t)get_bit(d->bits[out->winner], i);
+}
+
+int hps_m_scl_decode_uci(const int8_t *llr, const hps_m_ucons_t *cons, int crc_len,
+                         hps_m_scl_uci_result_t *out) {
+  scl_t *d = &scl_state;
+  if (setup_uci(d, llr, cons, crc_len) != 0) return -1;
+  int leaves;
+  run(d, NULL, NULL, NULL, &leaves);
+  report_uci(d, leaves, out);
+
+  int live = 0;
+  for (int l = 0; l < LIST; l++) live += !d->failed[l];
+  return live;
 }
 
 /* STOP TABLE */

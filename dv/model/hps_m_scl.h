@@ -21,7 +21,8 @@ typedef enum {
   HPS_M_NODE_BIT = 1,
   HPS_M_NODE_RATE1 = 2,
   HPS_M_NODE_REP = 3,
-  HPS_M_NODE_SPC = 4
+  HPS_M_NODE_SPC = 4,
+  HPS_M_NODE_PC = 5  /* UCI parity-check bit */
 } hps_m_node_type_t;
 
 /* Node sets for the classifier. The decoder uses HPS_M_NODES_FAST.
@@ -117,6 +118,25 @@ int hps_m_scl_decode_split(const int8_t *llr, const hps_m_cons_t *cons, int A,
 int hps_m_scl_trace(const int8_t *llr, const hps_m_cons_t *cons, int A, const uint8_t *c,
                     uint16_t *trace, hps_m_scl_result_t *out);
 int hps_m_scl_best(const hps_m_scl_result_t *result, uint16_t rnti);
+
+/* UCI MODE */
+typedef struct {
+  uint8_t pass;                         /* the winner's CRC register is zero */
+  int8_t winner;                        /* path */
+  uint16_t metric;                      /* the winner's base plus path metric */
+  uint8_t bits[HPS_M_UCI_K_MAX];        /* c order, K_r used */
+  uint8_t failed[HPS_M_SCL_LIST];
+  uint16_t path_metric[HPS_M_SCL_LIST]; /* base plus path metric */
+  uint16_t crc[HPS_M_SCL_LIST];         /* CRC register, zero when the path checks */
+  int leaves;
+  int saturations;
+  int cycles;
+} hps_m_scl_uci_result_t;
+
+int hps_m_scl_classify_uci(const hps_m_ucons_t *cons, unsigned node_set, hps_m_node_t *nodes);
+/* one block; crc_len is L, 6 or 11; returns the live paths, or -1 */
+int hps_m_scl_decode_uci(const int8_t *llr, const hps_m_ucons_t *cons, int crc_len,
+                         hps_m_scl_uci_result_t *out);
 
 int hps_m_stop_k_bin(int K);
 int hps_m_stop_al_code(int al);
