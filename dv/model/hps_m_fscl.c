@@ -4,9 +4,15 @@
 #include <string.h>
 
 #define LIST HPS_M_SCL_LIST
-#define STAGES HPS_M_N_MAX_LOG
-#define HALF_MAX (HPS_M_N_MAX / 2)
-#define KBITS_WORDS 3
+#define STAGES HPS_M_UCI_N_MAX_LOG
+#define LEAF_MAX HPS_M_UCI_N_MAX
+#define HALF_MAX (LEAF_MAX / 2)
+#define KBITS_WORDS ((HPS_M_UCI_K_MAX + 63) / 64)
+
+/* UCI registers */
+#define PC_REGISTER_BITS 5
+#define UCI_CRC6_POLY 0x21u
+#define UCI_CRC11_POLY 0x621u
 
 /* RATE RECOVERY */
 
@@ -32,6 +38,36 @@ void hps_m_frate_recover(const double *llr, const uint8_t *c, const hps_m_cons_t
   }
 }
 
+/* llr holds the job's E channel LLRs in bank order. Copies are summed without
+   a clamp. */
+int hps_m_frate_recover_uci(const double *llr, const hps_m_uci_t *sizes, int block, double *out) {
+  const hps_m_ucons_t *cons = &sizes->cons;
+  int N = cons->N;
+  int E_r = sizes->E_r;
+  if (block < 0 || block >= sizes->C || sizes->C * E_r != sizes->E || E_r != cons->E) return -1;
+  if (N < 32 || N > HPS_M_UCI_N_MAX) return -1;
+
+  static _Thread_local uint8_t gold[HPS_M_UCI_E_MAX];
+  static _Thread_local int32_t index[HPS_M_UCI_E_MAX];
+  hps_m_gold(sizes->c_init, sizes->E, gold);
+  hps_m_uci_channel_deinterleave_index(E_r, index);
+
+  double y[HPS_M_UCI_N_MAX];
+  for (int n = 0; n < N; n++)
+    y[n] = (cons->mode == HPS_M_MODE_SHORT && n >= E_r) ? HPS_M_FSCL_CERTAIN : 0.0;
+  for (int k = 0; k < E_r; k++) {
+    int j = block * E_r + k;
+    int position = index[k];
+    if (cons->mode == HPS_M_MODE_REP)
+      position %= N;
+    else if (cons->mode == HPS_M_MODE_PUNCT)
+      position += N - E_r;
+    y[position] += gold[j] ? -llr[j] : llr[j];
+  }
+  for (int n = 0; n < N; n++) out[hps_m_subblock_index(n, N)] = y[n];
+  return 0;
+}
+
 /* DECODER STATE */
 
 typedef struct {
@@ -41,9 +77,16 @@ typedef struct {
   int A;
   int crc_rule;
   int node_count;
-  hps_m_node_t node[HPS_M_N_MAX];
-  uint8_t pattern[HPS_M_K_MAX];
+  hps_m_node_t node[LEAF_MAX];
+  uint16_t pattern[HPS_M_UCI_K_MAX];
   const double *root;
+
+  /* UCI mode */
+  int uci;
+  int crc_len;
+  uint8_t info[LEAF_MAX];
+  uint8_t parity[LIST];
+  uint16_t crc[LIST];
 
   double alpha[LIST][STAGES][HALF_MAX];
   uint8_t alpha_ptr[LIST][STAGES];
@@ -157,9 +200,37 @@ static int crc_value(const fscl_t *d, int path, int crc_bit) {
   return (int)((syndrome >> (HPS_M_CRC_LEN - 1 - crc_bit)) & 1u);
 }
 
+/* UCI REGISTERS */
+
+static unsigned parity_shift(unsigned reg) {
+  return ((reg >> 1) | (reg << (PC_REGISTER_BITS - 1))) & ((1u << PC_REGISTER_BITS) - 1);
+}
+
+static unsigned crc_shift(unsigned reg, int length, unsigned bit) {
+  unsigned poly = length == 6 ? UCI_CRC6_POLY : UCI_CRC11_POLY;
+  unsigned feedback = ((reg >> (length - 1)) ^ bit) & 1u;
+  reg = (reg << 1) & ((1u << length) - 1);
+  return feedback ? reg ^ poly : reg;
+}
+
+/* As in the bit-exact model: every leaf turns the parity register, and only
+   information leaves are fed to it and to the CRC register. */
+static void uci_feed(fscl_t *d, int path, int first, int size, const uint8_t *u) {
+  unsigned parity = d->parity[path];
+  unsigned crc = d->crc[path];
+  for (int i = 0; i < size; i++) {
+    parity = parity_shift(parity);
+    if (!u || !d->info[first + i]) continue;
+    parity ^= u[i] & 1u;
+    crc = crc_shift(crc, d->crc_len, u[i] & 1u);
+  }
+  d->parity[path] = (uint8_t)parity;
+  d->crc[path] = (uint16_t)crc;
+}
+
 /* NODES */
 
-static void rate0(fscl_t *d, int stage) {
+static void rate0(fscl_t *d, int stage, int first) {
   int size = 1 << stage;
   for (int l = 0; l < LIST; l++) {
     if (d->failed[l]) continue;
@@ -168,13 +239,26 @@ static void rate0(fscl_t *d, int stage) {
     for (int i = 0; i < size; i++)
       if (alpha[i] < 0) sum -= alpha[i];
     d->metric[l] += sum;
+    if (d->uci) uci_feed(d, l, first, size, NULL);
   }
 }
 
-static int split(fscl_t *d, int info_index) {
+/* The path's own parity bit, with the penalty of a frozen bit */
+static void parity_check(fscl_t *d, int first, uint8_t cur[LIST][LEAF_MAX]) {
+  for (int l = 0; l < LIST; l++) {
+    if (d->failed[l]) continue;
+    int value = (int)(parity_shift(d->parity[l]) & 1u);
+    double alpha = stage_alpha(d, l, 0)[0];
+    if (value != (alpha < 0)) d->metric[l] += fabs(alpha);
+    cur[l][0] = (uint8_t)value;
+    uci_feed(d, l, first, 1, NULL);
+  }
+}
+
+static int split(fscl_t *d, int info_index, int first) {
   int crc_index = d->pattern[info_index];
   int crc_bit = crc_index - d->A;
-  int rule = d->crc_rule && crc_bit >= 0 && crc_bit < HPS_M_CRC_UNMASKED;
+  int rule = !d->uci && d->crc_rule && crc_bit >= 0 && crc_bit < HPS_M_CRC_UNMASKED;
 
   fcand_t in[HPS_M_SCL_CANDS];
   for (int l = 0; l < LIST; l++) {
@@ -200,12 +284,17 @@ static int split(fscl_t *d, int info_index) {
   }
   int live = count < LIST ? count : LIST;
 
+  size_t bit_bytes = sizeof(uint64_t) * (size_t)((d->K + 63) / 64);
   uint8_t old_alpha_ptr[LIST][STAGES];
   uint8_t old_beta_ptr[LIST][STAGES];
   uint64_t old_bits[LIST][KBITS_WORDS];
+  uint8_t old_parity[LIST];
+  uint16_t old_crc[LIST];
   memcpy(old_alpha_ptr, d->alpha_ptr, sizeof(old_alpha_ptr));
   memcpy(old_beta_ptr, d->beta_ptr, sizeof(old_beta_ptr));
-  memcpy(old_bits, d->bits, sizeof(old_bits));
+  for (int l = 0; l < LIST; l++) memcpy(old_bits[l], d->bits[l], bit_bytes);
+  memcpy(old_parity, d->parity, sizeof(old_parity));
+  memcpy(old_crc, d->crc, sizeof(old_crc));
 
   for (int r = 0; r < LIST; r++) {
     if (r >= live) {
@@ -216,15 +305,32 @@ static int split(fscl_t *d, int info_index) {
     int bit = order[r] & 1;
     memcpy(d->alpha_ptr[r], old_alpha_ptr[parent], STAGES);
     memcpy(d->beta_ptr[r], old_beta_ptr[parent], STAGES);
-    memcpy(d->bits[r], old_bits[parent], sizeof(old_bits[0]));
+    memcpy(d->bits[r], old_bits[parent], bit_bytes);
     put_bit(d->bits[r], crc_index, bit);
+    d->parity[r] = old_parity[parent];
+    d->crc[r] = old_crc[parent];
     d->metric[r] = in[order[r]].metric;
     d->failed[r] = 0;
+    if (d->uci) {
+      uint8_t u = (uint8_t)bit;
+      uci_feed(d, r, first, 1, &u);
+    }
   }
   return live;
 }
 
 /* DECODE */
+
+static void clear(fscl_t *d) {
+  memset(d->alpha_ptr, 0, sizeof(d->alpha_ptr));
+  memset(d->beta_ptr, 0, sizeof(d->beta_ptr));
+  memset(d->bits, 0, sizeof(d->bits));
+  for (int l = 0; l < LIST; l++) d->metric[l] = 0.0;
+  memset(d->failed, 1, sizeof(d->failed));
+  d->failed[0] = 0;
+  memset(d->parity, 0, sizeof(d->parity));
+  memset(d->crc, 0, sizeof(d->crc));
+}
 
 static int setup(fscl_t *d, const double *llr, const hps_m_cons_t *cons, int A,
                  unsigned node_set, int crc_rule) {
@@ -236,20 +342,40 @@ static int setup(fscl_t *d, const double *llr, const hps_m_cons_t *cons, int A,
   d->A = A;
   d->crc_rule = crc_rule;
   d->root = llr;
+  d->uci = 0;
+  d->crc_len = 0;
   d->node_count = hps_m_scl_classify(cons, node_set, d->node);
-  if (hps_m_crc_il_pattern(d->K, d->pattern) != d->K) return -1;
-
-  memset(d->alpha_ptr, 0, sizeof(d->alpha_ptr));
-  memset(d->beta_ptr, 0, sizeof(d->beta_ptr));
-  memset(d->bits, 0, sizeof(d->bits));
-  for (int l = 0; l < LIST; l++) d->metric[l] = 0.0;
-  memset(d->failed, 1, sizeof(d->failed));
-  d->failed[0] = 0;
+  uint8_t pattern[HPS_M_K_MAX];
+  if (hps_m_crc_il_pattern(d->K, pattern) != d->K) return -1;
+  for (int j = 0; j < d->K; j++) d->pattern[j] = pattern[j];
+  clear(d);
   return 0;
 }
 
+static int setup_uci(fscl_t *d, const double *llr, const hps_m_ucons_t *cons, int crc_len) {
+  if (crc_len != 6 && crc_len != 11) return -1;
+  if (cons->n < HPS_M_N_MIN_LOG || cons->n > HPS_M_UCI_N_MAX_LOG || cons->N != 1 << cons->n) return -1;
+  if (cons->K <= crc_len || cons->K > HPS_M_UCI_K_MAX || cons->K + cons->n_pc > cons->N) return -1;
+  d->n = cons->n;
+  d->N = cons->N;
+  d->K = cons->K;
+  d->A = cons->K - crc_len;
+  d->crc_rule = 0;
+  d->root = llr;
+  d->uci = 1;
+  d->crc_len = crc_len;
+  d->node_count = hps_m_scl_classify_uci(cons, HPS_M_NODES_BASE, d->node);
+  for (int j = 0; j < d->K; j++) d->pattern[j] = (uint16_t)j;
+  memcpy(d->info, cons->info, (size_t)d->N);
+  clear(d);
+
+  int count = 0;
+  for (int i = 0; i < d->N; i++) count += cons->info[i] ? 1 : 0;
+  return count == d->K ? 0 : -1;
+}
+
 static void run(fscl_t *d, int *leaves) {
-  uint8_t cur[LIST][HPS_M_N_MAX];
+  static _Thread_local uint8_t cur[LIST][LEAF_MAX];
   int decided = 0;
 
   for (int k = 0; k < d->node_count; k++) {
@@ -261,10 +387,12 @@ static void run(fscl_t *d, int *leaves) {
       if (!d->failed[l]) descend(d, l, stage, first);
 
     if (node->type == HPS_M_NODE_RATE0) {
-      rate0(d, stage);
+      rate0(d, stage, first);
       for (int l = 0; l < LIST; l++) memset(cur[l], 0, (size_t)1 << stage);
+    } else if (node->type == HPS_M_NODE_PC) {
+      parity_check(d, first, cur);
     } else {
-      if (split(d, decided) == 0) {
+      if (split(d, decided, first) == 0) {
         *leaves = first + 1;
         return;
       }
@@ -315,6 +443,41 @@ int hps_m_fscl_decode_a(const double *llr, const hps_m_cons_t *cons, int A,
 int hps_m_fscl_decode_b(const double *llr, const hps_m_cons_t *cons, int A,
                         hps_m_fscl_result_t *out) {
   return hps_m_fscl_decode(llr, cons, A, HPS_M_NODES_BASE, 0, out);
+}
+
+/* The path of least metric whose CRC register is zero, else the path of
+   least metric, ties to the lower path as in the bit-exact model */
+int hps_m_fscl_decode_uci(const double *llr, const hps_m_ucons_t *cons, int crc_len,
+                          hps_m_fscl_uci_result_t *out) {
+  fscl_t *d = &fscl_state;
+  if (setup_uci(d, llr, cons, crc_len) != 0) return -1;
+  int leaves;
+  run(d, &leaves);
+
+  memset(out, 0, sizeof(*out));
+  out->leaves = leaves;
+  out->winner = -1;
+  int live = 0;
+  for (int pass = 1; pass >= 0 && out->winner < 0; pass--)
+    for (int l = 0; l < LIST; l++) {
+      if (d->failed[l] || (pass && d->crc[l] != 0)) continue;
+      if (out->winner < 0 || d->metric[l] < d->metric[out->winner]) {
+        out->winner = l;
+        out->pass = (uint8_t)pass;
+      }
+    }
+  for (int l = 0; l < LIST; l++) {
+    out->failed[l] = d->failed[l];
+    if (d->failed[l]) continue;
+    live++;
+    out->path_metric[l] = d->metric[l];
+    out->crc[l] = d->crc[l];
+  }
+  if (out->winner >= 0) {
+    out->metric = d->metric[out->winner];
+    for (int i = 0; i < d->K; i++) out->bits[i] = (uint8_t)get_bit(d->bits[out->winner], i);
+  }
+  return live;
 }
 
 int hps_m_fscl_best(const hps_m_fscl_result_t *result, uint16_t rnti) {

@@ -37,6 +37,24 @@ int hps_m_fscl_decode_b(const double *llr, const hps_m_cons_t *cons, int A,
                         hps_m_fscl_result_t *out);
 int hps_m_fscl_best(const hps_m_fscl_result_t *result, uint16_t rnti);
 
+/* UCI MODE */
+typedef struct {
+  uint8_t pass;                       /* the winner's CRC register is zero */
+  int8_t winner;
+  double metric;
+  uint8_t bits[HPS_M_UCI_K_MAX];      /* c order, K_r used */
+  uint8_t failed[HPS_M_SCL_LIST];
+  double path_metric[HPS_M_SCL_LIST];
+  uint16_t crc[HPS_M_SCL_LIST];
+  int leaves;
+} hps_m_fscl_uci_result_t;
+
+/* block r of a job from its E channel LLRs, positive for bit 0 */
+int hps_m_frate_recover_uci(const double *llr, const hps_m_uci_t *sizes, int block, double *out);
+/* single bits and Rate-0 nodes, as hps_m_fscl_decode_b */
+int hps_m_fscl_decode_uci(const double *llr, const hps_m_ucons_t *cons, int crc_len,
+                          hps_m_fscl_uci_result_t *out);
+
 #ifdef __cplusplus
 }
 #endif
