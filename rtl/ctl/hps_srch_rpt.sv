@@ -73,6 +73,7 @@ module hps_srch_rpt
     header_ok = header_status == StOk;
     header = '{
         reserved: '0,
+        kind: KindPdcch,
         hit_count: header_ok ? head_hits : '0,
         flags: header_ok ? head_flags : '0,
         epoch: head_epoch,
