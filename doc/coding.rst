@@ -308,3 +308,34 @@ Rate recovery of a UCI block
   127 when added in that order, but at 96 when +31 comes first.
 - Punctured positions are 0, shortened positions +127, and the result is
   written at address J(n) as for PDCCH.
+
+List decoding of a UCI block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each block is decoded on its own by the list decoder above, at N up to 1,024
+and K_r up to 1,023, with these changes.
+
+- Information bit j is c_j, because there is no CRC interleaving. The filler
+  bit is an ordinary information bit.
+- There are no CRC checks during the decode and no metric stop.
+- Every path keeps a 5-bit parity register and an L-bit CRC register. Both
+  are zero at the start and are copied with the path at every selection. At
+  each u position the parity register is rotated once as in TS 38.212 section
+  5.3.1.2. A decided information bit is then XORed into bit 0 of the parity
+  register and shifted into the CRC register. Frozen and parity-check bits
+  feed neither register.
+- A parity-check position is always a node of its own, and no Rate-0, REP,
+  Rate-1 or SPC node contains one. Its value is bit 0 of the path's parity
+  register after the rotation. Every live path adds |alpha| when its hard
+  decision differs from that value, as a Rate-0 node of one leaf would, and
+  the least sum then moves into the base. There is no selection.
+- The winner is the live path of least path metric among those whose CRC
+  register is zero, the lower path on a tie, and the block passes. When no
+  live path has a zero register, the block fails and the winner is the live
+  path of least path metric.
+- The result gives the verdict, the winner's full metric and its K_r bits in
+  c order.
+
+Paths are compared by path metric and not by full metric. At N = 1,024 a
+path can gain 127 x 1,024 = 130,048, so the base can saturate at 65535 and
+the full metrics of all paths can then be equal.

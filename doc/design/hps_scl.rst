@@ -458,6 +458,24 @@ by ``make cycles``, are below. The decode latency target is 1,000 cycles.
      - 813
      - 140
 
+The model also counts the cycles of a UCI decode
+(``hps_m_scl_decode_uci``) for a core extended to N = 1,024. The core for it
+is not built yet, and the count rests on these assumptions:
+
+- Rows stay 32 lanes wide, so stage 9 takes 16 rows and is followed by two
+  idle cycles like any stage of several rows.
+- No node waits for the information order table, because UCI decodes in
+  payload order.
+- A parity-check leaf is timed as a Rate-0 node of one row (X = 3, Y = 7).
+  Its penalty is one of the two row sums, chosen by the path's parity bit.
+- The parity and CRC registers of a node are updated in the same cycles as
+  the decided bit store, so they add no cycles.
+- Picking the winner takes one cycle after the last node's result.
+
+With these figures the worst count of one block over a grid of 25,588 valid
+(A, E) pairs across the whole range is 2,084 cycles (A 1,552, E 2,042, two
+blocks of K_r 787 at N = 1,024 with shortening).
+
 Decisions
 ---------
 
