@@ -152,9 +152,8 @@ def classify(library, construction):
 
 # JOBS AND CHANNEL
 
-def job_of(A, E, rng, payload=None):
-    if payload is None:
-        payload = rng.integers(0, 2, A)
+def job_of(A, E, rng):
+    payload = rng.integers(0, 2, A)
     W = int(rng.integers(0, (model_lib.BANK_LLRS - E) // 4 + 1))
     status, job = model_lib.encode_uci(payload, E, W, N_RNTI, N_ID)
     return (job, payload) if status == model_lib.UCI_VALID else (None, payload)
@@ -174,13 +173,13 @@ def quantize(v, gain):
 
 
 def noisy_channel(job, sigma, rng):
-    # Components v before any saturation, the bank of quantized LLRs and the float LLRs
+    # The bank of quantized LLRs and the components v before any saturation
     f = job.bits("f", job.E)
     v = np.round(SYMBOL_AMPLITUDE * (1 - 2 * f) + rng.normal(0.0, sigma * SYMBOL_AMPLITUDE, job.E)).astype(np.int64)
     gain = int(round(4 * 65536 / (sigma * SYMBOL_AMPLITUDE)))
     bank = np.zeros(model_lib.BANK_LLRS, dtype=np.int8)
     bank[4 * job.W: 4 * job.W + job.E] = quantize(v, gain)
-    return bank, v / SYMBOL_AMPLITUDE, gain
+    return bank, v, gain
 
 
 def payload_back(job, blocks):
@@ -593,6 +592,10 @@ def main():
                                      + (", block 1 passes" if job.C == 2 else ""))
 
     # moderate SNR
+    job, _ = job_of(40, 160, rng)
+    _, v, gain = noisy_channel(job, 1.35, rng)
+    counter.check(all(quantize(v[:64], gain) == [model_lib.quantize(x, gain) for x in v[:64]]),
+                  "the test's quantizer equals the model's")
     for A, E, sigma, frames in ((19, 64, 1.5, 30), (40, 160, 1.35, 30), (120, 360, 1.2, 20), (400, 1200, 1.1, 12)):
         agree = 0
         passes = [0, 0]
@@ -600,7 +603,8 @@ def main():
         blocks = 0
         for _ in range(frames):
             job, payload = job_of(A, E, rng)
-            bank, channel, _ = noisy_channel(job, sigma, rng)
+            bank, v, _ = noisy_channel(job, sigma, rng)
+            channel = v / SYMBOL_AMPLITUDE
             for r in range(job.C):
                 c = job.block("c", r, job.K)
                 _, result = scl_decode(library, model_lib.uci_rate_recover(bank, job, r), job.cons, job.L)
