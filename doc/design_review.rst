@@ -7,7 +7,8 @@ show, its severity, what we changed, and the test or run that covers it. Rows
 R1 to R13 come from the first review and rows S1 to S6 from the second. Rows
 T1 to T5 come from a third review of the fast-node rules, the metric stop and
 the threshold table. Rows C1 to C4 come from a reading of the RTL once every
-feature was built.
+feature was built. Rows U1 to U5 come from a review of the plan for the UCI
+mode.
 
 .. list-table::
    :header-rows: 1
@@ -277,3 +278,58 @@ feature was built.
      - Removed. The core testbench's metric trace reads the candidate valid
        through its bind.
      - ``make lint``
+   * - U1
+     - A 19, E 64 (N 64, parity-check bits at u 42, 44 and 49, where 44 and
+       49 share residue 4 mod 5): with parity-check bits fed back into the
+       cyclic register, u 49 = a 3 xor a 6 xor u 44 is always 0, so 8 of 64
+       coded bits differ from a conformant device. Loopback passes because
+       both sides share the error.
+     - high
+     - Only information bits feed the register, in the encoder, the C model
+       and each path of the list decoder model. A parity-check bit is read
+       out and never fed back.
+     - ``make test UNIT=uci_spec`` (the C model against an implementation
+       written from TS 38.212 alone, A 19 E 64 with a 3 != a 6);
+       ``UNIT=model_uci``; ``UNIT=gen_front`` (hps_enc against the model,
+       with a recount of every parity-check bit); top test ``uci_coding``;
+       ``UNIT=model_scl_uci`` (the sent path wins at A 19, E 64)
+   * - U2
+     - A 12, E 36 (N 32 with repetition, T 8): in bank order f6 and f8 both
+       land on y1, one cycle apart at four LLRs a cycle, so an accumulate
+       write pipelined over two cycles reads y1 before the first sum is
+       written and loses a copy.
+     - medium
+     - Positions still in the accumulate pipeline are forwarded or the walk
+       stalls, and same-cycle hits are summed first. The C model fixes the
+       order of the saturating sums (Coding conventions, UCI mode).
+     - Open: UCI rate recovery is part of the decode direction, which is not
+       built yet. The generate side of the case runs in top test
+       ``uci_coding``.
+   * - U3
+     - ``cfg ue=2 rnti=0x4e21 nid=301`` on a common search space (n_RNTI 0),
+       then a UCI job for UE 2: scrambling with the PDCCH fields uses c_init
+       301 where the device uses 20,001 x 2^15 + 301, so about half the LLRs
+       flip sign.
+     - medium
+     - The UE record gains a UCI word (``UE_UCI``) with its own n_RNTI and
+       n_ID, committed with the record.
+     - top test ``uci_common`` (a common-search-space UE whose UCI fields
+       differ from its PDCCH fields, every symbol and LLR checked);
+       ``make test UNIT=regs``
+   * - U4
+     - A channel half of 1,024 x 8 bits in a one-port macro: rate recovery
+       needs four scattered read-modify-writes a cycle while the root reads
+       64 LLRs a cycle, so an E_r 8,192 block takes over 8,400 cycles
+       instead of about 2,300.
+     - medium
+     - The channel memory stays as banked flop arrays of at most 4,096 bits
+       with four accumulate write ports.
+     - Open: part of the decode direction, not built yet.
+   * - U5
+     - The planned n_PC^wm boundary tests (192 and 194) pass an
+       implementation that tests for 194 or more; 193 is reachable with
+       A 12, E 208.
+     - low
+     - Test 192 (A 13, E 208) and 193 (A 12, E 208).
+     - top test ``uci_coding``; ``make test UNIT=uci_spec``,
+       ``UNIT=model_uci``, ``UNIT=cons``
