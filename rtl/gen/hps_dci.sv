@@ -448,7 +448,7 @@ module hps_dci
 
   assign block_low = blk_q.two_blocks && !block_q ? half_q : '0;
   assign block_top = blk_q.two_blocks && block_q ? half_q : job_q.desc.a;
-  assign block_windows = BuildIdxW'((part_q + UciKW'(PayloadW - 1)) >> WordBitW);
+  assign block_windows = BuildIdxW'(((UciKW + 1)'(part_q) + (UciKW + 1)'(PayloadW - 1)) >> WordBitW);
 
   always_ff @(posedge clk) begin
     if (!rst_n || phase == Check) begin
