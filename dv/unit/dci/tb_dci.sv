@@ -44,6 +44,7 @@ module tb;
   localparam int unsigned RandomJobs = 700;
   localparam int unsigned TimeoutCycles = 1000000;
   localparam int unsigned StagingWords = UciPayloadBits / 32;
+  localparam int unsigned StuckCycles = 3000;
 
   typedef logic [UciPayloadWords-1:0][UciPayloadWordW-1:0] payload_t;
 
@@ -61,6 +62,7 @@ module tb;
     int releases;
     logic killed;
     status_e kill_status;
+    int accepted;
   } job_rec_t;
 
   job_rec_t recs[int];
@@ -84,7 +86,8 @@ module tb;
   int token_jobs;
   int cut_by_reset;
   int releases;
-  logic [SlotW-1:0] kill_slot;
+  int kill_due[$];
+  logic [SlotW-1:0] kill_due_slot[$];
 
   // DUT
   hps_slot_if slot_bus ();
@@ -249,6 +252,7 @@ module tb;
     rec.releases = 0;
     rec.killed = 1'b0;
     rec.kill_status = StOk;
+    rec.accepted = 0;
     if (kind == KindPdcch) begin
       al  = int'($urandom_range(5, 0));
       cce = int'($urandom_range(76, 0));
@@ -450,7 +454,12 @@ module tb;
       end
       if (gen_job.valid && gen_job.ready) begin
         inflight.push_back(next_id - 1);
+        recs[next_id-1].accepted = cycle;
         gen_job.valid <= 1'b0;
+        if ($urandom_range(99, 0) < 20) begin
+          kill_due.push_back(cycle + int'($urandom_range(120, 0)));
+          kill_due_slot.push_back(recs[next_id-1].job.desc.slot);
+        end
       end
       if (slot_bus.kill.valid) begin
         apply_kill(slot_bus.kill.gen_slot, slot_bus.kill.status);
@@ -482,14 +491,21 @@ module tb;
         end
       end
 
-      // Some jobs in hps_dci get a kill
-      if (inflight.size() > 0 && $urandom_range(999, 0) < 2) begin
-        int id;
-        id = inflight[$urandom_range(inflight.size() - 1, 0)];
+      // Some jobs get a kill within their time in hps_dci
+      if (kill_due.size() > 0 && kill_due[0] <= cycle) begin
         slot_bus.kill.valid <= 1'b1;
         slot_bus.kill.gen_en <= 1'b1;
         slot_bus.kill.status <= $urandom_range(1, 0) != 0 ? StAborted : StOverrun;
-        slot_bus.kill.gen_slot <= recs[id].job.desc.slot;
+        slot_bus.kill.gen_slot <= kill_due_slot[0];
+        void'(kill_due.pop_front());
+        void'(kill_due_slot.pop_front());
+      end
+
+      // A job that neither ends nor gets a kill is stuck
+      if (inflight.size() > 0 && cycle - recs[inflight[0]].accepted > int'(StuckCycles)) begin
+        $fatal(1, "dci: FAIL, job %0d (%s A=%0d E=%0d) stuck for %0d cycles", inflight[0],
+               recs[inflight[0]].job.desc.kind.name(), recs[inflight[0]].job.desc.a,
+               recs[inflight[0]].job.desc.e, StuckCycles);
       end
     end
   end
@@ -537,6 +553,8 @@ module tb;
         cut_by_reset++;
       end
       inflight.delete();
+      kill_due.delete();
+      kill_due_slot.delete();
       entry_busy = '0;
       repeat (3 + $urandom_range(3, 0)) @(posedge clk);
       rst_n <= 1'b1;
@@ -547,8 +565,11 @@ module tb;
   initial begin
     int missing;
     int assertion_failures;
-    wait ((next_plan == plan_a.size() && inflight.size() == 0 && !gen_job.valid && srch_done) ||
-          cycle == TimeoutCycles);
+    // Checked between edges, where the driver's updates have all landed
+    do begin
+      @(negedge clk);
+    end while (!(next_plan == plan_a.size() && inflight.size() == 0 && !gen_job.valid && srch_done) &&
+               cycle < TimeoutCycles);
     repeat (4) @(posedge clk);
     missing = 0;
     foreach (recs[id]) begin
