@@ -300,19 +300,19 @@ module hps_cons
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-      keep_valid_q <= 1'b0;
-      pick_valid_q <= 1'b0;
+      read_valid_q  <= 1'b0;
+      keep_valid_q  <= 1'b0;
+      pick_valid_q  <= 1'b0;
       weigh_valid_q <= 1'b0;
     end else if (!(state == Walk || state == Drain) || owner_flush) begin
-      read_valid_q <= 1'b0;
-      keep_valid_q <= 1'b0;
-      pick_valid_q <= 1'b0;
+      read_valid_q  <= 1'b0;
+      keep_valid_q  <= 1'b0;
+      pick_valid_q  <= 1'b0;
       weigh_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= issue;
-      keep_valid_q <= read_valid_q;
-      pick_valid_q <= keep_valid_q;
+      read_valid_q  <= issue;
+      keep_valid_q  <= read_valid_q;
+      pick_valid_q  <= keep_valid_q;
       weigh_valid_q <= pick_valid_q && weighted;
     end
   end

@@ -339,8 +339,10 @@ module hps_dci
   end
 
   always_ff @(posedge clk) begin
-    tag_word_q   <= {tag_word_q[0], read_word_q};
-    tag_window_q <= {tag_window_q[0], reads_left_q != (BuildIdxW + 1)'(windows_q) + (BuildIdxW + 1)'(1)};
+    tag_word_q <= {tag_word_q[0], read_word_q};
+    tag_window_q <= {
+      tag_window_q[0], reads_left_q != (BuildIdxW + 1)'(windows_q) + (BuildIdxW + 1)'(1)
+    };
   end
 
   // Words keep only the payload bits below top_q
@@ -662,10 +664,10 @@ module hps_dci
         out_job_q.meta.status <= slot_bus.kill.status;
       end
       out_cbits_q <= is_uci ? build_q[UciKMax-1:0] : UciKMax'(c_il_q);
-      out_cons_q <= cons_q;
-      out_blk_q <= is_uci ? blk_q : '0;
+      out_cons_q  <= cons_q;
+      out_blk_q   <= is_uci ? blk_q : '0;
       out_block_q <= is_uci && block_q;
-      out_last_q <= last_block;
+      out_last_q  <= last_block;
     end else if (kill_out) begin
       out_job_q.meta.status <= slot_bus.kill.status;
     end
