@@ -2,10 +2,13 @@ hps_dci
 =======
 
 hps_dci is the head of the generate chain. It takes one generate job at a time
-from hps_slot, checks the descriptor, attaches the RNTI-masked CRC24C to the
-payload and interleaves the result into c'. While it works it asks hps_cons
-for the job's construction, so the two overlap, and it hands the job, c' and
-the construction record to hps_enc together.
+from hps_slot and checks the descriptor. For a PDCCH job it attaches the
+RNTI-masked CRC24C to the payload and interleaves the result into c'. For a
+UCI job it reads the payload from the payload memory of hps_slot, splits it
+into one or two code blocks and attaches CRC6 or CRC11 to each. While it
+works it asks hps_cons for the job's construction, so the two overlap, and it
+hands the job, the bits and the construction record to hps_enc together, one
+beat per code block.
 
 The unit has a work slot and an output register. The work slot holds the job
 being prepared and the output register the finished job waiting for hps_enc.
@@ -29,17 +32,21 @@ Ports
    * - ``job_in``
      - ``hps_gen_job_if.sink``
      - job with descriptor, UE snapshot, epoch, sequence number and status
+   * - ``pay``
+     - ``hps_pay_if.reader``
+     - UCI payload reads (data two cycles after ``rd_en``) and entry release
    * - ``cons``
-     - ``hps_cons_if.client``
+     - ``hps_gen_cons_if.client``
      - generate client of hps_cons
    * - ``cbits``
      - ``hps_cbits_if.source``
-     - job, c' (c'_0 at bit 0, zero from bit K up) and construction record
+     - job, block sizes, block index, last flag, bits (c'_0 or c_0 at bit 0,
+       zero from bit K up) and construction record
 
 Normal operation
 ----------------
 
-A job goes through these steps in the work slot:
+A PDCCH job goes through these steps in the work slot:
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +107,95 @@ is packed within itself, and c' is shifted up by the number kept while the
 group enters at bit 0. After 11 groups c'_0 is at bit 0 and c'_(K-1) at bit
 K - 1, with zeros above.
 
+UCI jobs
+~~~~~~~~
+
+A UCI job takes these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - step
+     - cycles
+     - work
+   * - check
+     - 1
+     - range checks of A, E and W, block sizes registered
+   * - size
+     - 1
+     - K_r + n_PC <= E_r; the construction request is raised at the end
+   * - block start
+     - 1
+     - window count, read start and alignment of the block; CRC and build
+       registers cleared
+   * - read
+     - U + 5
+     - U + 1 payload words read, U windows through the CRC and into the
+       build register, with U = ceil(A'/C / 64)
+   * - CRC
+     - 1
+     - the CRC written after the last window
+   * - align
+     - 0 to 14
+     - the build register shifted down by the pad, 8 bits or 1 bit a cycle
+   * - done
+     - 1 or more
+     - waits for the construction record and a free output register
+
+A two-block job then starts block 1 in the cycle after block 0 has left for
+the output register, so block 1 is built while hps_enc takes block 0. Both
+blocks carry the same sizes and the same construction record. A block of
+A' / C bits takes at most 38 cycles, 16 windows, 5 cycles of read latency
+and pipeline and 14 of alignment.
+
+The sizes follow the coding rules of the specification: two blocks when
+A >= 1,013 or when A >= 360 and E >= 1,088, a zero filler bit at the head of
+block 0 when a two-block A is odd, CRC11 from A = 20 on, K_r = A'/C + L and
+E_r = E / C. Halving is a shift, so no divider is needed.
+
+Payload windows
+~~~~~~~~~~~~~~~
+
+The payload entry holds the 1,728-bit payload number with a_0 at bit A - 1.
+Seen as the A'-bit number whose top bit is the filler, block 0 is bits A'/2
+to A' - 1 and block 1 is bits 0 to A'/2 - 1, each with its first bit at the
+top. We read each block in 64-bit windows that end at the block's lowest bit,
+from the top word down:
+
+- every word read is masked to the bits below the block's top (A for block 0
+  and a single block, A'/2 for block 1), which removes the bits above A, the
+  filler position and, for block 1, the bits of block 0
+- a window is the 128-bit pair of the last two words shifted down by the
+  block's lowest bit modulo 64, so only block 0 of a two-block job needs a
+  shift other than zero
+- words at or above the top word are not read and count as zero
+
+The CRC register starts at zero, so the zeros above the block in its first
+window leave it unchanged, and every window but the first is full payload.
+Each window updates the CRC6 and CRC11 registers 64 bits a cycle, and is
+written bit-reversed into word t of a 1,088-bit build register, for the t-th
+window. The CRC follows in the word after the last window. This places c_i at
+build bit i + pad, with pad = 64 U - A'/C, and the align step shifts the pad
+out. Build words above the CRC word were cleared at block start, so the bits
+from K_r up are zero.
+
+Payload entry
+~~~~~~~~~~~~~
+
+A UCI job pulses ``release_valid`` with its entry exactly once, one cycle
+after its last beat enters the output register. That is the beat of block 1,
+the beat of a single block, or the only beat of a job whose status is not OK,
+whether it arrived so, failed the check or was killed during a read. A PDCCH
+job never reads and never releases. A reset drops a release in flight, which
+is harmless because hps_slot frees every entry in the same reset.
+
 Construction request
 ~~~~~~~~~~~~~~~~~~~~
 
-The request (K = A + 24, E = 108 << AL code) is raised after the check and held
-until hps_cons accepts it. ``rsp_ready`` is high whenever a request is
+The request (PDCCH with K = A + 24 and E = 108 << AL code, or UCI with K_r
+and E_r) is raised after the check and held until hps_cons accepts it. A UCI
+job sends one request, which serves both blocks. ``rsp_ready`` is high whenever a request is
 outstanding, so hps_dci takes the record in the cycle it is offered and never
 holds the shared unit. The record is kept in the work slot until the job
 leaves.
@@ -115,13 +206,16 @@ Special cases
 Descriptor check
 ~~~~~~~~~~~~~~~~
 
-A job that arrives with status OK is marked INVALID in the check cycle when
-any of these holds:
+A PDCCH job that arrives with status OK is marked INVALID in the check cycle
+when any of these holds:
 
 - A < 12 or A > 140
 - the AL code is above 4
 - K = A + 24 > E = 108 AL (only AL 1 with A > 84 can fail)
 - CCE + AL > 75
+
+A UCI job is marked INVALID in the size cycle when A is outside 12 to 1,706,
+E is odd or outside 18 to 8,192, 4W + E > 8,192 or K_r + n_PC > E_r.
 
 An invalid job sends no construction request and continues as a token. A UE
 that is not valid was already marked INVALID by hps_slot.
@@ -131,8 +225,10 @@ Tokens
 
 A job whose status is not OK, on arrival or after the check, does no work and
 sends no construction request. It goes to the output register in the cycle
-after it was accepted (or after the check), and its c' and construction
-record carry no meaning.
+after it was accepted (or after the check), and its bits and construction
+record carry no meaning. A UCI token is one beat with ``last`` set. A UCI job
+killed after its block 0 has left ends with a block 1 token, so every job
+ends with exactly one beat with ``last`` set.
 
 Kill
 ~~~~
@@ -140,7 +236,7 @@ Kill
 A kill that names the slot of a job in the work slot or the output register
 changes an OK status to the kill status at the next clock edge. A job accepted
 in the kill cycle is marked as it enters. The work slot then drops its work
-and goes straight to the done step.
+and goes straight to the done step. Payload reads in flight are dropped.
 
 If the construction request of the killed job was raised or accepted and its
 record not yet taken, hps_dci pulses ``flush`` for one cycle in the cycle after
@@ -164,9 +260,27 @@ first cycle after reset can accept a new one.
 Verification
 ------------
 
-hps_dci is checked with the rest of the generate front in the testbench under
-``dv/unit/dci``, against the C reference model (see the hps_rm note). The bound
-checker ``hps_dci_chk`` holds these assertions:
+The testbench under ``dv/unit/dci`` runs hps_dci with hps_cons against the C
+reference model: ``hps_m_encode_dci`` for c' of PDCCH jobs and
+``hps_m_encode_uci`` for the c arrays, sizes and construction of UCI jobs.
+It models the payload memory with its two-cycle read and fills every entry
+with random bits above A, which must never reach c. The jobs are a directed
+list followed by 700 random ones, 35 percent of them PDCCH:
+
+- A 12 with E 36, A 19 with E 64, A 13 and 12 with E 208, A 12 with E 8,192
+- the segmentation boundaries (A 359, 360 and 361 at E 1,088, A 360 at
+  E 1,086, A 1,012 and 1,013), odd A, E/2 odd (A 400, E 1,090), A 1,706 and
+  1,705 at E 8,192
+- a job ending at the last LLR of the bank, and every INVALID rule
+
+The test adds random gaps and backpressure, LATE and INVALID tokens, kills
+timed within a job's stay, two resets in mid-traffic and search requests on
+the second port of hps_cons. It checks every beat in order, the block index
+and last flag, one release per UCI job, and fails a job that neither ends nor
+is killed within 3,000 cycles. The generate front test under the same folder
+runs PDCCH jobs on through hps_enc and hps_rm.
+
+The bound checker ``hps_dci_chk`` holds these assertions:
 
 - valid outputs low from the first reset edge
 - ``job_in`` and ``cbits`` held while stalled, only the status allowed to move,
@@ -174,6 +288,13 @@ checker ``hps_dci_chk`` holds these assertions:
 - the construction request held until accepted or flushed, ``flush`` a single
   cycle with ``req_valid`` and ``rsp_ready`` low
 - a construction record is taken at once or flushed
-- requests only for checked descriptors (36 <= K <= 164, K <= E)
-- an OK job on ``cbits`` has A in range, c' clear from bit K up, K bits in the
-  information set and 5 <= n <= 9
+- requests only for checked descriptors (36 <= K <= 164 and K <= E for PDCCH,
+  K_r + n_PC <= E_r for UCI)
+- payload reads and releases only for the entry of the UCI job in hand, reads
+  below word 27, one release before the next job is accepted, none for PDCCH
+- an OK PDCCH beat has A in range, c' clear from bit K up, K bits in the
+  information set, no parity-check bit and 5 <= n <= 9, and is the job's only
+  beat
+- an OK UCI beat has its bits clear from K_r up, K_r bits in the information
+  set, 5 <= n <= 10, a zero filler bit in block 0 and ``last`` on its final
+  block, and a beat without ``last`` is followed by block 1 of the same job
