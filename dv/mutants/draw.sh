@@ -96,7 +96,7 @@ awk '
         if (name == "hps_" units[i] || index(name, "hps_" units[i] "_") == 1) unit = units[i]
       if (name == "hps_reset_stage") unit = "top"
       if (unit == "") next
-      test = unit ~ /^(dci|enc|rm)$/ ? "gen_front" : unit
+      test = unit ~ /^(enc|rm)$/ ? "gen_front" : unit
       if (name == "hps_ram_sp") test = "llrbuf"
       if (name == "hps_ram_tp") test = "slot"
       if (unit == "top") test = "top_regs"
