@@ -422,8 +422,16 @@ module tb;
     entry_busy[entry] = 1'b0;
   endtask
 
-  // Kills name the slot of a job in hps_dci; every job has a slot of its own
+  // Kills name the slot of a job in hps_dci or on offer; every job has a slot
+  // of its own. The offered job that is not taken is marked as hps_slot would.
   task automatic apply_kill(input logic [SlotW-1:0] slot, input status_e status);
+    if (gen_job.valid && !gen_job.ready && gen_job.job.desc.slot == slot &&
+        gen_job.job.meta.status == StOk) begin
+      gen_job.job.meta.status <= status;
+      recs[next_id-1].killed = 1'b1;
+      recs[next_id-1].kill_status = status;
+      killed_jobs++;
+    end
     foreach (inflight[index]) begin
       int id;
       id = inflight[index];
@@ -438,6 +446,7 @@ module tb;
   // DRIVER
   int next_plan;
   int next_id;
+  int stall;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -464,7 +473,16 @@ module tb;
       if (slot_bus.kill.valid) begin
         apply_kill(slot_bus.kill.gen_slot, slot_bus.kill.status);
       end
-      cbits.ready <= $urandom_range(99, 0) < 70;
+      // Short gaps and now and then a long stall of hps_enc
+      if (stall > 0) begin
+        stall <= stall - 1;
+        cbits.ready <= 1'b0;
+      end else if ($urandom_range(99, 0) < 2) begin
+        stall <= int'($urandom_range(60, 10));
+        cbits.ready <= 1'b0;
+      end else begin
+        cbits.ready <= $urandom_range(99, 0) < 70;
+      end
 
       // Next job, when its entry can be had
       if ((!gen_job.valid || gen_job.ready) && next_plan < plan_a.size() &&
@@ -486,19 +504,27 @@ module tb;
           end
           gen_job.job <= recs[next_id].job;
           gen_job.valid <= 1'b1;
+          // A few kills meet the job while it is offered or as it is accepted
+          if ($urandom_range(99, 0) < 4) begin
+            kill_due.push_back(cycle + int'($urandom_range(2, 0)));
+            kill_due_slot.push_back(recs[next_id].job.desc.slot);
+          end
           next_id++;
           next_plan++;
         end
       end
 
       // Some jobs get a kill within their time in hps_dci
-      if (kill_due.size() > 0 && kill_due[0] <= cycle) begin
-        slot_bus.kill.valid <= 1'b1;
-        slot_bus.kill.gen_en <= 1'b1;
-        slot_bus.kill.status <= $urandom_range(1, 0) != 0 ? StAborted : StOverrun;
-        slot_bus.kill.gen_slot <= kill_due_slot[0];
-        void'(kill_due.pop_front());
-        void'(kill_due_slot.pop_front());
+      foreach (kill_due[index]) begin
+        if (kill_due[index] <= cycle) begin
+          slot_bus.kill.valid <= 1'b1;
+          slot_bus.kill.gen_en <= 1'b1;
+          slot_bus.kill.status <= $urandom_range(1, 0) != 0 ? StAborted : StOverrun;
+          slot_bus.kill.gen_slot <= kill_due_slot[index];
+          kill_due.delete(index);
+          kill_due_slot.delete(index);
+          break;
+        end
       end
 
       // A job that neither ends nor gets a kill is stuck
@@ -527,6 +553,7 @@ module tb;
     releases = 0;
     next_plan = 0;
     next_id = 1;
+    stall = 0;
     entry_busy = '0;
     gen_job.valid = 1'b0;
     gen_job.job = '0;
