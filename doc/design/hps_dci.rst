@@ -273,9 +273,9 @@ list followed by 700 random ones, 35 percent of them PDCCH:
   1,705 at E 8,192
 - a job ending at the last LLR of the bank, and every INVALID rule
 
-The test adds random gaps and backpressure, LATE and INVALID tokens, kills
-timed within a job's stay, two resets in mid-traffic and search requests on
-the second port of hps_cons. It checks every beat in order, the block index
+The test adds random gaps, backpressure with stalls of up to 60 cycles, LATE
+and INVALID tokens, kills timed within a job's stay or at its acceptance, two
+resets in mid-traffic and search requests on the second port of hps_cons. It checks every beat in order, the block index
 and last flag, one release per UCI job, and fails a job that neither ends nor
 is killed within 3,000 cycles. The generate front test under the same folder
 runs PDCCH jobs on through hps_enc and hps_rm.
