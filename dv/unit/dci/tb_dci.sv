@@ -44,6 +44,7 @@ module tb;
   localparam int unsigned RandomJobs = 700;
   localparam int unsigned TimeoutCycles = 1000000;
   localparam int unsigned StagingWords = UciPayloadBits / 32;
+  localparam int unsigned StuckCycles = 3000;
 
   typedef logic [UciPayloadWords-1:0][UciPayloadWordW-1:0] payload_t;
 
@@ -61,6 +62,7 @@ module tb;
     int releases;
     logic killed;
     status_e kill_status;
+    int accepted;
   } job_rec_t;
 
   job_rec_t recs[int];
@@ -84,7 +86,8 @@ module tb;
   int token_jobs;
   int cut_by_reset;
   int releases;
-  logic [SlotW-1:0] kill_slot;
+  int kill_due[$];
+  logic [SlotW-1:0] kill_due_slot[$];
 
   // DUT
   hps_slot_if slot_bus ();
@@ -249,6 +252,7 @@ module tb;
     rec.releases = 0;
     rec.killed = 1'b0;
     rec.kill_status = StOk;
+    rec.accepted = 0;
     if (kind == KindPdcch) begin
       al  = int'($urandom_range(5, 0));
       cce = int'($urandom_range(76, 0));
@@ -418,8 +422,16 @@ module tb;
     entry_busy[entry] = 1'b0;
   endtask
 
-  // Kills name the slot of a job in hps_dci; every job has a slot of its own
+  // Kills name the slot of a job in hps_dci or on offer; every job has a slot
+  // of its own. The offered job that is not taken is marked as hps_slot would.
   task automatic apply_kill(input logic [SlotW-1:0] slot, input status_e status);
+    if (gen_job.valid && !gen_job.ready && gen_job.job.desc.slot == slot &&
+        gen_job.job.meta.status == StOk) begin
+      gen_job.job.meta.status <= status;
+      recs[next_id-1].killed = 1'b1;
+      recs[next_id-1].kill_status = status;
+      killed_jobs++;
+    end
     foreach (inflight[index]) begin
       int id;
       id = inflight[index];
@@ -434,6 +446,7 @@ module tb;
   // DRIVER
   int next_plan;
   int next_id;
+  int stall;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -450,12 +463,26 @@ module tb;
       end
       if (gen_job.valid && gen_job.ready) begin
         inflight.push_back(next_id - 1);
+        recs[next_id-1].accepted = cycle;
         gen_job.valid <= 1'b0;
+        if ($urandom_range(99, 0) < 20) begin
+          kill_due.push_back(cycle + int'($urandom_range(120, 0)));
+          kill_due_slot.push_back(recs[next_id-1].job.desc.slot);
+        end
       end
       if (slot_bus.kill.valid) begin
         apply_kill(slot_bus.kill.gen_slot, slot_bus.kill.status);
       end
-      cbits.ready <= $urandom_range(99, 0) < 70;
+      // Short gaps and now and then a long stall of hps_enc
+      if (stall > 0) begin
+        stall <= stall - 1;
+        cbits.ready <= 1'b0;
+      end else if ($urandom_range(99, 0) < 2) begin
+        stall <= int'($urandom_range(60, 10));
+        cbits.ready <= 1'b0;
+      end else begin
+        cbits.ready <= $urandom_range(99, 0) < 70;
+      end
 
       // Next job, when its entry can be had
       if ((!gen_job.valid || gen_job.ready) && next_plan < plan_a.size() &&
@@ -477,19 +504,34 @@ module tb;
           end
           gen_job.job <= recs[next_id].job;
           gen_job.valid <= 1'b1;
+          // A few kills meet the job while it is offered or as it is accepted
+          if ($urandom_range(99, 0) < 4) begin
+            kill_due.push_back(cycle + int'($urandom_range(2, 0)));
+            kill_due_slot.push_back(recs[next_id].job.desc.slot);
+          end
           next_id++;
           next_plan++;
         end
       end
 
-      // Some jobs in hps_dci get a kill
-      if (inflight.size() > 0 && $urandom_range(999, 0) < 2) begin
-        int id;
-        id = inflight[$urandom_range(inflight.size() - 1, 0)];
-        slot_bus.kill.valid <= 1'b1;
-        slot_bus.kill.gen_en <= 1'b1;
-        slot_bus.kill.status <= $urandom_range(1, 0) != 0 ? StAborted : StOverrun;
-        slot_bus.kill.gen_slot <= recs[id].job.desc.slot;
+      // Some jobs get a kill within their time in hps_dci
+      foreach (kill_due[index]) begin
+        if (kill_due[index] <= cycle) begin
+          slot_bus.kill.valid <= 1'b1;
+          slot_bus.kill.gen_en <= 1'b1;
+          slot_bus.kill.status <= $urandom_range(1, 0) != 0 ? StAborted : StOverrun;
+          slot_bus.kill.gen_slot <= kill_due_slot[index];
+          kill_due.delete(index);
+          kill_due_slot.delete(index);
+          break;
+        end
+      end
+
+      // A job that neither ends nor gets a kill is stuck
+      if (inflight.size() > 0 && cycle - recs[inflight[0]].accepted > int'(StuckCycles)) begin
+        $fatal(1, "dci: FAIL, job %0d (%s A=%0d E=%0d) stuck for %0d cycles", inflight[0],
+               recs[inflight[0]].job.desc.kind.name(), recs[inflight[0]].job.desc.a,
+               recs[inflight[0]].job.desc.e, StuckCycles);
       end
     end
   end
@@ -511,6 +553,7 @@ module tb;
     releases = 0;
     next_plan = 0;
     next_id = 1;
+    stall = 0;
     entry_busy = '0;
     gen_job.valid = 1'b0;
     gen_job.job = '0;
@@ -537,6 +580,8 @@ module tb;
         cut_by_reset++;
       end
       inflight.delete();
+      kill_due.delete();
+      kill_due_slot.delete();
       entry_busy = '0;
       repeat (3 + $urandom_range(3, 0)) @(posedge clk);
       rst_n <= 1'b1;
@@ -547,8 +592,11 @@ module tb;
   initial begin
     int missing;
     int assertion_failures;
-    wait ((next_plan == plan_a.size() && inflight.size() == 0 && !gen_job.valid && srch_done) ||
-          cycle == TimeoutCycles);
+    // Checked between edges, where the driver's updates have all landed
+    do begin
+      @(negedge clk);
+    end while (!(next_plan == plan_a.size() && inflight.size() == 0 && !gen_job.valid && srch_done) &&
+               cycle < TimeoutCycles);
     repeat (4) @(posedge clk);
     missing = 0;
     foreach (recs[id]) begin
