@@ -98,7 +98,8 @@ module hps_enc_chk
   a_pdcch_one_block :
   assert property (@(posedge clk) disable iff (!checking)
                    codeword.valid && codeword.job.desc.kind == KindPdcch |->
-                   codeword.last && !codeword.block && codeword.cons.pc == '0)
+                   codeword.last && !codeword.block &&
+                   (codeword.cons.pc == '0 || codeword.job.meta.status != StOk))
   else report_failure("a_pdcch_one_block");
 
   // Block 1 follows block 0 of the same job

@@ -27,6 +27,37 @@ int tb_gen_c_il(int index) { return reference.c_il[index] & 1; }
 int tb_gen_d(int index) { return reference.d[index] & 1; }
 int tb_gen_f(int index) { return reference.f[index] & 1; }
 
+/* UCI jobs: the payload is passed one 32-bit staging word at a time */
+static hps_m_uci_t uci_reference;
+static uint32_t uci_words[HPS_M_UCI_PAYLOAD_WORDS];
+
+void tb_front_uci_word(int index, int value) { uci_words[index] = (uint32_t)value; }
+
+/* 0 for a valid descriptor, else the number of the INVALID rule broken */
+int tb_front_uci_encode(int a, int e, int w, int n_rnti, int n_id) {
+  static uint8_t payload[HPS_M_UCI_PAYLOAD_BITS];
+  memset(&uci_reference, 0, sizeof uci_reference);
+  if (hps_m_uci_sizes(a, e, w, &uci_reference) != 0) {
+    return hps_m_uci_sizes(a, e, w, &uci_reference);
+  }
+  hps_m_uci_payload_from_words(uci_words, a, payload);
+  return hps_m_encode_uci(payload, a, e, w, (uint16_t)n_rnti, (uint16_t)n_id, &uci_reference);
+}
+
+int tb_front_uci_blocks(void) { return uci_reference.C; }
+int tb_front_uci_filler(void) { return uci_reference.filler; }
+int tb_front_uci_crc_length(void) { return uci_reference.L; }
+int tb_front_uci_k(void) { return uci_reference.K; }
+int tb_front_uci_e_r(void) { return uci_reference.E_r; }
+int tb_front_uci_n_log2(void) { return uci_reference.cons.n; }
+int tb_front_uci_mode(void) { return uci_reference.cons.mode; }
+int tb_front_uci_info(int position) { return uci_reference.cons.info[position] & 1; }
+int tb_front_uci_pc(int position) { return uci_reference.cons.pc[position] & 1; }
+int tb_front_uci_c(int block, int index) { return uci_reference.c[block][index] & 1; }
+int tb_front_uci_d(int block, int index) { return uci_reference.d[block][index] & 1; }
+int tb_front_uci_g(int index) { return uci_reference.g[index] & 1; }
+int tb_front_uci_f(int index) { return uci_reference.f[index] & 1; }
+
 #ifdef __cplusplus
 }
 #endif

@@ -20,24 +20,67 @@ module tb;
   import "DPI-C" function int tb_gen_c_il(input int index);
   import "DPI-C" function int tb_gen_d(input int index);
   import "DPI-C" function int tb_gen_f(input int index);
+  import "DPI-C" function void tb_front_uci_word(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int tb_front_uci_encode(
+    input int a,
+    input int e,
+    input int w,
+    input int n_rnti,
+    input int n_id
+  );
+  import "DPI-C" function int tb_front_uci_blocks();
+  import "DPI-C" function int tb_front_uci_filler();
+  import "DPI-C" function int tb_front_uci_crc_length();
+  import "DPI-C" function int tb_front_uci_k();
+  import "DPI-C" function int tb_front_uci_e_r();
+  import "DPI-C" function int tb_front_uci_n_log2();
+  import "DPI-C" function int tb_front_uci_mode();
+  import "DPI-C" function int tb_front_uci_info(input int position);
+  import "DPI-C" function int tb_front_uci_pc(input int position);
+  import "DPI-C" function int tb_front_uci_c(
+    input int block,
+    input int index
+  );
+  import "DPI-C" function int tb_front_uci_d(
+    input int block,
+    input int index
+  );
+  import "DPI-C" function int tb_front_uci_g(input int index);
+  import "DPI-C" function int tb_front_uci_f(input int index);
 
   localparam int unsigned SweepStride = 1;
   localparam int unsigned RandomJobs = 400;
+  localparam int unsigned UciShare = 25;  // percent of the random jobs
+  localparam int unsigned UciRandomJobs = 150;
   localparam int unsigned TimeoutCycles = 2000000;
   localparam int unsigned OverheadLimit = 100;
 
   // JOB RECORDS
+  typedef logic [UciPayloadWords-1:0][UciPayloadWordW-1:0] uci_payload_t;
+
   typedef struct {
     gen_job_t job;  // as first offered, status included
+    logic uci;
     logic valid_desc;  // descriptor passes the checks
     int e;
-    int k;
+    int k;  // K, or K_r
     int n_log2;
     int mode;
-    logic [EMax-1:0] f;
-    logic [KMax-1:0] c_il;
-    logic [NMax-1:0] d;
-    logic [NMax-1:0] info;
+    int blocks;
+    uci_blk_t blk;
+    uci_payload_t payload;  // UCI staging number
+    logic [UciEMax-1:0] f;
+    logic [UciEMax-1:0] g;
+    logic [1:0][UciKMax-1:0] c;  // c' of each block
+    logic [1:0][UciNMax-1:0] d;
+    logic [UciNMax-1:0] info;
+    logic [UciNMax-1:0] pc;
+    int cbits_block;  // next block due on cbits
+    int codeword_block;
+    int releases;
     status_e offered;  // status when dispatched
     int kill_cycle;
     status_e kill_status;
@@ -64,6 +107,10 @@ module tb;
   int cut_packets;
   int token_jobs;
   int invalid_jobs;
+  int uci_pairs;
+  int uci_blocks;
+  int uci_completed;
+  int pc_checked;
   logic random_ready;
   logic random_gaps;
   logic random_kills;
@@ -78,9 +125,6 @@ module tb;
   hps_gen_job_if gen_job ();
   hps_gen_cons_if cons_gen ();
   hps_pay_if pay ();
-
-  // PDCCH jobs never read the payload memory, which the checker holds
-  assign pay.rd_data = '0;
   hps_cons_if cons_srch ();
   hps_cbits_if cbits ();
   hps_cw_if codeword ();
@@ -140,6 +184,29 @@ module tb;
       .done   (srch_done)
   );
 
+  // UCI PAYLOAD STORE, as the slot sequencer holds it
+  logic [UciPayloadWordW-1:0] pay_mem[UciPayloadEntries][UciPayloadWords];
+  logic [UciPayloadEntries-1:0] pay_held;
+  int pay_owner[UciPayloadEntries];
+  logic [UciPayloadWordW-1:0] pay_read_q;
+  logic [UciPayloadWordW-1:0] pay_data_q;
+  int pay_reads;
+  int pay_releases;
+
+  assign pay.rd_data = pay_data_q;
+
+  always @(posedge clk) begin
+    pay_read_q <= pay.rd_en ? pay_mem[pay.rd_entry][pay.rd_word] : 'x;
+    pay_data_q <= pay_read_q;
+  end
+
+  function automatic int free_entry();
+    for (int entry = 0; entry < int'(UciPayloadEntries); entry++) begin
+      if (!pay_held[entry]) return entry;
+    end
+    return -1;
+  endfunction
+
   // CLOCK
   initial begin
     clk = 1'b0;
@@ -155,10 +222,10 @@ module tb;
     job.desc.payload = AMax'({$urandom, $urandom, $urandom, $urandom, $urandom});
     job.desc.slot = slot;
     job.desc.kind = KindPdcch;
-    job.desc.a = UciAW'(a);
     job.desc.e = '0;
     job.desc.llr_word = '0;
     job.desc.pay_entry = '0;
+    job.desc.a = UciAW'(a);
     job.desc.rnti = RntiW'($urandom);
     job.desc.ue = UeW'($urandom);
     job.desc.al = al_code_t'(al);
@@ -174,22 +241,31 @@ module tb;
     job.meta.cfg.n_id = NidW'($urandom);
     job.meta.cfg.n_rnti = RntiW'($urandom);
 
-    rec.job = job;
-    rec.offered = status;
-    rec.kill_cycle = -1;
-    rec.kill_status = StOk;
     rec.held_at_kill = 1'b0;
     rec.held_last_at_kill = 1'b0;
     rec.pairs = 0;
     rec.pairs_after_kill = 0;
+    rec.f = '0;
+    rec.g = '0;
+    rec.c = '0;
+    rec.d = '0;
+    rec.info = '0;
+    rec.pc = '0;
+    rec.blk = '0;
+    rec.payload = '0;
+    rec.cbits_block = 0;
+    rec.codeword_block = 0;
+    rec.releases = 0;
+    rec.job = job;
+    rec.uci = 1'b0;
+    rec.offered = status;
+    rec.blocks = 1;
+    rec.kill_cycle = -1;
+    rec.kill_status = StOk;
     rec.dispatch_cycle = -1;
     rec.k = a + 24;
     rec.e = al <= 4 ? 108 << al : 0;
     rec.valid_desc = a >= 12 && a <= 140 && al <= 4 && rec.k <= rec.e && cce + (1 << al) <= 75;
-    rec.f = '0;
-    rec.c_il = '0;
-    rec.d = '0;
-    rec.info = '0;
     rec.n_log2 = 0;
     rec.mode = 0;
     if (rec.valid_desc) begin
@@ -217,15 +293,120 @@ module tb;
         rec.f[index] = 1'(tb_gen_f(index));
       end
       for (int index = 0; index < rec.k; index++) begin
-        rec.c_il[index] = 1'(tb_gen_c_il(index));
+        rec.c[0][index] = 1'(tb_gen_c_il(index));
       end
       for (int index = 0; index < (1 << rec.n_log2); index++) begin
-        rec.d[index] = 1'(tb_gen_d(index));
+        rec.d[0][index] = 1'(tb_gen_d(index));
         rec.info[index] = 1'(tb_gen_info(index));
       end
     end
     recs[id] = rec;
     return id;
+  endfunction
+
+  // UCI job of A payload bits and E coded bits from word W
+  function automatic int create_uci_job(input int id, input int a, input int e, input int w,
+                                        input logic [SlotW-1:0] slot, input status_e status);
+    job_rec_t rec;
+    gen_job_t job;
+    int status_code;
+    job.desc.payload = AMax'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    job.desc.slot = slot;
+    job.desc.kind = KindUci;
+    job.desc.a = UciAW'(a);
+    job.desc.e = UciEW'(e);
+    job.desc.llr_word = WordAddrW'(w);
+    job.desc.pay_entry = '0;
+    job.desc.rnti = RntiW'($urandom);
+    job.desc.ue = UeW'($urandom);
+    job.desc.al = al_code_t'($urandom);
+    job.desc.cce = CceW'($urandom);
+    job.desc.snr = SnrW'($urandom);
+    job.desc.noise_off = 1'($urandom);
+    job.desc.loopback = 1'($urandom);
+    job.desc.sym_out = 1'($urandom);
+    job.meta.seq = SeqW'(id);
+    job.meta.epoch = EpochW'($urandom);
+    job.meta.status = status;
+    job.meta.cfg = $bits(ue_cfg_t)'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    job.meta.cfg.uci_rnti = RntiW'($urandom);
+    job.meta.cfg.uci_nid = NidW'($urandom);
+
+    rec.held_at_kill = 1'b0;
+    rec.held_last_at_kill = 1'b0;
+    rec.pairs = 0;
+    rec.pairs_after_kill = 0;
+    rec.f = '0;
+    rec.g = '0;
+    rec.c = '0;
+    rec.d = '0;
+    rec.info = '0;
+    rec.pc = '0;
+    rec.blk = '0;
+    rec.payload = '0;
+    rec.cbits_block = 0;
+    rec.codeword_block = 0;
+    rec.releases = 0;
+    rec.job = job;
+    rec.uci = 1'b1;
+    rec.offered = status;
+    rec.kill_cycle = -1;
+    rec.kill_status = StOk;
+    rec.dispatch_cycle = -1;
+    rec.e = e;
+    for (int word = 0; word < int'(UciPayloadWords); word++) begin
+      rec.payload[word] = {$urandom, $urandom};
+    end
+    // A 19 gives parity-check bits that share a residue: a_3 and a_6 differ
+    if (a == 19) begin
+      rec.payload[0][a-1-3] = 1'b1;
+      rec.payload[0][a-1-6] = 1'b0;
+    end
+    for (int word = 0; word < 2 * int'(UciPayloadWords); word++) begin
+      tb_front_uci_word(word, int'(rec.payload[word/2][32*(word%2)+:32]));
+    end
+    status_code = tb_front_uci_encode(a, e, w, int'(job.meta.cfg.uci_rnti), int'(job.meta.cfg.uci_nid));
+    rec.valid_desc = status_code == 0;
+    if (rec.valid_desc) begin
+      rec.blocks = tb_front_uci_blocks();
+      rec.k = tb_front_uci_k();
+      rec.n_log2 = tb_front_uci_n_log2();
+      rec.mode = tb_front_uci_mode();
+      rec.blk.two_blocks = rec.blocks == 2;
+      rec.blk.filler = 1'(tb_front_uci_filler());
+      rec.blk.long_crc = tb_front_uci_crc_length() == int'(UciCrcLongW);
+      rec.blk.k = UciKW'(rec.k);
+      rec.blk.e = UciEW'(tb_front_uci_e_r());
+      for (int index = 0; index < e; index++) begin
+        rec.f[index] = 1'(tb_front_uci_f(index));
+        rec.g[index] = 1'(tb_front_uci_g(index));
+      end
+      for (int block = 0; block < rec.blocks; block++) begin
+        for (int index = 0; index < rec.k; index++) begin
+          rec.c[block][index] = 1'(tb_front_uci_c(block, index));
+        end
+        for (int index = 0; index < (1 << rec.n_log2); index++) begin
+          rec.d[block][index] = 1'(tb_front_uci_d(block, index));
+        end
+      end
+      for (int index = 0; index < (1 << rec.n_log2); index++) begin
+        rec.info[index] = 1'(tb_front_uci_info(index));
+        rec.pc[index] = 1'(tb_front_uci_pc(index));
+      end
+    end
+    recs[id] = rec;
+    return id;
+  endfunction
+
+  // u = d G_N, since G_N is its own inverse
+  function automatic logic [UciNMax-1:0] polar_transform(input logic [UciNMax-1:0] d);
+    logic [UciNMax-1:0] u = d;
+    for (int half = 1; half < int'(UciNMax); half *= 2) begin
+      for (int index = 0; index < int'(UciNMax); index++) begin
+        if ((index & half) == 0) u[index] ^= u[index+half];
+      end
+    end
+    return u;
   endfunction
 
   function automatic gen_job_t without_status(input gen_job_t job);
@@ -241,41 +422,47 @@ module tb;
 
   task automatic check_beat();
     int id;
-    job_rec_t rec;
     int pair;
+    logic [1:0] expected;
     if (inflight.size() == 0) begin
       $display("gen: beat with no job in flight at cycle %0d", cycle);
       errors++;
       return;
     end
-    id  = inflight[0];
-    rec = recs[id];
-    if (without_status(sym.beat.job) != without_status(rec.job)) begin
+    id = inflight[0];
+    if (without_status(sym.beat.job) != without_status(recs[id].job)) begin
       $display("gen: job %0d beat carries another job at cycle %0d", id, cycle);
       errors++;
     end
     if (sym.beat.has_symbol) begin
-      pair = rec.pairs;
-      if (sym.beat.job.meta.status != StOk || rec.offered != StOk || !rec.valid_desc) begin
+      pair = recs[id].pairs;
+      if (sym.beat.job.meta.status != StOk || recs[id].offered != StOk || !recs[id].valid_desc) begin
         $display("gen: job %0d pair on a job that must not send pairs", id);
         errors++;
-      end else if (2 * pair + 1 >= rec.e) begin
+      end else if (2 * pair + 1 >= recs[id].e) begin
         $display("gen: job %0d pair %0d beyond E", id, pair);
         errors++;
-      end else if (sym.beat.bits != {rec.f[2*pair], rec.f[2*pair+1]}) begin
-        $display("gen: job %0d A=%0d AL code %0d pair %0d is %b, expected %b", id, rec.job.desc.a,
-                 rec.job.desc.al, pair, sym.beat.bits, {rec.f[2*pair], rec.f[2*pair+1]});
-        errors++;
+      end else begin
+        expected = {recs[id].f[2*pair], recs[id].f[2*pair+1]};
+        if (sym.beat.bits != expected) begin
+          $display("gen: job %0d %s A=%0d E=%0d AL code %0d pair %0d is %b, expected %b%s", id,
+                   recs[id].uci ? "UCI" : "PDCCH", recs[id].job.desc.a, recs[id].e,
+                   recs[id].job.desc.al, pair, sym.beat.bits, expected,
+                   recs[id].uci && sym.beat.bits == {recs[id].g[2*pair], recs[id].g[2*pair+1]} ?
+                   " (the unscrambled g)" : "");
+          errors++;
+        end
+        if (recs[id].uci) uci_pairs++;
       end
-      rec.pairs++;
-      if (rec.kill_cycle >= 0) begin
-        rec.pairs_after_kill++;
-        if (!rec.held_at_kill || rec.pairs_after_kill > 1) begin
-          $display("gen: job %0d pair sent after its kill at cycle %0d", id, rec.kill_cycle);
+      recs[id].pairs++;
+      if (recs[id].kill_cycle >= 0) begin
+        recs[id].pairs_after_kill++;
+        if (!recs[id].held_at_kill || recs[id].pairs_after_kill > 1) begin
+          $display("gen: job %0d pair sent after its kill at cycle %0d", id, recs[id].kill_cycle);
           errors++;
         end
       end
-      if (sym.beat.last != (2 * rec.pairs == rec.e)) begin
+      if (sym.beat.last != (2 * recs[id].pairs == recs[id].e)) begin
         $display("gen: job %0d last flag wrong at pair %0d", id, pair);
         errors++;
       end
@@ -284,34 +471,38 @@ module tb;
         $display("gen: job %0d closing beat without last", id);
         errors++;
       end
-      if (rec.offered != StOk) begin
+      if (recs[id].offered != StOk) begin
         token_jobs++;
-        if (sym.beat.job.meta.status != rec.offered) begin
+        if (sym.beat.job.meta.status != recs[id].offered) begin
           $display("gen: token %0d status %0d, expected %0d", id, sym.beat.job.meta.status,
-                   rec.offered);
+                   recs[id].offered);
           errors++;
         end
-      end else if (!rec.valid_desc) begin
+      end else if (!recs[id].valid_desc) begin
         invalid_jobs++;
         if (!(sym.beat.job.meta.status == StInvalid ||
-              (rec.kill_cycle >= 0 && sym.beat.job.meta.status == rec.kill_status))) begin
+              (recs[id].kill_cycle >= 0 && sym.beat.job.meta.status == recs[id].kill_status))) begin
           $display("gen: invalid job %0d status %0d", id, sym.beat.job.meta.status);
           errors++;
         end
       end else begin
         cut_packets++;
-        if (rec.kill_cycle < 0 || sym.beat.job.meta.status != rec.kill_status) begin
+        if (recs[id].kill_cycle < 0 || sym.beat.job.meta.status != recs[id].kill_status) begin
           $display("gen: job %0d closed without a kill, status %0d", id, sym.beat.job.meta.status);
           errors++;
         end
-        if (rec.held_last_at_kill) begin
+        if (recs[id].held_last_at_kill) begin
           $display("gen: job %0d closed after its final pair", id);
           errors++;
         end
       end
     end
-    recs[id] = rec;
     if (sym.beat.last) begin
+      if (recs[id].uci && recs[id].releases != 1) begin
+        $display("gen: UCI job %0d ended with %0d payload releases", id, recs[id].releases);
+        errors++;
+      end
+      if (recs[id].uci && sym.beat.has_symbol) uci_completed++;
       void'(inflight.pop_front());
       completed++;
       last_beat_cycle = cycle;
@@ -349,44 +540,105 @@ module tb;
     end
   endtask
 
-  // Intermediate results of jobs still OK at each hand-off
+  // Intermediate results of jobs still OK at each hand-off, one beat per block
   task automatic check_cbits();
     int id;
+    int block;
     if (at_cbits.size() == 0 || recs[at_cbits[0]].job.meta.seq != cbits.job.meta.seq) begin
       $display("gen: unexpected job on cbits at cycle %0d", cycle);
       errors++;
       return;
     end
-    id = at_cbits.pop_front();
-    at_codeword.push_back(id);
+    id = at_cbits[0];
+    block = recs[id].cbits_block;
+    recs[id].cbits_block++;
+    // Block 0 can leave hps_enc before block 1 has left hps_dci
+    if (block == 0) begin
+      at_codeword.push_back(id);
+    end
+    if (cbits.last) begin
+      void'(at_cbits.pop_front());
+    end
     if (cbits.job.meta.status != StOk || !recs[id].valid_desc) begin
       return;
     end
-    if (cbits.cbits != recs[id].c_il) begin
-      $display("gen: job %0d c' mismatch", id);
+    if (int'(cbits.block) != block || cbits.last != (block == recs[id].blocks - 1)) begin
+      $display("gen: job %0d block %0d of %0d arrives as block %0d, last %0d", id, block,
+               recs[id].blocks, cbits.block, cbits.last);
       errors++;
     end
+    if (cbits.blk != recs[id].blk) begin
+      $display("gen: job %0d block sizes %p, expected %p", id, cbits.blk, recs[id].blk);
+      errors++;
+    end
+    for (int index = 0; index < recs[id].k; index++) begin
+      if (cbits.cbits[index] != recs[id].c[block%2][index]) begin
+        $display("gen: job %0d block %0d c' mismatch at %0d", id, block, index);
+        errors++;
+        break;
+      end
+    end
     if (int'(cbits.cons.n_log2) != recs[id].n_log2 || int'(cbits.cons.mode) != recs[id].mode ||
-        cbits.cons.info != recs[id].info) begin
+        cbits.cons.info != recs[id].info || cbits.cons.pc != recs[id].pc) begin
       $display("gen: job %0d construction mismatch", id);
       errors++;
     end
   endtask
 
+  // Parity-check bits of u, recomputed from the RTL codeword: u_n at a parity-check
+  // position is the XOR of the earlier information bits u_m with m = n mod 5
+  task automatic check_parity(input int id, input logic [UciNMax-1:0] codeword_bits);
+    logic [UciNMax-1:0] u;
+    logic [4:0] register;
+    u = polar_transform(codeword_bits);
+    register = '0;
+    for (int position = 0; position < (1 << recs[id].n_log2); position++) begin
+      if (recs[id].pc[position]) begin
+        pc_checked++;
+        if (u[position] != register[position%5]) begin
+          $display("gen: job %0d u_%0d is %0d, the information bits give %0d", id, position,
+                   u[position], register[position%5]);
+          errors++;
+        end
+      end else if (recs[id].info[position]) begin
+        register[position%5] ^= u[position];
+      end else if (u[position]) begin
+        $display("gen: job %0d frozen u_%0d is set", id, position);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic check_codeword();
     int id;
+    int block;
     if (at_codeword.size() == 0 || recs[at_codeword[0]].job.meta.seq != codeword.job.meta.seq) begin
       $display("gen: unexpected job on codeword at cycle %0d", cycle);
       errors++;
       return;
     end
-    id = at_codeword.pop_front();
+    id = at_codeword[0];
+    block = recs[id].codeword_block;
+    recs[id].codeword_block++;
+    if (codeword.last) begin
+      void'(at_codeword.pop_front());
+    end
     if (codeword.job.meta.status != StOk || !recs[id].valid_desc) begin
       return;
     end
-    if (codeword.codeword != recs[id].d) begin
-      $display("gen: job %0d codeword mismatch", id);
+    if (int'(codeword.block) != block || codeword.last != (block == recs[id].blocks - 1) ||
+        codeword.blk != recs[id].blk) begin
+      $display("gen: job %0d codeword block %0d carries block %0d, last %0d", id, block,
+               codeword.block, codeword.last);
       errors++;
+    end
+    if (codeword.codeword != recs[id].d[block%2]) begin
+      $display("gen: job %0d block %0d codeword mismatch", id, block);
+      errors++;
+    end
+    if (recs[id].uci) begin
+      uci_blocks++;
+      check_parity(id, codeword.codeword);
     end
   endtask
 
@@ -410,7 +662,31 @@ module tb;
       kill_due.delete();
       kill_due_slot.delete();
       last_done_cycle <= -1;
+      // A reset frees every payload entry but that of the job still offered
+      for (int entry = 0; entry < int'(UciPayloadEntries); entry++) begin
+        if (!(gen_job.valid && pending.size() > 0 && recs[pending[0]].uci &&
+              int'(gen_job.job.desc.pay_entry) == entry)) begin
+          pay_held[entry] = 1'b0;
+        end
+      end
     end else begin
+      if (pay.rd_en && (!pay_held[pay.rd_entry] || pay.rd_word >= UciPayloadWordIdxW'(UciPayloadWords)))
+          begin
+        $display("gen: payload read of entry %0d word %0d, which is not held", pay.rd_entry,
+                 pay.rd_word);
+        errors++;
+      end
+      if (pay.rd_en) pay_reads++;
+      if (pay.release_valid) begin
+        if (!pay_held[pay.release_entry]) begin
+          $display("gen: release of free payload entry %0d at cycle %0d", pay.release_entry, cycle);
+          errors++;
+        end else begin
+          pay_held[pay.release_entry] = 1'b0;
+          pay_releases++;
+          recs[pay_owner[pay.release_entry]].releases++;
+        end
+      end
       if (sym.valid && sym.ready) begin
         if (measure && sym.beat.last && inflight.size() > 0) begin
           if (last_done_cycle >= 0 && recs[inflight[0]].valid_desc) begin
@@ -457,7 +733,20 @@ module tb;
     end else if (gap > 0) begin
       gen_job.valid <= 1'b0;
       gap <= gap - 1;
+    end else if (pending.size() > 0 && recs[pending[0]].uci && free_entry() < 0) begin
+      gen_job.valid <= 1'b0;
     end else if (pending.size() > 0) begin
+      // A UCI job takes a payload entry as it is offered, as a push would
+      if (recs[pending[0]].uci) begin
+        int entry;
+        entry = free_entry();
+        recs[pending[0]].job.desc.pay_entry = UciPayloadIdxW'(entry);
+        pay_held[entry] = 1'b1;
+        pay_owner[entry] = pending[0];
+        for (int word = 0; word < int'(UciPayloadWords); word++) begin
+          pay_mem[entry][word] = recs[pending[0]].payload[word];
+        end
+      end
       gen_job.valid <= 1'b1;
       gen_job.job <= recs[pending[0]].job;
       gap <= random_gaps ? int'($urandom_range(6, 0)) : 0;
@@ -517,6 +806,41 @@ module tb;
     end
   endtask
 
+  task automatic add_uci_job(input int a, input int e, input int w, input status_e status);
+    int id;
+    id = create_uci_job(next_id, a, e, w, slot_next, status);
+    pending.push_back(id);
+    next_id++;
+    if ($urandom_range(3, 0) == 0) begin
+      slot_next++;
+    end
+  endtask
+
+  // Mostly short jobs, some long ones, W anywhere the job fits
+  task automatic add_random_uci_job(input status_e status);
+    int a;
+    int e;
+    int w;
+    int draw;
+    draw = $urandom_range(99, 0);
+    a = $urandom_range(1, 0) != 0 ? $urandom_range(40, 12) : $urandom_range(UciAMax, 12);
+    e = 2 * $urandom_range(400, 9);
+    if (draw < 10) e = 2 * $urandom_range(UciEMax / 2, 9);
+    if (a > e - 30) e = 2 * ((a + 40) / 2 + $urandom_range(200, 0));
+    if (e > int'(UciEMax)) e = UciEMax;
+    w = $urandom_range((UciEMax - e) / 4, 0);
+    if (draw >= 95) begin
+      // broken descriptors: E odd, E too small, W too far or K_r above E_r
+      unique case ($urandom_range(3, 0))
+        0: e = e - 1;
+        1: e = $urandom_range(17, 0);
+        2: w = (UciEMax - e) / 4 + $urandom_range(8, 1);
+        default: e = 2 * $urandom_range(a / 2, 9);
+      endcase
+    end
+    add_uci_job(a, e, w, status);
+  endtask
+
   task automatic wait_idle();
     while (pending.size() != 0 || inflight.size() != 0) begin
       @(posedge clk);
@@ -546,6 +870,13 @@ module tb;
     cut_packets = 0;
     token_jobs = 0;
     invalid_jobs = 0;
+    uci_pairs = 0;
+    uci_blocks = 0;
+    uci_completed = 0;
+    pc_checked = 0;
+    pay_held = '0;
+    pay_reads = 0;
+    pay_releases = 0;
     next_id = 0;
     gap = 0;
     kill_offset = -1;
@@ -590,6 +921,48 @@ module tb;
       errors++;
     end
 
+    // UCI jobs: one block and two, E / 2 odd, parity-check bits, the N = 1,024
+    // puncturing and shortening boundary and the most repetition
+    random_ready = 1'b1;
+    begin
+      automatic int uci_cases[21][3] = '{
+          '{19, 64, 0}, '{19, 64, 100}, '{12, 208, 3}, '{13, 208, 5}, '{12, 36, 9},
+          '{359, 1088, 0}, '{360, 1088, 17}, '{360, 1086, 0}, '{360, 1090, 40},
+          '{1012, 2000, 0}, '{1013, 2000, 0}, '{1013, 2002, 12}, '{1013, 2050, 1},
+          '{426, 1000, 0}, '{427, 1000, 7}, '{12, 8192, 0}, '{1706, 8192, 0},
+          '{1705, 4094, 1024}, '{20, 18, 0}, '{12, 24, 2042}, '{200, 1728, 512}
+      };
+      int whole_before;
+      whole_before = uci_completed;
+      foreach (uci_cases[index]) begin
+        add_uci_job(uci_cases[index][0], uci_cases[index][1], uci_cases[index][2], StOk);
+      end
+      wait_idle();
+      $display("gen: %0d directed UCI jobs done at cycle %0d", uci_completed - whole_before, cycle);
+      if (uci_completed - whole_before != $size(uci_cases) - 1) begin
+        $display("gen: directed UCI jobs ended early");
+        errors++;
+      end
+    end
+
+    // Random UCI jobs with gaps and backpressure and no kills, so that most run whole
+    random_gaps = 1'b1;
+    begin
+      int whole_before;
+      whole_before = uci_completed;
+      for (int job = 0; job < int'(UciRandomJobs); job++) begin
+        if ($urandom_range(2, 0) == 0) begin
+          add_uci_job($urandom_range(19, 12), 2 * $urandom_range(200, 14), $urandom_range(100, 0),
+                      StOk);
+        end else begin
+          add_random_uci_job(StOk);
+        end
+      end
+      wait_idle();
+      $display("gen: %0d of %0d random UCI jobs whole", uci_completed - whole_before,
+               UciRandomJobs);
+    end
+
     // Random jobs with tokens, bad descriptors, kills, gaps and backpressure
     random_ready = 1'b1;
     random_gaps  = 1'b1;
@@ -600,18 +973,24 @@ module tb;
       a = $urandom_range(AMax, AMin);
       cce = $urandom_range(75 - (1 << al), 0);
       status = StOk;
-      if (draw < 4) begin
-        a = $urandom_range(1, 0) != 0 ? $urandom_range(AMin - 1, 0) : $urandom_range(255, AMax + 1);
-      end else if (draw < 8) begin
-        al = $urandom_range(7, 5);
-      end else if (draw < 12) begin
-        cce = $urandom_range(1, 0) != 0 ? 76 - (1 << al) : $urandom_range(127, 76 - (1 << al));
-      end else if (draw < 16) begin
-        cce = 75 - (1 << al);
-      end else if (draw < 22) begin
+      if (draw >= 16 && draw < 22) begin
         status = status_e'($urandom_range(4, 1));
       end
-      add_job(a, al, cce, status);
+      if ($urandom_range(99, 0) < UciShare) begin
+        add_random_uci_job(status);
+      end else begin
+        if (draw < 4) begin
+          a = $urandom_range(1, 0) != 0 ? $urandom_range(AMin - 1, 0) :
+              $urandom_range(255, AMax + 1);
+        end else if (draw < 8) begin
+          al = $urandom_range(7, 5);
+        end else if (draw < 12) begin
+          cce = $urandom_range(1, 0) != 0 ? 76 - (1 << al) : $urandom_range(127, 76 - (1 << al));
+        end else if (draw < 16) begin
+          cce = 75 - (1 << al);
+        end
+        add_job(a, al, cce, status);
+      end
 
       // A reset lands in mid-traffic twice
       if (job == RandomJobs / 3 || job == 2 * RandomJobs / 3) begin
@@ -657,6 +1036,14 @@ module tb;
         completed, cut_by_reset, killed_jobs, cut_packets, token_jobs, invalid_jobs);
     $display("gen: search client %0d constructions checked, %0d flushes", srch_checked,
              srch_flushes);
+    $display("gen: UCI %0d jobs whole, %0d blocks, %0d pairs, %0d parity-check bits checked",
+             uci_completed, uci_blocks, uci_pairs, pc_checked);
+    $display("gen: %0d payload reads, %0d releases, entries held at the end %b", pay_reads,
+             pay_releases, pay_held);
+    if (pay_held != '0 || uci_completed == 0 || pc_checked == 0) begin
+      $display("gen: payload entries leak or UCI checks not reached");
+      errors++;
+    end
     if (!srch_done) begin
       $fatal(1, "gen: FAIL, search client timeout");
     end
