@@ -262,11 +262,17 @@ the upper 16 bits of the low product, with bit 15 of the low product as the
 rounding carry. The result equals the rule exactly.
 
 Symbols pair up into words. Symbol i of the job goes to fill bank word
-27 cce + i/2, with the LLRs of I and Q of the even symbol in LLR slots 0 and 1
-and those of the odd symbol in slots 2 and 3. A job has 54 AL symbols, so
-every word is full. The word is offered on ``loop_wr`` in the cycle its odd
-symbol retires, straight from the retire stage, so hps_llrbuf files it under
-the fill bank of that very cycle.
+F + i/2, with the LLRs of I and Q of the even symbol in LLR slots 0 and 1
+and those of the odd symbol in slots 2 and 3. The first word F is 27 cce for
+PDCCH and the descriptor's W for UCI, so bit j of a UCI job is LLR 4W + j of
+the bank. A PDCCH job has 54 AL symbols, so every word is full. The word is
+offered on ``loop_wr`` in the cycle its odd symbol retires, straight from the
+retire stage, so hps_llrbuf files it under the fill bank of that very cycle.
+
+A UCI job with E/2 odd ends on an even symbol. Its last word is offered in
+the cycle that symbol retires, with the two upper LLR slots zero. The job's
+words are W to W + ceil(E/4) - 1, and the amplitude pipeline computes that
+range for the clear beside the CCE range of PDCCH jobs.
 
 Symbol stream and reports
 -------------------------
@@ -289,7 +295,8 @@ Symbol stream and reports
 
 A job with ``SYM_OUT`` set opens its packet with its first symbol. The report
 has two beats, ``rpt_header_t`` (is_search 0, hit_count 0, only the TRUNCATED
-flag used) and ``rpt_gen_t``. Its ``symbols`` field counts the symbols of the
+flag used, KIND from the descriptor) and ``rpt_gen_t``, or ``rpt_ugen_t``
+(symbols, A, E and W) for a UCI job. Its ``symbols`` field counts the symbols of the
 job that retired while the job was OK, which is E / 2 for a job that ran to
 the end. The count does not depend on ``SYM_OUT`` and ``LOOPBACK``. A report
 leaves once the job's last beat has retired and its range clear, if any, has
@@ -330,7 +337,7 @@ note requires. The effects of a kill are these:
   clear.
 - A loopback job that has written at least one word, counting a word written
   in the kill cycle, raises ``clear_valid`` for its whole word range,
-  27 cce to 27 (cce + AL) - 1, in the bank of its own slot
+  27 cce to 27 (cce + AL) - 1, or W to W + ceil(E/4) - 1 for UCI, in the bank of its own slot
   (``clear_bank`` = slot mod 2). This holds also for a job that has finished
   retiring but whose report waits. A kill can hit several such jobs at once,
   so requests collect in a pending mask and one clear leaves per cycle, oldest
@@ -354,9 +361,11 @@ Throughput
 The pipeline takes one beat a cycle across job boundaries. The job table
 holds four jobs from their first beat until their report has left, so a run
 of tokens, which occupy the pipeline for its full depth, passes at about four
-jobs per 25 cycles. A job of symbols has at least 54 beats, so two entries
+jobs per 25 cycles. A PDCCH job of symbols has at least 54 beats, so two entries
 already cover the pipeline depth and its report, and the table never stalls
-a stream of real jobs.
+a stream of real jobs. The shortest UCI job has 9 symbols, and four entries
+hold such jobs for the 36 cycles of four of them, which covers the pipeline
+depth and the report of the first.
 
 Ports
 -----
@@ -460,7 +469,13 @@ at AL 16 at -10.4 dB and -10 dB with ``GAIN`` near 4 2^16 / sigma, aborts at
 random points of a job (also in the cycle of a loopback write, after the last
 symbol while the report waits, and in the cycle a header is loaded), overruns
 by a slot change ahead of the broadcast, and resets in mid-job followed by a
-beat in the first cycle after reset. The expected status of every job follows
+beat in the first cycle after reset. UCI jobs are mixed into the random and
+abort phases, and a directed phase runs E of 18, 20, 1,086, 1,088, 8,190 and
+8,192 from W = 0, at the end of the bank and at a random W, so that both the
+full and the partial last word are written, then a UCI token and a UCI job
+right behind a PDCCH job. A last phase aborts or overruns single UCI jobs at
+random points, including their last symbols. The expected status of every
+job follows
 from whether its header was offered before the kill, and every clear is
 checked for its range, bank and cycle. In the two low-SNR jobs about a fifth
 of the LLRs would change if y were quantized instead of v, and the testbench
