@@ -41,10 +41,13 @@ module hps_rm_chk
   logic [PairsW-1:0] pairs_q;
   logic [PairsW-1:0] pairs_due;
   logic beat_taken;
+  logic [EW-1:0] pdcch_e;
+
+  assign pdcch_e = e_of_al(sym.beat.job.desc.al);
 
   assign beat_taken = sym.valid && sym.ready;
   assign pairs_due = sym.beat.job.desc.kind == KindUci ? PairsW'(sym.beat.job.desc.e >> 1) :
-      PairsW'(e_of_al(sym.beat.job.desc.al) >> 1);
+      PairsW'(pdcch_e >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -113,6 +113,7 @@ module hps_rm
   logic [ShiftW-1:0] shift_q;
   logic uci_q;
   logic [UciEW-1:0] e_block_q;  // E_r, or E for PDCCH
+  logic [UciEW-1:0] e_pdcch_in;
   logic expect_more_q;  // block 1 of the job not yet taken
   logic have_second_q;
   logic accept;
@@ -130,6 +131,7 @@ module hps_rm
   status_e out_status_q;
 
   assign accept = codeword.valid && codeword.ready;
+  assign e_pdcch_in = UciEW'(e_of_al(codeword.job.desc.al));
   assign accept_first = accept && !expect_more_q;
   assign accept_second = accept && expect_more_q;
   assign codeword.ready = phase == Idle || expect_more_q;
@@ -149,8 +151,7 @@ module hps_rm
       mode_q <= codeword.cons.mode;
       shift_q <= ShiftW'(codeword.cons.n_log2 - NLog2W'(NLog2Min));
       uci_q <= codeword.job.desc.kind == KindUci;
-      e_block_q <= codeword.job.desc.kind == KindUci ? codeword.blk.e :
-          UciEW'(e_of_al(codeword.job.desc.al));
+      e_block_q <= codeword.job.desc.kind == KindUci ? codeword.blk.e : e_pdcch_in;
     end else if (kill_job) begin
       job_q.meta.status <= slot_bus.kill.status;
     end
@@ -210,9 +211,15 @@ module hps_rm
   logic issue_close;
 
   assign e_pdcch = e_of_al(job_q.desc.al);
-  assign n_size = (UciNMax + 1)'(1) << n_log2_q;
-  assign c_init = uci_q ? uci_c_init_of(job_q.meta.cfg.uci_rnti, job_q.meta.cfg.uci_nid) :
-      c_init_of(job_q.meta.cfg.n_rnti, job_q.meta.cfg.n_id);
+  assign n_size  = (UciNMax + 1)'(1) << n_log2_q;
+
+  always_comb begin
+    if (uci_q) begin
+      c_init = uci_c_init_of(job_q.meta.cfg.uci_rnti, job_q.meta.cfg.uci_nid);
+    end else begin
+      c_init = c_init_of(job_q.meta.cfg.n_rnti, job_q.meta.cfg.n_id);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (phase == Prepare) begin
@@ -324,8 +331,8 @@ module hps_rm
         left_q <= e_block_q;
       end else if (go_down && go_down_twice) begin
         index_q <= IndexW'(two_down);
-        step_q <= step_q - SideW'(2);
-        rows_q <= rows_q - SideW'(2);
+        step_q  <= step_q - SideW'(2);
+        rows_q  <= rows_q - SideW'(2);
       end else if (go_down) begin
         index_q <= IndexW'(col_q) + IndexW'(1);
         step_q <= side_q;
