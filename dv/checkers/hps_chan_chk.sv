@@ -92,7 +92,13 @@ module hps_chan_chk
   // Every loopback word lies in its job's clear range
   assert property (@(posedge clk) disable iff (!checking)
       loop_valid |-> loop_first <= loop_addr && loop_addr <= loop_last)
-  else $error("hps_chan: loopback word %0d outside the job's range %0d to %0d", loop_addr, loop_first, loop_last);
+  else
+    $error(
+        "hps_chan: loopback word %0d outside the job's range %0d to %0d",
+        loop_addr,
+        loop_first,
+        loop_last
+    );
 
   // REPORT SHAPE
   localparam int unsigned KindBit = 61;

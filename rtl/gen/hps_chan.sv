@@ -388,7 +388,7 @@ module hps_chan
   // A UCI job with E / 2 odd ends on an even symbol, whose word is written
   // at once with zero in its upper two LLRs.
   assign loop_wr.valid = write_word;
-  assign loop_wr.addr  = word_first[retire_tag] + WordAddrW'(sym_index >> 1);
+  assign loop_wr.addr = word_first[retire_tag] + WordAddrW'(sym_index >> 1);
   assign loop_wr.data  = sym_index[0] ? {llr_q_s22, llr_i_s22, pair_llr} :
       {(2 * ChLlrW)'(0), llr_q_s22, llr_i_s22};
 

@@ -122,7 +122,7 @@ module hps_chan_amp
       span_s0  <= (al < AlCodeW'(AlNum)) ? SpanMinusOne[al] : SpanMinusOne[AlNum-1];
     end
     first_delay[0] <= first_s0;
-    last_delay[0] <= first_s0 + span_s0;
+    last_delay[0]  <= first_s0 + span_s0;
     for (int stage = 1; stage < Depth - 1; stage++) begin
       first_delay[stage] <= first_delay[stage-1];
       last_delay[stage]  <= last_delay[stage-1];

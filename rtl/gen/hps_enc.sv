@@ -184,7 +184,7 @@ module hps_enc
   // bits are read out and never fed back.
   logic [PcCycle-1:0] pc_reg_q;
   logic [PcCycle-1:0] chunk_parity;
-  logic [ChunkW-1:0] pc_bits;
+  logic [ ChunkW-1:0] pc_bits;
 
   always_comb begin
     for (int unsigned position = 0; position < ChunkW; position++) begin
