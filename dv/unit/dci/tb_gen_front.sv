@@ -81,6 +81,7 @@ module tb;
     int cbits_block;  // next block due on cbits
     int codeword_block;
     int releases;
+    int entry;  // payload entry, -1 until bound
     status_e offered;  // status when dispatched
     int kill_cycle;
     status_e kill_status;
@@ -256,6 +257,7 @@ module tb;
     rec.cbits_block = 0;
     rec.codeword_block = 0;
     rec.releases = 0;
+    rec.entry = -1;
     rec.job = job;
     rec.uci = 1'b0;
     rec.offered = status;
@@ -347,6 +349,7 @@ module tb;
     rec.cbits_block = 0;
     rec.codeword_block = 0;
     rec.releases = 0;
+    rec.entry = -1;
     rec.job = job;
     rec.uci = 1'b1;
     rec.offered = status;
@@ -662,10 +665,10 @@ module tb;
       kill_due.delete();
       kill_due_slot.delete();
       last_done_cycle <= -1;
-      // A reset frees every payload entry but that of the job still offered
+      // A reset frees the payload entries of dispatched jobs. Jobs not yet
+      // dispatched stay queued here over the reset, and keep theirs.
       for (int entry = 0; entry < int'(UciPayloadEntries); entry++) begin
-        if (!(gen_job.valid && pending.size() > 0 && recs[pending[0]].uci &&
-              int'(gen_job.job.desc.pay_entry) == entry)) begin
+        if (pay_held[entry] && !(pay_owner[entry] inside {pending})) begin
           pay_held[entry] = 1'b0;
         end
       end
@@ -733,13 +736,15 @@ module tb;
     end else if (gap > 0) begin
       gen_job.valid <= 1'b0;
       gap <= gap - 1;
-    end else if (pending.size() > 0 && recs[pending[0]].uci && free_entry() < 0) begin
+    end else if (pending.size() > 0 && recs[pending[0]].uci && recs[pending[0]].entry < 0 &&
+                 free_entry() < 0) begin
       gen_job.valid <= 1'b0;
     end else if (pending.size() > 0) begin
-      // A UCI job takes a payload entry as it is offered, as a push would
-      if (recs[pending[0]].uci) begin
+      // A UCI job takes a payload entry when it is first offered, as a push would
+      if (recs[pending[0]].uci && recs[pending[0]].entry < 0) begin
         int entry;
         entry = free_entry();
+        recs[pending[0]].entry = entry;
         recs[pending[0]].job.desc.pay_entry = UciPayloadIdxW'(entry);
         pay_held[entry] = 1'b1;
         pay_owner[entry] = pending[0];
