@@ -360,7 +360,7 @@ module tb;
     for (int word = 0; word < int'(UciPayloadWords); word++) begin
       rec.payload[word] = {$urandom, $urandom};
     end
-    // A 19 gives parity-check bits that share a residue: a_3 and a_6 differ
+    // With A 19 two parity-check bits share a residue, and a_3 and a_6 are made to differ
     if (a == 19) begin
       rec.payload[0][a-1-3] = 1'b1;
       rec.payload[0][a-1-6] = 1'b0;
