@@ -433,9 +433,9 @@ static void random_hex(char *text, int bits) {
   text[2 + digits] = '\0';
 }
 
-/* One UCI generate job of the slot. A loopback job takes bank words no other
-   UCI job of the slot has and marks their CCEs, so that the PDCCH jobs keep
-   clear of it. Noise comes only with the symbols, which the model needs to
+/* One UCI generate job of the slot. A loopback job takes bank words outside
+   the CCEs and words of the slot's earlier jobs and marks its CCEs, so that
+   later PDCCH jobs keep clear of it. Noise comes only with the symbols, which the model needs to
    predict noisy loopback LLRs. */
 static void emit_uci(int slot, int u, int max_e, int snr_percent, uint8_t *words_used, int *cce_used) {
   char text[HPS_CMD_TEXT_LEN];
@@ -448,7 +448,8 @@ static void emit_uci(int slot, int u, int max_e, int snr_percent, uint8_t *words
   for (int attempt = 0; loop && attempt < 20 && w < 0; attempt++) {
     int start = draw_below(2048 - words + 1);
     int clash = 0;
-    for (int x = start; x < start + words; x++) clash |= words_used[x];
+    for (int x = start; x < start + words; x++)
+      clash |= words_used[x] || (x / 27 < 75 && cce_used[x / 27]);
     if (!clash) w = start;
   }
   if (w < 0) {
