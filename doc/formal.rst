@@ -256,11 +256,20 @@ harness carries lemmas (``l_*``) that make them inductive:
 - the dispatch stages, the command register, the walk and the core results
   name only the current allocation of an entry, and a result that has been
   offered is never the answer to a newer command of its entry;
+- the held head of the dispatch order, while live, names a Pending entry
+  with the head's generation, key and epoch parity (``l_head``). The head is
+  held in flops so that the take depends on flops only (Search controller
+  note, Dispatch). Without this lemma the induction step may start from a
+  live head that names a free or issued entry, and ``l_disp``,
+  ``l_free_low``, ``l_free_high`` and ``l_reuse_open`` fail there, although
+  no run from reset reaches such a state;
 - the registered free search names a free entry or the one allocated at
   the last edge.
 
 These lemmas are white-box facts that the solver proves together with the
-properties, and they are not repeated in the simulation checker.
+properties. Only ``l_head`` is repeated in simulation, without the parity,
+by ``a_disp_current`` of the inner checker (Search controller note,
+Verification); the others are not.
 
 The reuse group is a full proof by induction of depth 1 (Bitwuzla). Its task
 takes the lemmas above as assumptions. This is sound because each of the four

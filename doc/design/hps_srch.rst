@@ -211,8 +211,21 @@ two cycles after the last append to its entry, so the link is always there.
 Dispatch
 --------
 
-The dispatch order drops, one a cycle, head items whose entry is no longer
-Pending with their generation (freed by a kill, or freed and reallocated).
+The first item of the dispatch order is held in flops with the entry's key and
+epoch parity and a live bit: the entry is Pending with the item's generation.
+When the held item is taken or is not live, the next item is loaded at the
+next clock edge, from the FIFO, or straight from the allocation of that cycle
+when the FIFO is empty, so an entry can be taken in the first cycle in which
+it is Pending. The live bit of a loaded item is worked out from the state of
+its entry with the changes of that cycle applied: a kill of its slot or the
+take of the same entry ends it, and an allocation of the entry makes it live
+when the new generation is the item's. A kill of the held item's slot clears
+its live bit. So head items whose entry is no longer Pending with their
+generation (freed by a kill, or freed and reallocated) are dropped one a
+cycle, and the take depends on flops only: on the live bit and the state of
+hps_srch_disp. The FIFO holds up to 127 items behind the held one, and no
+entry is allocated while it is full.
+
 The live head entry becomes Issued, and hps_srch_disp requests its
 construction with K = A + 24 and E = 108 AL. The response and the key form the
 decode command:
@@ -428,11 +441,12 @@ to the unit. They check the reset outputs, the handshakes on ``rpt``,
 results are released only while offered, that reports leave in intake order
 with the intake's sequence number and epoch, that a token keeps its status and
 a report that is not OK carries nothing, the beat count of every report, the
-state of entries at dispatch and walk, that no two open entries share a key,
-that a kill leaves no entry of its slot, and that no hit is written without a
-free record. They also check that the OK jobs held for one slot carry one
-epoch, and that an entry taken for construction has the epoch parity of those
-jobs.
+state of entries at dispatch and walk, that the offered head of the dispatch
+order names a Pending entry with its generation and key, that no two open
+entries share a key, that a kill leaves no entry of its slot, and that no hit
+is written without a free record. They also check that the OK jobs held for
+one slot carry one epoch, and that an entry taken for construction has the
+epoch parity of those jobs.
 
 ``hps_srch_formal_chk``, which carries the formal properties as concurrent
 SVA, is bound as well (see the Formal verification note).

@@ -12,9 +12,12 @@ module hps_srch_inner_chk
     input kill_t                      kill,
     input logic                       disp_valid,
     input logic                       disp_take,
+    input logic         [EntIdxW-1:0] disp_entry,
+    input logic                       disp_generation,
     input dec_key_t                   disp_key,
     input logic                       disp_parity,
     input entry_state_e [Entries-1:0] ent_state,
+    input logic         [Entries-1:0] ent_generation,
     input dec_key_t     [Entries-1:0] ent_key,
     input logic                       walk_begin,
     input logic         [EntIdxW-1:0] walk_entry,
@@ -79,6 +82,13 @@ module hps_srch_inner_chk
   // DECODE TABLE
   a_take_valid :
   assert property (@(posedge clk) disable iff (!checking) disp_take |-> disp_valid);
+
+  // The held head of the dispatch order is offered only while its entry is
+  // Pending with the head's generation, and it carries the entry's key.
+  a_disp_current :
+  assert property (@(posedge clk) disable iff (!checking) disp_valid |->
+                   ent_state[disp_entry] == EntPending && ent_generation[disp_entry] == disp_generation
+                   && ent_key[disp_entry] == disp_key);
 
   a_walk_begin_issued :
   assert property (@(posedge clk) disable iff (!checking)

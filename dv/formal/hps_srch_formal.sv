@@ -540,8 +540,9 @@ module hps_srch_formal
 
   // LEMMAS ON ENTRIES, DISPATCH AND THE WALK
   // An entry is Pending before its command, Issued with one command until its
-  // walk begins and Walking with one walk. The dispatch stages, the core
-  // results and the walk only ever name the current allocation of an entry.
+  // walk begins and Walking with one walk. The held head of the dispatch order,
+  // the dispatch stages, the core results and the walk only ever name the
+  // current allocation of an entry.
   logic [1:0] disp_state;
   logic [EntIdxW-1:0] disp_entry;
   logic disp_busy;
@@ -608,6 +609,12 @@ module hps_srch_formal
                               u_dut.u_walk.slot == u_dut.u_table.key[walk_entry].slot &&
                               (walk_port ? result1_valid && result1_data.entry == walk_entry :
                                            result0_valid && result0_data.entry == walk_entry)));
+      l_head :
+      assert (!u_dut.u_table.head_live ||
+              (u_dut.ent_state[u_dut.u_table.head_entry] == EntPending &&
+               u_dut.ent_generation[u_dut.u_table.head_entry] == u_dut.u_table.head_generation &&
+               u_dut.u_table.key[u_dut.u_table.head_entry] == u_dut.u_table.head_key &&
+               u_dut.u_table.parity[u_dut.u_table.head_entry] == u_dut.u_table.head_parity));
       l_free_low :
       assert (!u_dut.u_table.free_any || u_dut.ent_state[free_low] == EntFree ||
                            (last_alloc_valid && last_alloc_entry == free_low));

@@ -186,25 +186,38 @@ module hps_srch_table
   end
 
   // DISPATCH ORDER
+  // A FIFO of entry index and generation in allocation order. Its first item is
+  // held in flops, with the entry's key, parity and liveness (Pending with the
+  // item's generation), so that the take depends on flops only. The held copy
+  // is refilled one cycle ahead from the FIFO, or straight from an allocation
+  // when the FIFO is empty, with the kill, the take and the allocation of that
+  // cycle applied. A stale head is dropped at the next edge, as a take frees it.
   logic [Entries-1:0][EntIdxW:0] order;  // entry and generation
   logic [EntIdxW-1:0] order_write;
   logic [EntIdxW-1:0] order_read;
-  logic [EntIdxW:0] order_count;
+  logic [EntIdxW-1:0] order_count;  // items behind the head
   logic order_push;
   logic order_pop;
   logic [EntIdxW-1:0] order_entry;
   logic order_generation;
+  logic order_revive;
   logic order_live;
+  logic head_live;
+  logic [EntIdxW-1:0] head_entry;
+  logic head_generation;
+  dec_key_t head_key;
+  logic head_parity;
+  logic head_free;
+  logic head_direct;
 
   assign {order_entry, order_generation} = order[order_read];
-  assign order_live = order_count != '0 && state[order_entry] == EntPending
-      && generation[order_entry] == order_generation;
-  assign disp_valid = order_live;
-  assign disp_entry = order_entry;
-  assign disp_generation = order_generation;
-  assign disp_key = key[order_entry];
-  assign disp_parity = parity[order_entry];
-  assign order_pop = order_count != '0 && (!order_live || disp_take);
+  assign disp_valid = head_live;
+  assign disp_entry = head_entry;
+  assign disp_generation = head_generation;
+  assign disp_key = head_key;
+  assign disp_parity = head_parity;
+  assign head_free = !head_live || disp_take;
+  assign order_pop = head_free && order_count != '0;
 
   // STAGE 3: COMMIT
   logic commit_go;
@@ -233,7 +246,7 @@ module hps_srch_table
       alloc_entry = free_low;
       alloc_possible = free_any;
     end
-    alloc_possible = alloc_possible && order_count != (EntIdxW + 1)'(Entries);
+    alloc_possible = alloc_possible && order_count != EntIdxW'(Entries - 1);
     commit_alloc = commit_go && !commit_open && alloc_possible;
     commit_node = {s2_job, s2_ord};
   end
@@ -244,13 +257,56 @@ module hps_srch_table
   assign full_job = s2_job;
   assign done_valid = s2_end;
   assign done_job = s2_job;
-  assign order_push = commit_alloc;
+
+  // DISPATCH HEAD
+  // An allocation goes straight to a free head when the FIFO is empty.
+  assign head_direct = head_free && order_count == '0 && commit_alloc;
+  assign order_push = commit_alloc && !head_direct;
+
+  // The next item's liveness after this cycle's changes: an allocation of its
+  // entry makes it live with the new generation, and a kill or the take of its
+  // entry ends it.
+  always_comb begin
+    order_revive = commit_alloc && alloc_entry == order_entry;
+    if (order_revive) begin
+      order_live = generation[order_entry] != order_generation;
+    end else begin
+      order_live = state[order_entry] == EntPending && generation[order_entry] == order_generation
+          && !kill_hits(kill, key[order_entry].slot) && !(disp_take && head_entry == order_entry);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_live <= 1'b0;
+    end else if (order_pop) begin
+      head_live <= order_live;
+    end else if (head_direct) begin
+      head_live <= 1'b1;
+    end else if (head_free || kill_hits(kill, head_key.slot)) begin
+      head_live <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_pop) begin
+      head_entry <= order_entry;
+      head_generation <= order_generation;
+      head_key <= order_revive ? s2_key : key[order_entry];
+      head_parity <= order_revive ? s2_parity : parity[order_entry];
+    end else if (head_direct) begin
+      head_entry <= alloc_entry;
+      head_generation <= !generation[alloc_entry];
+      head_key <= s2_key;
+      head_parity <= s2_parity;
+    end
+  end
 
   // ENTRY STATE
   always_comb begin
     state_next = state;
     if (disp_take) begin
-      state_next[order_entry] = EntIssued;
+      state_next[head_entry] = EntIssued;
     end
     if (walk_begin && state[walk_entry] == EntIssued) begin
       state_next[walk_entry] = EntWalking;
@@ -307,6 +363,8 @@ module hps_srch_table
       head[alloc_entry] <= commit_node;
       tail[alloc_entry] <= commit_node;
       last_alloc_key <= s2_key;
+    end
+    if (order_push) begin
       order[order_write] <= {alloc_entry, !generation[alloc_entry]};
     end
     if (commit_append) begin
