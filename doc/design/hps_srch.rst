@@ -348,6 +348,14 @@ record depends on when earlier reports leave, so the flag is timing
 dependent. When a report's last beat has transferred, every record owned by
 its job is freed in one cycle by a parallel compare of the owner tags.
 
+The search can offer a free record in every cycle but one that follows hit
+writes in both of the two cycles before, when the lowest and the highest free
+record may both have been taken; a hit then would be dropped with records
+free. The walk never asks that: it stores a hit only in its Store state,
+which it leaves for Find, Select and Shape before the next Store, so two hit
+writes (or a write and a dropped hit) are at least four cycles apart. The
+inner checker asserts the spacing that the search needs (``a_hit_spacing``).
+
 Reports
 -------
 
@@ -443,10 +451,11 @@ with the intake's sequence number and epoch, that a token keeps its status and
 a report that is not OK carries nothing, the beat count of every report, the
 state of entries at dispatch and walk, that the offered head of the dispatch
 order names a Pending entry with its generation and key, that no two open
-entries share a key, that a kill leaves no entry of its slot, and that no hit
-is written without a free record. They also check that the OK jobs held for
-one slot carry one epoch, and that an entry taken for construction has the
-epoch parity of those jobs.
+entries share a key, that a kill leaves no entry of its slot, that no hit is
+written without a free record, and that no hit is written or dropped right
+after hit writes in both of the two cycles before. They also check that the OK
+jobs held for one slot carry one epoch, and that an entry taken for
+construction has the epoch parity of those jobs.
 
 ``hps_srch_formal_chk``, which carries the formal properties as concurrent
 SVA, is bound as well (see the Formal verification note).

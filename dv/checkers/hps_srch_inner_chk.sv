@@ -24,6 +24,7 @@ module hps_srch_inner_chk
     input logic                       walk_end,
     input logic                       rec_write,
     input logic                       rec_space,
+    input logic                       drop_valid,
     input logic                       head_ready,
     input logic                       release_valid
 );
@@ -111,5 +112,13 @@ module hps_srch_inner_chk
   // HIT MEMORY
   a_hit_space :
   assert property (@(posedge clk) disable iff (!checking) rec_write |-> rec_space);
+
+  // The free-record search sees the ownership of two cycles before and passes
+  // over the records written at the last two edges, so it always has a free
+  // record to offer but after writes in both of the last two cycles. A hit,
+  // written or dropped, never comes right after two such writes.
+  a_hit_spacing :
+  assert property (@(posedge clk) disable iff (!checking)
+                   (rec_write || drop_valid) |-> !($past(rec_write) && $past(rec_write, 2)));
 
 endmodule
