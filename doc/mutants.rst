@@ -77,6 +77,11 @@ took their place. The later rows were drawn per file.
   left out before, the new reset stage and the files that had lost a row.
 - m92 left the table because its fault does not build (a cast to a negative
   width), and m104 was drawn for the path state in its place.
+- m106 to m110 were drawn with ``-f 2`` from the lines of ``hps_srch_table``
+  that changed when the head of the dispatch order was put in flops, in
+  three groups: the outputs of the held head (lines 213 to 220), the limit
+  of the dispatch FIFO (line 249) and the loading of the head (lines 261 to
+  309). m15 and m31 of the same file moved to their new line numbers.
 
 Fault operators
 ---------------
