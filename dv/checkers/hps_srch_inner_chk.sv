@@ -12,15 +12,19 @@ module hps_srch_inner_chk
     input kill_t                      kill,
     input logic                       disp_valid,
     input logic                       disp_take,
+    input logic         [EntIdxW-1:0] disp_entry,
+    input logic                       disp_generation,
     input dec_key_t                   disp_key,
     input logic                       disp_parity,
     input entry_state_e [Entries-1:0] ent_state,
+    input logic         [Entries-1:0] ent_generation,
     input dec_key_t     [Entries-1:0] ent_key,
     input logic                       walk_begin,
     input logic         [EntIdxW-1:0] walk_entry,
     input logic                       walk_end,
     input logic                       rec_write,
     input logic                       rec_space,
+    input logic                       drop_valid,
     input logic                       head_ready,
     input logic                       release_valid
 );
@@ -80,6 +84,13 @@ module hps_srch_inner_chk
   a_take_valid :
   assert property (@(posedge clk) disable iff (!checking) disp_take |-> disp_valid);
 
+  // The held head of the dispatch order is offered only while its entry is
+  // Pending with the head's generation, and it carries the entry's key.
+  a_disp_current :
+  assert property (@(posedge clk) disable iff (!checking) disp_valid |->
+                   ent_state[disp_entry] == EntPending && ent_generation[disp_entry] == disp_generation
+                   && ent_key[disp_entry] == disp_key);
+
   a_walk_begin_issued :
   assert property (@(posedge clk) disable iff (!checking)
                    walk_begin |-> ent_state[walk_entry] == EntIssued);
@@ -101,5 +112,13 @@ module hps_srch_inner_chk
   // HIT MEMORY
   a_hit_space :
   assert property (@(posedge clk) disable iff (!checking) rec_write |-> rec_space);
+
+  // The free-record search sees the ownership of two cycles before and passes
+  // over the records written at the last two edges, so it always has a free
+  // record to offer but after writes in both of the last two cycles. A hit,
+  // written or dropped, never comes right after two such writes.
+  a_hit_spacing :
+  assert property (@(posedge clk) disable iff (!checking)
+                   (rec_write || drop_valid) |-> !($past(rec_write) && $past(rec_write, 2)));
 
 endmodule
