@@ -33,12 +33,15 @@ module hps_scl_llr
   assign row_b = read_row_b(step_read.stage, step_read.row);
 
   // ARRAYS
-  // Stage 0 is never a source, so it is not stored.
+  // Stage 0 is never a source, so it is not stored. A source stage of one row
+  // feeds only steps below stage LaneLog2, whose processing elements take both
+  // halves from operand a, so only the stages of several rows give operand b.
+  localparam int unsigned RowsFirst = LaneLog2 + 1;  // first stage of several rows
+
   llr_row_t [StageNum-1:0][ListSize-1:0] stage_data_a;
-  llr_row_t [StageNum-1:0][ListSize-1:0] stage_data_b;
+  llr_row_t [StageNum-1:RowsFirst][ListSize-1:0] stage_data_b;
 
   assign stage_data_a[0] = '0;
-  assign stage_data_b[0] = '0;
 
   for (genvar stage = 1; stage < StageNum; stage++) begin : g_stage
     localparam int unsigned Rows = (stage > LaneLog2) ? (1 << (stage - LaneLog2)) : 1;
@@ -74,7 +77,6 @@ module hps_scl_llr
         end
 
         assign stage_data_a[stage][path] = llr_row_t'(mem[0]);
-        assign stage_data_b[stage][path] = llr_row_t'(mem[0]);
       end
     end
   end
@@ -91,10 +93,10 @@ module hps_scl_llr
     source_a = '0;
     source_b = '0;
     for (int stage = 1; stage < StageNum; stage++) begin
-      if (source_stage == StageW'(stage)) begin
-        source_a = stage_data_a[stage];
-        source_b = stage_data_b[stage];
-      end
+      if (source_stage == StageW'(stage)) source_a = stage_data_a[stage];
+    end
+    for (int stage = RowsFirst; stage < StageNum; stage++) begin
+      if (source_stage == StageW'(stage)) source_b = stage_data_b[stage];
     end
   end
 
