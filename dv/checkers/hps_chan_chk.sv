@@ -131,4 +131,29 @@ module hps_chan_chk
       gauss_valid && advance |-> amp_ready[gauss_tag])
   else $error("hps_chan: noise amplitude used before it was written");
 
+  // ONE AMPLITUDE PER JOB
+  // hps_chan_amp answers each start (the allocation of a job) with one done
+  // for its tag and gives no done of its own, from reset on. A job's tag is
+  // taken again only after its report, long after its amplitude came.
+  logic [JobSlots-1:0] amp_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amp_waiting <= '0;
+    end else begin
+      if (amp_done) begin
+        amp_waiting[amp_tag] <= 1'b0;
+      end
+      if (alloc) begin
+        amp_waiting[alloc_tag] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!checking) amp_done |-> amp_waiting[amp_tag])
+  else $error("hps_chan: noise amplitude done without a job waiting for it");
+
+  assert property (@(posedge clk) disable iff (!checking) alloc |-> !amp_waiting[alloc_tag])
+  else $error("hps_chan: job allocated while its tag still waits for an amplitude");
+
 endmodule
