@@ -20,7 +20,7 @@ include tools/tools.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test coverage elab venv clean study study-quick cycles mutants mutants-draw reconfig-long
+.PHONY: all lint test coverage elab venv clean study study-quick cycles mutants mutant-proofs mutants-draw reconfig-long
 
 all: lint test elab
 
@@ -89,10 +89,19 @@ cycles:
 	$(MAKE) -C dv/scl cycles BUILD=$(abspath $(BUILD))/scl
 
 # MUTANTS
-# Every row of the mutant table of deliberate test bugs, or the row named by ID
+# Every row of the mutant table of deliberate test bugs, or the row named by
+# ID, then the equivalence proofs of the rows listed as equivalent (of the row
+# ID only, if it has one). The run fails if a row or a proof fails.
 ID ?=
 mutants:
-	dv/mutants/run.sh $(ID)
+	status=0; dv/mutants/run.sh $(ID) || status=1; \
+	if [ -z "$(ID)" ] || awk -F '\t' '$$1 == "$(ID)" && $$9 ~ /^equivalent/ { found = 1 } END { exit !found }' \
+	  dv/mutants/table.tsv; then dv/mutants/prove.sh $(ID) || status=1; fi; \
+	exit $$status
+
+# The equivalence proofs alone: every row listed as equivalent, or the row ID
+mutant-proofs:
+	dv/mutants/prove.sh $(ID)
 
 # A new draw goes to the build folder; its rows are added to the table by hand.
 # DRAW_ARGS="-f 2 -x rst_n" DRAW_FILES="..." tops up each file to two rows.

@@ -1,21 +1,97 @@
 #!/usr/bin/env bash
-# Runs the SymbiYosys miter of a mutant row, dv/mutants/ID.sby, from the
-# repository root after make mutants ID=ID has made the copy. The mutant's
-# file is copied to build/mutants/ID/gate.sv with its module renamed to
-# NAME_gate, so that the miter holds both copies.
-set -euo pipefail
+# Runs the equivalence proofs of the mutant table: every row whose result
+# column says equivalent, or the row named by the argument. A row's proof is
+# dv/mutants/ID.sby (SymbiYosys) or dv/mutants/ID.eqy (eqy), run from the
+# repository root. The script applies the row's change itself: the mutant's
+# file goes to build/mutants/ID/FILE, and a copy with its module renamed to
+# NAME_gate to build/mutants/ID/gate.sv, so that a miter holds both copies.
+# Prints one line per proof and a summary, and fails if any proof fails or
+# if an equivalent row has no proof file.
+set -uo pipefail
 cd "$(dirname "$0")/../.."
 
-id=${1:?usage: dv/mutants/prove.sh ID}
-file=$(awk -F '\t' -v id="$id" '$1 == id { print $4 }' dv/mutants/table.tsv)
-[ -n "$file" ] || { echo "prove.sh: no row $id" >&2; exit 1; }
-[ -f "build/mutants/$id/$file" ] || { echo "prove.sh: run make mutants ID=$id first" >&2; exit 1; }
-[ -f "dv/mutants/$id.sby" ] || { echo "prove.sh: no dv/mutants/$id.sby" >&2; exit 1; }
+only=${1:-}
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
+work=${BUILD:-build}/mutants
+proof_jobs=${PROOF_JOBS:-2}
 
-module=$(basename "$file" .sv)
-sed -E "s/^module $module\b/module ${module}_gate/" "build/mutants/$id/$file" >"build/mutants/$id/gate.sv"
-grep -q "^module ${module}_gate\b" "build/mutants/$id/gate.sv"
-rm -rf "build/mutants/sby_$id"
-mkdir -p "build/mutants/sby_$id"
-cd dv/mutants
-sby -f -j 2 --prefix "../../build/mutants/sby_$id/$id" "$id.sby" "${@:2}"
+rows=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' -v only="$only" '
+  only == "" && $9 ~ /^equivalent/ { print; next }
+  only != "" && $1 == only { print }')
+if [ -z "$rows" ]; then
+  if [ -n "$only" ]; then
+    echo "prove.sh: no row $only in $table" >&2
+    exit 1
+  fi
+  echo "prove.sh: no equivalent row in $table" >&2
+  exit 1
+fi
+
+# MUTANT COPY
+# The same substitution as run.sh: the old text must occur exactly once on
+# the row's line.
+make_copy() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5
+  local dir=build/mutants/$id module
+  mkdir -p "$dir/$(dirname "$file")"
+  OLD=$old NEW=$new awk -v target="$line" '
+    NR == target {
+      old = ENVIRON["OLD"]
+      count = 0
+      rest = $0
+      while ((at = index(rest, old)) > 0) {
+        count++
+        rest = substr(rest, at + length(old))
+      }
+      if (count != 1) exit 3
+      at = index($0, old)
+      $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(old))
+    }
+    { print }' "$file" >"$dir/$file" || return 1
+  module=$(basename "$file" .sv)
+  sed -E "s/^module $module\b/module ${module}_gate/" "$dir/$file" >"$dir/gate.sv"
+  grep -q "^module ${module}_gate\b" "$dir/gate.sv"
+}
+
+mkdir -p "$work"
+proved=0
+failed=0
+while IFS=$'\t' read -r id unit class file line old new test listed; do
+  log=$work/proof_$id.log
+  start=$SECONDS
+  if [ -n "$only" ] && [[ ${listed:-} != equivalent* ]]; then
+    echo "$id: not listed as equivalent, no proof to run"
+    continue
+  fi
+  if ! make_copy "$id" "$file" "$line" "$old" "$new"; then
+    echo "$id: FAILED, old text not found exactly once at $file:$line"
+    failed=$((failed + 1))
+    continue
+  fi
+  if [ -f "dv/mutants/$id.sby" ]; then
+    rm -rf "$work/sby_$id"
+    mkdir -p "$work/sby_$id"
+    (cd dv/mutants && TMPDIR=/tmp sby -f -j "$proof_jobs" --prefix "$(cd ../.. && pwd)/$work/sby_$id/$id" \
+      "$id.sby") >"$log" 2>&1
+    status=$?
+    result="$(grep -c '\] DONE (PASS' "$log") of $(grep -c '\] DONE (' "$log") tasks passed"
+  elif [ -f "dv/mutants/$id.eqy" ]; then
+    TMPDIR=/tmp eqy -j "$proof_jobs" -f "dv/mutants/$id.eqy" -d "$work/eqy_$id" >"$log" 2>&1
+    status=$?
+    result="eqy status $status"
+  else
+    echo "$id: FAILED, no dv/mutants/$id.sby or dv/mutants/$id.eqy"
+    failed=$((failed + 1))
+    continue
+  fi
+  if [ "$status" -eq 0 ]; then
+    echo "$id: proved in $((SECONDS - start)) s ($result)"
+    proved=$((proved + 1))
+  else
+    echo "$id: FAILED after $((SECONDS - start)) s, status $status ($result; log: $log)"
+    failed=$((failed + 1))
+  fi
+done <<<"$rows"
+
+echo "proofs: $proved proved, $failed failed"
+[ "$failed" -eq 0 ]

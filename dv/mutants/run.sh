@@ -117,14 +117,17 @@ fi
 # REPORT
 # Passed counts killed rows, failed counts survivors and rows that could not
 # run. A survivor whose result column says equivalent is accepted and counted
-# apart, and such a row that is killed fails, because its entry is wrong. A
-# survivor whose column says known is a gap of the tests, listed in the known
-# issues like a failing test; it is counted apart and does not fail the run.
-# No row is waived.
+# apart; its proof is run by dv/mutants/prove.sh (make mutant-proofs). A
+# survivor whose column says waived, with a reason, is counted apart as well:
+# it is neither a kill nor a pass, and the table may hold at most two such
+# rows. A row listed as equivalent or waived that is killed fails, because
+# its entry is wrong, and every other survivor fails the run.
+max_waived=2
 passed=0
 failed=0
 accepted=0
-known=0
+waived=0
+waived_ids=""
 time_rows=0
 while IFS=$'\t' read -r id unit class file line old new test listed; do
   result=$(cat "$work/$id/result" 2>/dev/null || echo "could not run: no result")
@@ -137,15 +140,17 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
     if [[ ${listed:-} == equivalent* ]]; then
       result="survived, listed as equivalent"
       verdict=accepted
-    elif [[ ${listed:-} == known* ]]; then
-      result="survived, listed as a known gap"
-      verdict=known
+    elif [[ ${listed:-} =~ ^waived:\ *[^\ ] ]]; then
+      result="survived, waived"
+      verdict=waived
+    elif [[ ${listed:-} == waived* ]]; then
+      result="survived, listed as waived without a reason"
     fi
   elif [[ $result == failed* ]]; then
     result="killed${result#failed}"
     verdict=passed
-    if [[ ${listed:-} == equivalent* ]]; then
-      result="$result, but listed as equivalent"
+    if [[ ${listed:-} == equivalent* ]] || [[ ${listed:-} == waived* ]]; then
+      result="$result, but listed as ${listed%%:*}"
       verdict=failed
     fi
   fi
@@ -155,10 +160,20 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
   case $verdict in
     passed) passed=$((passed + 1)) ;;
     accepted) accepted=$((accepted + 1)) ;;
-    known) known=$((known + 1)) ;;
+    waived)
+      waived=$((waived + 1))
+      waived_ids="$waived_ids $id"
+      ;;
     *) failed=$((failed + 1)) ;;
   esac
 done <<<"$rows"
+
+# The waiver limit holds for the whole table, whichever rows ran
+table_waived=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' '$9 ~ /^waived/' | wc -l)
+if [ "$table_waived" -gt "$max_waived" ]; then
+  echo "the table waives $table_waived rows, more than $max_waived"
+  failed=$((failed + 1))
+fi
 
 # Simulator time of the runs, without the builds
 time_base=0
@@ -167,7 +182,7 @@ for test in $(cut -f 8 <<<"$rows" | sort -u); do
   time_base=$((time_base + milliseconds))
 done
 echo "simulator time: $((time_rows / 1000)) s in the rows, $((time_base / 1000)) s in the unchanged copies"
-echo "survivors listed as equivalent: $accepted"
-echo "survivors listed as known gaps: $known"
+echo "survivors listed as equivalent: $accepted (proofs: make mutant-proofs)"
+echo "survivors waived: $waived${waived_ids:+ (${waived_ids# })}"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
