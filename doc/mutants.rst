@@ -77,6 +77,11 @@ took their place. The later rows were drawn per file.
   left out before, the new reset stage and the files that had lost a row.
 - m92 left the table because its fault does not build (a cast to a negative
   width), and m104 was drawn for the path state in its place.
+- m74 left the table because its line is gone: operand b of a source stage
+  of one row in ``hps_scl_llr`` was never read (the processing elements of
+  stages below 5 take both halves from operand a), and that logic was
+  removed from the RTL. m105 was drawn with ``-f 2`` for ``hps_scl_llr`` in
+  its place.
 
 Fault operators
 ---------------
@@ -115,7 +120,8 @@ The first draw also had operators that bump a constant, swap the arms of
 Running the mutants
 -------------------
 
-``make mutants`` runs every row, and ``make mutants ID=m07`` runs one.
+``make mutants`` runs every row and then the equivalence proofs (below);
+``make mutants ID=m07`` runs one row, and its proof if it has one.
 ``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>``,
 applies the change and runs the row's test from ``dv/tests/ci.txt`` in the
 team's simulator with the test's seed and plusargs, from a random start state
@@ -131,20 +137,33 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
   failed check, a bound assertion or the testbench's watchdog. A run that
   passes the 300 s wall-clock limit is not a kill either.
 - The script prints one line per row with the wall time of its run in the
-  simulator, the sum of those times and then ``N passed, M failed``. Passed
-  counts killed rows. Failed counts survivors and rows that could not run,
-  except survivors that the table lists as equivalent or as a known gap,
-  which are counted on lines of their own. A row listed as equivalent that
-  is killed fails, because its entry is wrong. A known gap is a survivor
-  that no test kills and no proof covers. Like a failing test it stays in
-  the table and in the known issues, and it does not fail the run. No row
-  is waived.
+  simulator, the sum of those times, the survivors listed as equivalent,
+  the waived survivors and then ``N passed, M failed``. Passed counts killed
+  rows. Failed counts every other survivor and every row that could not
+  run. A survivor listed as equivalent (its proof runs below) or waived is
+  counted on its own line and does not fail the run; it is neither a kill
+  nor a pass. A row listed as equivalent or waived that is killed fails,
+  because its entry is wrong.
+- A waived row's result column reads ``waived:`` and a reason. The table
+  may waive at most two rows; a third, or a waiver without a reason, fails
+  the run.
 
-In the CI run of the release RTL (eight rows at a time, on a shared 8-core
-machine with other jobs running) the table took 2,052 s of simulator time in
-the rows and 107 s in the unchanged copies. The top-level line ``regs`` sets a
-cycle watchdog of 200,000 cycles, so a unit held in reset by a mutant ends
-the run in seconds.
+``make mutant-proofs`` (``dv/mutants/prove.sh``) runs the proof of every row
+listed as equivalent, or of the row ``ID``: ``dv/mutants/ID.sby`` with
+SymbiYosys or ``dv/mutants/ID.eqy`` with eqy, from the repository root. The
+script applies the row's change itself, writing the mutant's file to
+``build/mutants/ID/`` and a copy with its module renamed to ``NAME_gate``
+to ``build/mutants/ID/gate.sv`` for the miters. A row listed as equivalent
+without a proof file, or whose proof does not pass, fails it. It prints one
+line per proof and ``proofs: N proved, M failed``.
+
+The run of the final table below was made on a shared 8-core machine that
+other jobs kept at a load average of 25 to 45, four rows at a time
+(``JOBS=4``) and with ``MUTANT_TIMEOUT=900``, because at that load the
+slowest rows come close to the limit of 300 s that CI keeps. The rows took
+3,651 s of simulator time and the unchanged copies 468 s. A killed row ends
+at its first failure, so a row can be shorter than its unchanged copy. The
+decoder core and search tests take most of the time.
 
 .. list-table::
    :header-rows: 1
@@ -155,63 +174,53 @@ the run in seconds.
      - slowest row
    * - chan
      - 9
-     - 8 s
-     - 2.1 s
+     - 16 s
+     - 4.0 s (m58)
    * - cons
      - 2
-     - 2 s
-     - 1.4 s
+     - 4 s
+     - 2.5 s (m85)
    * - gen_front
      - 9
-     - 37 s
-     - 7.7 s
+     - 72 s
+     - 12.7 s (m10)
    * - llrbuf
      - 6
-     - 13 s
-     - 6.0 s
+     - 14 s
+     - 5.2 s (m23)
    * - regs
      - 8
-     - 4 s
-     - 1.8 s
+     - 8 s
+     - 2.4 s (m27)
    * - rr
      - 4
-     - 6 s
-     - 1.8 s
+     - 10 s
+     - 3.0 s (m12)
    * - scl
-     - 25
-     - 854 s
-     - 148.5 s
+     - 26
+     - 2,046 s
+     - 288.9 s (m76)
    * - slot
      - 9
-     - 17 s
-     - 5.1 s
+     - 41 s
+     - 17.5 s (m03)
    * - sort
      - 2
-     - 6 s
-     - 3.6 s
+     - 10 s
+     - 7.5 s (m11)
    * - srch
      - 14
-     - 544 s
-     - 78.8 s
+     - 1,255 s
+     - 235.9 s (m05)
    * - top_regs
      - 4
-     - 619 s
-     - 300 s (limit)
-
-The decoder core and search tests take most of the time, at 20 to 40 s a
-row. A killed row ends at its first failure, so a row can be shorter than its
-unchanged copy. The table has not run at eight rows at a time, as CI runs it.
+     - 172 s
+     - 68.3 s (m82)
 
 Results
 -------
 
-Of the 93 rows, 83 are killed, five are proven equivalent and five survive
-as known gaps, one of which (m20) rests on an equivalence argument without a
-proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
-could not run, because a core checker fired in the first cycle from the
-random start state; with that checker fixed, ``make mutants ID=ROW`` kills
-all four in the top-level test ``regs``, whose line now sets a cycle
-watchdog of 200,000 cycles so that a unit held in reset ends the run.
+Of the 93 rows, 85 are killed, six are proven equivalent and two are waived.
 
 .. list-table::
    :header-rows: 1
@@ -220,12 +229,12 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
      - rows
      - killed
      - proven equivalent
-     - known gaps
+     - waived
    * - chan
      - 9
-     - 7
+     - 8
      - 0
-     - 2 (m20, m58)
+     - 1 (m20)
    * - cons
      - 2
      - 2
@@ -253,9 +262,9 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
      - 0
    * - scl
      - 26
-     - 23
-     - 0
-     - 3 (m72, m73, m74)
+     - 24
+     - 1 (m72)
+     - 1 (m73)
    * - slot
      - 9
      - 7
@@ -277,132 +286,167 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
      - 0
      - 0
 
-Two survivors got new tests, which now kill them.
+Killed by checks added for them
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - m54 (``hps_srch_jobs``) gives a job taken in the same cycle as a kill of
   its slot the kill's status only when the job already has a status of its
-  own. The search unit test has a phase, kill at intake, that kills two jobs
-  in the cycle they are taken, one with status OK and one marked late by the
-  queue.
+  own. The search unit test's phase kill at intake kills two jobs in the
+  cycle they are taken, one with status OK and one marked late.
 - m88 (``hps_scl_ctrl``) takes a command whose slot is killed in the same
-  cycle. The decoder core test has a part, kill_intake, that kills a
-  command's slot in the cycle the core takes it, checks that its buffer half
-  stays free and checks the next decode.
+  cycle. The decoder core test's part kill_intake kills a command's slot in
+  the cycle the core takes it and checks the buffer half and the next
+  decode.
+- m58 (``hps_chan_amp``) resets the amplitude unit's stage valids to ones,
+  so the unit gives seven dones without a start after every reset. Their
+  writes land before any job's own amplitude and change no output of the
+  channel, but they break the unit's contract of one done per start.
+  ``hps_chan_chk`` now asserts it: a done must find its tag waiting for an
+  amplitude (set by the job's allocation, cleared by its done), and no job
+  may take a tag that still waits. The channel test fails at the first done
+  after its first reset.
 
-Five rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
-bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
-``dv/mutants/m24.eqy``. The proof is run from the repository root after
-``make mutants ID=m24`` has made the copy::
+Proofs
+~~~~~~
 
-   eqy -j 8 -f dv/mutants/m24.eqy -d build/mutants/eqy_m24
+``make mutant-proofs`` (part of ``make mutants``) runs six proofs.
 
-It proves every partition of ``hps_enc_ports``, a wrapper that opens the
-encoder's interfaces into flat ports. On the release RTL it passed with
-``-j 2`` in 263 s of wall time and 467 s of process time, so it is not part
-of ``make mutants``.
-
-m48 and m80 change reset values of the job queue ``hps_slot_queue``, so
-their equivalence holds only from reset. Each has a SymbiYosys miter,
-``dv/mutants/m48.sby`` and ``dv/mutants/m80.sby``, over
-``dv/mutants/hps_slot_queue_miter.sv``: the queue and the mutant's copy take
-the same inputs from the same start state, with the reset asserted in the
-first cycle, and their outputs must match in every later cycle. The miter
-also asserts that every other register of the two copies matches, which
-makes the proof a one-step induction (smtbmc with bitwuzla, depth 2, a
-complete proof). Each file has a task for the generate queue and one for
-the search queue, with their descriptor widths and lags. Both RAMs read one
-free word (``hps_ram_tp_shared.sv``), which covers every content; the miter
-asserts that the two RAMs see the same ports, and the queue only forwards
-the word. The proofs of m27, m40, m48 and m80 are run from the repository root after
-``make mutants ID=ROW`` has made the copy, and are not part of
-``make mutants`` either::
-
-   dv/mutants/prove.sh m48
-
-.. list-table::
+.. list-table:: Proofs of ``make mutant-proofs``, wall time with ``PROOF_JOBS=2`` in the run above
    :header-rows: 1
-   :widths: 10 50 20 20
+   :widths: 8 22 50 12
 
    * - row
-     - what the miter relates
-     - wall time (``-j 2``)
-     - result
+     - proof
+     - engine and depth
+     - wall time
+   * - m24
+     - ``m24.eqy``
+     - eqy, strategy sat, every partition
+     - 388 s
+   * - m27
+     - ``m27.sby``
+     - one task, induction, smtbmc with bitwuzla, depth 2
+     - 16 s
+   * - m40
+     - ``m40.sby``
+     - tasks bank and decode, induction, depth 2
+     - 17 s
    * - m48
-     - ``flag_open`` only after a compare; ``begin_apply`` is assumed only
-       in the cycle after a ``begin_compare`` taken out of reset, as the
-       begin pipeline of ``hps_slot`` drives both queues
-     - 43 s
-     - both tasks pass
+     - ``m48.sby``
+     - tasks gen and srch, one-step induction, depth 2
+     - 62 s
+   * - m72
+     - ``m72.sby``
+     - tasks crc and walk (depth 2) and seq (depth 3), induction
+     - 288 s
    * - m80
-     - ``entry_epoch`` only in valid entries; no assumption on the inputs
-     - 53 s
-     - both tasks pass
+     - ``m80.sby``
+     - tasks gen and srch, one-step induction, depth 2
+     - 74 s
+
+The six proofs took 845 s, which ``make mutants`` adds to the table's run.
+
+m24 widens a cast by one bit in ``hps_enc``; the four bits kept of 1 << s
+are the same, and eqy proves every partition of ``hps_enc_ports``, a wrapper
+that opens the encoder's interfaces into flat ports.
+
+m48 and m80 change reset values of the job queue ``hps_slot_queue``. Each has
+a miter (``dv/mutants/hps_slot_queue_miter.sv``): the queue and the mutant's
+copy take the same inputs from the same start state, with the reset asserted
+in the first cycle, their outputs must match in every later cycle, and every
+other register of the two copies must match, which makes the proof a
+one-step induction. Each file has a task for the generate queue and one for
+the search queue. Both RAMs read one free word (``hps_ram_tp_shared.sv``),
+which covers every content; the miter asserts that the two RAMs see the same
+ports, and the queue only forwards the word. m48 assumes ``begin_apply`` only
+in the cycle after a ``begin_compare`` taken out of reset, as the begin
+pipeline of ``hps_slot`` drives both queues; m80 relates ``entry_epoch`` only
+in valid entries and assumes nothing of the inputs.
 
 m40 lets the default arm of ``with_word`` in ``hps_regs_bank`` clear the
-record, where the design keeps it. ``dv/mutants/m40.sby`` proves it in two
-tasks (induction, smtbmc with bitwuzla, depth 2). The task bank is a miter
-of the banks against the mutant's copy from reset, like the ones above, and
-assumes that a shadow write has a word below ``UeWords``. The task decode
-proves that assumption on ``hps_regs`` (``hps_regs_decode_check.sv``): the
-area and the word of a request are copied from the same address in every
-cycle of ``psel``, so for any inputs that keep the APB4 rule of a setup
-cycle before the access, a shadow write never has words 5 to 7. Both tasks
-passed in 12 s of wall time.
+record. Task bank is a miter of the banks against the mutant's copy from
+reset that assumes a shadow write has a word below ``UeWords``; task decode
+proves that assumption on ``hps_regs`` (``hps_regs_decode_check.sv``) for any
+inputs that keep the APB4 rule of a setup cycle before the access.
 
 m27 ties ``abort_wait`` of ``hps_regs`` to zero. ``dv/mutants/m27.sby``
 connects ``hps_regs`` and ``hps_slot`` as ``hps_top`` does, with one host
-interface, the same strobe and one reset (both unit resets are copies of one
-flop of ``hps_reset_stage``), asserts the reset in the first cycle and
-proves that the two strobe hold counters stay equal and ``abort_wait`` stays
-zero (``hps_regs_abort_check.sv``, induction, smtbmc with bitwuzla, depth
-2, 12 s). A signal that is zero in every cycle can be tied to zero. A cover
-of the same check reaches an abort that the sequencer takes, so the check is
-not vacuous.
+interface, strobe and reset, and proves that the two strobe hold counters
+stay equal and ``abort_wait`` stays zero (``hps_regs_abort_check.sv``). A
+cover of the same check reaches an abort that the sequencer takes.
 
-As a check that the miters can fail, we ran the m48 miter without its begin
+m72 sets ``write_valid`` of ``hps_scl_crc`` at a reset, flush or start, so
+the mutant writes its order table once, one cycle after, from lane
+registers of the cycle before. ``dv/mutants/m72.sby`` has three tasks.
+
+- crc: a miter of ``hps_scl_crc`` against the mutant's copy from reset
+  (``hps_scl_crc_miter.sv``). Every register but ``write_valid``, the order
+  table and the window offsets must match; the mutant writes exactly in the
+  cycle after a clear; a window offset must match where its hit flag is set,
+  the only place ``hps_scl_path`` reads it; and every store bit that the
+  design's walk has written since the clear (``hps_scl_crc_written.sv``) must
+  match in the two tables. The miter assumes that A of a start lies in 12 to
+  140, which ``hps_srch_enum`` enforces and the core's port checker now
+  asserts on every command, that a window of a node with information bits is
+  loaded only while the table is ready (task seq), and that every store bit
+  the decode uses is written once the table is ready (task walk).
+- walk: on ``hps_scl_crc`` alone (``hps_scl_crc_walk_check.sv``), with A of
+  a start in 12 to 140, every store bit that the decode uses is written
+  before ``table_ready`` rises. Store bit z is written by the pattern entry
+  whose value is 139 - z (payload bits) or z (CRC bits), so the walk writes
+  it in a fixed cycle and lane whatever A is, and the check names, for every
+  cycle of a walk, the store bits already written and those in the write
+  registers.
+- seq: ``hps_scl_seq`` and ``hps_scl_crc`` connected as ``hps_scl``
+  connects them, all other inputs free (``hps_scl_seq_table_check.sv``): the
+  sequencer issues a step of a node with information bits, and the window of
+  such a node is loaded, only while the table is ready.
+
+The miters were shown able to fail. The m48 miter without its begin
 assumption and the m80 miter against a copy whose read stage drops the
-epoch. Neither proves, and a bounded check of eight cycles fails them in
+epoch do not prove, and a bounded check of eight cycles fails them in
 cycles 2 and 3. The m40 bank miter without its assumption fails in cycle 3,
-and the decode check fails at once without the APB4 rule.
+and the decode check fails at once without the APB4 rule. For m72, bounded
+checks (SymbiYosys ``mode bmc``, the m72 files with one change each) fail
+every task on a broken copy: the crc miter against a mutant copy whose
+order table drops the writes of lane 7 (a written store bit differs in
+cycle 3) and, without its window assumption, against m72 itself (the stray
+entry reaches a window offset under its hit flag in cycle 3), both from an
+all-zero start state; the walk task on a copy whose walk stops one count
+early (a walk invariant fails in cycle 21, and without the invariants the
+table is ready with unwritten store bits in cycle 22); and the seq task on
+a sequencer that starts a node with information bits without
+``table_ready`` (cycle 3).
 
-m20 (``hps_chan``) rests on an argument, which its result column gives, and
-is listed as a known gap because the argument is not a proof. The mutant
-captures the first LLR pair on every retire. The pair is read only by the loopback
-write of the odd symbol that follows, and no other beat retires in between.
+Waived rows
+~~~~~~~~~~~
 
-The other four known gaps have no test that kills them and no proof. Each
-looks equivalent, for the reason in its result column, and none is waived.
+Two rows survive with neither a killing test nor a proof. Each is equivalent
+by an argument, given in its result column, that spans more of the design
+than our proofs reach.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 68
+   :widths: 10 18 72
 
    * - row
      - file
-     - why no test sees it
-   * - m58
-     - ``hps_chan_amp``
-     - Done pulses in the first cycles after reset write amplitude entries
-       that each job overwrites before it reads them.
-   * - m72
-     - ``hps_scl_crc``
-     - A stray order-table write after a reset, flush or start is overwritten
-       by the walk before a window reads it.
+     - reason
+   * - m20
+     - ``hps_chan``
+     - The mutant captures the first LLR pair on every retire. The pair is
+       read only by the loopback write of the odd symbol that follows, and
+       no other beat retires in between, because a job has an even number of
+       symbols in a row and a beat without a symbol only closes a killed
+       job, whose words are never written.
    * - m73
      - ``hps_scl_crc``
-     - The window differs from the design's only in the cycle after a final
-       step is read, and the first read of a node's window is two cycles
-       later, at the output stage (leaf candidates). The decoder core test
-       checks in every cycle that no read falls in the cycle after a load.
-   * - m74
-     - ``hps_scl_llr``
-     - Operand b of a single-row source stage is never used, because the
-       processing elements of stages below 5 take both halves from operand
-       a.
-
-These are sequential equivalences that hold only inside the channel unit or
-the decoder core, and a miter of one module with an assumption that its
-parent visibly keeps, as for the rows above, does not reach them.
+     - The mutant loads the CRC window in every cycle without a final step
+       and holds it in a load cycle, so its window differs only in the cycle
+       after a final step is read. The first read of a node's window is two
+       cycles later, at the output stage; the decoder core test checks in
+       every cycle that no read falls in the cycle after a load (over 10,000
+       window reads a run), but the argument spans the whole decoder core.
 
 Maintaining the table
 ---------------------
@@ -412,5 +456,7 @@ adds rows, with new ids, and they are committed before they run. A row
 leaves the table only when its line is gone or its fault does not build.
 When the RTL moves, a row whose identical line is found elsewhere in the same
 file gets the new line number. A new survivor gets a directed test or check
-in the unit's testbench, an equivalence proof, or a plain statement of the
-gap in its result column.
+in the unit's testbench or an equivalence proof run by ``make
+mutant-proofs``. A survivor that has neither fails the run unless it is
+waived with its reason, and the table waives at most two rows; the waived
+rows are listed in the known issues.
