@@ -1,11 +1,10 @@
 List decoder study
 ==================
 
-Three C models of the list decoder live in ``dv/model``. We used them to
-check the decoder rules of the Coding conventions against the accuracy and
-early-termination targets, and to set the checkpoints and the reset values of
-the metric-stop threshold table. Every result in this note comes from
-``make study`` unless a section names another target.
+Three C models of the list decoder in ``dv/model`` check the decoder rules of
+the Coding conventions against the accuracy and early-termination targets and
+set the checkpoints and reset values of the metric-stop threshold table. Every
+result comes from ``make study`` unless a section names another target.
 
 Models
 ------
@@ -36,9 +35,9 @@ Models
      - none
      - best path whose 24-bit CRC passes under the RNTI
 
-All three use L = 8, min-sum f and penalties of ``|alpha|``. The bit-exact model is
-the reference for hps_scl and hps_sort and follows the Coding conventions,
-List decoder section. We add the points below, which verification needs.
+All three use L = 8, min-sum f and penalties of ``|alpha|``. The bit-exact
+model is the reference for hps_scl and hps_sort and follows the Coding
+conventions, List decoder section, with these points:
 
 - ``hps_m_scl_classify`` turns the information bitmap into a list of nodes
   (type, stage, first leaf) in decode order, and the decoder only walks that
@@ -65,9 +64,9 @@ List decoder section. We add the points below, which verification needs.
 Channel
 -------
 
-We follow the Coding conventions from payload to LLR with the models in
-``hps_m_gen.c``, with random payloads, RNTI and n_RNTI 0x4E21, n_ID 301, and
-the candidate at CCE 0.
+From payload to LLR as the Coding conventions, with the models in
+``hps_m_gen.c``: random payloads, RNTI and n_RNTI 0x4E21, n_ID 301, the
+candidate at CCE 0.
 
 - QPSK at amplitude 8192 and Gaussian noise per component with sigma =
   8192 10^(-SNR/20), so SNR is Es/N0 in dB.
@@ -77,12 +76,12 @@ the candidate at CCE 0.
 - The float path uses the unquantized LLR 2 x 8192 (x + n) / sigma^2, rate
   recovery in double, and 10^12 at shortened positions.
 - Noise comes from xoshiro256** seeded through splitmix64 from a fixed seed,
-  one stream per block of 250 frames, with Box-Muller in double precision. The
-  results do not depend on the number of threads.
+  one stream per block of 250 frames, with Box-Muller in double precision,
+  so results do not depend on the number of threads.
 
-We keep the noise at 4 LLR units rms. With the Rate-1, REP and SPC nodes the
-bit-exact FER hardly depends on the scale between 3 and 8, but clipping I and
-Q to 16 bits before the quantizer doubles the FER at AL 16.
+The noise is kept at 4 LLR units rms. The bit-exact FER hardly depends on the
+scale between 3 and 8, but clipping I and Q to 16 bits before the quantizer
+doubles it at AL 16.
 
 .. list-table:: Bit-exact FER against the noise rms in LLR units, 20,000 frames per entry
    :header-rows: 1
@@ -119,13 +118,12 @@ Q to 16 bits before the quantizer doubles the FER at AL 16.
 Accuracy
 --------
 
-We took A = 57 at AL 4 (K = 81, N = 512, puncturing) and A = 39 at AL 16
+Two pairs: A = 57 at AL 4 (K = 81, N = 512, puncturing) and A = 39 at AL 16
 (K = 63, N = 512, repetition). Each SNR point is where decoder (b) gives FER
 1e-2, found by bracketing and a fit of log FER at 0.01 dB resolution with
-10^5 frames at the last point. The search gives -3.26 dB and -10.43 or
--10.44 dB, depending on the draw, so the two points are good to about 0.02
-dB. The table below comes from one run of 10^5 frames, in which all decoders
-of a row saw the same channel draws.
+10^5 frames at the last point: -3.26 dB and -10.43 or -10.44 dB depending on
+the draw, good to about 0.02 dB. All decoders of a row saw the same channel
+draws.
 
 .. list-table:: FER at the FER 1e-2 point of (b), 10^5 frames
    :header-rows: 1
@@ -152,18 +150,17 @@ of a row saw the same channel draws.
      - 0.900e-2
      - 2.136e-2
 
-- The bit-exact model with the Rate-1, REP and SPC nodes meets the model
-  target of 1.1e-2 at both pairs, with the reset threshold table and
-  without it. The stop lost none of the 2 x 10^5 frames.
-- The CRC rule is worth more than the quantization and the node rules cost.
-  It keeps the correct path through a wrong-sign LLR at an unmasked CRC bit,
-  and puts (a) about 20% below (b).
-- The last column shows why the quantizer works on the unsaturated noisy
-  component. At -10.44 dB sigma is 27,200, so x + n clipped to 16 bits would
-  saturate at 1.2 sigma and double the FER at AL 16.
+- The bit-exact model meets the model target of 1.1e-2 at both pairs, with
+  and without the reset threshold table. The stop lost none of the
+  2 x 10^5 frames.
+- The CRC rule (a wrong-sign LLR at an unmasked CRC bit no longer loses the
+  correct path) puts (a) about 20% below (b), more than quantization and the
+  node rules cost.
+- The quantizer works on the unsaturated noisy component: at -10.44 dB sigma
+  is 27,200, so x + n clipped to 16 bits would saturate at 1.2 sigma.
 - Across the 57 codes of the next section the bit-exact FER at the FER 1e-2
-  point of (b) was 0.24e-2 to 1.24e-2. Those points rest on 5,000 frames and
-  the FERs on 25,000, so they do not test the target code by code.
+  point of (b) was 0.24e-2 to 1.24e-2 (points from 5,000 frames, FERs from
+  25,000, so not a test of the target code by code).
 
 Metric stop
 -----------
@@ -206,7 +203,7 @@ checkpoints are m = 3, 4 and 6 sixteenths of K for every cell.
      - 633, 633, 705
      - 529, 552, 596
 
-We set the table as follows.
+Method:
 
 - Every cell is represented by three codes: the ends of its K bin and K = 81
   or the middle of the bin. AL 1 reaches K = 108 only.
@@ -220,31 +217,26 @@ We set the table as follows.
   is the smallest value exceeded by no more than that share of all frames,
   counting only the frames the list decodes. The cell takes the largest
   threshold of its codes.
-- The checkpoints are fixed sixteenths in the decoder, so one set must serve
-  the reset table and every table the host writes later. The noise-only time
-  at the accuracy point is nearly the same for every set: the best set (m =
-  5, 9, 14) estimates 0.917 over the 57 codes and m = 7, 12, 14 0.917 too.
-  Among the sets within 0.005 of the best we took the one whose worse pair
-  is fastest with a table set 3 dB above the accuracy point. That is m = 3,
-  4, 6, which estimates 0.919 at the accuracy point and 0.352 and 0.391 for
-  the two pairs 3 dB above it, against 0.632 and 0.641 for m = 7, 12, 14.
+- The checkpoints are fixed sixteenths in the decoder, so one set serves
+  the reset table and every table the host writes. At the accuracy point
+  every set gives nearly the same noise-only time (best m = 5, 9, 14: 0.917
+  over the 57 codes). Of the sets within 0.005 of the best, m = 3, 4, 6 is
+  fastest for the worse pair with a table set 3 dB above the accuracy point:
+  0.919 at the accuracy point, 0.352 and 0.391 for the two pairs 3 dB above
+  it (m = 7, 12, 14: 0.632 and 0.641).
 
-The thresholds hold for the quantizer scale above. The metric scales with
-GAIN, so a host that programs a different scale, or an operating point other
-than the accuracy SNR, must rewrite the table.
-
-On fresh frames at each code's own FER 1e-2 point, 5,000 per code, the stop
-lost 1.5 x 10^-4 of the signal frames overall. The worst code, AL 2 with
-K = 36, lost 5 frames (10^-3), which is within the spread of a budget of 4
-frames.
+The thresholds hold for this quantizer scale. The metric scales with GAIN,
+so a host that programs another scale or operating point must rewrite the
+table. On fresh frames at each code's own FER 1e-2 point, 5,000 per code, the
+stop lost 1.5 x 10^-4 of the signal frames overall; the worst code, AL 2 with
+K = 36, lost 5 frames (10^-3), within the spread of a budget of 4 frames.
 
 Noise-only decode time
 ----------------------
 
-We measured decode time in cycles of the cost model below, on candidates whose
-LLRs are pure noise at the same sigma and GAIN as the code's FER 1e-2 point.
-The decisions come from the bit-exact model with the Rate-1, REP and SPC
-nodes, and each node it enters is charged whole.
+Decode time in cycles of the cost model below, on candidates whose LLRs are
+pure noise at the sigma and GAIN of the code's FER 1e-2 point. The decisions
+come from the bit-exact model, and each node it enters is charged whole.
 
 .. list-table:: Cost model
    :header-rows: 1
@@ -341,23 +333,19 @@ nodes, and each node it enters is charged whole.
      - 0.962
      - 0.47 to 0.70
 
-The reset table does not meet the target of 45%. The mean over all codes is
-0.919 with the stop and 0.919 without it, and the two pairs take 0.940 and
-0.925 over 20,000 noise-only frames each. The last column gives the time at
-which the node of the first unmasked CRC bit starts.
+The reset table misses the target of 45%: 0.919 over all codes with and
+without the stop, 0.940 and 0.925 for the two pairs over 20,000 noise-only
+frames each. The last column is the time at which the node of the first
+unmasked CRC bit starts.
 
-- The time saved comes from the CRC checks of Rate-1 and SPC nodes. A path
-  whose bits contradict an unmasked CRC bit of such a node fails, and on
-  noise this empties the list in 88% of the decodes of both pairs. It
-  happens at the node that holds the last unmasked CRC bits (bits 60 to 64
-  of 81 for A 57), when most of the decode has run.
-- A single bit or REP node at an unmasked CRC bit never fails a path,
-  because every path has one candidate that agrees with its CRC value.
-- Before the unmasked CRC bits are decided, the list's best metric on noise
-  is not separable from the correct path's metric on signal frames at the
-  accuracy SNR, as the table below shows for the two pairs. Each forced CRC
-  bit charges a noise path ``|alpha|`` half the time, but by then the CRC
-  checks end most noise decodes anyway, so the stop adds nothing.
+- The time saved comes from the CRC checks of Rate-1 and SPC nodes, which
+  empty the list on noise in 88% of the decodes of both pairs, at the node
+  of the last unmasked CRC bits (bits 60 to 64 of 81 for A 57), late in the
+  decode. A single bit or REP node never fails a path there, since every
+  path has one candidate that agrees with the CRC value.
+- Before the unmasked CRC bits, the best metric on noise is not separable
+  from the correct path's metric on signal at the accuracy SNR (table
+  below), so the stop adds nothing.
 
 .. list-table:: Correct-path metric on signal frames and best metric on noise, bit-exact full metric at the node of information bit (K m) >> 4, 12,500 frames each
    :header-rows: 1
@@ -422,72 +410,24 @@ which the node of the first unmasked CRC bit starts.
 Other stop rules
 ----------------
 
-``STUDY_EXPLORE=1`` runs the two pairs at their accuracy points with 20,000
-signal and 2,000 noise-only frames each and searches three kinds of rule for
-the shortest noise-only time within a loss budget. The figures of this
-section come from a run made before normalisation followed every metric
-update, and that run was not repeated. The rules it searches:
-
-- the three sixteenths and a split of the budget over them (eight splits
-  from equal thirds to all on one checkpoint);
-- three checkpoints right after unmasked CRC bits, which would need a table
-  of checkpoint indices per code in the search controller;
-- three checkpoints at any information bits.
-
-The budgets are the study's 8 x 10^-4, the margin from the bit-exact FER to
-the model target of 1.1e-2, and the margin to the RTL target of 1.5e-2. Every
-rule found was then decoded on 10,000 fresh signal and 2,000 noise-only
-frames, and the table gives those figures. For A 57 the margin to 1.1e-2 was
-below 8 x 10^-4 in this draw, so that row is left out.
-
-.. list-table:: Noise-only time and FER with the stop of each rule, decoded on fresh frames
-   :header-rows: 1
-
-   * - pair, budget
-     - m = 3, 4, 6
-     - best sixteenths
-     - after CRC bits
-     - any bits
-   * - A 57, AL 4, 8 x 10^-4
-     - 0.938, 1.00e-2
-     - 0.938, 1.04e-2
-     - 0.939, 0.99e-2
-     - 0.940, 1.07e-2
-   * - A 57, AL 4, 4.4 x 10^-3
-     - 0.940, 1.00e-2
-     - 0.935, 1.36e-2
-     - 0.935, 1.22e-2
-     - 0.935, 1.27e-2
-   * - A 39, AL 16, 8 x 10^-4
-     - 0.923, 0.86e-2
-     - 0.924, 1.21e-2
-     - 0.928, 1.01e-2
-     - 0.924, 0.94e-2
-   * - A 39, AL 16, 2.2 x 10^-3
-     - 0.925, 1.04e-2
-     - 0.917, 1.09e-2
-     - 0.922, 1.18e-2
-     - 0.923, 1.20e-2
-   * - A 39, AL 16, 6.2 x 10^-3
-     - 0.920, 1.36e-2
-     - 0.909, 1.46e-2
-     - 0.913, 1.44e-2
-     - 0.903, 1.60e-2
-
-Without the stop the times are 0.940 and 0.922. No rule comes near 45% at the
-accuracy point. The best time, 0.903, costs a FER of 1.6e-2, and checkpoints
-after the unmasked CRC bits do no better than sixteenths, so we kept the
-placement rule of the Coding conventions.
+``STUDY_EXPLORE=1`` runs the two pairs at their accuracy points and searches
+three kinds of rule for the shortest noise-only time within a loss budget:
+the three sixteenths with a split of the budget over them, three checkpoints
+right after unmasked CRC bits, and three checkpoints at any information
+bits. In its last run, made before normalisation followed every metric
+update and not repeated since, no rule came near 45%: the best time was
+0.903 at a FER of 1.6e-2, and checkpoints after the unmasked CRC bits did no
+better than sixteenths, so the placement rule of the Coding conventions
+stays.
 
 Stop set for a higher operating point
 -------------------------------------
 
-The stop works once the table is set for an operating point above the
-accuracy SNR, because the correct path's metric falls with SNR while the
-noise-only metric at a fixed noise rms does not. Each row below takes the
-pair's own thresholds at that point with the checkpoints m = 3, 4, 6, set as
-for the reset table, and decodes 5,000 noise-only and 5,000 signal frames
-there and 5,000 signal frames at the accuracy point.
+The correct path's metric falls with SNR while the noise-only metric at a
+fixed noise rms does not, so the stop works with a table set above the
+accuracy SNR. Each row takes the pair's own thresholds at that point (m = 3,
+4, 6, set as for the reset table) and decodes 5,000 noise-only and 5,000
+signal frames there and 5,000 signal frames at the accuracy point.
 
 .. list-table:: Pair tables for a higher operating point, m = 3, 4, 6, 5,000 frames per run
    :header-rows: 1
@@ -547,18 +487,16 @@ there and 5,000 signal frames at the accuracy point.
      - 0.04e-2, 2
      - 59.5e-2
 
-- A table set 3 dB above the accuracy point meets the 45% target at both
-  pairs (0.348 and 0.391) and loses 1 and 2 of 5,000 signal frames there.
-- The same table used at the accuracy point loses most frames (FER 0.55 and
-  0.59), so it is only for a host that runs at the higher point. No single
-  table meets both the accuracy target and the 45% target at the accuracy
-  SNR.
+A table set 3 dB above the accuracy point meets the 45% target at both pairs
+(0.348 and 0.391) and loses 1 and 2 of 5,000 signal frames there, but at the
+accuracy point it loses most frames (FER 0.55 and 0.59). No single table
+meets both targets at the accuracy SNR.
 
 Path metric range
 -----------------
 
-We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.33 dB, over
-5 x 10^4 frames without the stop, at two quantizer scales.
+A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.33 dB, 5 x 10^4 frames
+without the stop, at two quantizer scales.
 
 .. list-table:: Metric range at AL 16, K 81, -9.33 dB
    :header-rows: 1
@@ -580,36 +518,30 @@ We decoded A = 57 at AL 16 (K = 81) at its FER 1e-2 point, -9.33 dB, over
      - 0 of 49,504
 
 At a noise rms of 10 a plain 10-bit metric would saturate in nearly every
-frame. With normalisation after every metric update no path of a decoded
-frame trailed the least live path by more than 1,023, at either scale.
-Before, when normalisation followed selections only, the same run clipped a
-path metric in 493 of the decoded frames at a noise rms of 10, and the
-bit-exact FER of A 39 at AL 16 at that scale was 1.37e-2 against 1.19e-2
-now. At the scale we chose the best full metric of
-this code stays below 1,023. The correct path's full metric does pass 1,023
-at AL 16 with short payloads. At K = 36 its 99.9% point at the end of the
-decode is 1,017, and the last threshold of that cell is 1,007.
+frame; with normalisation after every metric update no path of a decoded
+frame trailed the least live path by more than 1,023 at either scale. At the
+chosen scale the best full metric of this code stays below 1,023. The
+correct path's full metric does pass 1,023 at AL 16 with short payloads: at
+K = 36 its 99.9% point at the end of the decode is 1,017, and the last
+threshold of that cell is 1,007.
 
 False hits
 ----------
 
-The CRC rule spends the eight unmasked CRC bits on the search, so every
-surviving path passes them and only the sixteen masked bits are left to
-reject a wrong path. A noise-only candidate whose list survives then gives a
-hit for a given RNTI with a probability of at most 8 x 2^-16, or 1.2 x
-10^-4. With the fast nodes most noise-only lists end at the CRC checks, and
-we measured 7 hits in 285,000 noise-only decodes with the reset table (2.5 x
-10^-5). Over the two pairs, 40,000 noise-only frames gave no hit in (b), the
-bit-exact model or the bit-exact model with the stop. A slot of 96
-noise-only decodes, each checked against four RNTIs, will then see a false
-hit about once in 100 slots at the measured rate.
+The CRC rule spends the eight unmasked CRC bits on the search, so only the
+sixteen masked bits reject a wrong path: a surviving noise-only list gives a
+hit for a given RNTI with probability at most 8 x 2^-16 (1.2 x 10^-4). Most
+noise-only lists end at the CRC checks, and 285,000 noise-only decodes with
+the reset table gave 7 hits (2.5 x 10^-5). Over the two pairs, 40,000
+noise-only frames gave no hit in (b), the bit-exact model or the bit-exact
+model with the stop. A slot of 96 noise-only decodes, each checked against
+four RNTIs, sees a false hit about once in 100 slots at the measured rate.
 
 Top-level runs
 --------------
 
 Two targets repeat the measurements on the RTL through the top level, in
-Verilator. Both use directives of the testbench's command text that, like
-``random``, expand into plain commands.
+Verilator, with testbench directives that expand into plain commands.
 
 .. list-table::
    :header-rows: 1
@@ -634,16 +566,13 @@ Verilator. Both use directives of the testbench's command text that, like
        table. A frame is right when the search reports its RNTI, candidate,
        size and payload. The target fails when a FER is above 1.5e-2.
 
-The short test ``et`` runs 16 noise-only candidates of A 57 at AL 4 with the
-table set 3 dB above the accuracy point. It fails unless the stop ends at
-least one noise-only decode, and, like every top-level test, it compares the
-failed flags, metrics and bits of every core result with the bit-exact model.
-The model has no cycle count, so decode cycles are compared only between
-hits of the same decode.
+The CI test ``et`` runs 16 noise-only candidates of A 57 at AL 4 with the
+table set 3 dB above the accuracy point and fails unless the stop ends at
+least one noise-only decode; like every top-level test it compares every
+core result with the bit-exact model.
 
-The RTL figures below come from seed 1 in Verilator. A noise-only decode
-that the stop or a CRC check ends early reports fewer cycles, and the full
-decode is the longest decode of a signal candidate of the same code.
+The RTL figures come from seed 1 in Verilator. The full decode is the longest
+decode of a signal candidate of the same code.
 
 .. list-table:: Noise-only decode cycles in the RTL (make et)
    :header-rows: 1
@@ -679,12 +608,10 @@ decode is the longest decode of a signal candidate of the same code.
      - 441
      - 0.385
 
-The ratios agree with the cost-model estimates of the previous sections
-(0.940, 0.925, 0.348 and 0.391). With the reset table the RTL does not meet
-the 45% target at the accuracy point. With the tables set 3 dB above it the
-RTL meets the target at that point, and the model gives FER 0.55 and 0.59
-for those tables at the accuracy point. The stop ended 1,010 of the 1,013
-noise-only decodes of et_above and none of et_reset.
+The ratios agree with the cost-model estimates (0.940, 0.925, 0.348 and
+0.391): the reset table misses 45% at the accuracy point, and the tables set
+3 dB above it meet it there. The stop ended 1,010 of the 1,013 noise-only
+decodes of et_above and none of et_reset.
 
 .. list-table:: Frame error rate in the RTL at the FER 1e-2 point of (b), reset table (make fer)
    :header-rows: 1
@@ -709,17 +636,17 @@ noise-only decodes of et_above and none of et_reset.
      - met
 
 Every decode of these runs matched the bit-exact model in every path's
-failed flag, full metric, syndrome and bits, and every hit matched in its
-payload and metric. Both pairs meet the FER target.
+failed flag, full metric, syndrome and bits, and every hit in its payload
+and metric.
 
 Running the study
 -----------------
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
-number of threads). It took 29 minutes on two threads of a loaded, shared
-8-core machine. With ``STUDY_SHORT=1`` the same steps run on a tenth of the frames or
-less. ``STUDY_EXPLORE=1`` runs the search for other stop rules above.
-``make study-quick`` runs the same program with ``STUDY_QUICK=1`` in a few
+number of threads); it took 29 minutes on two threads of a shared 8-core
+machine. ``STUDY_SHORT=1`` runs the same steps on a tenth of the frames or
+less, ``STUDY_EXPLORE=1`` the search for other stop rules. ``make
+study-quick`` (CI) runs the same program with ``STUDY_QUICK=1`` in a few
 seconds and checks:
 
 - ``hps_m_sort16`` against plain rank counting on 20,000 random sets;
