@@ -1,797 +1,273 @@
 Verification
 ============
 
-The block is verified at the top level by one testbench, ``hps_tb``, that
-drives ``hps_top`` from a case file and checks every report, every symbol and
-every LLR read against a transaction-level reference model in C. The model is
-written from *Interface* and *Coding conventions* and composed from the
-bit-exact unit functions of ``dv/model`` (``hps_m_gen`` for CRC, construction,
-encoding, rate matching, scrambling, quantizing and rate recovery,
-``hps_m_scl`` for the list decoder). It never reads the RTL. Monitors on the
-interfaces between units check each unit's output transactions against the
-same functions, so a failure names the unit that produced it.
+What is run where, what it showed and what was not run. Each figure names the
+make target that produced it. The mutant run has its own note (Mutant
+testing), the proofs theirs (Formal verification) and layout its own
+(Timing).
 
-Testbench
----------
+Where each check runs
+---------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - part
-     - function
-   * - ``hps_tb``
-     - clock, reset, strobe, the case file sequencer, the APB4 driver (offsets
-       from ``hps_pkg``), the equalizer and demapper source on
-       ``s_axis_llr``, sinks on ``m_axis_sym`` and ``m_axis_rpt`` with random
-       backpressure, and the cycle watchdog
-   * - ``hps_m_cmd``
-     - parser of the command text, called over DPI; expands the ``random``
-       directive into plain commands
-   * - ``hps_m_top``
-     - reference model and scoreboard: register file, queues, windows,
-       epochs, statuses, LLR banks, search with deduplication, report
-       contents and order per queue; also the equalizer model and the unit
-       checks the monitors call
-   * - ``hps_tb_mon_gen``
-     - monitors of hps_dci, hps_cons, hps_enc, hps_rm and hps_chan
-   * - ``hps_tb_mon_rx``
-     - monitors of hps_slot, hps_regs, hps_llrbuf, hps_srch, hps_rr and both
-       hps_scl cores
-   * - ``hps_tb_core_mon``
-     - load monitor bound into ``hps_top`` on the command and result
-       interfaces of both cores: decodes taken, results offered, idle cycles,
-       cycles in which both cores finish, and a bound on how long a decode or
-       an unreleased result may take
-   * - ``hps_tb_axis_chk``, ``hps_tb_apb_chk``, ``hps_tb_inv_chk``
-     - checkers bound into ``hps_top``: stream and APB rules and the job
-       invariants
-   * - ``hps_tb_reset_chk``
-     - checker bound into ``hps_top`` on its ports only: the rules of
-       *Interface*, section Reset, in every reset of every top-level run
-
-Inputs change at the falling edge of ``clk`` and outputs are sampled at the
-rising edge. A completed APB access reaches the model before a strobe
-sampled at the same edge, since it was taken in the cycle before. Every
-event the model needs (a completed APB access, an accepted
-LLR beat, a strobe, a transferred symbol or report beat, a dispatch or a unit
-report seen by a monitor) reaches it with the number of the rising edge that
-sampled it, so the model can place it against strobe processing and abort
-timing. The seed comes from ``+seed=N`` and sets the backpressure of both
-sinks (0 to 40 percent of cycles), the gaps of the LLR source (0 to 30
-percent) and the equalizer's noise. The block starts from a random state in
-both simulators (``+verilator+rand+reset+2`` with ``--x-initial unique`` in
-Verilator, a random two-state start of ``hps_top`` in the team's simulator).
-
-The model also predicts ``irq``, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``,
-and the testbench compares it in every cycle where the prediction is sure.
-An event that sets a status bit (a dropped beat, a strobe, an access) may
-take up to 8 cycles to reach ``irq``, so the comparison pauses for 8 cycles
-after every change the model makes, and it pauses while an enabled bit is
-uncertain (an overrun of a job already in a pipeline) until the next read of
-``IRQ_STATUS``. A bit set within 8 cycles of a write that clears it is
-uncertain in the same way.
-
-A run prints ``test NAME seed N: C cycles, K checks`` and then
-``1 passed, 0 failed`` or ``0 passed, 1 failed``. Any failed check, bound
-assertion or watchdog fails the run, and a failing run ends with ``$fatal``
-so that both simulators exit non-zero.
-
-Reference model
----------------
-
-The model follows the block at transaction level. It does not model pipeline
-timing. Where *Interface* lets the outcome depend on when two requests meet,
-the model works out the set of outcomes the specification allows from the
-cycles it was given, and the scoreboard accepts exactly that set.
+CI (``.ci/run``) runs ``make lint``, ``make test``, ``make coverage`` and
+``make elab``. ``make test`` runs the list ``dv/tests/ci.txt``: every unit and
+top-level test in Verilator and again in the team's event simulator from a
+random start state, the model checks, then one at a time the make lines
+(quick decoder study, gate-level run of hps_sort, formal proofs, mutants).
+Everything else runs by hand.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 34 30 16
 
-   * - race
-     - accepted outcome
-   * - ``ABORT`` and a job of that slot in flight
-     - OK if the job's report was offered by its unit (hps_chan or hps_srch)
-       before the access began, ABORTED if it was offered more than 2 cycles
-       after the access completed, either in between
-   * - strobe and a job whose window closes
-     - the same rule, with strobe processing (the strobe cycle and the 3
-       after it) as the window, giving OVERRUN
-   * - epoch of a job aborted before its slot began
-     - the push epoch if it was dispatched as a token before the strobe of its
-       slot, the slot's epoch if after, either within strobe processing
-   * - ``STATUS`` counts and a push to a full queue
-     - one job may sit in the dispatch register once its window is open, so
-       counts are checked within a range of one and ``pslverr`` is enforced
-       only where the queue is certainly full or certainly not
-   * - LLR beat accepted during strobe processing
-     - written to the old slot (*Interface*, section When requests meet); the
-       word is held as uncertain, and a search that reads an uncertain word
-       is reported as a case error, never judged
-   * - loopback job killed
-     - an aborted job's CCE range reads as zero; an overrun job's range is
-       held as uncertain
-   * - ``SKIPPED``, ``TABLE_FULL`` and ``HITS_DROPPED`` of an aborted or
-       overrun search job
-     - any; no hits and no ``TRUNCATED``
-   * - symbol count of a killed job without ``SYM_OUT``
-     - 0 to E/2
-   * - ``TABLE_FULL``
-     - required clear while the window holds at most 128 decodes, free
-       beyond; when set, the hits must be those of a prefix of the
-       candidates
-   * - ``HITS_DROPPED``
-     - free; when set, the hits must be a subsequence of the expected hits
-       in their order
-   * - first beat of a later slot
-     - the port may take one such beat and hold it until its slot starts; a
-       second one taken before that fails
-   * - undefined bits of the descriptor staging registers
-     - read back as written or as zero
+   * - check
+     - make target
+     - where
+   * - Verilator ``-Wall`` and slang on ``rtl/hps.f``
+     - ``make lint``
+     - CI
+   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
+       regs, slot, scl, sort, chan, llrbuf, srch (seeds 1, 3, 4), rr and the
+       user test of the whole block
+     - ``make test``, ``make test UNIT=NAME``
+     - CI
+   * - top-level tests (Tests below)
+     - ``make test``, ``make test TEST=NAME SEED=N``
+     - CI
+   * - ROM, model, register header and noise statistics checks (Python)
+     - ``make test``
+     - CI
+   * - line, branch and cover-point coverage of the last ``make test``
+     - ``make coverage``
+     - CI
+   * - structural lint by the synthesis tool (no latch, loop, undriven or
+       multiply driven net)
+     - ``make elab``
+     - CI
+   * - quick decoder study
+     - ``make study-quick``
+     - CI
+   * - formal proofs of hps_slot and hps_srch
+     - ``make formal``
+     - CI
+   * - mutant table and its equivalence proofs
+     - ``make mutants``, ``make mutant-proofs``
+     - CI
+   * - gate-level unit test of hps_sort
+     - ``make gls-hps_sort``
+     - CI
+   * - decoder study, 10^5 frames per point
+     - ``make study``
+     - by hand
+   * - decode cycles of every A at N = 512
+     - ``make cycles``
+     - by hand
+   * - RTL FER and noise-only decode time
+     - ``make fer``, ``make et``
+     - by hand
+   * - 200 slots at full load
+     - ``make reconfig-long SIMS=event``
+     - by hand
+   * - other gate-level runs
+     - ``make gls``, ``make gls-hps_top``
+     - by hand
+   * - synthesis, layout and equivalence of the routed netlists
+     - ``make synth``, ``make pnr PNR_TOP=UNIT``, ``make pnr-table``
+     - by hand
 
-Every decode of a search window runs through the model's decoder with the
-checkpoints of its epoch: the threshold table is held as registers (the
-shadow table, the two active banks and a copy per epoch, moved by the same
-commit as the UE records), and a decode of (AL, A) takes the active table of
-its window's epoch for its AL code and K bin. The decode cycle count in a hit
-is predicted exactly from the node list, as is the count in every core
-result.
+``make test`` runs ``JOBS`` lines at a time (the number of cores by default)
+and prints the results in list order. ``SIMS=verilator`` or ``SIMS=event``
+runs one simulator, ``PLUSARGS`` adds plusargs and ``TIMEOUT`` (900 s) bounds
+a run. A run passes when it exits 0, prints a pass line and prints no
+failure; any failed check, bound assertion or watchdog fails it.
 
-Symbols are checked exactly, noise included. The hps_chan monitor tells the
-model every symbol beat that hps_chan accepts, and the model draws one sample
-of the bit-exact noise source (``hps_m_chan``) for each, in the order the
-block draws them. Loopback LLRs of every job, with or without ``SYM_OUT``,
-are predicted from those noisy symbols. If a beat cannot be placed, the model
-stops predicting noise until the next reset, and noisy symbols are then only
-required to lie within 7 sigma of their QPSK value. The deviations of noisy
-symbols from their QPSK values can be written to a file
-(``+noise_file=PATH``, lines of SNR in 0.01 dB, I noise, Q noise) for the
-statistics check.
+Testbenches
+-----------
 
-Case files
-----------
-
-A case file in ``dv/tests/cases`` holds the commands of *Interface*, section
-Commands, plus the directives below, one statement per line (or separated by
-``;``), with ``#`` comments.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - directive
-     - action
-   * - ``slot_load slot=S``
-     - writes ``SLOT_LOAD`` with ARM
-   * - ``strobe [count=N every=C]``
-     - N strobes C cycles apart (1, 64)
-   * - ``strobe after=N``, ``strobe on=ADDR [lead=K]``
-     - a strobe N cycles later while the case goes on, or K cycles (0) before
-       the first access cycle of the next APB access to ADDR; K = -1 puts it
-       in the cycle after, so that the access is taken before the strobe
-   * - ``strobe measure``
-     - a strobe from which ``expect budget`` measures
-   * - ``run cycles=N``, ``run idle [cycles=MAX]``
-     - waits N cycles, or until every pushed job has reported and the
-       streams are quiet (2,000,000 cycles at most); ``sym_stall=P``,
-       ``rpt_stall=P`` and ``llr_gap=P`` set the percentages from then on
-   * - ``llr slot=S ue= rnti= a= al= cce= dci= [snr_db=] [nid=] [nrnti=]``
-     - encodes a candidate with the model, adds noise and quantizes it with
-       the current ``GAIN`` into the packet of slot S (scrambling from the
-       UE's shadow record unless given)
-   * - ``llr slot=S send [words=N tag=T first=0 last=0]``
-     - sends that packet on ``s_axis_llr`` with random gaps while the case
-       goes on
-   * - ``reset [cycles=N]``
-     - holds ``rst_n`` low for N cycles (4) while the case goes on, so an
-       access or beat issued next is offered during reset
-   * - ``apb read addr=A [expect=V mask=M err=E]``, ``apb write addr=A data=D [strb=S err=E]``
-     - one access; the model predicts data and ``pslverr``, and the case may
-       add its own expected value
-   * - ``expect [decodes=N] [table_full=N] [hits_dropped=N] [hits=N] [both_finish=N]``
-     - decode commands accepted by the two cores since the last ``expect``,
-       and at least N reports with each flag, N hits, N cycles in which both
-       cores finished with a shared consumer
-   * - ``expect budget=L``
-     - the last report beat after the measured strobe came at most L cycles
-       after it; prints the figure and each core's decodes and idle cycles
-   * - ``expect after_reset=1``
-     - the first APB access after the last reset completed in R + 3 and the
-       first LLR beat was accepted there (*Interface*, section Reset)
-   * - ``busy=1`` on ``abort``, ``apb`` and ``reset``
-     - waits until both cores hold decodes of candidates with a CCE in
-       common (20,000 cycles at most, else the run fails), then acts
-   * - ``random slots=N first=S [ues gen search period commit abort]``
-     - random traffic: per slot new records for some UEs and a commit, then
-       loopback jobs and searches over their candidates and others
-   * - ``load=C`` and ``measure=L`` on ``random``
-     - per slot C signal-bearing candidates on disjoint CCEs (AL 4 from the
-       top of the 75 CCEs, AL 1 below), sent on ``s_axis_llr`` and searched
-       at both sizes of their UE; generate jobs then send symbols only. With
-       ``measure`` the strobe that opens the last window is measured against
-       a budget of L cycles
-   * - ``count=N`` on ``gen`` and ``search``
-     - pushes the staged descriptor N times
-
-Monitors
---------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 27 55
-
-   * - unit
-     - observed at
-     - check
-   * - hps_slot
-     - ``gen_job``, ``srch_job``, ``gen_rpt``, ``srch_rpt``, ``rpt_out``
-     - dispatch in sequence order; the snapshot of a running job equals the
-       active record of its epoch; report packets pass the merge unchanged
-   * - hps_regs
-     - ``csr``
-     - ``GAIN`` seen by the generate chain equals the register
-   * - hps_dci
-     - ``gen_job`` to ``cbits``
-     - job order; INVALID exactly for a bad descriptor; c' and the
-       construction record against the model
-   * - hps_cons
-     - ``cons_gen``, ``cons_srch``
-     - every response against the construction of its request, per client
-   * - hps_enc
-     - ``cbits`` to ``codeword``
-     - codeword against the encoding of the c' and information set seen at
-       the input
-   * - hps_rm
-     - ``codeword`` to ``sym``
-     - every bit pair against rate matching and scrambling of the input
-       codeword with the job's c_init; ``last`` on the last symbol
-   * - hps_chan
-     - ``sym`` to ``loop_wr``
-     - loopback words of jobs without noise; cleared ranges are whole CCE
-       ranges
-   * - hps_llrbuf
-     - ``llr_rd0`` to ``llr_rd3``
-     - read latency of 2 cycles; data against the sealed bank of the model;
-       no read of the fill bank
-   * - hps_srch
-     - ``dec_cmd``
-     - bank of the slot; construction record of (A, AL); checkpoint indices
-       and thresholds from the active table of the window's epoch
-   * - hps_rr
-     - ``chbuf0``, ``chbuf1``, ``core_cmd0``, ``core_cmd1``
-     - all N channel LLRs of a decode against rate recovery from the model's
-       bank
-   * - hps_scl
-     - ``core_cmd0/1`` to ``result0/1``
-     - per path the failed flag, and for live paths metric, syndrome and the K
-       decided bits, and the cycle count, against a decode of the same channel
-       LLRs with the command's checkpoints
-
-Invariants
-----------
-
-- Every job yields exactly one report, in push order, carrying its push
-  epoch or its slot's epoch (``hps_tb_inv_chk``, independent of the model).
-  The scoreboard narrows the epoch to the exact rule and fails a job that
-  never reports.
-- Path metrics never decrease. For every hit, the scoreboard rebuilds the
-  reported path from its payload and RNTI, traces its metric along the
-  decode (``hps_m_scl_trace``) and requires the trace to be non-decreasing and
-  to end at the reported metric.
-- Encode then decode at high SNR returns payload and RNTI. For every loopback
-  job that ran with noise off or at 10 dB or more, every search of its slot
-  that lists its candidate, size and an RNTI equal to its own must report a
-  hit with its payload. This does not use the model's decoder.
-- Stream rules on all three streams (``tvalid`` held, payload stable while
-  stalled, nothing offered or accepted in reset after the first edge) and APB
-  rules (``pready`` low in reset, ``pslverr`` only with a completing access,
-  a wait state in every access, no access completing in cycles 1 to 4 of
-  strobe processing).
-- Port rules around every reset (``hps_tb_reset_chk``). F is the first cycle
-  in which ``rst_n`` is sampled low and R the first in which it is sampled
-  high again. ``rst_n`` stays low for at least three cycles. ``pready``,
-  ``s_axis_llr_tready``, ``m_axis_sym_tvalid`` and ``m_axis_rpt_tvalid`` are
-  low from F to R + 2, so no transfer completes there. An access phase open
-  in R + 2 completes in R + 3, or in R + 7 when a strobe in R + 2 holds it,
-  and ``s_axis_llr_tready`` is high in R + 3.
-  ``irq`` is low from F + 3 until the first write access after the reset,
-  because ``IRQ_ENABLE`` resets to zero. The edge at power-up is skipped as
-  in the other checkers.
+- Top level: ``hps_tb`` drives ``hps_top`` from a case file in
+  ``dv/tests/cases`` (the commands of the Interface note and testbench
+  directives) and checks every report, symbol and LLR read against a
+  transaction-level reference model in C (``dv/model``), which never reads
+  the RTL. Monitors on the interfaces between units check each unit's output
+  against the same bit-exact functions, so a failure names its unit.
+  Checkers bound into ``hps_top`` check the stream and APB rules, the reset
+  rules of the Interface note and the job invariants (one report per job,
+  in push order, with its epoch). Where the Interface note lets an outcome
+  depend on when two requests meet, the model accepts exactly the set of
+  outcomes it allows. Symbols are checked exactly, noise included. The seed
+  sets the backpressure of the sinks (0 to 40 percent), the gaps of the LLR
+  source (0 to 30 percent) and the equalizer's noise.
+- Units: each unit test (``dv/unit``, ``dv/scl``) checks its unit against the
+  bit-exact model functions. The unit checkers in ``dv/checkers`` are split
+  into port and inner checkers for the gate-level runs.
+- Both simulators start the block from a random state
+  (``+verilator+rand+reset+2`` with ``--x-initial unique`` in Verilator, a
+  random two-state start of the unit in the event simulator).
 
 Tests
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 6 82
+   :widths: 14 6 80
 
    * - test
      - seed
      - what it checks
    * - loopback
      - 7
-     - configuration and commit, one loopback job at 20 dB and its search;
-       then 14 candidates in one slot: AL 1 (A 12, 23 puncturing, 24
-       shortening, 84 with K = E), AL 2 (39, 70 puncturing, 71 shortening,
-       140), AL 4 (57, 140), AL 8 and 16 (repetition, A 12 to 140), each
-       searched with both sizes of its UE
+     - configuration, commit, a loopback job and its search; 14 candidates
+       of every AL and rate-matching mode, each searched at both sizes
    * - shared
      - 3
-     - two UEs on a common search space: three candidates, two decodes, both
-       reports hit; then the second job pushed after the first one's decodes
-       were dispatched still shares them
+     - two UEs sharing candidates and decodes, also when pushed after
+       dispatch
    * - rnti
      - 5
-     - a CRC valid under an RNTI the UE does not have gives no hit while the
-       UE that has it hits, through loopback and through the LLR stream; a
-       size with K > E at AL 1 is skipped and flagged while the other decodes
+     - a CRC valid under an RNTI the UE lacks gives no hit; K > E skipped
    * - regs
      - 11
-     - reset value of every register and of the threshold table,
-       read-write with byte enables, read-only, write-one-to-clear,
-       write-only, unmapped addresses (word 3 of a K bin group and the gaps
-       of the threshold table among them), a threshold committed with the
-       UE records, both queues full, the two flag counters loaded with byte
-       enables and cleared by reset, reset in mid-traffic with an access in
-       the first cycle after it, and a full loop after that
+     - reset values, access types, unmapped addresses, full queues, flag
+       counters, reset in mid-traffic
    * - stream
      - 13
-     - a future packet waits, a past packet is dropped and counted, beats past
-       word 2,047 are dropped and counted, the rest
-       of a packet open at the strobe is dropped, reset in mid-packet with the
-       source still sending, a first beat offered during reset, then normal
-       operation
+     - future, past and overlong LLR packets, reset in mid-packet
    * - abort
      - 13
-     - abort of in-flight and queued generate jobs (ABORTED, in order, once),
-       a job pushed after the abort runs, an aborted loopback range decodes as
-       zeros, abort while both cores decode overlapping candidates of two UEs,
-       and a search pushed after it
+     - abort of in-flight and queued jobs, also while both cores decode
    * - overrun
      - 17
-     - generate and search jobs overrun, late jobs of both queues, INVALID
-       generate jobs for each descriptor rule and jobs of a UE that is not
-       valid, a commit in
-       the strobe cycle (armed after it, applied late), pushes in the strobe
-       cycle judged against the new slot and epoch, reports held by the sink
-       across a strobe
+     - overrun and late jobs, INVALID descriptors, commit and pushes in the
+       strobe cycle
    * - symbols
      - 17
-     - symbol packets at 60 percent backpressure with and without noise; an
-       abort and an overrun at 95 percent backpressure, each leaving the held
-       beat and one truncating beat, with the symbol count in the report
+     - symbol packets under backpressure, truncated by abort and overrun
    * - reconfig
      - 3
-     - 3 slots of 75,000 cycles at the budget's load (48 candidates, 96
-       decodes per window) with new records and a commit every slot and two
-       symbol-only generate jobs per slot, no overrun
+     - 3 slots at the budget's load with a commit every slot
    * - abort_random
      - 1
-     - random traffic of 8 slots with an abort of the slot whose searches run
-       at a random cycle of most slots; every report is checked against the
-       statuses the abort timing allows
+     - random traffic of 8 slots with aborts at random cycles
    * - noise
      - 5
-     - 174 jobs of 864 symbols at 3, 10 and 20 dB with ``+noise_file``;
-       ``dv/py/test_noise.py`` then checks the variance of each level within 2
-       percent and normality over 100,224 samples per level
-   * - reconfig_long
-     - 1
-     - 200 slots of 75,000 cycles at the budget's load with a commit every
-       slot and four generate jobs per slot; its own target, outside the CI
-       set
+     - 174 jobs of 864 symbols at 3, 10 and 20 dB, every noisy symbol
+       against the model (``+noise_file=PATH`` writes the samples)
    * - budget
      - 1, 2
-     - 48 signal-bearing candidates at two sizes (39 at AL 1, 9 at AL 4, six
-       UEs, 96 decodes) in the bank when the window opens; the last report
-       must leave within 60,000 cycles of the strobe. Prints the figure and
-       each core's decodes and idle cycles. Seed 2 runs with the report sink
-       stalled half the time (``+rpt_stall=50``)
+     - 96 decodes in the window; last report within 60,000 cycles of the
+       strobe (seed 2 with ``+rpt_stall=50``)
    * - both_finish
      - 1
-     - two windows in which both cores finish in the same cycle (decode
-       lengths chosen from the model's cycle count to differ by exactly the
-       rate recovery time of the second), each decode consumed by its own UE
-       and both by a third; fails unless it happened
+     - both cores finish in one cycle with shared consumers
    * - abort_stall
      - 1
-     - a search report stalled at its header on ``m_axis_rpt`` across an
-       abort of its slot, the strobe that closes its window and the walks of
-       the next window; it leaves OK with its hits, the jobs behind it report
-       ABORTED, and the next window's hits do not overwrite its records
+     - a report held across an abort, a strobe and the next window's walks
    * - table_full
      - 1
-     - seven jobs with 280 hits against a stopped sink reach
-       ``HITS_DROPPED`` in three windows, and five UEs with 160 decodes
-       reach ``TABLE_FULL`` on the fifth job in three more. The reported hits
-       are checked as a subsequence and as a prefix. ``IRQ_ENABLE`` holds
-       only the two flag bits, so ``irq`` rises with each flag. Both counters
-       and ``IRQ_STATUS`` are read after every window, ``TABLE_FULL_COUNT``
-       against 1, 2 and 3 and ``HITS_DROPPED_COUNT`` against the model's
-       count of flagged headers. ``HITS_DROPPED_COUNT`` is set one below its
-       limit before the third window and saturates
+     - ``HITS_DROPPED`` and ``TABLE_FULL``, their counters and ``irq``
    * - abort_cores
      - 1
-     - abort while both cores decode nested candidates of two UEs, a search
-       of the same slot pushed after the abort, then a normal window
+     - abort while both cores decode nested candidates
    * - abort_reset
      - 1
-     - reset of the block while both cores decode nested candidates, with an
-       APB write and an LLR beat offered during reset that both complete in
-       R + 3 (Interface note, Reset), then a full loop
+     - reset while both cores decode, an access and a beat in reset
    * - reset_traffic
      - 1
-     - three resets in the middle of traffic, each followed by a new
-       configuration and a full loop with hits. The first (6 cycles) comes
-       while both cores decode, two symbol packets leave at 90 percent
-       backpressure, a report of 24 hits leaves at 95 percent, an LLR packet
-       of the current slot is half sent and an ``IRQ_ENABLE`` write waits.
-       The second and third are the shortest (3 cycles) with symbols
-       leaving, a ``SLOT_LOAD`` write waiting and a first beat offered, and
-       a strobe in R + 1 and in R + 2, which must be ignored. The strobe in
-       R + 2 holds the write to R + 7. Every reset is checked by
-       ``hps_tb_reset_chk``, and the first two by ``expect after_reset``
+     - three resets in mid-traffic, each followed by a full loop
    * - strobe_apb
      - 1
-     - APB reads, pushes and shadow writes (UE record and threshold) whose
-       first access cycle is 1 cycle before the strobe or 0 to 4 cycles after
-       it, and first beats of a later slot under 60 percent tvalid gaps
+     - accesses 1 cycle before to 4 cycles after the strobe
    * - loopback512
      - 1
-     - loopback at N = 512 with A = 140 at AL 4, 8 and 16, and codes with
-       Rate-0, REP, Rate-1 and SPC nodes, two of them through noise at 1.5
-       and 3 dB
-
-The CI line ``unit user`` runs a test of the whole block written as a new
-user would write it, from *Interface* and ``sw/hps_regs.h`` alone
-(``dv/tests/user/hps_user_tb.sv``, top ``hps_user_tb``). It drives the flat
-ports of ``hps_top`` with plain APB and AXI4-Stream transactions, without
-the model, the monitors or the bound checkers, and decodes the report
-packets by their documented format. It configures one UE, loads the slot
-counter and commits, runs a loopback generate job without noise (its 216
-symbols compared with ``hps_m_encode_dci``, the only figure taken from the
-C model) and a search job whose hit returns the payload and RNTI, then
-LATE jobs of both queues, an abort of a slot whose jobs wait, an overrun of
-a symbol packet held by the sink (held beat, truncating beat and symbol
-count), a late commit, a dropped LLR beat and an unmapped read. It checks
-every header field, ``STATUS``, ``SEQUENCE``, the counters, ``IRQ_STATUS``
-and ``irq`` against the values the document gives.
-
-No code of the block's range holds a single-bit node under the node rules of
-*Coding conventions*: over A = 12 to 140 at every AL the classifier finds
-none, because the information set never holds an even leaf whose odd
-neighbour is frozen. loopback512 therefore covers the other four kinds.
-
-The CI set with its seeds is ``dv/tests/ci.txt``, together with the unit
-tests, the model checks, the quick decoder study, the formal proofs
-(``make formal``, Formal note) and the mutants. ``make test`` runs the lines
-of the list ``JOBS`` at a time (by default the number of cores) and prints
-their results in list order. A line marked ``# after: NAME`` starts once the
-lines called NAME have ended (the noise statistics wait for the channel
-test), and the make lines run one at a time after the simulations, because
-they use many cores. The whole of ``.ci/run`` (install, lint, the
-set, coverage and elab) took 14.7 minutes from a clean clone on 8 cores
-that other jobs were also using. The mutant run is the last line and the
-longest make line, with about 2,050 s of simulator time over its 93 rows at
-eight rows at a time. A test runs
-with ``make test TEST=name SEED=n``, which builds the testbench once into
-``build/ci/vl_top/`` and runs it in Verilator and then in the team's
-simulator. ``SIMS=verilator`` or ``SIMS=event`` runs it in one simulator
-only, ``PLUSARGS`` adds plusargs to the run, and ``TIMEOUT`` (900 s) bounds
-each run. ``make reconfig-long`` runs the 200-slot test with a four-hour
-bound.
+     - N = 512 with A = 140 and every node kind, two through noise
+   * - et
+     - 1
+     - the metric stop ends a noise-only decode, matched to the model
+   * - reconfig_long
+     - 1
+     - 200 slots at full load; its own target, outside the CI set
 
 Results
 -------
 
-The tests below ran on the RTL with the special nodes, the metric stop, the
-threshold table and the registered APB path, in both simulators from a
-random start state. The budget figure is the number of cycles from the
-measured strobe to the last report beat.
-
 .. list-table::
    :header-rows: 1
+   :widths: 36 40 24
 
-   * - test
-     - seed
-     - cycles
-     - Verilator
-     - event simulator
-   * - budget
-     - 1
-     - 30,422 (budget figure 14,058)
-     - pass
-     - pass
-   * - budget, ``+rpt_stall=50``
-     - 2
-     - 29,391 (budget figure 13,027)
-     - pass
-     - pass
-   * - both_finish
-     - 1
-     - 10,868
-     - pass
-     - pass
-   * - abort_stall
-     - 1
-     - 28,306
-     - pass
-     - pass
-   * - table_full
-     - 1
-     - 104,489
-     - pass
-     - pass
-   * - abort_cores
-     - 1
-     - 32,467
-     - pass
-     - pass
-   * - abort_reset
-     - 1
-     - 12,218
-     - pass
-     - pass
-   * - strobe_apb
-     - 1
-     - 16,458
-     - fails
-     - fails
-   * - loopback512
-     - 1
-     - 13,072
-     - pass
-     - pass
-   * - reconfig
-     - 3
-     - 316,126
-     - pass
-     - pass
-   * - regs
-     - 11
-     - 6,025
-     - pass
-     - pass
+   * - item
+     - result
+     - make target
+   * - CI set (unit, top-level and model lines)
+     - every line passes in both simulators
+     - ``make test``
+   * - last report after the measured strobe, 96 decodes
+     - 14,058 cycles (seed 1); 13,037 with the report sink stalled half the
+       time (seed 2), against 60,000
+     - ``make test TEST=budget SEED=1``, ``SEED=2 PLUSARGS=+rpt_stall=50``
+   * - both cores finishing in one cycle
+     - once in each of the two windows, with a third UE consuming both
+     - ``make test TEST=both_finish``
+   * - noise of the RTL source at 8 / 12 / 20 / 30 dB, 100,224 samples
+       each from the channel unit test
+     - variance ratio 0.994 / 1.004 / 0.998 / 1.003, within 2 percent;
+       normality passes
+     - ``make test`` (``py noise``)
+   * - decode cycles at N = 512, every A from 12 to 140, AL 4 / 8 / 16
+     - worst 798 / 813 / 813, against 1,000
+     - ``make cycles``
+   * - 200 slots at full load, event simulator
+     - 15,179,668 cycles, 800 generate and 1,600 search reports all OK, no
+       overrun, 79.9 million checks, about 28 minutes
+     - ``make reconfig-long SIMS=event``
+   * - line and branch coverage over the CI set
+     - 3,109 of 3,109 lines and 1,255 of 1,255 branches (100.0 percent)
+       over 35 Verilator runs, 17 exclusions with reasons; every cover
+       point below reached
+     - ``make coverage``
+   * - formal proofs
+     - 12 tasks proved, none bounded (Formal verification note)
+     - ``make formal``
+   * - mutants
+     - 93 rows: 85 killed, 6 proven equivalent, 2 waived (m20, m73);
+       Mutant testing note
+     - ``make mutants``
+   * - gate-level runs
+     - every case passes (table below)
+     - ``make gls``, ``make gls-hps_top``
 
-In budget (seed 1) core 0 ran 49 decodes and idled 257 cycles and core 1 ran
-47 decodes and idled 810 cycles between the strobe and the last report. The
-48 decodes at the wrong size end early, so the figure is well inside the
-60,000-cycle budget. both_finish saw both cores finish in
-one cycle in each of its two windows (cycles 3,984 and 10,197), with the
-third UE a consumer of both decodes.
+The CI set, coverage, ``make cycles`` and the mutant run were run on the
+present RTL. ``make reconfig-long`` and the gate-level runs were run on the
+release RTL, before the unread operand b of the one-row stages of
+hps_scl_llr was removed, and not again since; the core's unit test stayed
+bit-exact to the model and the routed netlist of hps_scl_llr was proven
+equal to the new RTL (``make pnr PNR_TOP=hps_scl_llr``).
 
-With the present model and testbench the older top-level tests of the CI
-set (loopback, shared, rnti, regs, stream, abort, overrun, symbols,
-abort_random and noise) pass in both simulators. abort (seed 13), listed
-as a known failure in the event simulator, passed there.
-
-With the registered internal reset in place, we ran the new and changed
-tests and the tests with resets in both simulators, with
-``hps_tb_reset_chk`` bound:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - seed
-     - cycles, Verilator / event simulator
-     - Verilator
-     - event simulator
-   * - reset_traffic
-     - 1
-     - 29,307 / 29,321
-     - pass
-     - pass
-   * - abort_reset
-     - 1
-     - 12,220 / 12,220
-     - pass
-     - pass
-   * - table_full
-     - 1
-     - 149,186 / 149,185
-     - pass
-     - pass
-   * - regs
-     - 11
-     - 6,071 / 5,838
-     - pass
-     - pass
-   * - stream
-     - 13
-     - 18,075 / 18,065
-     - pass
-     - pass
-   * - strobe_apb
-     - 1
-     - 16,451 / 16,450
-     - pass
-     - pass
-   * - user (``unit user``)
-     - 1
-     - 2,364 / 2,354
-     - pass
-     - pass
-
-strobe_apb passed in this run as well, and every top-level test of the CI
-set passes in the CI run. reset_traffic reached every reset cover point: symbols open in all three
-resets, a report and an LLR packet open in the first, an access phase held
-in R + 2 in every reset, two resets of three cycles, and one strobe each in
-R + 1 and R + 2. table_full saw 3 ``TABLE_FULL`` and 6 ``HITS_DROPPED``
-reports, two of the latter in each window.
-
-We showed that each new check fails when it is broken. On the RTL with the
-old port reset (ports ungated by a registered reset) the checker failed
-every top-level run at the power-up reset (``s_axis_llr_tready`` high in R). Changed copies of the checker, run in the
-event simulator, failed for an access expected one cycle later, a strobe
-holding the access one cycle longer, a minimum reset of four cycles, an
-``irq`` rule never released by a write, the inverted LLR rule, and each
-quiet rule extended past R + 2. In table_full, a ``TABLE_FULL_COUNT``
-expected as 3 after the second window and a model that missed the third
-``HITS_DROPPED`` header each failed the run. The user test failed with one
-symbol, one payload bit, the symbol count of the cut packet or the epoch
-after the late commit changed in its expectations.
-
-The table below was measured before those changes and has not been
-repeated on the present RTL:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - cycles
-     - Verilator
-     - event simulator
-   * - loopback
-     - 36,460
-     - pass
-     - pass
-   * - shared
-     - 9,890
-     - pass
-     - pass
-   * - rnti
-     - 19,674
-     - pass
-     - pass
-   * - regs
-     - 5,503
-     - pass
-     - pass
-   * - stream
-     - 19,426
-     - pass
-     - pass
-   * - abort
-     - 14,368
-     - pass
-     - pass
-   * - overrun
-     - 9,793
-     - pass
-     - pass
-   * - symbols
-     - 15,556
-     - pass
-     - pass
-   * - reconfig
-     - 184,199
-     - pass
-     - pass
-   * - abort_random
-     - 151,983
-     - pass
-     - pass
-   * - noise
-     - 165,438
-     - pass
-     - pass
-
-Every test of the CI set passes in both simulators. loopback, shared, rnti,
-stream, abort, overrun and symbols also pass with seeds 1, 2 and 99 in
-Verilator.
-
-``make reconfig-long`` is measured in the event simulator and is not run in
-Verilator. On the release RTL, with the registered reset and the normalised
-metrics, reconfig_long (seed 1) passed there: 15,179,668 cycles over 200
-slots at full load, 800 generate and 1,600 search reports all OK, a commit
-every slot, no overrun and 79.9 million checks, in about 28 minutes of a
-shared machine.
-
-Simulation speed of the whole block with the full testbench and its
-monitors, for reconfig (184,199 cycles): 37 s in Verilator on one thread,
-about 5,000 cycles a second, and 21 s in the event simulator after a compile
-of about 5 s, about 8,800 cycles a second, with its processor time about
-twice its elapsed time. Idle cycles cost less, so the 200-slot run, whose
-slots are mostly idle, reached about 10,800 cycles a second of processor
-time. The Verilator build takes about 5 minutes.
+Simulation speed of the whole block with the full testbench, for reconfig
+(184,199 cycles): 37 s in Verilator on one thread, about 5,000 cycles a
+second, and 21 s in the event simulator after a 5 s compile, about 8,800
+cycles a second. Mostly idle slots run faster, about 10,800 cycles a second
+of processor time in the 200-slot run. The Verilator build of the top-level
+testbench takes about 5 minutes, and the coverage counters roughly double
+the processor time of a run (``COVERAGE=0`` builds without them, as the long
+targets do).
 
 Gate level
 ----------
 
-``make gls`` runs unit testbenches on netlists of synthesis, to show that no
-control state relies on an initial value and that the reset reaches every
-register that needs it. Each case synthesizes its units as ``make
-synth-UNIT`` does and runs the unit test on the netlist in the event
-simulator, in four states with every register and RAM word unknown at the
-start, with the kit's cell models and without timing. A unit whose estimate
-misses the clock is still simulated. The ``hps_scl_units`` case runs the
-netlists of hps_scl_ctrl and hps_scl_path inside the RTL of the rest of the
-decoder core, under the core's unit test.
+``make gls`` runs unit tests on netlists of synthesis in the event simulator,
+in four states with every register and RAM word unknown at the start, with
+the kit's cell models and no timing, to show that no control state relies on
+an initial value. The ``hps_scl_units`` case puts the netlists of
+hps_scl_ctrl and hps_scl_path into the RTL of the rest of the decoder core.
+``make gls-hps_top`` runs the top-level loopback on the netlists of all
+eleven units under the RTL of ``hps_top``, which holds only the registered
+reset copies and the gating of the port handshakes; the flat netlist of
+``make synth`` has no unit interfaces for the monitors. Units with interface
+ports run behind adapters in ``dv/gls``, the RAM macros on our own models
+there, and only the port checkers are bound (the inner checkers read
+signals a netlist does not have).
 
-``make gls-hps_top`` runs the top-level loopback test in the same way on the
-netlists of all eleven units, connected by the RTL of ``hps_top``, which
-holds only the registered reset copies and the gating of the port
-handshakes. The flat netlist of ``make synth`` cannot take the top-level
-testbench, because the reference model learns of every dispatch, unit
-report and noise draw from monitors on the interfaces between the units,
-which a flat netlist does not have.
-
-- A unit with interface ports runs behind a hand-written adapter of the same
-  name in ``dv/gls``, which connects each interface member to its own port
-  of the netlist. hps_sort, hps_scl_ctrl and hps_scl_path have flat ports
-  and need none.
-- The RAM macros run on our own models in ``dv/gls``. They read, write and
-  hold as the flop array of the RAM wrapper does. An unknown enable, write
-  enable or address makes the read data unknown, and the whole array too
-  when a write may have happened.
-- A netlist has no inner signals, so with ``HPS_GATE_LEVEL`` defined the
-  testbenches leave out the bound checkers of the units under test, the
-  formal checkers bound in the slot and search testbenches, the search
-  testbench's check that the decode table and the hit memory are empty after
-  each phase, and the core testbench's look at the hps_scl_ctrl registers in
-  its hold test. The top-level run leaves out every unit checker bind and
-  keeps the load monitor and the checkers bound to the ports of ``hps_top``.
-- The checkers of hps_regs, hps_slot, hps_srch, hps_llrbuf and hps_scl are
-  each split in two in ``dv/checkers``: ``hps_UNIT_port_chk`` holds every
-  assertion whose signals are all ports of the netlists, and
-  ``hps_UNIT_inner_chk`` the assertions on inner signals, which takes its
-  start of checking from the port checker bound beside it. RTL runs bind
-  both (``hps_UNIT_port_binds.sv`` and ``hps_UNIT_inner_binds.sv``), gate
-  level binds the port checker alone with the same bind file, to the
-  adapter, or to hps_scl in the ``hps_scl_units`` case, where the ports are
-  those of hps_scl_ctrl and hps_scl_path. The adapters of hps_slot and
-  hps_srch carry the unit's ``Depth`` and ``Jobs`` parameters for that
-  bind. The port checkers of hps_regs, hps_slot, hps_srch and hps_llrbuf
-  also run in the top-level loopback. The hps_sort checker and the core
-  testbench's metric trace read only ports and are bound unchanged. The
-  reference-model comparison of every test is kept.
-
-The assertions left out are these:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - unit
-     - assertions on inner signals
-   * - hps_regs
-     - commit and epoch steps, ``irq`` against the status and enable
-       registers, the W1C rule of the status bits
-   * - hps_slot
-     - jobs in their window and epoch, no issue in a strobe or kill cycle,
-       every property of the formal checker
-   * - hps_srch
-     - dispatch epoch, release order, decode table states and unique keys,
-       freed entries after a kill, hit memory space, every property of the
-       formal checker
-   * - hps_llrbuf
-     - held beats, packet word bound, drop pulse, quiet write port in reset,
-       bank conflict and read latency
-   * - hps_scl
-     - buffer halves and lifecycle of hps_scl_ctrl, the early end of a dead
-       list, the base and metric normalisation of hps_scl_path, and in the
-       top-level run every assertion of its checker and of the hps_sort
-       checker
-   * - hps_dci, hps_cons, hps_enc, hps_rm, hps_chan, hps_rr
-     - every assertion of their checkers (top-level run only)
-
-Results, from ``make gls`` and ``make gls-hps_top`` with ``GLS_SEED=1``
-(seconds are elapsed, with processor seconds in parentheses, on a shared
-machine):
-
-.. list-table::
+.. list-table:: ``make gls`` and ``make gls-hps_top``, ``GLS_SEED=1``, elapsed seconds on a shared machine
    :header-rows: 1
 
    * - case
@@ -801,48 +277,42 @@ machine):
      - result
    * - hps_sort
      - hps_sort (6,356)
-     - 6 (6)
-     - 2 (2)
+     - 6
+     - 2
      - pass, 15,926 checks
    * - hps_regs
      - hps_regs (28,580)
-     - 23 (23)
-     - 3 (4)
+     - 23
+     - 3
      - pass, 475,633 checks
    * - hps_llrbuf
      - hps_llrbuf (28,434)
-     - 33 (33)
-     - 5 (5)
+     - 33
+     - 5
      - pass, 16,443 words and 89,448 reads
    * - hps_slot
      - hps_slot (31,351), hps_regs in RTL
-     - 24 (23)
-     - 6 (7)
+     - 24
+     - 6
      - pass, 591,980 checks
    * - hps_srch
      - hps_srch (90,703)
-     - 59 (67)
-     - 23 (26)
+     - 59
+     - 23
      - pass, 15 phases, 132 reports
    * - hps_scl_units
      - hps_scl_ctrl and hps_scl_path (153,205)
-     - 141 (188)
-     - 83 (102)
+     - 141
+     - 83
      - pass, 287 decodes
    * - hps_top
      - all eleven units (1,277,989 with both cores)
-     - 557 (861)
-     - 124 (185)
-     - pass, loopback in 30,995 cycles with 192,218 checks, as in the RTL
+     - 602
+     - 218
+     - pass, loopback in 30,995 cycles with 192,218 checks
 
-``make gls`` took 6.8 minutes and ``make gls-hps_top`` 11.4 minutes, of
-which the synthesis of hps_scl took 6. With the port and inner checkers
-split, ``make gls-hps_top`` passed again on a busier machine in 13.7 minutes
-(602 s of synthesis, 218 s of simulation). The hps_sort case is the shortest
-and runs in the CI set (``make gls-hps_sort``). The other cases and the
-top-level loopback run only by hand. A copy of hps_regs without the reset of
-``IRQ_ENABLE`` failed its case at the first read of the register after
-reset, with unknown read data.
+A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed its case at
+the first read of the register after reset, with unknown read data.
 
 Cover points
 ------------
@@ -926,192 +396,42 @@ prints counts as unreached.
 Coverage
 --------
 
-Every Verilator binary of the CI set is built with line, branch and user
-coverage (``--coverage-line --coverage-user --coverage-per-instance``), so
-``make test`` collects the counters while it runs the tests and no test runs
-twice. Sources under ``dv/`` get no line counters, because they would only
-slow the runs, but their cover properties are kept. Each unit and top-level
-run writes its own file to ``$(BUILD)/ci/coverage/ci/``, and a run of the
-whole set empties that folder first. The event simulator counts no coverage.
-``make coverage`` merges the files of the last ``make test`` into
-``$(BUILD)/coverage/merged.dat``, writes annotated sources to
-``$(BUILD)/coverage/annotated/`` and runs ``dv/coverage/check.py``.
+Every Verilator binary of the CI set counts lines, branches and cover
+properties (``--coverage-line --coverage-user --coverage-per-instance``), so
+``make test`` collects the counters as it runs. The figures cover the files
+of ``rtl/hps.f``; sources under ``dv/`` get no line counters. ``make
+coverage`` merges the counters of the last ``make test``, writes annotated
+sources to ``$(BUILD)/coverage/annotated/`` and runs ``dv/coverage/check.py``,
+which prints every hole and fails below 90 percent of lines or branches, on
+an unreached cover point, on a run that left no counters, and on an
+exclusion without a reason or that no longer matches its text or any
+counter. Each of these failures was tried once on changed copies of the
+counters and ended with status 1.
 
-The counters roughly double the processor time of a run (loopback, seed 7,
-took 28.6 s against 15.3 s without them). ``COVERAGE=0`` builds the binaries
-without counters into folders of their own (``vl_top_plain``), and ``make
-reconfig-long``, ``make et`` and ``make fer`` use it.
+Exclusions (``dv/coverage/exclusions.txt``) are of four kinds: constant
+functions run only at elaboration; arms whose body is a bare ``return``,
+which Verilator 5.052 never counts, so they are unmeasured rather than
+reached; ``default`` arms of complete cases; and arms that legal traffic
+never takes (a retired beat without a symbol in mid-job in hps_chan, a
+combined LLR below -127 in hps_rr).
 
-The figures cover the files of ``rtl/hps.f`` only. Counters of the same
-source line are summed over instances and runs.
-
-- A line is covered when a block that contains it ran at least once.
-- The branches are the arms of every ``if`` (with the implied ``else``), every
-  ``case`` item including ``default`` and both arms of every ``?:`` that
-  Verilator counts.
-
-The check prints every line and branch that no run reached, the totals and
-the count of every cover point. It fails in these cases:
-
-- the total of lines or of branches is below 90 percent;
-- a cover point above is unreached;
-- a unit or top-level run of the list left no counters, unless the list marks
-  it as a known failure, which the check prints;
-- an exclusion has no reason, no longer holds its text or matches no counter;
-- an input is missing or cannot be read, or holds a line the check cannot
-  parse.
-
-A failing run ends in ``$fatal`` and writes no counters, so a failing test
-also fails the coverage check. We tried each failure once on copies of the
-counters of the CI set:
-
-- without the counter file of the stream test, the check named that run and
-  the three LLR drop points that only it reaches;
-- with a point added to the table that no test prints, it named the point;
-- with the counters of every sixth source line set to zero, it gave 83.7
-  percent of lines and 83.3 of branches and failed on both;
-- with a line that is not a counter, a missing merged file, an exclusion whose
-  text was changed and one without a reason, it named the line, the file or
-  the entry.
-
-Every case ended with status 1.
-
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one line or range per
-entry with the text of its first line and a reason. An entry whose first line
-no longer holds that text, or that matches no counter, fails the check, so the
-list cannot drift onto other code as the RTL changes. The entries fall into
-four groups:
-
-- constant functions that build ROM tables and jump matrices for localparams
-  and run only at elaboration;
-- ``if`` and ``case`` arms whose body is a bare ``return``. Verilator 5.052
-  never counts such an arm or its line, however often it is taken, so these
-  arms are unmeasured rather than reached;
-- ``default`` arms of cases whose other items cover every value that can
-  occur;
-- arms that legal traffic never takes. hps_rm sets ``last`` on every beat
-  without a symbol, so hps_chan never retires such a beat in the middle of a
-  job. At most four channel LLRs of -31 to +31 are summed in hps_rr, so the sum
-  never falls below -127.
-
-Over the 33 Verilator runs of the CI set, ``make coverage`` measured 3,034 of
-3,034 lines (100.0 percent) and 1,224 of 1,225 branches (99.9 percent) after
-the 16 exclusions, and every cover point of the plan was reached. Twelve
-points were reached exactly once: ``report_gen_late``,
-``report_search_invalid``, ``hit_al1_last_puncturing``,
-``hit_al2_last_puncturing``, ``hit_al2_first_shortening``,
-``rnti_not_configured``, ``table_full_ok``, ``report_header_stalled``,
-``commit_in_strobe``, ``late_commit``, ``push_full_gen`` and
-``push_full_search``. Without the two exclusions of hps_chan and hps_rr, the
-same counters give 3,035 of 3,037 lines and 1,226 of 1,229 branches.
-
-The holes of the previous run were closed or placed as below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 40 36
-
-   * - unit
-     - case
-     - outcome
-   * - hps_regs
-     - a ``SLOT_LOAD`` write with the strobe of byte 3 low
-     - reached by the top-level regs test
-   * - hps_dci, hps_enc, hps_rm
-     - a kill in the cycle a job enters or leaves the unit
-     - reached by the gen_front unit test, which kills one job at a time at
-       every cycle from its offer to its last beat
-   * - hps_chan
-     - a retired beat without a symbol that is not the last of its job
-     - excluded, because hps_rm never sends one
-   * - hps_rr
-     - a combined LLR below -127
-     - excluded, because legal LLRs sum to at least -124
-   * - hps_srch_disp
-     - a kill while a dispatch waits in ``Request``
-     - reached by the srch unit test, with the construction stand-in held
-   * - hps_srch_walk
-     - a walk ended in ``Begin`` by a kill or by an entry that is no longer
-       current
-     - reached by the srch unit test, with kills 0 to 4 cycles after the
-       first core result
-   * - hps_scl_path
-     - the common metric base saturating at ``BaseMax``
-     - not reached, and left to the decoder designer, who decides whether
-       it can occur
-
-Review cases
-------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - case
-     - covered by
-   * - R1
-     - every top-level decode runs with the checkpoints of its epoch and is
-       checked against the model; the decode-time figure is not measured at
-       the top level
-   * - R2
-     - rnti (AL 1 with sizes 39 and 100)
-   * - R3
-     - both_finish (both cores finish in one cycle with shared consumers);
-       budget and reconfig keep both cores busy
-   * - R4
-     - shared (second half)
-   * - R5
-     - abort (first part), overrun
-   * - R6
-     - abort and abort_cores (both cores busy with overlapping candidates),
-       abort_reset, abort_random (aborts at random cycles of random
-       traffic)
-   * - R7
-     - reconfig, overrun
-   * - R8
-     - symbols
-   * - R9
-     - abort (first part)
-   * - R10
-     - stream
-   * - R11
-     - reconfig_long as its own target, in either simulator; speed measured
-       above
-   * - R12
-     - ``make fer`` (2,000 loopback frames of each accuracy pair through the
-       whole block, each frame matched to the model), outside the CI set
-   * - R13
-     - not covered by simulation
-   * - S1, S2, S6
-     - not at the top level (decoder study)
-   * - S3
-     - overrun
-   * - S4
-     - stream, regs
-   * - S5
-     - overrun (reports held across a strobe), abort_stall (a report held
-       across an abort and a strobe while the next window stores hits)
-
-Not yet covered
----------------
+Not run or not covered
+----------------------
 
 - No code of the block's range holds a single-bit node, so no top-level
-  decode runs one.
-- ``TABLE_FULL_COUNT`` is checked only up to 3, and ``HITS_DROPPED_COUNT``
-  from 0 over two windows and then across its saturation. The number of
-  reports flagged ``HITS_DROPPED`` in a window depends on the order in which
-  shared decodes store their hits, so the case gives no exact figure and
-  the model counts the flagged headers. No test writes a flag
+  decode runs one; the decoder core's unit test reaches them on random
+  information sets.
+- ``TABLE_FULL_COUNT`` is checked only up to 3. No test writes a flag
   counter or clears its status bit in the cycle in which a flagged header
-  leaves, although the model handles both cases.
-- The FER and early-termination figures are measured at the top level by
-  ``make fer`` and ``make et`` only, outside the CI set. The CI set holds the
-  short ``et`` test, which checks that the metric stop fires and matches the
-  model.
+  leaves.
 - The budget figure is measured with the candidates that the budget names,
-  whose wrong-size decodes end early; a window of 96 full decodes at N = 512
-  is not measured.
-- reconfig_long ran to its end at the budget's load in the event simulator
-  (15,179,668 cycles in 43 minutes on a loaded machine). The Verilator run,
-  at about 2,000 cycles a second by the reconfig test, had not finished at
-  the time of writing.
+  whose wrong-size decodes end early; a window of 96 full decodes at
+  N = 512 is not measured.
+- ``make reconfig-long`` has run to its end only in the event simulator.
+- The FER and decode-time figures of the RTL (``make fer``, ``make et``) are
+  not part of CI; the CI test ``et`` only checks that the metric stop fires
+  and matches the model.
+- The gate-level runs keep only port-level assertions and use our own RAM
+  models, which hold read data as the RAM wrapper does.
+- The common metric base of hps_scl_path saturating at ``BaseMax`` is never
+  reached.
