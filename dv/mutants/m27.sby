@@ -2,7 +2,7 @@
 # sequencer share the host interface, the strobe and the reset, and there
 # abort_wait is zero in every cycle from reset, so the tie changes nothing.
 # hps_regs_abort_check.sv proves it by induction (smtbmc with bitwuzla,
-# depth 2). Run it with dv/mutants/prove.sh m27 after make mutants ID=m27.
+# depth 2). Run it with dv/mutants/prove.sh m27, or with make mutant-proofs.
 [options]
 mode prove
 depth 2

@@ -3,7 +3,7 @@
 # the banks against the mutant copy, with shadow writes in the UE words only.
 # decode: hps_regs gives the banks only such writes, for any input that
 # follows the APB4 protocol. Both by induction (smtbmc with bitwuzla, depth
-# 2). Run it with dv/mutants/prove.sh m40 after make mutants ID=m40.
+# 2). Run it with dv/mutants/prove.sh m40, or with make mutant-proofs.
 [tasks]
 bank
 decode

@@ -3,7 +3,7 @@
 # of hps_slot, with begin_apply only in the cycle after a begin_compare taken
 # out of reset, as the begin pipeline of hps_slot drives it. Proved by one-step
 # induction (smtbmc with bitwuzla, depth 2). Run it with
-# dv/mutants/prove.sh m48 after make mutants ID=m48.
+# dv/mutants/prove.sh m48, or with make mutant-proofs.
 [tasks]
 gen
 srch

@@ -7,7 +7,7 @@
 # decode of A uses, for every A of 12 to 140 (depth 2). seq: hps_scl_seq and
 # hps_scl_crc, connected as in hps_scl, load the window of a node with
 # information bits only while the table is ready (depth 3).
-# Run it with dv/mutants/prove.sh m72.
+# Run it with dv/mutants/prove.sh m72, or with make mutant-proofs.
 [tasks]
 crc
 walk

@@ -1,7 +1,7 @@
 # m80: entry_epoch of hps_slot_queue resets to ones. Sequential equivalence
 # from reset by a miter of the queue against the mutant copy, for both queues
 # of hps_slot. Proved by one-step induction (smtbmc with bitwuzla, depth 2).
-# Run it with dv/mutants/prove.sh m80 after make mutants ID=m80.
+# Run it with dv/mutants/prove.sh m80, or with make mutant-proofs.
 [tasks]
 gen
 srch
