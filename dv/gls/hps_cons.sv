@@ -1,9 +1,9 @@
 // Code construction at gate level: the synthesized netlist behind the interface ports of hps_cons.
 module hps_cons (
-    input logic              clk,
-    input logic              rst_n,
-          hps_cons_if.server gen_port,
-          hps_cons_if.server srch_port
+    input logic                  clk,
+    input logic                  rst_n,
+          hps_gen_cons_if.server gen_port,
+          hps_cons_if.server     srch_port
 );
 
   hps_cons_gates u_gates (

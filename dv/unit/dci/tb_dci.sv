@@ -88,6 +88,9 @@ module tb;
   int releases;
   int kill_due[$];
   logic [SlotW-1:0] kill_due_slot[$];
+  int next_plan;
+  int next_id;
+  int stall;
 
   // DUT
   hps_slot_if slot_bus ();
@@ -444,9 +447,6 @@ module tb;
   endtask
 
   // DRIVER
-  int next_plan;
-  int next_id;
-  int stall;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
