@@ -289,7 +289,7 @@ Two survivors got new tests, which now kill them.
   command's slot in the cycle the core takes it, checks that its buffer half
   stays free and checks the next decode.
 
-Five rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
+Six rows have proofs. m24 widens a cast by one bit in ``hps_enc``, the four
 bits kept of 1 << s are the same, and eqy proves the encoder equivalent with
 ``dv/mutants/m24.eqy``. The proof is run from the repository root after
 ``make mutants ID=m24`` has made the copy::
@@ -300,6 +300,18 @@ It proves every partition of ``hps_enc_ports``, a wrapper that opens the
 encoder's interfaces into flat ports. On the release RTL it passed with
 ``-j 2`` in 263 s of wall time and 467 s of process time, so it is not part
 of ``make mutants``.
+
+m142 turns the clamp of n to n_max in ``hps_cons`` from > into >=, which
+sets an n equal to n_max to the value it already holds. Yosys proves the two
+copies equal with ``dv/mutants/m142.ys``. Its equiv_simple proves every
+output and register of ``hps_cons_ports``, a wrapper like that of the
+encoder, and equiv_status -assert fails the run on any cell left unproven.
+It is run from the repository root after ``make mutants ID=m142``::
+
+   yosys -q -l build/mutants/m142.log dv/mutants/m142.ys
+
+It took 1,297 s of wall time on one core, so it is not part of
+``make mutants``.
 
 m48 and m80 change reset values of the job queue ``hps_slot_queue``, so
 their equivalence holds only from reset. Each has a SymbiYosys miter,
