@@ -355,6 +355,14 @@ Proofs
 
 The six proofs took 845 s, which ``make mutants`` adds to the table's run.
 
+m142 turns the clamp of n to n_max in ``hps_cons`` from > into >=, which
+sets an n equal to n_max to the value it already holds. Yosys proves the two
+copies equal with ``dv/mutants/m142.ys``. Its equiv_simple proves every
+output and register of ``hps_cons_ports``, a wrapper like that of the
+encoder, and equiv_status -assert fails the run on any cell left unproven.
+It took 1,297 s of wall time on one core, so ``make mutants`` leaves it out
+and it runs alone with ``make mutant-proofs ID=m142``.
+
 m24 widens a cast by one bit in ``hps_enc``; the four bits kept of 1 << s
 are the same, and eqy proves every partition of ``hps_enc_ports``, a wrapper
 that opens the encoder's interfaces into flat ports.

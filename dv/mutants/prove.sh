@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Runs the equivalence proofs of the mutant table: every row whose result
 # column says equivalent, or the row named by the argument. A row's proof is
-# dv/mutants/ID.sby (SymbiYosys) or dv/mutants/ID.eqy (eqy), run from the
-# repository root. The script applies the row's change itself: the mutant's
+# dv/mutants/ID.sby (SymbiYosys), dv/mutants/ID.eqy (eqy) or dv/mutants/ID.ys
+# (a Yosys equivalence script), run from the repository root. A row named in
+# LONG_PROOFS runs only when it is the argument, and the summary counts it as
+# not run. The script applies the row's change itself: the mutant's
 # file goes to build/mutants/ID/FILE, and a copy with its module renamed to
 # NAME_gate to build/mutants/ID/gate.sv, so that a miter holds both copies.
 # Prints one line per proof and a summary, and fails if any proof fails or
@@ -14,6 +16,8 @@ only=${1:-}
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 work=${BUILD:-build}/mutants
 proof_jobs=${PROOF_JOBS:-2}
+# Proofs too long for the mutant run; each runs when named
+long_proofs=${LONG_PROOFS:-m142}
 
 rows=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' -v only="$only" '
   only == "" && $9 ~ /^equivalent/ { print; next }
@@ -56,9 +60,15 @@ make_copy() {
 mkdir -p "$work"
 proved=0
 failed=0
+skipped=0
 while IFS=$'\t' read -r id unit class file line old new test listed; do
   log=$work/proof_$id.log
   start=$SECONDS
+  if [ -z "$only" ] && [[ " $long_proofs " == *" $id "* ]]; then
+    echo "$id: not run, a long proof that runs alone (make mutant-proofs ID=$id)"
+    skipped=$((skipped + 1))
+    continue
+  fi
   if [ -n "$only" ] && [[ ${listed:-} != equivalent* ]]; then
     echo "$id: not listed as equivalent, no proof to run"
     continue
@@ -79,8 +89,12 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
     TMPDIR=/tmp eqy -j "$proof_jobs" -f "dv/mutants/$id.eqy" -d "$work/eqy_$id" >"$log" 2>&1
     status=$?
     result="eqy status $status"
+  elif [ -f "dv/mutants/$id.ys" ]; then
+    yosys -q -l "$work/yosys_$id.log" "dv/mutants/$id.ys" >"$log" 2>&1
+    status=$?
+    result="yosys status $status"
   else
-    echo "$id: FAILED, no dv/mutants/$id.sby or dv/mutants/$id.eqy"
+    echo "$id: FAILED, no dv/mutants/$id.sby, $id.eqy or $id.ys"
     failed=$((failed + 1))
     continue
   fi
@@ -93,5 +107,5 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
   fi
 done <<<"$rows"
 
-echo "proofs: $proved proved, $failed failed"
+echo "proofs: $proved proved, $failed failed, $skipped long proofs not run"
 [ "$failed" -eq 0 ]
