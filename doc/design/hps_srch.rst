@@ -450,9 +450,15 @@ results are released only while offered, that reports leave in intake order
 with the intake's sequence number and epoch, that a token keeps its status and
 a report that is not OK carries nothing, the beat count of every report, the
 state of entries at dispatch and walk, that the offered head of the dispatch
-order names a Pending entry with its generation and key, that no two open
-entries share a key, that a kill leaves no entry of its slot, that no hit is
-written without a free record, and that no hit is written or dropped right
+order names a Pending entry with its generation and key and is exactly the
+live head of a model of the order (a FIFO of every allocation, whose head is
+dropped in the cycle it is seen stale or taken), that a lookup is refused as
+TABLE_FULL only when at most one entry was free at the edge before or the
+model holds 128 items, that an entry is taken by the 128th consecutive cycle
+in which it is Pending and the dispatcher is idle (the order moves by one item
+in each such cycle, and at most 127 items lie ahead of an entry), that no two
+open entries share a key, that a kill leaves no entry of its slot, that no hit
+is written without a free record, and that no hit is written or dropped right
 after hit writes in both of the two cycles before. They also check that the OK
 jobs held for one slot carry one epoch, and that an entry taken for
 construction has the epoch parity of those jobs.

@@ -2,6 +2,7 @@ bind hps_srch hps_srch_inner_chk #(
     .Entries(Entries)
 ) u_inner_chk (
     .*,
-    .checking(u_port_chk.checking),
-    .ent_key (u_table.key)
+    .checking  (u_port_chk.checking),
+    .ent_key   (u_table.key),
+    .disp_state(u_disp.state)
 );

@@ -6,12 +6,14 @@ module hps_srch_inner_chk
     localparam int unsigned EntIdxW = $clog2(Entries)
 ) (
     input logic clk,
+    input logic rst_n,
     // Checking starts with the port checker bound beside this one
     input logic checking,
 
     input kill_t                      kill,
     input logic                       disp_valid,
     input logic                       disp_take,
+    input logic         [        1:0] disp_state,
     input logic         [EntIdxW-1:0] disp_entry,
     input logic                       disp_generation,
     input dec_key_t                   disp_key,
@@ -25,6 +27,7 @@ module hps_srch_inner_chk
     input logic                       rec_write,
     input logic                       rec_space,
     input logic                       drop_valid,
+    input logic                       full_valid,
     input logic                       head_ready,
     input logic                       release_valid
 );
@@ -90,6 +93,108 @@ module hps_srch_inner_chk
   assert property (@(posedge clk) disable iff (!checking) disp_valid |->
                    ent_state[disp_entry] == EntPending && ent_generation[disp_entry] == disp_generation
                    && ent_key[disp_entry] == disp_key);
+
+  // DISPATCH ORDER MODEL
+  // A FIFO of every allocation (entry and generation) in order, whose head is
+  // dropped when its entry is not Pending with its generation, and taken with
+  // disp_take. The table must offer exactly the live head of this model, and
+  // may refuse a lookup as TABLE_FULL only when at most one entry was free at
+  // the edge before or the model holds an item for every entry. An allocation
+  // is seen one cycle late, as an entry that was Free and is now Pending, and
+  // counts in that cycle.
+  localparam int unsigned OrderSize = Entries + 1;  // one more, to see an overflow
+  logic [OrderSize-1:0][EntIdxW:0] model_order;
+  int unsigned model_read;
+  int unsigned model_count;  // without the allocation seen now
+  logic model_push;
+  logic [EntIdxW:0] model_new;
+  int unsigned model_items;
+  logic [EntIdxW-1:0] model_entry;
+  logic model_generation;
+  logic model_live;
+  logic model_pop;
+  int unsigned free_before;
+
+  always_comb begin
+    model_push = 1'b0;
+    model_new = '0;
+    free_before = 0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (state_before[entry] == EntFree && ent_state[entry] == EntPending) begin
+        model_push = 1'b1;
+        model_new = {EntIdxW'(entry), ent_generation[entry]};
+      end
+      if (state_before[entry] == EntFree) begin
+        free_before++;
+      end
+    end
+    model_items = model_count + int'(model_push);
+    if (model_count != 0) begin
+      {model_entry, model_generation} = model_order[model_read];
+    end else begin
+      {model_entry, model_generation} = model_new;
+    end
+    model_live = model_items != 0 && ent_state[model_entry] == EntPending
+        && ent_generation[model_entry] == model_generation;
+    model_pop = model_items != 0 && (!model_live || disp_take);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_read  <= 0;
+      model_count <= 0;
+    end else begin
+      if (model_push && model_items <= OrderSize) begin
+        model_order[(model_read+model_count)%OrderSize] <= model_new;
+      end
+      if (model_pop) begin
+        model_read <= (model_read + 1) % OrderSize;
+      end
+      model_count <= model_items - int'(model_pop);
+    end
+  end
+
+  a_order_head :
+  assert property (@(posedge clk) disable iff (!checking)
+                   disp_valid == model_live && (!disp_valid ||
+                   (disp_entry == model_entry && disp_generation == model_generation)));
+
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!checking) model_items <= Entries);
+
+  a_order_full :
+  assert property (@(posedge clk) disable iff (!checking)
+                   full_valid |-> model_items == Entries || free_before <= 1);
+
+  // While the dispatcher is idle, the dispatch order moves by one item a
+  // cycle: a live head is taken and a stale one is replaced by the next item.
+  // At most Entries - 1 items lie ahead of a new entry, so an entry is Pending
+  // for at most Entries - 1 idle cycles before the one in which it is taken.
+  logic [Entries-1:0][EntIdxW:0] idle_wait;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (ent_state[entry] != EntPending || disp_state != 2'd0) begin
+        idle_wait[entry] <= '0;
+      end else if (idle_wait[entry] != (EntIdxW + 1)'(Entries)) begin
+        idle_wait[entry] <= idle_wait[entry] + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic dispatch_waits(input entry_state_e [Entries-1:0] state,
+                                          input logic [Entries-1:0][EntIdxW:0] waited);
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (state[entry] == EntPending && waited[entry] == (EntIdxW + 1)'(Entries)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  a_dispatch_progress :
+  assert property (@(posedge clk) disable iff (!checking)
+                   disp_state == 2'd0 |-> !dispatch_waits(ent_state, idle_wait));
 
   a_walk_begin_issued :
   assert property (@(posedge clk) disable iff (!checking)
