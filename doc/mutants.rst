@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 93 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 98 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -207,10 +207,19 @@ The decoder core and search tests take most of the time, at 20 to 40 s a
 row. A killed row ends at its first failure, so a row can be shorter than its
 unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 
+The table above is the CI run of the release RTL, before m106 to m110 were
+drawn. Those five rows, and m15 and m31 on their new lines, were run one at a
+time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
+killed, m110 in 131 s (the unchanged copy took 63 s) and the others in 2 to
+21 s. The inner checker's assertions on the dispatch order kill the new rows:
+m106 and m108 by the model of the order (``a_order_head``), m107 by
+``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
+``a_order_full``.
+
 Results
 -------
 
-Of the 93 rows, 83 are killed, five are proven equivalent and five survive
+Of the 98 rows, 88 are killed, five are proven equivalent and five survive
 as known gaps, one of which (m20) rests on an equivalence argument without a
 proof. The four rows of ``hps_top`` and ``hps_reset_stage`` first
 could not run, because a core checker fired in the first cycle from the
@@ -272,8 +281,8 @@ watchdog of 200,000 cycles so that a unit held in reset ends the run.
      - 0
      - 0
    * - srch
-     - 14
-     - 14
+     - 19
+     - 19
      - 0
      - 0
    * - top_regs
