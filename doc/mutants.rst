@@ -226,6 +226,15 @@ decoder core and search tests take most of the time.
      - 172 s
      - 68.3 s (m82)
 
+The table above is the CI run of the release RTL, before m106 to m110 were
+drawn. Those five rows, and m15 and m31 on their new lines, were run one at a
+time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
+killed, m110 in 131 s (the unchanged copy took 63 s) and the others in 2 to
+21 s. The inner checker's assertions on the dispatch order kill the new rows:
+m106 and m108 by the model of the order (``a_order_head``), m107 by
+``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
+``a_order_full``.
+
 Results
 -------
 
@@ -285,8 +294,8 @@ Of the 93 rows, 85 are killed, six are proven equivalent and two are waived.
      - 0
      - 0
    * - srch
-     - 14
-     - 14
+     - 19
+     - 19
      - 0
      - 0
    * - top_regs
