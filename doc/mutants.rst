@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 106 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 131 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -86,6 +86,10 @@ took their place. The later rows were drawn per file.
   ``hps_regs_stage``, ``hps_regs_bank`` and ``hps_slot``, each new block of
   lines a group of its own. Eight rows of those files moved to the new lines
   of their identical text.
+- m140 to m147 were drawn with ``-f 2`` from the UCI lines of ``hps_dci``
+  and ``hps_cons``, and m160 to m171 from those of ``hps_enc``, ``hps_rm``,
+  ``hps_chan`` and ``hps_chan_amp``. The rows of ``hps_dci`` now name the
+  ``dci`` unit test, the fastest test that holds the file.
 - m74 left the table because its line is gone: operand b of a source stage
   of one row in ``hps_scl_llr`` was never read (the processing elements of
   stages below 5 take both halves from operand a), and that logic was
@@ -238,7 +242,7 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 Results
 -------
 
-Of the 93 rows, 85 are killed, six are proven equivalent and two are waived.
+Of the 131 rows, 121 are killed, eight are proven equivalent and two are waived.
 
 .. list-table::
    :header-rows: 1
@@ -249,18 +253,23 @@ Of the 93 rows, 85 are killed, six are proven equivalent and two are waived.
      - proven equivalent
      - waived
    * - chan
-     - 9
-     - 8
+     - 15
+     - 14
      - 0
      - 1 (m20)
    * - cons
-     - 2
-     - 2
+     - 5
+     - 4
+     - 1 (m142)
+     - 0
+   * - dci
+     - 9
+     - 9
      - 0
      - 0
    * - gen_front
-     - 9
-     - 8
+     - 11
+     - 10
      - 1 (m24)
      - 0
    * - llrbuf
@@ -327,7 +336,7 @@ Killed by checks added for them
 Proofs
 ~~~~~~
 
-``make mutant-proofs`` (part of ``make mutants``) runs six proofs.
+``make mutant-proofs`` (part of ``make mutants``) runs the proofs of every row listed as equivalent but m142, whose proof runs alone (below).
 
 .. list-table:: Proofs of ``make mutant-proofs``, wall time with ``PROOF_JOBS=2`` in the run above
    :header-rows: 1
@@ -361,6 +370,10 @@ Proofs
      - ``m80.sby``
      - tasks gen and srch, one-step induction, depth 2
      - 74 s
+   * - m131
+     - ``m131.sby``
+     - induction, smtbmc with bitwuzla, depth 2, and a cover task
+     - not timed in that run
 
 The six proofs took 845 s, which ``make mutants`` adds to the table's run.
 
