@@ -30,25 +30,23 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails. Five rows of the mutant table (deliberate test
-bugs, ``make mutants``) survive with no test that kills them and no proof,
-and are listed in the table as known gaps. Each looks equivalent for the
-reason its row gives, and none is waived.
+No test of the CI set fails. Two rows of the mutant table (deliberate test
+bugs, ``make mutants``) are waived, the most the mutant rule allows. Each
+survives with no test that kills it and no proof, and is equivalent by the
+argument its row gives (Mutant testing, Results).
 
-- m20 (hps_chan) rests on an equivalence argument, not a proof.
-- m58 (hps_chan_amp) and m72 (hps_scl_crc) change a reset value that no
-  later cycle reads before it is written. Their proofs from reset would need
-  the channel unit and the decoder core around them. The rows m48 and m80
-  of the job queue, m40 of the register banks and m27 of the register file
-  are proven (Mutant testing, Results).
+- m20 (hps_chan) captures the loopback LLR pair on every retire. The pair is
+  read only by the write of the odd symbol that follows, and no other beat
+  retires in between. A proof would need a miter of the whole channel unit.
 - m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and
   holds it in a load cycle. Its window differs only in the cycle after a
   node's final step is read, and no unit reads the window before the step's
   output stage, two cycles later. The decoder core test checks that timing
   in every cycle (over 10,000 window reads a run), but the argument spans
   the decoder core, which no proof of ours reaches.
-- m74 (hps_scl_llr) zeroes operand b of a single-row source stage, which the
-  processing elements of stages below 5 never read.
+
+The proof of m142 (hps_cons) takes 1,297 s on one core, so the mutant run
+of CI leaves it out. It runs alone with ``make mutant-proofs ID=m142``.
 
 Features not fully built or checked
 -----------------------------------
@@ -63,6 +61,16 @@ Features not fully built or checked
 
 Weaknesses
 ----------
+
+- CRC6 with a list of 8 lets wrong payloads through at A 12 to 19: the list
+  decoder models passed 3 wrong payloads among about 14 passes at A 19,
+  E 64 and a noise sigma of 1.5 (``make test UNIT=model_scl_uci``, noisy
+  case). The UCI decode reports will need a false-pass figure at those
+  sizes.
+- Repeated UCI LLRs are summed in bank order with saturation after every
+  addition (Coding conventions, UCI mode). Rate recovery in the RTL must add
+  same-cycle copies in the same order, not summed first and saturated once,
+  or a sum that saturates can differ from the model's.
 
 - False hits: every survivor satisfies the eight unmasked CRC bits, so only
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false
