@@ -301,7 +301,7 @@ mode.
      - medium
      - Positions still in the accumulate pipeline are forwarded or the walk
        stalls, and same-cycle hits are summed first. The C model fixes the
-       order of the saturating sums (Coding conventions, UCI mode).
+       order of the saturating sums (Coding conventions, Rate recovery of a UCI block).
      - Open: UCI rate recovery is part of the decode direction, which is not
        built yet. The generate side of the case runs in top test
        ``uci_coding``.

@@ -68,7 +68,7 @@ Weaknesses
   case). The UCI decode reports will need a false-pass figure at those
   sizes.
 - Repeated UCI LLRs are summed in bank order with saturation after every
-  addition (Coding conventions, UCI mode). Rate recovery in the RTL must add
+  addition (Coding conventions, Rate recovery of a UCI block). Rate recovery in the RTL must add
   same-cycle copies in the same order, not summed first and saturated once,
   or a sum that saturates can differ from the model's.
 
