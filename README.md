@@ -1,4 +1,4 @@
-# Haapsalu-SCL 1.0
+# Haapsalu-SCL
 
 A 5G NR PDCCH polar subsystem for a network-test instrument, in hand-written
 SystemVerilog. It generates reference PDCCH (DCI CRC with interleaving, polar
@@ -7,16 +7,21 @@ decodes received candidates on two CRC-aided SC list decoder cores (L = 8,
 N up to 512). One clock (600 MHz target in ASAP7), one synchronous reset,
 APB4 control and AXI4-Stream data.
 
-This is release 1.0. Every feature of the specification is built, and the
-targets it misses are marked as missed below and listed with their best
-figures in `doc/known_issues.rst`.
+Release 1.0 is the PDCCH block. Since then the block has gained the
+generate direction of uplink control information (UCI) polar coding per
+TS 38.212 (6.3.1), with N up to 1,024, segmentation and the coded-bit
+interleaver. The UCI decode direction is specified in `doc/interface.rst`
+but not built yet, so a UCI decode job is refused at its push. Targets that
+are missed are marked below and listed with their best figures in
+`doc/known_issues.rst`.
 
 ```
              APB4                      slot_strobe
                |                            |
           +----v----+   UE records     +----v----+
           | hps_regs|----------------->| hps_slot|--> m_axis_rpt
-          +---------+  pushes, abort   +--+---+--+
+          +---------+  pushes, abort,  +--+---+--+
+               staged UCI payloads        |   |                   |
                                  gen jobs |   | search jobs       ^ reports
       +-----------------------------------+   +-----------+       |
       v                                                   v       |
@@ -53,9 +58,15 @@ figures in `doc/known_issues.rst`.
 - Slot-timed job queues with epochs, so that configuration commits never mix
   two epochs in one job; abort, overrun and late-job handling with exactly one
   report per job
+- UCI generate jobs: payloads of 12 to 1,706 bits staged over APB into a
+  payload memory of 8 entries, CRC6 or CRC11, parity-check bits (with the
+  minimum row-weight bit), segmentation into two code blocks with the filler
+  bit, N up to 1,024 with repetition, puncturing or shortening, the
+  triangular coded-bit interleaver, PUCCH scrambling from the UE record's
+  own UCI word, QPSK symbols and loopback LLRs from any word of the bank
 
-The ports, registers and packet formats are in `doc/interface.rst`, the
-design in `doc/design.rst` and `doc/design/`, and the verification plan in
+The ports, registers and packet formats, the UCI mode included, are in `doc/interface.rst`, the
+design in `doc/design.rst` and `doc/design/`, and the verification note in
 `doc/verification.rst`. Known issues and missed targets are listed in
 `doc/known_issues.rst`. The register header for host software is
 `sw/hps_regs.h`.
@@ -67,6 +78,8 @@ make lint                       # Verilator -Wall and slang on rtl/hps.f
 make test                       # the CI set
 make coverage                   # line, branch and cover point figures of the last make test
 make test TEST=loopback SEED=7  # one top-level test
+make test TEST=ugen SEED=1      # random UCI generate jobs among PDCCH traffic
+make test UNIT=uci_spec         # UCI coding of the model against TS 38.212 and py3gpp
 make elab                       # structural lint by the synthesis tool
 make study                      # decoder study (long)
 make cycles                     # decode cycles of every A at N = 512
@@ -74,6 +87,7 @@ make et                         # noise-only decode time in the RTL (long)
 make fer                        # RTL FER, 2,000 frames per pair (long)
 make formal                     # formal proofs of hps_slot and hps_srch
 make mutants                    # the mutant table of deliberate test bugs
+make mutant-proofs              # equivalence proofs of the mutant table
 make reconfig-long              # 200 slots at full load (long)
 make gls                        # unit tests on synthesized netlists
 make gls-hps_top                # top-level loopback on the unit netlists
@@ -108,6 +122,8 @@ produced it. Missed targets are marked.
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 192,218 checks, about 14 minutes with synthesis | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
+| UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
+| UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
 
 The FER, decode-time and study figures were measured with the normalised
 path metrics, before the reset distribution and the decoder core's glue were
