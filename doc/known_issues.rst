@@ -30,7 +30,18 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails. Five rows of the mutant table (deliberate test
+On the first integration of the UCI generate chain three top-level tests
+fail in both simulators (Verification, Results):
+
+- uci_segment (seed 2): the UCI job of A 1,012 at E 1,086 never sends a
+  symbol and ends OVERRUN, because hps_dci counts the payload windows of a
+  1,012-bit block one bit too narrow. The later hps_dci that widens the
+  count passes the test.
+- regs (seed 11) and strobe_apb (seed 1): the hps_enc checker's assertion
+  a_pdcch_one_block fails early in the run. Both pass with the later hps_dci
+  and hps_enc.
+
+No other test of the CI set fails. Five rows of the mutant table (deliberate test
 bugs, ``make mutants``) survive with no test that kills them and no proof,
 and are listed in the table as known gaps. Each looks equivalent for the
 reason its row gives, and none is waived.

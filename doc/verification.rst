@@ -634,6 +634,64 @@ measured strobe to the last report beat.
      - 6,025
      - pass
      - pass
+   * - ugen
+     - 1
+     - 150,732
+     - pass
+     - pass
+   * - ugen
+     - 2
+     - 151,587
+     - pass
+     - pass
+   * - uci_abort
+     - 3
+     - 110,271
+     - pass
+     - pass
+   * - uci_abort
+     - 4
+     - 110,271
+     - pass
+     - pass
+   * - uci_coding
+     - 1
+     - 41,913
+     - pass
+     - pass
+   * - uci_segment
+     - 2
+     - 30,688
+     - fails
+     - fails
+   * - uci_invalid
+     - 1
+     - 15,643
+     - pass
+     - pass
+   * - uci_payload
+     - 1
+     - 27,615
+     - pass
+     - pass
+   * - uci_common
+     - 1
+     - 25,171
+     - pass
+     - pass
+   * - uci_reset
+     - 1
+     - 13,295
+     - pass
+     - pass
+
+The UCI rows ran on the first integration of the UCI generate chain.
+uci_segment fails there because its job of A 1,012 at E 1,086 (one block
+of K 1,023) never sends a symbol and ends OVERRUN. The hps_dci change that
+counts the payload windows of a block one bit wider lets it pass in both
+simulators, with every UCI test, and the PDCCH tests pass in Verilator with
+it. On that integration regs and strobe_apb also fail, on the hps_enc
+checker's a_pdcch_one_block, and pass with the later hps_dci and hps_enc.
 
 In budget (seed 1) core 0 ran 49 decodes and idled 257 cycles and core 1 ran
 47 decodes and idled 810 cycles between the strobe and the last report. The
