@@ -447,6 +447,24 @@ prints counts as unreached.
      - resets with an access phase open in R + 2, and resets of three cycles
    * - ``reset_strobe_r1``, ``reset_strobe_r2``
      - strobes in R + 1 and R + 2
+   * - ``uci_gen_ok``, ``uci_gen_aborted``, ``uci_gen_overrun``,
+       ``uci_gen_late``, ``uci_gen_invalid``
+     - UCI generate reports with each status
+   * - ``uci_two_blocks``, ``uci_filler``, ``uci_parity_check``,
+       ``uci_parity_check_wm``
+     - UCI jobs with two blocks, with the filler bit, with parity-check bits
+       and with the minimum row-weight bit
+   * - ``uci_repetition``, ``uci_puncturing``, ``uci_shortening``,
+       ``uci_n1024``
+     - UCI blocks of each rate-matching mode and of N = 1,024
+   * - ``uci_symbol_straddles``, ``uci_tail_word``, ``uci_bank_end``
+     - UCI symbols across the two blocks, loopback jobs with a half-written
+       last word and jobs ending at the last LLR of the bank
+   * - ``uci_truncated``, ``uci_loopback_cleared``
+     - UCI symbol packets truncated and UCI loopback ranges cleared
+   * - ``uci_push_no_entry``, ``uci_decode_refused``
+     - UCI pushes refused for want of a payload entry, and refused UCI
+       decode pushes
 
 Coverage
 --------
