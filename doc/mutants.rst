@@ -79,9 +79,10 @@ took their place. The later rows were drawn per file.
   width), and m104 was drawn for the path state in its place.
 - m106 to m110 were drawn with ``-f 2`` from the lines of ``hps_srch_table``
   that changed when the head of the dispatch order was put in flops, in
-  three groups: the outputs of the held head (lines 213 to 220), the limit
-  of the dispatch FIFO (line 249) and the loading of the head (lines 261 to
-  309). m15 and m31 of the same file moved to their new line numbers.
+  three groups, by the line numbers of the draw: the outputs of the held
+  head (lines 213 to 220), the limit of the dispatch FIFO (line 249) and the
+  loading of the head (lines 261 to 309). m15 and m31 of the same file moved
+  to their new line numbers.
 
 Fault operators
 ---------------
@@ -210,8 +211,8 @@ unchanged copy. The table has not run at eight rows at a time, as CI runs it.
 The table above is the CI run of the release RTL, before m106 to m110 were
 drawn. Those five rows, and m15 and m31 on their new lines, were run one at a
 time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
-killed, m110 in 131 s (the unchanged copy took 63 s) and the others in 2 to
-21 s. The inner checker's assertions on the dispatch order kill the new rows:
+killed, m110 in 144 s (the unchanged copy took 50 s) and the others in 2 to
+29 s. The inner checker's assertions on the dispatch order kill the new rows:
 m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.

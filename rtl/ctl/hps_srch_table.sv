@@ -209,6 +209,7 @@ module hps_srch_table
   logic head_parity;
   logic head_free;
   logic head_direct;
+  logic head_fresh;
 
   assign {order_entry, order_generation} = order[order_read];
   assign disp_valid = head_live;
@@ -288,17 +289,16 @@ module hps_srch_table
     end
   end
 
+  // An entry loaded in the cycle of its allocation, straight or as the next
+  // item, takes the key and parity of the commit.
+  assign head_fresh = head_direct || order_revive;
+
   always_ff @(posedge clk) begin
-    if (order_pop) begin
-      head_entry <= order_entry;
-      head_generation <= order_generation;
-      head_key <= order_revive ? s2_key : key[order_entry];
-      head_parity <= order_revive ? s2_parity : parity[order_entry];
-    end else if (head_direct) begin
-      head_entry <= alloc_entry;
-      head_generation <= !generation[alloc_entry];
-      head_key <= s2_key;
-      head_parity <= s2_parity;
+    if (order_pop || head_direct) begin
+      head_entry <= order_pop ? order_entry : alloc_entry;
+      head_generation <= order_pop ? order_generation : !generation[alloc_entry];
+      head_key <= head_fresh ? s2_key : key[order_entry];
+      head_parity <= head_fresh ? s2_parity : parity[order_entry];
     end
   end
 
