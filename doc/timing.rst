@@ -193,7 +193,10 @@ No path from the dispatch order of hps_srch (``u_srch.u_table.order_read``)
 is among these or the 200 worst endpoints; its take depends on flops only.
 
 Units, ``make synth-UNIT`` and ``make pnr PNR_TOP=UNIT`` (corners by
-``make pnr-table``). Setup slack was worst at the slow corner in every
+``make pnr-table``). The units that the UCI mode changed (hps_regs, hps_slot,
+hps_dci, hps_cons, hps_enc, hps_rm, hps_chan) and hps_scl_llr, whose dead
+operand was removed, were laid out again on their final RTL, and their
+worst path is given from the estimate. Setup slack was worst at the slow corner in every
 layout. Every layout routed with no violation left, and ``make pnr-eq``
 proved every routed netlist equal to the RTL of its unit.
 
@@ -201,20 +204,13 @@ proved every routed netlist equal to the RTL of its unit.
    :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
    :widths: 13 9 7 9 7 7 7 7 34
 
-   "hps_regs", "28,580", "13", "32,752", "145.4", "532.7", "30.4", "18.9", "``host.begin_slot``
-   into ``epoch``"
-   "hps_slot", "31,351", "2", "39,669", "164.8", "515.8", "26.2", "21.8", "port
-   to port, ``host.gen_push_desc`` into ``host.late_event``"
-   "hps_dci", "9,585", "11", "12,495", "251.1", "949.1", "24.9", "15.6", "``pick_keep_q``
-   to ``packed_bits_q``"
-   "hps_cons", "6,831", "37", "8,301", "603.8", "719.1", "28.3", "16.3", "port
-   to port, ``srch_port.req_valid`` to ``gen_port.req_ready``"
-   "hps_enc", "16,502", "1", "20,641", "426.0", "902.9", "27.6", "14.4", "``group_total_q``
-   to ``rank_total_q``"
-   "hps_rm", "4,299", "214", "6,066", "724.4", "989.4", "36.4", "21.6", "``slot_bus.kill``
-   into ``x2_q``"
-   "hps_chan", "18,924", "1", "20,794", "102.2", "631.1", "18.4", "14.9", "``u_amp.fine_factor_s5``
-   to ``u_amp.product_s6``"
+   "hps_regs", "37,822", "3.6", "44,796", "181.7", "525.6", "32.1", "20.7", "``req_word`` into ``rdata_q`` (estimate)"
+   "hps_slot", "32,613", "1.1", "44,118", "162.9", "506.9", "22.2", "15.0", "``u_gen_queue.rd_ptr`` into ``u_gen_queue.count`` (estimate)"
+   "hps_dci", "28,813", "5.2", "37,703", "147.9", "890.7", "20.3", "14.0", "``pick_keep_q`` into ``packed_bits_q`` (estimate)"
+   "hps_cons", "23,813", "13", "29,128", "279.8", "577.8", "36.7", "15.8", "``state`` into ``pc_q`` (estimate)"
+   "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
+   "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
+   "hps_chan", "19,438", "10.7", "21,363", "97.0", "633.5", "20.5", "13.1", "``u_amp.fine_factor_s5`` into ``u_amp.product_s6`` (estimate)"
    "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
    into ``word_valid_q``"
    "hps_rr", "5,444", "239", "7,555", "337.7", "648.2", "28.3", "15.9", "``rd1.data_valid``
@@ -225,8 +221,7 @@ proved every routed netlist equal to the RTL of its unit.
    (split 640) into ``ahead``"
    "hps_scl_path", "150,692", "11", "182,312", "21.9", "147.2", "34.5", "13.9", "``alpha``
    into ``parity_least``"
-   "hps_scl_llr", "163,695", "53", "193,299", "171.0", "253.6", "35.8", "21.8", "``wr_data``
-   (split 1,300) into the stage 7 array"
+   "hps_scl_llr", "162,803", "220", "192,179", "152.3", "267.2", "41.7", "21.7", "``step_write`` into a row of the stage 8 array (estimate)"
    "hps_scl_pe", "7,949", "1.9", "9,978", "47.9", "232.2", "64.0", "35.5", "by
    the estimate, port to port, ``step_compute`` (split 340) into ``result``
    (split 1,300)"
@@ -260,7 +255,7 @@ Not run
 
 - Layout of the whole design. The whole-netlist timing of ``make synth``
   (above) is therefore not settled by a layout: it misses by 44 ps on the
-  amplitude multiply of hps_chan, whose unit layout meets with 102.2 ps on
+  amplitude multiply of hps_chan, whose unit layout meets with 97.0 ps on
   the same path.
 - Simulation of the flat netlist of the whole design; ``make gls-hps_top``
   runs the unit netlists under the RTL top.
