@@ -19,13 +19,15 @@ Missed targets
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
 - Timing of the whole design by the synthesis tool's second timing of the
   whole netlist (estimated wires, ideal clocks): the clock is missed by
-  97 ps on the hit table of hps_srch (``u_srch.u_table.order_read[4]`` into
-  ``u_srch.u_table.changed[32]``), with 1,296,384 cells (``make synth``).
-  The estimate of the same run meets with 0.008 ps, on the noise multiply
-  of hps_chan, and every unit meets after layout at both corners with no
-  router violation and a routed netlist equal to its RTL, hps_srch with
-  190.1 ps (``make pnr-table``, Timing note). Only a layout of the whole
-  design would settle it.
+  44 ps on the amplitude multiply of hps_chan (``u_chan.u_amp.fine_factor_s5``
+  into ``u_chan.u_amp.product_s6``), with 1,299,413 cells (``make synth``).
+  Two attempts were made: the dispatch path of hps_srch that missed by 97 ps
+  was registered, after which the noise multiply of hps_chan led with
+  -118 ps and then the amplitude multiply with -44 ps. The estimate of the
+  same run meets with 0.7 ps, and every unit meets after layout at both
+  corners with no router violation and a routed netlist equal to its RTL,
+  hps_chan with 97.0 ps on that path (``make pnr-table``, Timing note). Only
+  a layout of the whole design would settle it.
 
 Failing tests
 -------------
@@ -89,7 +91,10 @@ Weaknesses
   model's count of flagged headers rather than a fixed value.
 - The free hit-record search works on indices two cycles old and skips the
   records written at the last two edges, so a record freed just before it is
-  needed can cost a rare extra drop. The formal model has two records, one
+  needed can cost a rare extra drop. The walk stores at most one hit in four
+  cycles, so the search never meets writes in three cycles running, and the
+  inner checker of hps_srch asserts it (``a_hit_spacing``) in every srch and
+  top-level test. The formal model has two records, one
   group of the search, so the search over several groups is checked in
   simulation only.
 - The decoder core's timing splits between its units count no wire between
