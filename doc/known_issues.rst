@@ -57,6 +57,11 @@ Features not fully built or checked
   over the CI set, with 17 exclusions and every cover point reached.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
+- ``make fer``, ``make et``, ``make reconfig-long``, ``make gls`` and
+  ``make gls-hps_top`` were not rerun after the operand of hps_scl_llr that
+  no processing element read was removed and the UCI generate chain was
+  added. The decoder core test stays bit-exact to the model and
+  ``make cycles`` gives 798 / 813 / 813 as before.
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
   produces, take up to about 1,600 cycles by the decode schedule.
@@ -70,9 +75,9 @@ Weaknesses
   case). The UCI decode reports will need a false-pass figure at those
   sizes.
 - Repeated UCI LLRs are summed in bank order with saturation after every
-  addition (Coding conventions, Rate recovery of a UCI block). Rate recovery in the RTL must add
-  same-cycle copies in the same order, not summed first and saturated once,
-  or a sum that saturates can differ from the model's.
+  addition (Coding conventions, Rate recovery of a UCI block). Rate recovery
+  in the RTL must add same-cycle copies in the same order, not summed first
+  and saturated once, or a sum that saturates can differ from the model's.
 
 - False hits: every survivor satisfies the eight unmasked CRC bits, so only
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false
