@@ -374,9 +374,11 @@ Proofs
    * - m131
      - ``m131.sby``
      - induction, smtbmc with bitwuzla, depth 2, and a cover task
-     - not timed in that run
+     - 22 s (in a later run, four proofs at a time)
 
-The six proofs took 845 s, which ``make mutants`` adds to the table's run.
+Run one after another, the proofs took 845 s. ``prove.sh`` now runs four at a
+time (``PROOF_PARALLEL``), so ``make mutants`` adds about the time of the
+longest, m24.
 
 m142 turns the clamp of n to n_max in ``hps_cons`` from > into >=, which
 sets an n equal to n_max to the value it already holds. Yosys proves the two

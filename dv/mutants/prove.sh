@@ -16,6 +16,7 @@ only=${1:-}
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 work=${BUILD:-build}/mutants
 proof_jobs=${PROOF_JOBS:-2}
+proof_parallel=${PROOF_PARALLEL:-4}
 # Proofs too long for the mutant run; each runs when named
 long_proofs=${LONG_PROOFS:-m142}
 
@@ -58,25 +59,23 @@ make_copy() {
 }
 
 mkdir -p "$work"
-proved=0
-failed=0
-skipped=0
-while IFS=$'\t' read -r id unit class file line old new test listed; do
-  log=$work/proof_$id.log
-  start=$SECONDS
+
+# ONE PROOF
+# Prints one line that starts with the row, then proved, FAILED or not run
+prove_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 listed=$6
+  local log=$work/proof_$id.log start=$SECONDS status result
   if [ -z "$only" ] && [[ " $long_proofs " == *" $id "* ]]; then
     echo "$id: not run, a long proof that runs alone (make mutant-proofs ID=$id)"
-    skipped=$((skipped + 1))
-    continue
+    return
   fi
-  if [ -n "$only" ] && [[ ${listed:-} != equivalent* ]]; then
+  if [ -n "$only" ] && [[ $listed != equivalent* ]]; then
     echo "$id: not listed as equivalent, no proof to run"
-    continue
+    return
   fi
   if ! make_copy "$id" "$file" "$line" "$old" "$new"; then
     echo "$id: FAILED, old text not found exactly once at $file:$line"
-    failed=$((failed + 1))
-    continue
+    return
   fi
   if [ -f "dv/mutants/$id.sby" ]; then
     rm -rf "$work/sby_$id"
@@ -95,17 +94,45 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
     result="yosys status $status"
   else
     echo "$id: FAILED, no dv/mutants/$id.sby, $id.eqy or $id.ys"
-    failed=$((failed + 1))
-    continue
+    return
   fi
   if [ "$status" -eq 0 ]; then
     echo "$id: proved in $((SECONDS - start)) s ($result)"
-    proved=$((proved + 1))
   else
     echo "$id: FAILED after $((SECONDS - start)) s, status $status ($result; log: $log)"
-    failed=$((failed + 1))
   fi
+}
+
+# The proofs are independent, so PROOF_PARALLEL of them run at once, each
+# with PROOF_JOBS solver jobs, and their lines are printed in table order.
+ids=()
+while IFS=$'\t' read -r id unit class file line old new test listed; do
+  ids+=("$id")
+  rm -f "$work/proof_$id.line"
+  while [ "$(jobs -rp | wc -l)" -ge "$proof_parallel" ]; do
+    wait -n
+  done
+  prove_one "$id" "$file" "$line" "$old" "$new" "${listed:-}" >"$work/proof_$id.line" 2>&1 &
 done <<<"$rows"
+wait
+
+proved=0
+failed=0
+skipped=0
+for id in "${ids[@]}"; do
+  if [ ! -s "$work/proof_$id.line" ]; then
+    echo "$id: FAILED, the proof printed no result"
+    failed=$((failed + 1))
+    continue
+  fi
+  cat "$work/proof_$id.line"
+  case $(head -n 1 "$work/proof_$id.line") in
+    "$id: proved"*) proved=$((proved + 1)) ;;
+    "$id: not run"*) skipped=$((skipped + 1)) ;;
+    "$id: not listed"*) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
 
 echo "proofs: $proved proved, $failed failed, $skipped long proofs not run"
 [ "$failed" -eq 0 ]
