@@ -47,8 +47,13 @@ argument its row gives (Mutant testing, Results).
   in every cycle (over 10,000 window reads a run), but the argument spans
   the decoder core, which no proof of ours reaches.
 
-The proof of m142 (hps_cons) takes 1,297 s on one core, so the mutant run
-of CI leaves it out. It runs alone with ``make mutant-proofs ID=m142``.
+Two proofs of the mutant table are too long for the CI run and run alone.
+The proof of m142 (hps_cons) passed in 1,297 s on one core
+(``make mutant-proofs ID=m142``). The eqy proof of m24 (hps_enc) passed on
+the release encoder, but the UCI encoder gives it 35,552 partitions and it
+had not ended after 40 minutes (``make mutant-proofs ID=m24``), so m24 is
+proven on the release RTL only and its proof on the current RTL is not
+settled.
 
 Features not fully built or checked
 -----------------------------------

@@ -337,7 +337,7 @@ Killed by checks added for them
 Proofs
 ~~~~~~
 
-``make mutant-proofs`` (part of ``make mutants``) runs the proofs of every row listed as equivalent but m142, whose proof runs alone (below).
+``make mutant-proofs`` (part of ``make mutants``) runs the proofs of every row listed as equivalent but m24 and m142, whose proofs are too long for the mutant run and run alone (below).
 
 .. list-table:: Proofs of ``make mutant-proofs``, wall time with ``PROOF_JOBS=2`` in the run above
    :header-rows: 1
@@ -350,7 +350,7 @@ Proofs
    * - m24
      - ``m24.eqy``
      - eqy, strategy sat, every partition
-     - 388 s
+     - 388 s on the release encoder; over 40 minutes on the UCI encoder
    * - m27
      - ``m27.sby``
      - one task, induction, smtbmc with bitwuzla, depth 2
@@ -390,7 +390,11 @@ and it runs alone with ``make mutant-proofs ID=m142``.
 
 m24 widens a cast by one bit in ``hps_enc``; the four bits kept of 1 << s
 are the same, and eqy proves every partition of ``hps_enc_ports``, a wrapper
-that opens the encoder's interfaces into flat ports.
+that opens the encoder's interfaces into flat ports. With the UCI encoder the
+wrapper has 35,552 partitions, and the proof ran for over 40 minutes without
+ending before we stopped it, so ``make mutants`` leaves it out and it runs
+alone with ``make mutant-proofs ID=m24``. It passed on the release encoder
+and has not been rerun to its end on the UCI encoder.
 
 m48 and m80 change reset values of the job queue ``hps_slot_queue``. Each has
 a miter (``dv/mutants/hps_slot_queue_miter.sv``): the queue and the mutant's
