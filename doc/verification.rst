@@ -283,7 +283,8 @@ Results
      - 12 tasks proved, none bounded (Formal verification note)
      - ``make formal``
    * - mutants
-     - 131 rows: 121 killed, 8 proven equivalent, 2 waived (m20, m73);
+     - 131 rows: 121 killed, 8 proven equivalent (m24 on the release RTL
+       only), 2 waived (m20, m73);
        Mutant testing note
      - ``make mutants``
    * - gate-level runs
