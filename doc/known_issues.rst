@@ -58,8 +58,12 @@ settled.
 Features not fully built or checked
 -----------------------------------
 
-- Coverage (``make coverage``) gave 100.0 percent of lines and of branches
-  over the CI set, with 17 exclusions and every cover point reached.
+- Coverage (``make coverage``) gave 99.8 percent of lines (3,532 of 3,539)
+  and 99.9 percent of branches (1,452 of 1,453) over the CI set, with 17
+  exclusions and every cover point reached, the UCI points included. The
+  holes are one arm of the coded-bit interleaver walk in hps_rm (lines 350
+  to 356, the step that skips two columns at once), which no UCI job of the
+  CI set reaches.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
 - ``make fer``, ``make et``, ``make reconfig-long``, ``make gls`` and

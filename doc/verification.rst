@@ -275,9 +275,10 @@ Results
        overrun, 79.9 million checks, about 28 minutes
      - ``make reconfig-long SIMS=event``
    * - line and branch coverage over the CI set
-     - 3,109 of 3,109 lines and 1,255 of 1,255 branches (100.0 percent)
-       over 35 Verilator runs, 17 exclusions with reasons; every cover
-       point below reached
+     - 3,532 of 3,539 lines and 1,452 of 1,453 branches (99.8 and 99.9
+       percent), 17 exclusions with reasons; every cover point below
+       reached. The holes are one arm of the coded-bit interleaver walk in
+       hps_rm (known issues)
      - ``make coverage``
    * - formal proofs
      - 12 tasks proved, none bounded (Formal verification note)
