@@ -59,6 +59,7 @@ make_copy() {
 }
 
 mkdir -p "$work"
+work_abs=$(cd "$work" && pwd)
 
 # ONE PROOF
 # Prints one line that starts with the row, then proved, FAILED or not run
@@ -80,7 +81,7 @@ prove_one() {
   if [ -f "dv/mutants/$id.sby" ]; then
     rm -rf "$work/sby_$id"
     mkdir -p "$work/sby_$id"
-    (cd dv/mutants && TMPDIR=/tmp sby -f -j "$proof_jobs" --prefix "$(cd ../.. && pwd)/$work/sby_$id/$id" \
+    (cd dv/mutants && TMPDIR=/tmp sby -f -j "$proof_jobs" --prefix "$work_abs/sby_$id/$id" \
       "$id.sby") >"$log" 2>&1
     status=$?
     result="$(grep -c '\] DONE (PASS' "$log") of $(grep -c '\] DONE (' "$log") tasks passed"
