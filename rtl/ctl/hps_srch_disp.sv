@@ -45,7 +45,7 @@ module hps_srch_disp
 
   assign k = KW'(key.a) + KW'(CrcW);
   assign cons.req_valid = state == Request;
-  assign cons.req = '{k: k, e: e_of_al(key.al)};
+  assign cons.req = '{kind: KindPdcch, k: UciKW'(k), e: UciEW'(e_of_al(key.al))};
   assign cons.rsp_ready = state == Wait && (!cmd_valid || dec_cmd.ready);
   assign cons.flush = state == Flush;
   assign handoff = state == Wait && cons.rsp_valid && cons.rsp_ready;
@@ -130,11 +130,13 @@ module hps_srch_disp
           generation: generation,
           slot: key.slot,
           bank: key.slot[0],
+          kind: KindPdcch,
           al: key.al,
           cce: key.cce,
           a: key.a,
           c_init: key.c_init,
           stop: '{index: stop_index, threshold: stop_rd.threshold},
+          uci: '0,
           cons: cons.rsp
       };
     end

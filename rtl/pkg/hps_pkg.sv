@@ -2,12 +2,15 @@
 package hps_pkg;
 
   // CODE SIZES
-  localparam int unsigned NMax = 512;
+  // The decoder cores take N up to 1,024 for UCI; PDCCH codes stop at 512.
+  localparam int unsigned NMax = 1024;
   localparam int unsigned NMin = 32;
-  localparam int unsigned NLog2Max = 9;
+  localparam int unsigned NLog2Max = 10;
   localparam int unsigned NLog2Min = 5;
   localparam int unsigned NLog2W = 4;
-  localparam int unsigned NAddrW = 9;  // codeword position 0..511
+  localparam int unsigned NAddrW = 10;  // codeword position 0..1,023
+  localparam int unsigned PdcchNMax = 512;
+  localparam int unsigned PdcchNLog2Max = 9;  // n_max of PDCCH construction
   localparam int unsigned ListSize = 8;
   localparam int unsigned PathW = 3;
   localparam int unsigned CandNum = 2 * ListSize;  // candidates offered per split
@@ -38,8 +41,7 @@ package hps_pkg;
   localparam int unsigned CandCountW = 4;
 
   // UCI CODING
-  // PDCCH and the decoder cores keep NMax, KMax and AMax above. The generate
-  // chain and code construction are sized for both modes.
+  // KMax and AMax above stay PDCCH sizes; UCI jobs use these.
   localparam int unsigned UciNMax = 1024;
   localparam int unsigned UciNLog2Max = 10;
   localparam int unsigned UciNAddrW = 10;
@@ -78,6 +80,7 @@ package hps_pkg;
   localparam int unsigned LlrsPerWord = 4;
   localparam int unsigned BankWords = BankLlrs / LlrsPerWord;
   localparam int unsigned WordAddrW = 11;
+  localparam int unsigned BankLlrW = 13;  // LLR index in a bank
   localparam int unsigned WordW = LlrsPerWord * ChLlrW;
   localparam int unsigned LlrReadPorts = 4;
   localparam int unsigned LlrReadLatency = 2;  // address to data, cycles
@@ -235,9 +238,15 @@ package hps_pkg;
     logic sym_out;
   } gen_desc_t;
 
+  // A UCI decode job uses slot, ue, kind, a, e and llr_word; count and cce
+  // are PDCCH fields.
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [UeW-1:0] ue;
+    kind_e kind;
+    logic [UciAW-1:0] a;
+    logic [UciEW-1:0] e;
+    logic [WordAddrW-1:0] llr_word;
     logic [AlNum-1:0][CandCountW-1:0] count;
     logic [AlNum-1:0][CandPerAl-1:0][CceW-1:0] cce;
   } srch_desc_t;
@@ -260,32 +269,25 @@ package hps_pkg;
   } srch_job_t;
 
   // CODE CONSTRUCTION
+  // Both clients, both kinds. For UCI, k is K_r and e is E_r of one block;
+  // info marks the K_r positions of c and pc the parity-check positions,
+  // which are not in info. A PDCCH answer has pc clear and info above 512
+  // clear.
   typedef struct packed {
-    logic [KW-1:0] k;
-    logic [EW-1:0] e;
+    kind_e kind;
+    logic [UciKW-1:0] k;
+    logic [UciEW-1:0] e;
   } cons_req_t;
 
   typedef struct packed {
     logic [NLog2W-1:0] n_log2;
     rm_mode_e mode;
     logic [NMax-1:0] info;  // information set over u positions
+    logic [NMax-1:0] pc;
   } cons_rsp_t;
 
-  // Generate client of code construction, both kinds. For UCI, k is K_r and
-  // e is E_r of one block; info marks the K_r positions of c and pc the
-  // parity-check positions, which are not in info.
-  typedef struct packed {
-    kind_e kind;
-    logic [UciKW-1:0] k;
-    logic [UciEW-1:0] e;
-  } gen_cons_req_t;
-
-  typedef struct packed {
-    logic [NLog2W-1:0] n_log2;
-    rm_mode_e mode;
-    logic [UciNMax-1:0] info;
-    logic [UciNMax-1:0] pc;
-  } gen_cons_rsp_t;
+  typedef cons_req_t gen_cons_req_t;
+  typedef cons_rsp_t gen_cons_rsp_t;
 
   // UCI block sizes, derived from A and E by hps_dci and carried with the job
   typedef struct packed {
@@ -328,26 +330,47 @@ package hps_pkg;
   } stop_cfg_t;
 
   // DECODE COMMAND AND RESULT
+  // One UCI code block. Its E_r LLRs are bank LLRs llr_start to
+  // llr_start + e - 1, descrambled from index block x e of the job's Gold
+  // sequence.
+  typedef struct packed {
+    logic block;
+    logic long_crc;  // CRC11, else CRC6
+    logic [UciEW-1:0] e;  // E_r
+    logic [BankLlrW-1:0] llr_start;  // 4W, or 4W + E_r for block 1
+  } dec_uci_t;
+
+  // A UCI command uses entry, generation, slot, bank, kind, c_init, uci and
+  // cons; al, cce, a and stop are PDCCH fields.
   typedef struct packed {
     logic [DecIdxW-1:0] entry;
     logic generation;
     logic [SlotW-1:0] slot;  // search window slot, for flush by tag
     logic bank;
+    kind_e kind;
     al_code_t al;
     logic [CceW-1:0] cce;
     logic [AW-1:0] a;
     logic [CinitW-1:0] c_init;
     stop_cfg_t stop;
+    dec_uci_t uci;
     cons_rsp_t cons;
   } dec_cmd_t;
 
+  // A UCI result gives the winner alone: uci_pass, uci_metric and uci_bits,
+  // the winner's K_r information bits in decode order (c_0 at bit 0, zero
+  // above K_r); failed, metric, syndrome and bits are PDCCH fields and zero.
   typedef struct packed {
     logic [DecIdxW-1:0] entry;
     logic generation;
+    kind_e kind;
     logic [ListSize-1:0] failed;
     logic [ListSize-1:0][PmBaseW-1:0] metric;  // base plus path metric
     logic [ListSize-1:0][CrcW-1:0] syndrome;
     logic [ListSize-1:0][KMax-1:0] bits;  // CRC order, a_0 at bit 0
+    logic uci_pass;  // the winner's CRC register is zero
+    logic [PmBaseW-1:0] uci_metric;  // the winner's base plus path metric
+    logic [UciKMax-1:0] uci_bits;
     logic [CycleW-1:0] cycles;
   } core_result_t;
 
@@ -457,6 +480,20 @@ package hps_pkg;
     if (k < KW'(96)) return StopKBinW'(1);
     if (k < KW'(128)) return StopKBinW'(2);
     return StopKBinW'(3);
+  endfunction
+
+  // UCI code blocks of a job of A payload bits and E coded bits
+  function automatic uci_blk_t uci_blk_of(input logic [UciAW-1:0] a, input logic [UciEW-1:0] e);
+    uci_blk_t blk;
+    logic [UciAW-1:0] half;  // A'/2
+    half = (a >> 1) + UciAW'(a[0]);
+    blk.two_blocks = a >= UciAW'(UciASegLong) || (a >= UciAW'(UciASegShort) && e >= UciEW'(UciESeg));
+    blk.filler = blk.two_blocks && a[0];
+    blk.long_crc = a >= UciAW'(UciAShortCrc);
+    blk.k = (blk.two_blocks ? UciKW'(half) : UciKW'(a))
+        + (blk.long_crc ? UciKW'(UciCrcLongW) : UciKW'(UciCrcShortW));
+    blk.e = blk.two_blocks ? e >> 1 : e;
+    return blk;
   endfunction
 
   // Signed distance of slot a after slot b, modulo 2^16
