@@ -485,12 +485,12 @@ package hps_pkg;
   // UCI code blocks of a job of A payload bits and E coded bits
   function automatic uci_blk_t uci_blk_of(input logic [UciAW-1:0] a, input logic [UciEW-1:0] e);
     uci_blk_t blk;
-    logic [UciAW-1:0] half;  // A'/2
-    half = (a >> 1) + UciAW'(a[0]);
+    logic [UciKW-1:0] half;  // A'/2
+    half = UciKW'(a >> 1) + UciKW'(a[0]);
     blk.two_blocks = a >= UciAW'(UciASegLong) || (a >= UciAW'(UciASegShort) && e >= UciEW'(UciESeg));
     blk.filler = blk.two_blocks && a[0];
     blk.long_crc = a >= UciAW'(UciAShortCrc);
-    blk.k = (blk.two_blocks ? UciKW'(half) : UciKW'(a))
+    blk.k = (blk.two_blocks ? half : UciKW'(a))
         + (blk.long_crc ? UciKW'(UciCrcLongW) : UciKW'(UciCrcShortW));
     blk.e = blk.two_blocks ? e >> 1 : e;
     return blk;
