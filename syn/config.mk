@@ -37,6 +37,11 @@ export POST_FINAL_REPORT_TCL = $(HPS_ROOT)/syn/corner_slack.tcl
 # FLOORPLAN
 # A unit carries its interface buses as pins, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# hps_rr carries the decode command in and out as pins, over 7,000 of them,
+# which do not fit the edge of a die at 40 percent.
+ifeq ($(DESIGN_NAME),hps_rr)
+export CORE_UTILIZATION ?= 28
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
