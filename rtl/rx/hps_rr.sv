@@ -24,22 +24,39 @@ module hps_rr
   localparam int unsigned RangeW = EW - 1;  // beat counts up to E / 4
   localparam int unsigned SumW = LlrW + 1;
   localparam logic signed [LlrW-1:0] LlrMax = LlrW'(127);
+  localparam int unsigned SideW = 8;  // interleaver side T, up to 128
+  localparam int unsigned TriW = 7;  // binary search of a triangle side
+  localparam int unsigned PosW = UciEW;  // selected-bit index
+  localparam int unsigned JumpBits = 13;  // block 1 starts at most 4,096 into the sequence
+  localparam int unsigned StepW = 5;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     Idle,
     Setup,
+    Search,
     Choose,
+    Clear,
+    Fill,
     Stream,
     Drain,
     Offer
   } rr_state_e;
 
+  typedef enum logic [1:0] {
+    OpNone,
+    OpClear,
+    OpPlain,
+    OpAdd
+  } write_op_e;
+
   rr_state_e state;
   dec_cmd_t cmd;
+  logic uci;
   logic core;
   logic last_core;
   logic killed;
 
+  assign uci = cmd.kind == KindUci;
   assign killed = slot_bus.kill.valid && slot_bus.kill.srch_en
       && slot_bus.kill.srch_slot == cmd.slot;
 
@@ -96,14 +113,74 @@ module hps_rr
     end
   end
 
+  // INTERLEAVER TRIANGLE
+  // T is the least side with T(T+1)/2 >= E_r. The Z = T(T+1)/2 - E_r cells
+  // past the end fill the last rows, so with u the least side with
+  // u(u+1)/2 >= Z, rows R = T - u and on are short: row R holds C_R cells
+  // and later rows none.
+  logic [StepW-1:0] step;
+  logic [TriW-1:0] tri_low;  // largest side found so far below the target
+  logic [TriW-1:0] tri_try;
+  logic [PosW-1:0] tri_target;
+  logic tri_below;
+  logic [SideW-1:0] side;  // T
+  logic [PosW-1:0] excess;  // Z
+  logic [SideW-1:0] corner;  // u
+  logic [SideW-1:0] short_row;  // R
+  logic [SideW-1:0] long_cols;  // C_R, the columns with a cell in row R
+  logic [UciNAddrW:0] code_size;
+
+  assign code_size = (UciNAddrW + 1)'(1) << cmd.cons.n_log2;
+
+  function automatic logic [PosW:0] triangle(input logic [SideW-1:0] size);
+    return (PosW + 1)'((2 * SideW)'(size) * (2 * SideW)'(size + 1'b1) >> 1);
+  endfunction
+
+  always_comb begin
+    tri_target = step < StepW'(8) ? cmd.uci.e : excess;
+    tri_try = tri_low | (TriW'(1) << (step < StepW'(8) ? 3'(6 - step) : 3'(15 - step)));
+    tri_below = triangle(SideW'(tri_try)) < (PosW + 1)'(tri_target);
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == Setup) begin
+      step <= '0;
+      tri_low <= '0;
+    end else if (state == Search) begin
+      step <= step + 1'b1;
+      case (step)
+        5'd7: begin
+          side <= SideW'(tri_low) + 1'b1;
+          tri_low <= '0;
+        end
+        5'd8: excess <= PosW'(triangle(side) - (PosW + 1)'(cmd.uci.e));
+        5'd16: corner <= excess == '0 ? '0 : SideW'(tri_low) + 1'b1;
+        5'd17: begin
+          short_row <= side - corner;
+          long_cols <= SideW'(triangle(corner) - (PosW + 1)'(excess));
+        end
+        default: begin
+          if (tri_below && (step < StepW'(7) || (step >= StepW'(9) && step < StepW'(16)))) begin
+            tri_low <= tri_try;
+          end
+        end
+      endcase
+    end
+  end
+
   // CONTROL
   logic [BeatW-1:0] beat;
   logic issue;
+  logic issue_uci;
   logic last_beat;
   logic [1:0] pipe_valid;
-  logic write_valid;
+  write_op_e [1:0] uci_op;
+  write_op_e write_op;
+  logic [PosW:0] left;  // LLRs of the block not yet issued
+  logic [UciNAddrW:0] fill_pos;
 
-  assign issue = state == Stream;
+  assign issue = state == Stream && !uci;
+  assign issue_uci = state == Stream && uci;
   assign last_beat = (BeatW + 1)'(beat) + 1'b1 == beats;
 
   always_ff @(posedge clk) begin
@@ -120,27 +197,38 @@ module hps_rr
             state <= Setup;
           end
         end
-        Setup:   state <= Choose;
+        Setup:   state <= uci ? Search : Choose;
+        Search: begin
+          if (step == StepW'(17)) begin
+            state <= Choose;
+          end
+        end
         Choose: begin
           beat <= '0;
           if (chbuf0.spare_free && (!chbuf1.spare_free || last_core)) begin
-            state <= Stream;
+            state <= uci ? Clear : Stream;
             core <= 1'b0;
             last_core <= 1'b0;
           end else if (chbuf1.spare_free) begin
-            state <= Stream;
+            state <= uci ? Clear : Stream;
             core <= 1'b1;
             last_core <= 1'b1;
           end
         end
+        Clear:   state <= cmd.cons.mode == RmShorten ? Fill : Stream;
+        Fill: begin
+          if (fill_pos + (UciNAddrW + 1)'(4) >= code_size) begin
+            state <= Stream;
+          end
+        end
         Stream: begin
           beat <= beat + 1'b1;
-          if (last_beat) begin
+          if (uci ? left <= (PosW + 1)'(LlrsPerWord) : last_beat) begin
             state <= Drain;
           end
         end
         Drain: begin
-          if (pipe_valid == '0 && !write_valid) begin
+          if (pipe_valid == '0 && uci_op == '{OpNone, OpNone} && write_op == OpNone) begin
             state <= Offer;
           end
         end
@@ -158,36 +246,165 @@ module hps_rr
     end
   end
 
+  // INTERLEAVER WALK
+  // The block's LLRs come in bank order, which reads the triangle down each
+  // column. Every cycle takes four cells, which can reach two columns ahead at
+  // the narrow end of the triangle. Columns of four cells or more each have
+  // their row steps d, 2d - 1 and 3d - 3 ahead, with d = T - r.
+  logic [SideW-1:0] col;
+  logic [SideW-1:0] rem;  // cells of the column from the current one on
+  logic [PosW-1:0] pos;  // selected-bit index of the current cell
+  logic [3:0][PosW-1:0] step_ahead;  // 0, d, 2d - 1, 3d - 3
+  logic [PosW-1:0] step_four;  // 4d - 6
+  logic [SideW-1:0] next_len;
+  logic [SideW-1:0] after_len;
+  logic [LlrsPerWord-1:0][PosW-1:0] lane_pos;
+  logic [LlrsPerWord-1:0] lane_live;
+
+  function automatic logic [SideW-1:0] col_length(input logic [SideW-1:0] column);
+    if (column < long_cols) return short_row + 1'b1;
+    if (column < corner) return short_row;
+    return side - column;
+  endfunction
+
+  // row q of a column starts q T - q (q - 1) / 2 cells after its top
+  function automatic logic [PosW-1:0] row_start(input logic [1:0] row);
+    case (row)
+      2'd0: return '0;
+      2'd1: return PosW'(side);
+      2'd2: return PosW'({side, 1'b0}) - PosW'(1);
+      default: return PosW'(side) + PosW'({side, 1'b0}) - PosW'(3);
+    endcase
+  endfunction
+
+  function automatic logic [4:0][PosW-1:0] steps_from(input logic [1:0] row);
+    logic [PosW-1:0] d;
+    d = PosW'(side) - PosW'(row);
+    return {(d << 2) - PosW'(6), d + (d << 1) - PosW'(3), (d << 1) - PosW'(1), d, PosW'(0)};
+  endfunction
+
+  logic [SideW-1:0] spill;  // cells of the cycle past the current column
+  logic to_next;
+  logic [1:0] entry_row;
+  logic [SideW-1:0] entry_col;
+  logic [SideW-1:0] entry_len;
+  logic [4:0][PosW-1:0] entry_steps;
+
+  always_comb begin
+    next_len = col_length(col + SideW'(1));
+    after_len = col_length(col + SideW'(2));
+    spill = SideW'(LlrsPerWord) - rem;
+    to_next = spill < next_len;
+    entry_row = to_next ? spill[1:0] : 2'(spill - next_len);
+    entry_col = col + (to_next ? SideW'(1) : SideW'(2));
+    entry_len = to_next ? next_len : after_len;
+    entry_steps = steps_from(entry_row);
+
+    for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
+      lane_live[lane] = (PosW + 1)'(lane) < left;
+      if (SideW'(lane) < rem) begin
+        lane_pos[lane] = pos + step_ahead[lane];
+      end else if (SideW'(lane) - rem < next_len) begin
+        lane_pos[lane] = PosW'(col + SideW'(1)) + row_start(2'(SideW'(lane) - rem));
+      end else begin
+        lane_pos[lane] = PosW'(col + SideW'(2)) + row_start(2'(SideW'(lane) - rem - next_len));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == Clear) begin
+      col <= '0;
+      rem <= col_length('0);
+      pos <= '0;
+      {step_four, step_ahead} <= steps_from(2'd0);
+      left <= (PosW + 1)'(cmd.uci.e);
+    end else if (issue_uci) begin
+      left <= left - (PosW + 1)'(LlrsPerWord);
+      if (rem > SideW'(LlrsPerWord)) begin
+        rem <= rem - SideW'(LlrsPerWord);
+        pos <= pos + step_four;
+        step_ahead <= {
+          step_ahead[3] - PosW'(12), step_ahead[2] - PosW'(8), step_ahead[1] - PosW'(4), PosW'(0)
+        };
+        step_four <= step_four - PosW'(16);
+      end else begin
+        col <= entry_col;
+        rem <= entry_len - SideW'(entry_row);
+        pos <= PosW'(entry_col) + row_start(entry_row);
+        {step_four, step_ahead} <= entry_steps;
+      end
+    end
+  end
+
+  // SHORTENED POSITIONS
+  always_ff @(posedge clk) begin
+    if (state == Clear) begin
+      fill_pos <= (UciNAddrW + 1)'(cmd.uci.e);
+    end else if (state == Fill) begin
+      fill_pos <= fill_pos + (UciNAddrW + 1)'(4);
+    end
+  end
+
   // DESCRAMBLING SEQUENCE
   logic [Copies-1:0] copy_live;
+  logic [Copies-1:0] gold_advance;
   logic [Copies-1:0][LlrsPerWord-1:0] gold;
+  logic gold_jump;
 
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
       copy_live[copy] = issue && RangeW'(beat) >= copy_low[copy] && RangeW'(beat) < copy_high[copy];
     end
+    gold_advance = copy_live | Copies'(issue_uci);
+    gold_jump = state == Search && step < StepW'(JumpBits) && cmd.uci.block && cmd.uci.e[step[3:0]];
   end
 
   hps_rr_gold #(
-      .Copies(Copies),
-      .Stride(NMax)
+      .Copies  (Copies),
+      .Stride  (PdcchNMax),
+      .JumpBits(JumpBits)
   ) u_gold (
-      .clk    (clk),
-      .load   (state == Setup),
-      .c_init (cmd.c_init),
-      .advance(copy_live),
-      .bits   (gold)
+      .clk     (clk),
+      .load    (state == Setup),
+      .c_init  (cmd.c_init),
+      .jump    (gold_jump),
+      .jump_bit(step[3:0]),
+      .advance (gold_advance),
+      .bits    (gold)
   );
 
   // READ PORTS
+  // A UCI block can start inside a word, so it reads two neighbouring words a
+  // cycle on ports 0 and 1. The second word is read only when a live LLR is
+  // in it, so a block that ends at the bank's last LLR reads nothing past it.
+  logic [1:0] word_offset;
+  logic [WordAddrW-1:0] uci_word;
   logic [Copies-1:0] read_en;
   logic [Copies-1:0][WordAddrW-1:0] read_addr;
   logic [Copies-1:0][WordW-1:0] read_data;
+
+  assign word_offset = cmd.uci.llr_start[1:0];
+
+  always_ff @(posedge clk) begin
+    if (state == Clear) begin
+      uci_word <= cmd.uci.llr_start[BankLlrW-1:2];
+    end else if (issue_uci) begin
+      uci_word <= uci_word + 1'b1;
+    end
+  end
 
   always_comb begin
     for (int unsigned copy = 0; copy < Copies; copy++) begin
       read_en[copy]   = copy_live[copy] && !killed;
       read_addr[copy] = copy_base[copy] + WordAddrW'(beat);
+    end
+    if (issue_uci) begin
+      read_en[0]   = !killed;
+      read_addr[0] = uci_word;
+      read_en[1]   = !killed && word_offset != '0
+          && left > (PosW + 1)'(LlrsPerWord - int'(word_offset));
+      read_addr[1] = uci_word + 1'b1;
     end
   end
 
@@ -226,6 +443,72 @@ module hps_rr
     pipe_fill <= {pipe_fill[0], fill_tail && RangeW'(beat) >= copy_high[0]};
   end
 
+  // UCI PIPELINE
+  // Stage 1 holds selected-bit indices, stage 2 circular-buffer positions.
+  // The clear and the shortened positions travel the same stages, so every
+  // write reaches the memory in the order it was issued.
+  write_op_e uci_issue_op;
+  logic [LlrsPerWord-1:0] uci_issue_mask;
+  logic [LlrsPerWord-1:0][PosW-1:0] uci_issue_pos;
+  logic [1:0][LlrsPerWord-1:0] uci_mask;
+  logic [LlrsPerWord-1:0][PosW-1:0] uci_pos;
+  logic [LlrsPerWord-1:0][NAddrW-1:0] uci_y;
+  logic [LlrsPerWord-1:0][NAddrW-1:0] uci_y_next;
+  logic [1:0][LlrsPerWord-1:0] uci_gold;
+  logic [UciNAddrW:0] punct_offset;
+
+  assign punct_offset = code_size - (UciNAddrW + 1)'(cmd.uci.e);
+
+  always_comb begin
+    uci_issue_op   = OpNone;
+    uci_issue_mask = '0;
+    uci_issue_pos  = lane_pos;
+    case (state)
+      Clear:  uci_issue_op = OpClear;
+      Fill: begin
+        uci_issue_op = OpPlain;
+        for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
+          uci_issue_pos[lane]  = PosW'(fill_pos + (UciNAddrW + 1)'(lane));
+          uci_issue_mask[lane] = fill_pos + (UciNAddrW + 1)'(lane) < code_size;
+        end
+      end
+      Stream: begin
+        if (uci) begin
+          uci_issue_op   = OpAdd;
+          uci_issue_mask = lane_live;
+        end
+      end
+      default: ;
+    endcase
+
+    for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
+      if (uci_op[0] != OpAdd) begin
+        uci_y_next[lane] = NAddrW'(uci_pos[lane]);
+      end else if (cmd.cons.mode == RmRepeat) begin
+        uci_y_next[lane] = NAddrW'(uci_pos[lane] & PosW'(code_size - 1'b1));
+      end else if (cmd.cons.mode == RmPuncture) begin
+        uci_y_next[lane] = NAddrW'(uci_pos[lane] + PosW'(punct_offset));
+      end else begin
+        uci_y_next[lane] = NAddrW'(uci_pos[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || killed) begin
+      uci_op <= '{OpNone, OpNone};
+    end else begin
+      uci_op <= {uci_op[0], uci_issue_op};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    uci_mask <= {uci_mask[0], uci_issue_mask};
+    uci_pos  <= uci_issue_pos;
+    uci_y    <= uci_y_next;
+    uci_gold <= {uci_gold[0], gold[0]};
+  end
+
   // COMBINE COPIES
   logic [Copies-1:0] data_valid;
   logic signed [Copies-1:0][LlrsPerWord-1:0][SumW-1:0] lambda;
@@ -261,6 +544,27 @@ module hps_rr
     end
   end
 
+  // UCI LLRS
+  // Lane j of a cycle is LLR j of the eight in the two words read, counted
+  // from the block's offset in its first word.
+  logic [2*WordW-1:0] word_pair;
+  logic [LlrsPerWord-1:0][LlrW-1:0] uci_value;
+  logic [LlrsPerWord-1:0][NAddrW-1:0] uci_addr;
+
+  always_comb begin
+    word_pair = {data_valid[1] ? read_data[1] : WordW'(0), data_valid[0] ? read_data[0] : WordW'(0)};
+    for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
+      uci_value[lane] = LlrW'($signed(word_pair[(int'(word_offset)+lane)*ChLlrW+:ChLlrW]));
+      if (uci_gold[1][lane]) begin
+        uci_value[lane] = -uci_value[lane];
+      end
+      if (uci_op[1] == OpPlain) begin
+        uci_value[lane] = LlrMax;
+      end
+      uci_addr[lane] = interleave(uci_y[lane], cmd.cons.n_log2);
+    end
+  end
+
   // SUB-BLOCK INTERLEAVER J(n)
   function automatic logic [NAddrW-1:0] interleave(input logic [NAddrW-1:0] position,
                                                    input logic [NLog2W-1:0] n_log2);
@@ -274,28 +578,45 @@ module hps_rr
   endfunction
 
   // CHANNEL BUFFER WRITE
-  logic [LlrsPerWord-1:0][  LlrW-1:0] write_data;
+  logic [LlrsPerWord-1:0] write_mask;
+  logic [LlrsPerWord-1:0][LlrW-1:0] write_data;
   logic [LlrsPerWord-1:0][NAddrW-1:0] write_addr;
+  logic write_en;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_valid <= 1'b0;
+    if (!rst_n || killed) begin
+      write_op <= OpNone;
+    end else if (uci) begin
+      write_op <= uci_op[1];
     end else begin
-      write_valid <= pipe_valid[1] && !killed;
+      write_op <= pipe_valid[1] ? OpPlain : OpNone;
     end
   end
 
   always_ff @(posedge clk) begin
-    write_data <= y_value;
-    write_addr <= y_addr;
+    if (uci) begin
+      write_mask <= uci_mask[1];
+      write_data <= uci_value;
+      write_addr <= uci_addr;
+    end else begin
+      write_mask <= '1;
+      write_data <= y_value;
+      write_addr <= y_addr;
+    end
   end
 
-  assign chbuf0.wr_en = write_valid && !core;
-  assign chbuf0.wr_mask = '1;
+  assign write_en = write_op == OpPlain || write_op == OpAdd;
+
+  assign chbuf0.clear = write_op == OpClear && !core;
+  assign chbuf0.wr_en = write_en && !core;
+  assign chbuf0.wr_accumulate = write_op == OpAdd;
+  assign chbuf0.wr_mask = write_mask;
   assign chbuf0.wr_addr = write_addr;
   assign chbuf0.wr_data = write_data;
-  assign chbuf1.wr_en = write_valid && core;
-  assign chbuf1.wr_mask = '1;
+  assign chbuf1.clear = write_op == OpClear && core;
+  assign chbuf1.wr_en = write_en && core;
+  assign chbuf1.wr_accumulate = write_op == OpAdd;
+  assign chbuf1.wr_mask = write_mask;
   assign chbuf1.wr_addr = write_addr;
   assign chbuf1.wr_data = write_data;
 

@@ -3,12 +3,17 @@ module hps_rr_gold
   import hps_pkg::*;
 #(
     parameter int unsigned Copies = LlrReadPorts,
-    parameter int unsigned Stride = NMax  // E-domain distance between copies
+    parameter int unsigned Stride = PdcchNMax,  // E-domain distance between copies
+    parameter int unsigned JumpBits = 13
 ) (
     input logic clk,
 
     input logic              load,
     input logic [CinitW-1:0] c_init,
+
+    // generator 0 moves on by 2^jump_bit steps
+    input logic                        jump,
+    input logic [$clog2(JumpBits)-1:0] jump_bit,
 
     input  logic [Copies-1:0]                  advance,
     output logic [Copies-1:0][LlrsPerWord-1:0] bits      // c(k) to c(k+3)
@@ -99,23 +104,40 @@ module hps_rr_gold
   endfunction
 
   // GENERATORS
+  gold_t [Copies-1:0] x1;
+  gold_t [Copies-1:0] x2;
+
+  // A UCI block starts at its own index of the job's sequence. Generator 0
+  // gets there by power-of-two jumps, one a cycle.
+  gold_t [JumpBits-1:0] jumped_x1;
+  gold_t [JumpBits-1:0] jumped_x2;
+
+  for (genvar jump_index = 0; jump_index < JumpBits; jump_index++) begin : g_jump
+    localparam gold_matrix_t PowerX1 = power(step_matrix(TapsX1), 1 << jump_index);
+    localparam gold_matrix_t PowerX2 = power(step_matrix(TapsX2), 1 << jump_index);
+
+    assign jumped_x1[jump_index] = apply(PowerX1, x1[0]);
+    assign jumped_x2[jump_index] = apply(PowerX2, x2[0]);
+  end
+
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     localparam gold_matrix_t JumpX2 = jump_x2(copy);
     localparam gold_t StartX1 = start_x1(copy);
-    gold_t x1;
-    gold_t x2;
 
     always_ff @(posedge clk) begin
       if (load) begin
-        x1 <= StartX1;
-        x2 <= apply(JumpX2, c_init);
+        x1[copy] <= StartX1;
+        x2[copy] <= apply(JumpX2, c_init);
+      end else if (copy == 0 && jump) begin
+        x1[copy] <= jumped_x1[jump_bit];
+        x2[copy] <= jumped_x2[jump_bit];
       end else if (advance[copy]) begin
-        x1 <= step4_x1(x1);
-        x2 <= step4_x2(x2);
+        x1[copy] <= step4_x1(x1[copy]);
+        x2[copy] <= step4_x2(x2[copy]);
       end
     end
 
-    assign bits[copy] = x1[LlrsPerWord-1:0] ^ x2[LlrsPerWord-1:0];
+    assign bits[copy] = x1[copy][LlrsPerWord-1:0] ^ x2[copy][LlrsPerWord-1:0];
   end
 
 endmodule
