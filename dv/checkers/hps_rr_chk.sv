@@ -64,6 +64,44 @@ module hps_rr_chk
     end
   end
 
+  // UCI WRITE ORDER
+  // A UCI block clears the spare half, writes its shortened positions and then
+  // accumulates, each step after the one before.
+  logic uci;
+  logic cleared;
+  logic accumulating;
+  logic clear;
+  logic [NMax-1:0] plain_lanes;
+  logic plain_repeat;
+
+  assign uci = cmd.kind == KindUci;
+  assign clear = chbuf0.clear || chbuf1.clear;
+
+  always_comb begin
+    plain_lanes  = '0;
+    plain_repeat = 1'b0;
+    for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
+      if (chbuf0.wr_mask[lane]) begin
+        plain_repeat |= plain_lanes[chbuf0.wr_addr[lane]];
+        plain_lanes[chbuf0.wr_addr[lane]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cmd_in.valid && cmd_in.ready)) begin
+      cleared <= 1'b0;
+      accumulating <= 1'b0;
+    end else begin
+      if (clear) begin
+        cleared <= 1'b1;
+      end
+      if (write && chbuf0.wr_accumulate) begin
+        accumulating <= 1'b1;
+      end
+    end
+  end
+
   function automatic logic killed(input kill_t kill, input dec_cmd_t command);
     return kill.valid && kill.srch_en && kill.srch_slot == command.slot;
   endfunction
@@ -96,15 +134,42 @@ module hps_rr_chk
 
   a_filled_before_handoff :
   assert property (@(posedge clk) disable iff (!checking)
-                   core_cmd0.valid || core_cmd1.valid |-> written == all_positions);
+                   (core_cmd0.valid || core_cmd1.valid) && !uci |-> written == all_positions);
 
   a_no_rewrite :
-  assert property (@(posedge clk) disable iff (!checking) write |-> (written & lanes) == '0
+  assert property (@(posedge clk) disable iff (!checking) write && !uci |-> (written & lanes) == '0
                    && (lanes & ~all_positions) == '0);
 
   a_whole_beats :
   assert property (@(posedge clk) disable iff (!checking)
-                   write |-> chbuf0.wr_mask == '1 && chbuf1.wr_mask == '1);
+                   write && !uci |-> chbuf0.wr_mask == '1 && chbuf1.wr_mask == '1
+                   && !chbuf0.wr_accumulate && !chbuf1.wr_accumulate);
+
+  a_pdcch_no_clear :
+  assert property (@(posedge clk) disable iff (!checking) !uci |-> !clear);
+
+  // UCI WRITES
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!checking)
+                   !(chbuf0.clear && (chbuf0.wr_en || chbuf1.wr_en || chbuf1.clear))
+                   && !(chbuf1.clear && (chbuf0.wr_en || chbuf1.wr_en)));
+
+  a_clear_once :
+  assert property (@(posedge clk) disable iff (!checking) clear |-> !cleared);
+
+  a_clear_first :
+  assert property (@(posedge clk) disable iff (!checking) write && uci |-> cleared);
+
+  a_plain_before_add :
+  assert property (@(posedge clk) disable iff (!checking)
+                   write && uci && !chbuf0.wr_accumulate |-> !accumulating && !plain_repeat);
+
+  a_uci_in_code :
+  assert property (@(posedge clk) disable iff (!checking) write && uci |-> (lanes & ~all_positions) == '0);
+
+  a_handoff_cleared :
+  assert property (@(posedge clk) disable iff (!checking)
+                   (core_cmd0.valid || core_cmd1.valid) && uci |-> cleared);
 
   // SPARE BUFFERS
   a_spare0 :
@@ -133,15 +198,36 @@ module hps_rr_chk
 
   a_read_window :
   assert property (@(posedge clk) disable iff (!checking)
-                   rd0.en |-> int'(rd0.addr) >= int'(cmd.cce) * (LlrPerCce / LlrsPerWord)
+                   rd0.en && !uci |-> int'(rd0.addr) >= int'(cmd.cce) * (LlrPerCce / LlrsPerWord)
                    && int'(rd0.addr) < (int'(cmd.cce) + int'(al_of_code(
       cmd.al
   ))) * (LlrPerCce / LlrsPerWord));
 
+  // A UCI block reads the words that hold bank LLRs llr_start to llr_start + e - 1.
+  function automatic logic in_block(input logic [WordAddrW-1:0] word, input dec_uci_t block);
+    return int'(word) >= int'(block.llr_start) / LlrsPerWord
+        && int'(word) <= (int'(block.llr_start) + int'(block.e) - 1) / LlrsPerWord;
+  endfunction
+
+  a_uci_read_window :
+  assert property (@(posedge clk) disable iff (!checking)
+                   uci |-> (!rd0.en || in_block(rd0.addr, cmd.uci)) && (!rd1.en || in_block(
+      rd1.addr, cmd.uci
+  )) && !rd2.en && !rd3.en);
+
   // COMMANDS
   a_repeat_full_size :
   assert property (@(posedge clk) disable iff (!checking)
-                   cmd_in.valid && cmd_in.ready && cmd_in.cmd.cons.mode == RmRepeat
-                   |-> cmd_in.cmd.cons.n_log2 == NLog2W'(NLog2Max));
+                   cmd_in.valid && cmd_in.ready && cmd_in.cmd.kind == KindPdcch
+                   && cmd_in.cmd.cons.mode == RmRepeat
+                   |-> cmd_in.cmd.cons.n_log2 == NLog2W'(PdcchNLog2Max));
+
+  // Generator 0 reaches block 1 by jumps of up to 4,096 steps.
+  a_uci_block_start :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cmd_in.valid && cmd_in.ready && cmd_in.cmd.kind == KindUci
+                   |-> int'(cmd_in.cmd.uci.llr_start) + int'(cmd_in.cmd.uci.e) <= BankLlrs
+                   && (!cmd_in.cmd.uci.block || cmd_in.cmd.uci.e <= UciEW'(4096))
+                   && cmd_in.cmd.uci.e >= UciEW'(UciEMin));
 
 endmodule

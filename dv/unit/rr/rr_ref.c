@@ -11,7 +11,8 @@ extern "C" {
 #define BANKS 2
 
 static int8_t bank[BANKS][HPS_M_BANK_LLRS];
-static int8_t expected[HPS_M_N_MAX];
+static int8_t expected[HPS_M_UCI_N_MAX];
+static hps_m_uci_t uci;
 static uint32_t state = 1;
 
 static uint32_t next_random(void) {
@@ -65,6 +66,23 @@ int rr_cons_n_log2(int k, int e) {
 int rr_cons_mode(int k, int e) {
   hps_m_cons_t cons;
   return hps_m_cons(k, e, &cons) == 0 ? cons.mode : -1;
+}
+
+/* Sizes of a UCI job (A, E, W); returns the model's INVALID code, 0 when valid. */
+int rr_uci_sizes(int a, int e, int w) { return hps_m_uci_sizes(a, e, w, &uci); }
+
+int rr_uci_blocks(void) { return uci.C; }
+int rr_uci_e_r(void) { return uci.E_r; }
+int rr_uci_n_log2(void) { return uci.cons.n; }
+int rr_uci_mode(void) { return uci.cons.mode; }
+int rr_uci_long_crc(void) { return uci.L == 11; }
+
+/* Expected channel memory of block r of the job last sized; returns N or -1. */
+int rr_uci_expect(int b, int block, int c_init) {
+  uci.c_init = (uint32_t)c_init;
+  memset(expected, 0, sizeof(expected));
+  if (hps_m_uci_rate_recover(bank[b], &uci, block, expected) != 0) return -1;
+  return uci.cons.N;
 }
 
 #ifdef __cplusplus

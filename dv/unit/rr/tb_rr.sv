@@ -29,11 +29,30 @@ module tb;
     input int e
   );
 
+  import "DPI-C" function int rr_uci_sizes(
+    input int a,
+    input int e,
+    input int w
+  );
+  import "DPI-C" function int rr_uci_blocks();
+  import "DPI-C" function int rr_uci_e_r();
+  import "DPI-C" function int rr_uci_n_log2();
+  import "DPI-C" function int rr_uci_mode();
+  import "DPI-C" function int rr_uci_long_crc();
+  import "DPI-C" function int rr_uci_expect(
+    input int b,
+    input int block,
+    input int c_init
+  );
+
   localparam int unsigned PhaseTimeout = 200000;
   localparam int unsigned OverheadCycles = 32;
 
   typedef struct {
     dec_cmd_t cmd;
+    int job_a;  // UCI job sizes, for the model
+    int job_e;
+    int job_w;
     longint accept_cycle;
     bit accepted;
     bit delivered;
@@ -144,6 +163,8 @@ module tb;
   int spare_busy_max;
   int core_ready_percent;
   bit check_latency;
+  bit print_cycles;
+  int mode_seen[3];
   string phase_name;
 
   // COMMAND DRIVER
@@ -187,8 +208,13 @@ module tb;
   endfunction
 
   // CORE STAND-INS
+  // Each channel memory follows the write contract of hps_chbuf_if: a clear
+  // zeroes the spare half, a plain write overwrites, and an accumulate write
+  // adds with saturation to -127..+127, earlier cycles first and then ports 0
+  // to 3 of the cycle in turn.
   logic [NMax-1:0][LlrW-1:0] buffer[2];
   logic [NMax-1:0] written[2];
+  longint cleared_at[2];
   logic [1:0] spare_free;
   int busy_left[2];
   logic [1:0] ready_roll;
@@ -198,6 +224,63 @@ module tb;
   assign chbuf1.spare_free = spare_free[1];
   assign core_cmd0.ready   = rst_n && ready_roll[0] && spare_free[0];
   assign core_cmd1.ready   = rst_n && ready_roll[1] && spare_free[1];
+
+  logic [1:0] mem_clear;
+  logic [1:0] mem_wr_en;
+  logic [1:0] mem_accumulate;
+  logic [1:0][LlrReadPorts-1:0] mem_mask;
+  logic [1:0][LlrReadPorts-1:0][NAddrW-1:0] mem_addr;
+  logic [1:0][LlrReadPorts-1:0][LlrW-1:0] mem_data;
+
+  assign mem_clear = {chbuf1.clear, chbuf0.clear};
+  assign mem_wr_en = {chbuf1.wr_en, chbuf0.wr_en};
+  assign mem_accumulate = {chbuf1.wr_accumulate, chbuf0.wr_accumulate};
+  assign mem_mask = {chbuf1.wr_mask, chbuf0.wr_mask};
+  assign mem_addr = {chbuf1.wr_addr, chbuf0.wr_addr};
+  assign mem_data = {chbuf1.wr_data, chbuf0.wr_data};
+
+  function automatic logic [LlrW-1:0] saturate_add(input logic [LlrW-1:0] value,
+                                                   input logic [LlrW-1:0] delta);
+    int total;
+    total = int'($signed(value)) + int'($signed(delta));
+    if (total > 127) total = 127;
+    if (total < -127) total = -127;
+    return LlrW'(total);
+  endfunction
+
+  task automatic memory_cycle(input int core);
+    if (mem_clear[core]) begin
+      if (mem_wr_en[core]) begin
+        $display("ERROR %s: clear and write to core %0d in one cycle", phase_name, core);
+        errors++;
+      end
+      buffer[core] = '0;
+      written[core] = '0;
+      cleared_at[core] = cycle;
+    end else if (mem_wr_en[core]) begin
+      if (!spare_free[core]) begin
+        $display("ERROR %s: write to core %0d while its spare is busy", phase_name, core);
+        errors++;
+      end
+      for (int port = 0; port < LlrReadPorts; port++) begin
+        if (!mem_mask[core][port]) continue;
+        if (!mem_accumulate[core]) begin
+          for (int other = 0; other < port; other++) begin
+            if (mem_mask[core][other] && mem_addr[core][other] == mem_addr[core][port]) begin
+              $display("ERROR %s: plain write names position %0d on two ports", phase_name,
+                       mem_addr[core][port]);
+              errors++;
+            end
+          end
+          buffer[core][mem_addr[core][port]] = mem_data[core][port];
+        end else begin
+          buffer[core][mem_addr[core][port]] =
+              saturate_add(buffer[core][mem_addr[core][port]], mem_data[core][port]);
+        end
+        written[core][mem_addr[core][port]] = 1'b1;
+      end
+    end
+  endtask
 
   // A fill cut by a kill leaves stale writes in the spare half, which the next
   // command of that core may not cover when its N is smaller.
@@ -210,9 +293,15 @@ module tb;
     return 0;
   endfunction
 
+  function automatic string mode_name(input int mode);
+    return mode == 0 ? "repetition" : mode == 1 ? "puncturing" : "shortening";
+  endfunction
+
   task automatic check_delivery(input int core, input dec_cmd_t cmd);
     int n_size;
     int expect_index;
+    int latency;
+    int bound;
     expect_index = -1;
     while (deliver_index < accept_index) begin
       if (!was_killed(recs[deliver_index], cycle)) begin
@@ -230,7 +319,19 @@ module tb;
       return;
     end
     recs[expect_index].delivered = 1;
-    n_size = rr_expect(int'(cmd.bank), int'(cmd.al), int'(cmd.cce), int'(cmd.a), int'(cmd.c_init));
+    if (cmd.kind == KindUci) begin
+      void'(rr_uci_sizes(recs[expect_index].job_a, recs[expect_index].job_e,
+                         recs[expect_index].job_w));
+      n_size = rr_uci_expect(int'(cmd.bank), int'(cmd.uci.block), int'(cmd.c_init));
+      if (cleared_at[core] < recs[expect_index].accept_cycle) begin
+        $display("ERROR %s: UCI block handed over without a clear", phase_name);
+        errors++;
+        return;
+      end
+    end else begin
+      n_size = rr_expect(int'(cmd.bank), int'(cmd.al), int'(cmd.cce), int'(cmd.a),
+                         int'(cmd.c_init));
+    end
     if (n_size != (1 << cmd.cons.n_log2)) begin
       $display("ERROR %s: model N %0d for a command with N %0d", phase_name, n_size,
                1 << cmd.cons.n_log2);
@@ -239,31 +340,47 @@ module tb;
     end
     for (int position = 0; position < NMax; position++) begin
       if (position < n_size) begin
-        if (!written[core][position] || buffer[core][position] != LlrW'(rr_expect_llr(
-                position
-            ))) begin
-          $display(
-              "ERROR %s: AL code %0d CCE %0d A %0d mode %0d: address %0d holds %0d (written %0d), expected %0d",
-              phase_name, cmd.al, cmd.cce, cmd.a, cmd.cons.mode, position, int'($signed
-              (buffer[core][position])), written[core][position], rr_expect_llr(position));
+        if ((cmd.kind == KindPdcch && !written[core][position])
+            || buffer[core][position] != LlrW'(rr_expect_llr(position))) begin
+          if (cmd.kind == KindUci) begin
+            $display(
+                "ERROR %s: UCI A %0d E %0d W %0d block %0d mode %0d: address %0d holds %0d, expected %0d",
+                phase_name, recs[expect_index].job_a, recs[expect_index].job_e,
+                recs[expect_index].job_w, cmd.uci.block, cmd.cons.mode, position,
+                int'($signed(buffer[core][position])), rr_expect_llr(position));
+          end else begin
+            $display(
+                "ERROR %s: AL code %0d CCE %0d A %0d mode %0d: address %0d holds %0d (written %0d), expected %0d",
+                phase_name, cmd.al, cmd.cce, cmd.a, cmd.cons.mode, position, int'($signed
+                (buffer[core][position])), written[core][position], rr_expect_llr(position));
+          end
           errors++;
           return;
         end
-      end else if (written[core][position] && !kill_since(last_delivery[core])) begin
+      end else if (written[core][position]
+                   && (cmd.kind == KindUci || !kill_since(last_delivery[core]))) begin
         $display("ERROR %s: address %0d written beyond N %0d", phase_name, position, n_size);
         errors++;
         return;
       end
     end
     last_delivery[core] = cycle;
-    begin
-      int latency;
-      latency = int'(cycle - recs[expect_index].accept_cycle);
-      if (latency > latency_max[cmd.cons.n_log2]) latency_max[cmd.cons.n_log2] = latency;
-      if (check_latency && latency > (n_size / 4) + OverheadCycles) begin
-        $display("ERROR %s: %0d cycles for N %0d", phase_name, latency, n_size);
-        errors++;
+    latency = int'(cycle - recs[expect_index].accept_cycle);
+    if (cmd.kind == KindUci) begin
+      mode_seen[cmd.cons.mode]++;
+      bound = (int'(cmd.uci.e) + 3) / 4 + n_size / 4 + OverheadCycles;
+      if (print_cycles) begin
+        $display("UCI A %0d E %0d block %0d: E_r %0d N %0d %s, %0d cycles",
+                 recs[expect_index].job_a, recs[expect_index].job_e, cmd.uci.block, cmd.uci.e,
+                 n_size, mode_name(cmd.cons.mode), latency);
       end
+    end else begin
+      if (latency > latency_max[cmd.cons.n_log2]) latency_max[cmd.cons.n_log2] = latency;
+      bound = n_size / 4 + OverheadCycles;
+    end
+    if (check_latency && latency > bound) begin
+      $display("ERROR %s: %0d cycles for N %0d", phase_name, latency, n_size);
+      errors++;
     end
     delivered++;
   endtask
@@ -273,39 +390,21 @@ module tb;
     ready_roll[1] <= $urandom_range(99) < core_ready_percent;
     if (!rst_n) begin
       spare_free   <= 2'b11;
-      written[0]   <= '0;
-      written[1]   <= '0;
+      written[0]   = '0;
+      written[1]   = '0;
       busy_left[0] <= 0;
       busy_left[1] <= 0;
     end else begin
-      if (chbuf0.wr_en) begin
-        if (!spare_free[0]) begin
-          $display("ERROR %s: write to core 0 while its spare is busy", phase_name);
-          errors++;
-        end
-        for (int lane = 0; lane < LlrsPerWord; lane++) begin
-          if (chbuf0.wr_mask[lane]) begin
-            buffer[0][chbuf0.wr_addr[lane]]  <= chbuf0.wr_data[lane];
-            written[0][chbuf0.wr_addr[lane]] <= 1'b1;
-          end
-        end
+      if ((mem_clear[0] || mem_clear[1]) && (mem_wr_en[0] || mem_wr_en[1])) begin
+        $display("ERROR %s: clear in a cycle with a write", phase_name);
+        errors++;
       end
-      if (chbuf1.wr_en) begin
-        if (!spare_free[1]) begin
-          $display("ERROR %s: write to core 1 while its spare is busy", phase_name);
-          errors++;
-        end
-        for (int lane = 0; lane < LlrsPerWord; lane++) begin
-          if (chbuf1.wr_mask[lane]) begin
-            buffer[1][chbuf1.wr_addr[lane]]  <= chbuf1.wr_data[lane];
-            written[1][chbuf1.wr_addr[lane]] <= 1'b1;
-          end
-        end
-      end
+      memory_cycle(0);
+      memory_cycle(1);
 
       if (core_cmd0.valid && core_cmd0.ready) begin
         check_delivery(0, core_cmd0.cmd);
-        written[0] <= '0;
+        written[0] = '0;
         spare_free[0] <= 1'b0;
         busy_left[0] <= $urandom_range(spare_busy_max);
       end else if (!spare_free[0]) begin
@@ -314,7 +413,7 @@ module tb;
       end
       if (core_cmd1.valid && core_cmd1.ready) begin
         check_delivery(1, core_cmd1.cmd);
-        written[1] <= '0;
+        written[1] = '0;
         spare_free[1] <= 1'b0;
         busy_left[1] <= $urandom_range(spare_busy_max);
       end else if (!spare_free[1]) begin
@@ -349,6 +448,51 @@ module tb;
     rec.cmd.cons.info = {NMax{1'b1}};  // unused by rate recovery
     entry_next++;
     recs.push_back(rec);
+  endtask
+
+  // Adds the commands of a UCI job, one a block; returns 0 when the model
+  // finds the job invalid.
+  function automatic bit add_uci_job(input int slot, input int a, input int e, input int w,
+                                     input int c_init);
+    int blocks;
+    if (rr_uci_sizes(a, e, w) != 0) return 0;
+    blocks = rr_uci_blocks();
+    for (int block = 0; block < blocks; block++) begin
+      cmd_rec_t rec;
+      rec = '{default: 0};
+      rec.cmd = '0;
+      rec.job_a = a;
+      rec.job_e = e;
+      rec.job_w = w;
+      rec.cmd.entry = DecIdxW'(entry_next);
+      rec.cmd.generation = entry_next[DecIdxW];
+      rec.cmd.slot = SlotW'(slot);
+      rec.cmd.bank = slot[0];
+      rec.cmd.kind = KindUci;
+      rec.cmd.c_init = CinitW'(c_init);
+      rec.cmd.uci.block = 1'(block);
+      rec.cmd.uci.long_crc = 1'(rr_uci_long_crc());
+      rec.cmd.uci.e = UciEW'(rr_uci_e_r());
+      rec.cmd.uci.llr_start = BankLlrW'(4 * w + block * rr_uci_e_r());
+      rec.cmd.cons.n_log2 = NLog2W'(rr_uci_n_log2());
+      rec.cmd.cons.mode = rm_mode_e'(rr_uci_mode());
+      rec.cmd.cons.info = {NMax{1'b1}};  // unused by rate recovery
+      entry_next++;
+      recs.push_back(rec);
+    end
+    return 1;
+  endfunction
+
+  // A random valid UCI job over the whole range of A and E
+  task automatic add_random_uci(input int slot);
+    int a;
+    int e;
+    int w;
+    do begin
+      a = UciAMin + $urandom_range(UciAMax - UciAMin);
+      e = 2 * (UciEMin / 2 + $urandom_range((UciEMax - UciEMin) / 2));
+      w = $urandom_range((BankLlrs - e) / 4);
+    end while (!add_uci_job(slot, a, e, w, $urandom & 32'h7FFF_FFFF));
   endtask
 
   task automatic kill_slot(input int slot);
@@ -403,6 +547,7 @@ module tb;
     spare_busy_max = 0;
     core_ready_percent = 100;
     check_latency = 1;
+    print_cycles = 0;
     repeat (2) @(posedge clk);
     driver_clear <= 1'b0;
     @(posedge clk);
@@ -494,6 +639,119 @@ module tb;
     end_phase();
   endtask
 
+  task automatic must_add(input int slot, input int a, input int e, input int w, input int c_init);
+    if (!add_uci_job(slot, a, e, w, c_init)) begin
+      $display("ERROR %s: the model finds UCI A %0d E %0d W %0d invalid", phase_name, a, e, w);
+      errors++;
+    end
+  endtask
+
+  task automatic phase_uci_cases();
+    start_phase("UCI cases");
+    rr_bank_fill(0, 41, 0);
+    rr_bank_fill(1, 42, 0);
+    load_banks();
+    must_add(800, 12, 36, 5, 32'h0123_4567);  // f6 and f8 land on y1 one cycle apart
+    must_add(801, 12, 36, (BankLlrs - 36) / 4, 32'h7FFF_FFFF);  // ends at the bank's last LLR
+    must_add(800, 400, 1090, 17, 32'h5A5A_5A5A);  // E/2 odd, block 1 starts inside a word
+    must_add(801, 400, 1090, (BankLlrs - 1092) / 4, 32'h0000_0001);
+    must_add(800, 1706, 8192, 0, 32'h1357_9BDF);  // two blocks over the whole bank
+    must_add(801, 12, 8192, 0, 32'h2468_ACE0);  // most repetition
+    must_add(800, 359, 8192, 0, 32'h3000_0003);  // E_r 8,192 at N 1,024
+    must_add(801, 426, 1000, 100, 32'h0F0F_0F0F);  // puncturing and shortening at N 1,024
+    must_add(800, 427, 1000, 101, 32'h7070_7070);
+    must_add(801, 359, 1088, 3, 32'h1111_1111);  // segmentation boundaries
+    must_add(800, 360, 1088, 4, 32'h2222_2222);
+    must_add(801, 360, 1086, 6, 32'h3333_3333);
+    must_add(800, 1012, 1086, 7, 32'h4444_4444);
+    must_add(801, 1013, 2100, 9, 32'h5555_5555);
+    must_add(800, 13, 208, 11, 32'h6666_6666);
+    must_add(801, 19, 64, 13, 32'h0000_0000);
+    must_add(800, 12, 22, 2042, 32'h7777_7777);
+    must_add(801, 1706, 3414, 1194, 32'h0BAD_CAFE);  // least E of the largest A
+    add_cmd(800, 4, 59, 140, 32'h0000_00FF);  // PDCCH between UCI blocks
+    must_add(800, 500, 2000, (BankLlrs - 2000) / 4, 32'h0000_F00D);
+    add_cmd(801, 0, 0, 12, 32'h0000_0ABC);
+    for (int i = 0; i < 24; i++) add_random_uci(800 + i % 2);
+    wait_done(PhaseTimeout * 4);
+    end_phase();
+  endtask
+
+  task automatic phase_uci_saturation();
+    start_phase("UCI saturated LLRs");
+    for (int fill = 1; fill <= 4; fill++) begin
+      rr_bank_fill(0, 50 + fill, fill);
+      rr_bank_fill(1, 60 + fill, 3 - fill % 3);
+      load_banks();
+      recs = {};
+      push_index = 0;
+      accept_index = 0;
+      deliver_index = 0;
+      must_add(810, 12, 8192, 0, 32'h7FFF_FFFF);
+      must_add(811, 12, 8192, 0, 32'h0000_0000);
+      must_add(810, 12, 36, 100, 32'h1234_5678);
+      must_add(811, 200, 4000, 1000, 32'h4000_0000);
+      must_add(810, 1500, 8000, 48, 32'h0000_0001);
+      wait_done(PhaseTimeout * 4);
+    end
+    end_phase();
+  endtask
+
+  // Cycles from the accepted command to the hand-off, with free cores
+  task automatic phase_uci_cycles();
+    start_phase("UCI cycles");
+    print_cycles = 1;
+    rr_bank_fill(0, 71, 0);
+    rr_bank_fill(1, 72, 0);
+    load_banks();
+    must_add(820, 12, 8192, 0, 32'h0000_1234);
+    must_add(820, 359, 8192, 0, 32'h0000_1234);
+    must_add(820, 1706, 8192, 0, 32'h0000_1234);
+    must_add(820, 12, 36, 0, 32'h0000_1234);
+    must_add(820, 426, 1000, 0, 32'h0000_1234);
+    must_add(820, 427, 1000, 0, 32'h0000_1234);
+    must_add(820, 300, 600, 0, 32'h0000_1234);
+    wait_done(PhaseTimeout);
+    end_phase();
+  endtask
+
+  task automatic phase_mixed(input int seed);
+    int count;
+    start_phase($sformatf("UCI and PDCCH random seed %0d", seed));
+    void'($urandom(seed));
+    check_latency = 0;
+    cmd_gap_max = 40;
+    spare_busy_max = 300;
+    core_ready_percent = 60;
+    rr_bank_fill(0, seed + 200, 0);
+    rr_bank_fill(1, seed + 300, 3);
+    load_banks();
+    count = 40;
+    for (int i = 0; i < count; i++) begin
+      if ($urandom_range(2) == 0) begin
+        int code;
+        int a;
+        code = $urandom_range(4);
+        a = 12 + $urandom_range(128);
+        if (a + CrcW > (LlrPerCce << code)) a = (LlrPerCce << code) - CrcW - $urandom_range(4);
+        add_cmd(900 + $urandom_range(2), code, $urandom_range(CceNum - (1 << code)), a,
+                $urandom & 32'h7FFF_FFFF);
+      end else begin
+        add_random_uci(900 + $urandom_range(2));
+      end
+    end
+    fork
+      begin
+        for (int i = 0; i < 6; i++) begin
+          repeat ($urandom_range(6000)) @(posedge clk);
+          kill_slot(900 + $urandom_range(2));
+        end
+      end
+      wait_done(PhaseTimeout * 8);
+    join
+    end_phase();
+  endtask
+
   // SEQUENCE
   int seed;
   string only;
@@ -513,16 +771,30 @@ module tb;
     spare_busy_max = 0;
     core_ready_percent = 100;
     for (int n = 0; n <= NLog2Max; n++) latency_max[n] = 0;
+    for (int mode = 0; mode < 3; mode++) mode_seen[mode] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "all";
     // a name that is not one of the cases below runs them all
-    if (!(only inside {"sweep", "extremes", "random"})) only = "all";
+    if (!(only inside {"sweep", "extremes", "random", "uci"})) only = "all";
 
     if (only == "all" || only == "sweep") phase_sweep();
     if (only == "all" || only == "extremes") phase_extremes();
     if (only == "all" || only == "random") begin
       phase_stress(seed);
       phase_stress(seed + 1);
+    end
+    if (only == "all" || only == "uci") begin
+      phase_uci_cases();
+      phase_uci_saturation();
+      phase_uci_cycles();
+      phase_mixed(seed);
+      phase_mixed(seed + 1);
+      for (int mode = 0; mode < 3; mode++) begin
+        if (mode_seen[mode] == 0) begin
+          $display("ERROR: no UCI block with %s", mode_name(mode));
+          phases_failed++;
+        end
+      end
     end
 
     for (int n = NLog2Min; n <= NLog2Max; n++) begin
