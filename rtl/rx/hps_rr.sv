@@ -128,6 +128,7 @@ module hps_rr
   logic [SideW-1:0] corner;  // u
   logic [SideW-1:0] short_row;  // R
   logic [SideW-1:0] long_cols;  // C_R, the columns with a cell in row R
+  logic [3:0][PosW-1:0] row_starts;  // s(q) for rows 0 to 3
   logic [UciNAddrW:0] code_size;
 
   assign code_size = (UciNAddrW + 1)'(1) << cmd.cons.n_log2;
@@ -153,7 +154,15 @@ module hps_rr
           side <= SideW'(tri_low) + 1'b1;
           tri_low <= '0;
         end
-        5'd8: excess <= PosW'(triangle(side) - (PosW + 1)'(cmd.uci.e));
+        5'd8: begin
+          excess <= PosW'(triangle(side) - (PosW + 1)'(cmd.uci.e));
+          row_starts <= {
+            PosW'(side) + PosW'({side, 1'b0}) - PosW'(3),
+            PosW'({side, 1'b0}) - PosW'(1),
+            PosW'(side),
+            PosW'(0)
+          };
+        end
         5'd16: corner <= excess == '0 ? '0 : SideW'(tri_low) + 1'b1;
         5'd17: begin
           short_row <= side - corner;
@@ -228,7 +237,7 @@ module hps_rr
           end
         end
         Drain: begin
-          if (pipe_valid == '0 && uci_op == '{OpNone, OpNone} && write_op == OpNone) begin
+          if (pipe_valid == '0 && uci_op[0] == OpNone && uci_op[1] == OpNone && write_op == OpNone) begin
             state <= Offer;
           end
         end
@@ -256,8 +265,8 @@ module hps_rr
   logic [PosW-1:0] pos;  // selected-bit index of the current cell
   logic [3:0][PosW-1:0] step_ahead;  // 0, d, 2d - 1, 3d - 3
   logic [PosW-1:0] step_four;  // 4d - 6
-  logic [SideW-1:0] next_len;
-  logic [SideW-1:0] after_len;
+  logic [SideW-1:0] next_len;  // cells of column c + 1
+  logic [SideW-1:0] after_len;  // cells of column c + 2
   logic [LlrsPerWord-1:0][PosW-1:0] lane_pos;
   logic [LlrsPerWord-1:0] lane_live;
 
@@ -269,12 +278,7 @@ module hps_rr
 
   // row q of a column starts q T - q (q - 1) / 2 cells after its top
   function automatic logic [PosW-1:0] row_start(input logic [1:0] row);
-    case (row)
-      2'd0: return '0;
-      2'd1: return PosW'(side);
-      2'd2: return PosW'({side, 1'b0}) - PosW'(1);
-      default: return PosW'(side) + PosW'({side, 1'b0}) - PosW'(3);
-    endcase
+    return row == 2'd0 ? '0 : row_starts[row];
   endfunction
 
   function automatic logic [4:0][PosW-1:0] steps_from(input logic [1:0] row);
@@ -291,8 +295,6 @@ module hps_rr
   logic [4:0][PosW-1:0] entry_steps;
 
   always_comb begin
-    next_len = col_length(col + SideW'(1));
-    after_len = col_length(col + SideW'(2));
     spill = SideW'(LlrsPerWord) - rem;
     to_next = spill < next_len;
     entry_row = to_next ? spill[1:0] : 2'(spill - next_len);
@@ -316,6 +318,8 @@ module hps_rr
     if (state == Clear) begin
       col <= '0;
       rem <= col_length('0);
+      next_len <= col_length(SideW'(1));
+      after_len <= col_length(SideW'(2));
       pos <= '0;
       {step_four, step_ahead} <= steps_from(2'd0);
       left <= (PosW + 1)'(cmd.uci.e);
@@ -331,6 +335,8 @@ module hps_rr
       end else begin
         col <= entry_col;
         rem <= entry_len - SideW'(entry_row);
+        next_len <= to_next ? after_len : col_length(col + SideW'(3));
+        after_len <= col_length(col + (to_next ? SideW'(3) : SideW'(4)));
         pos <= PosW'(entry_col) + row_start(entry_row);
         {step_four, step_ahead} <= entry_steps;
       end
@@ -496,7 +502,7 @@ module hps_rr
 
   always_ff @(posedge clk) begin
     if (!rst_n || killed) begin
-      uci_op <= '{OpNone, OpNone};
+      uci_op <= {OpNone, OpNone};
     end else begin
       uci_op <= {uci_op[0], uci_issue_op};
     end
