@@ -115,9 +115,9 @@ module hps_rr
 
   // INTERLEAVER TRIANGLE
   // T is the least side with T(T+1)/2 >= E_r. The Z = T(T+1)/2 - E_r cells
-  // past the end fill the last rows, so with u the least side with
-  // u(u+1)/2 >= Z, rows R = T - u and on are short: row R holds C_R cells
-  // and later rows none.
+  // past the end are the last of the row order. With u the least side with
+  // u(u+1)/2 >= Z, row R = T - u keeps its first C_R cells and later rows
+  // are empty.
   logic [StepW-1:0] step;
   logic [TriW-1:0] tri_low;  // largest side found so far below the target
   logic [TriW-1:0] tri_try;
@@ -256,10 +256,10 @@ module hps_rr
   end
 
   // INTERLEAVER WALK
-  // The block's LLRs come in bank order, which reads the triangle down each
-  // column. Every cycle takes four cells, which can reach two columns ahead at
-  // the narrow end of the triangle. Columns of four cells or more each have
-  // their row steps d, 2d - 1 and 3d - 3 ahead, with d = T - r.
+  // Bank order reads the triangle down each column, four cells a cycle. Inside
+  // a column the lanes add the row steps d, 2d - 1 and 3d - 3 to the current
+  // index, with d = T - r. At the narrow end of the triangle a cycle can reach
+  // two columns ahead.
   logic [SideW-1:0] col;
   logic [SideW-1:0] rem;  // cells of the column from the current one on
   logic [PosW-1:0] pos;  // selected-bit index of the current cell
@@ -278,7 +278,7 @@ module hps_rr
 
   // row q of a column starts q T - q (q - 1) / 2 cells after its top
   function automatic logic [PosW-1:0] row_start(input logic [1:0] row);
-    return row == 2'd0 ? '0 : row_starts[row];
+    return row_starts[row];
   endfunction
 
   function automatic logic [4:0][PosW-1:0] steps_from(input logic [1:0] row);
@@ -381,9 +381,9 @@ module hps_rr
   );
 
   // READ PORTS
-  // A UCI block can start inside a word, so it reads two neighbouring words a
+  // A UCI block can start inside a word and reads two neighbouring words a
   // cycle on ports 0 and 1. The second word is read only when a live LLR is
-  // in it, so a block that ends at the bank's last LLR reads nothing past it.
+  // in it, to avoid a read past the bank's last LLR.
   logic [1:0] word_offset;
   logic [WordAddrW-1:0] uci_word;
   logic [Copies-1:0] read_en;
@@ -451,8 +451,8 @@ module hps_rr
 
   // UCI PIPELINE
   // Stage 1 holds selected-bit indices, stage 2 circular-buffer positions.
-  // The clear and the shortened positions travel the same stages, so every
-  // write reaches the memory in the order it was issued.
+  // The clear and the shortened positions travel the same stages to keep the
+  // memory's writes in issue order.
   write_op_e uci_issue_op;
   logic [LlrsPerWord-1:0] uci_issue_mask;
   logic [LlrsPerWord-1:0][PosW-1:0] uci_issue_pos;
