@@ -655,6 +655,8 @@ module tb;
     must_add(801, 12, 36, (BankLlrs - 36) / 4, 32'h7FFF_FFFF);  // ends at the bank's last LLR
     must_add(800, 400, 1090, 17, 32'h5A5A_5A5A);  // E/2 odd, block 1 starts inside a word
     must_add(801, 400, 1090, (BankLlrs - 1092) / 4, 32'h0000_0001);
+    must_add(800, 400, 1092, 21, 32'h0000_0002);  // block 1 at offset 2
+    must_add(801, 400, 1094, 22, 32'h0000_0003);  // block 1 at offset 3
     must_add(800, 1706, 8192, 0, 32'h1357_9BDF);  // two blocks over the whole bank
     must_add(801, 12, 8192, 0, 32'h2468_ACE0);  // most repetition
     must_add(800, 359, 8192, 0, 32'h3000_0003);  // E_r 8,192 at N 1,024
