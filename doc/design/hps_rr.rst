@@ -333,11 +333,12 @@ nothing at or above N was written. Its cases are:
   and last CCE, banks of all +31, all -31, all -32 and random +-31 with
   repetition over four copies and c_init of 0 and 2^31 - 1, and random runs
   with backpressure, busy spares and kills.
-- UCI: A 12 with E 36, E/2 odd (block 1 starts inside a word), jobs that end
-  at the bank's last LLR, the most repetition, E_r 8,192 at N 1,024, the
-  puncturing and shortening boundary at N 1,024 (A 426 and 427 at E 1,000),
-  the segmentation boundaries, saturated banks with repetition, and random
-  (A, E, W) over the whole range with both blocks of segmented jobs.
+- UCI: A 12 with E 36, block 1 at each offset in a word (E/2 odd gives
+  offsets 1 and 3), jobs that end at the bank's last LLR, the most
+  repetition, E_r 8,192 at N 1,024, the puncturing and shortening boundary
+  at N 1,024 (A 426 and 427 at E 1,000), the segmentation boundaries,
+  saturated banks with repetition, and random (A, E, W) over the whole range
+  with both blocks of segmented jobs.
 - PDCCH and UCI commands back to back, with backpressure, busy spares and
   kills of random slots.
 
