@@ -165,7 +165,8 @@ module hps_rr_chk
                    write && uci && !chbuf0.wr_accumulate |-> !accumulating && !plain_repeat);
 
   a_uci_in_code :
-  assert property (@(posedge clk) disable iff (!checking) write && uci |-> (lanes & ~all_positions) == '0);
+  assert property (@(posedge clk) disable iff (!checking)
+                   write && uci |-> (lanes & ~all_positions) == '0);
 
   a_handoff_cleared :
   assert property (@(posedge clk) disable iff (!checking)

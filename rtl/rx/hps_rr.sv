@@ -237,7 +237,8 @@ module hps_rr
           end
         end
         Drain: begin
-          if (pipe_valid == '0 && uci_op[0] == OpNone && uci_op[1] == OpNone && write_op == OpNone) begin
+          if (pipe_valid == '0 && uci_op[0] == OpNone && uci_op[1] == OpNone
+              && write_op == OpNone) begin
             state <= Offer;
           end
         end
@@ -558,7 +559,9 @@ module hps_rr
   logic [LlrsPerWord-1:0][NAddrW-1:0] uci_addr;
 
   always_comb begin
-    word_pair = {data_valid[1] ? read_data[1] : WordW'(0), data_valid[0] ? read_data[0] : WordW'(0)};
+    word_pair = {
+      data_valid[1] ? read_data[1] : WordW'(0), data_valid[0] ? read_data[0] : WordW'(0)
+    };
     for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
       uci_value[lane] = LlrW'($signed(word_pair[(int'(word_offset)+lane)*ChLlrW+:ChLlrW]));
       if (uci_gold[1][lane]) begin
