@@ -72,7 +72,8 @@ reconfig-long:
 	$(MAKE) test TEST=reconfig_long SEED=1 TIMEOUT=14400 COVERAGE=0
 
 # DECODER STUDY
-STUDY_SOURCES := dv/model/hps_study.c dv/model/hps_m_gen.c dv/model/hps_m_scl.c dv/model/hps_m_fscl.c
+STUDY_SOURCES := dv/model/hps_study.c dv/model/hps_m_gen.c dv/model/hps_m_chan.c dv/model/hps_m_scl.c \
+  dv/model/hps_m_fscl.c
 
 $(BUILD)/study/hps_study: $(STUDY_SOURCES) $(wildcard dv/model/*.h)
 	mkdir -p $(BUILD)/study
@@ -80,6 +81,7 @@ $(BUILD)/study/hps_study: $(STUDY_SOURCES) $(wildcard dv/model/*.h)
 
 study: $(BUILD)/study/hps_study
 	$(BUILD)/study/hps_study | tee $(BUILD)/study/study.log
+	STUDY_UCI=1 $(BUILD)/study/hps_study | tee $(BUILD)/study/study_uci.log
 
 study-quick: $(BUILD)/study/hps_study
 	STUDY_QUICK=1 $(BUILD)/study/hps_study

@@ -8,6 +8,7 @@
 #include <time.h>
 #include <unistd.h>
 
+#include "hps_m_chan.h"
 #include "hps_m_fscl.h"
 #include "hps_m_gen.h"
 #include "hps_m_scl.h"
@@ -399,7 +400,7 @@ static double rate(long count, long frames) { return frames ? (double)count / fr
 
 /* SNR SEARCH */
 
-static double fer_b(const code_t *code, double snr, long frames) {
+static double fer_b(const void *code, double snr, long frames) {
   tally_t tally = fer_run(code, snr, NOISE_RMS, BIT(DEC_B), 1, frames);
   return rate(tally.errors[DEC_B], tally.frames);
 }
@@ -411,8 +412,10 @@ typedef struct {
   long frames[16];
 } curve_t;
 
-static double measure(const code_t *code, curve_t *curve, double snr, long frames) {
-  double fer = fer_b(code, snr, frames);
+typedef double (*fer_fn)(const void *code, double snr, long frames);
+
+static double measure(fer_fn fer_at, const void *code, curve_t *curve, double snr, long frames) {
+  double fer = fer_at(code, snr, frames);
   if (curve->count < 16) {
     curve->snr[curve->count] = snr;
     curve->fer[curve->count] = fer;
@@ -447,15 +450,16 @@ static double predict(const curve_t *curve) {
 
 /* Brackets FER 1e-2 with short runs in 1 dB steps, then refines by the fit
    until the run at the final frame count lands within 10% of 1e-2. */
-static void find_snr(code_t *code, double guess, long coarse, long fine, long final) {
+static void search_snr(fer_fn fer_at, const void *code, double guess, long coarse, long fine,
+                       long final, double *snr_found, double *fer_found) {
   curve_t curve = {0, {0}, {0}, {0}};
   double low = guess;
-  while (measure(code, &curve, low, coarse) <= 1e-2) low -= 1.0;
+  while (measure(fer_at, code, &curve, low, coarse) <= 1e-2) low -= 1.0;
   double high = low + 1.0;
-  while (measure(code, &curve, high, coarse) > 1e-2) high += 1.0;
+  while (measure(fer_at, code, &curve, high, coarse) > 1e-2) high += 1.0;
   low = high - 1.0;
-  measure(code, &curve, low + 1.0 / 3.0, fine);
-  measure(code, &curve, low + 2.0 / 3.0, fine);
+  measure(fer_at, code, &curve, low + 1.0 / 3.0, fine);
+  measure(fer_at, code, &curve, low + 2.0 / 3.0, fine);
 
   double best_snr = 0.0;
   double best_distance = HUGE_VAL;
@@ -466,7 +470,7 @@ static void find_snr(code_t *code, double guess, long coarse, long fine, long fi
     for (int i = 0; i < curve.count; i++)
       if (curve.frames[i] == final && curve.snr[i] == snr) repeat = 1;
     if (repeat) break;
-    double fer = measure(code, &curve, snr, final);
+    double fer = measure(fer_at, code, &curve, snr, final);
     double distance = fabs(log10(fer > 0.0 ? fer : 1e-6) + 2.0);
     if (distance < best_distance) {
       best_distance = distance;
@@ -475,8 +479,12 @@ static void find_snr(code_t *code, double guess, long coarse, long fine, long fi
     }
     if (fer >= 0.9e-2 && fer <= 1.1e-2) break;
   }
-  code->snr = best_snr;
-  code->fer_b = best_fer;
+  *snr_found = best_snr;
+  *fer_found = best_fer;
+}
+
+static void find_snr(code_t *code, double guess, long coarse, long fine, long final) {
+  search_snr(fer_b, code, guess, coarse, fine, final, &code->snr, &code->fer_b);
 }
 
 /* METRIC TRACES */
@@ -916,12 +924,15 @@ static void check_fer(void) {
   }
 }
 
+static void check_uci(void);
+
 static int quick(void) {
   check_sorter();
   check_crc_order();
   check_clean();
   check_rate0();
   check_fer();
+  check_uci();
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
@@ -1585,6 +1596,429 @@ static void explore(long signal_frames, long noise_frames, long confirm_frames) 
   }
 }
 
+/* UCI PAIRS */
+
+#define UCI_CHUNK 50
+
+typedef struct {
+  int A;
+  int E;
+  double start;  /* first SNR of the search */
+  double snr;    /* FER 1e-2 point of the floating-point model found by the full study */
+} uci_pair_t;
+
+static const uci_pair_t uci_pairs[2] = {{19, 320, -5.0, -6.68}, {1013, 1728, 3.0, 3.02}};
+
+typedef struct {
+  hps_m_uci_t sizes;  /* W = 0, coded fields unused */
+  double snr;
+  double fer;
+} uci_code_t;
+
+static int uci_code_setup(uci_code_t *code, int A, int E) {
+  memset(code, 0, sizeof(*code));
+  if (hps_m_uci_sizes(A, E, 0, &code->sizes) != HPS_M_UCI_VALID) return -1;
+  code->sizes.n_rnti = STUDY_N_RNTI;
+  code->sizes.n_id = STUDY_N_ID;
+  code->sizes.c_init = hps_m_uci_c_init(STUDY_N_RNTI, STUDY_N_ID);
+  return 0;
+}
+
+typedef struct {
+  uint8_t payload[HPS_M_UCI_A_MAX];
+  hps_m_uci_t job;
+  int32_t v[HPS_M_UCI_E_MAX];
+  int8_t bank[HPS_M_BANK_LLRS];
+  double channel[HPS_M_UCI_E_MAX];
+  int8_t llr[HPS_M_UCI_N_MAX];
+  double fllr[HPS_M_UCI_N_MAX];
+  hps_m_scl_uci_result_t result;
+  hps_m_fscl_uci_result_t fresult;
+} uci_frame_t;
+
+enum { UCI_FLOAT, UCI_EXACT, UCI_DECODERS };
+static const char *uci_decoder_name[UCI_DECODERS] = {"float", "bit-exact"};
+
+typedef struct {
+  long jobs;
+  long blocks;
+  long errors[UCI_DECODERS];      /* jobs with a failed CRC or a wrong payload */
+  long false_pass[UCI_DECODERS];  /* blocks whose CRC passed with a wrong payload */
+  long saturated;                 /* bit-exact blocks with a clipped metric difference */
+  long cycles_max;
+} uci_tally_t;
+
+typedef struct {
+  const uci_code_t *code;
+  double snr;
+  double rms;
+  int noise_off;
+  unsigned decoders;
+  long jobs;
+  uci_tally_t *tally;
+} uci_run_t;
+
+/* The filler bit is dropped from the report, so it is not compared. */
+static int uci_block_right(const hps_m_uci_t *job, int block, const uint8_t *bits) {
+  int first = block == 0 ? job->filler : 0;
+  int part = (job->A + job->filler) / job->C;
+  return memcmp(bits + first, job->c[block] + first, (size_t)(part - first)) == 0;
+}
+
+/* The channel unit's generators run from a state drawn from the chunk's
+   stream, so every chunk sees its own noise whatever the thread. */
+static void uci_chan_seed(hps_m_chan_t *chan, rng_t *rng) {
+  for (int i = 0; i < 4; i++) {
+    chan->a[i] = (uint32_t)(rng_next(rng) >> 32);
+    chan->b[i] = (uint32_t)(rng_next(rng) >> 32);
+  }
+  chan->draws = 0;
+}
+
+static void uci_payload(const uci_code_t *code, rng_t *rng, uint8_t *payload) {
+  for (int i = 0; i < code->sizes.A; i++) payload[i] = (uint8_t)(rng_next(rng) >> 63);
+}
+
+static void uci_chunk(void *context, long chunk, rng_t *rng) {
+  uci_run_t *run = context;
+  const hps_m_uci_t *sizes = &run->code->sizes;
+  uci_tally_t *tally = &run->tally[chunk];
+  memset(tally, 0, sizeof(*tally));
+  uci_frame_t *frame = malloc(sizeof(*frame));
+  hps_m_chan_t chan;
+  uci_chan_seed(&chan, rng);
+  int centi = (int)lround(run->snr * 100.0);
+  double sigma = sigma_of(centi / 100.0);
+  uint16_t gain = gain_for(sigma, run->rms);
+  double scale = 2.0 * HPS_M_SYMBOL_AMPLITUDE / (sigma * sigma);
+  long first = chunk * UCI_CHUNK;
+  long last = first + UCI_CHUNK < run->jobs ? first + UCI_CHUNK : run->jobs;
+
+  for (long i = first; i < last; i++) {
+    uci_payload(run->code, rng, frame->payload);
+    hps_m_encode_uci(frame->payload, sizes->A, sizes->E, 0, sizes->n_rnti, sizes->n_id, &frame->job);
+    hps_m_chan_job(&chan, frame->job.iq, sizes->E, centi, run->noise_off, NULL, frame->v);
+    for (int k = 0; k < sizes->E; k++) {
+      frame->bank[k] = hps_m_quantize(frame->v[k], gain);
+      frame->channel[k] = scale * frame->v[k];
+    }
+
+    int wrong[UCI_DECODERS] = {0};
+    for (int block = 0; block < sizes->C; block++) {
+      if (run->decoders & BIT(UCI_FLOAT)) {
+        hps_m_frate_recover_uci(frame->channel, &frame->job, block, frame->fllr);
+        hps_m_fscl_decode_uci(frame->fllr, &sizes->cons, sizes->L, &frame->fresult);
+        int right = uci_block_right(&frame->job, block, frame->fresult.bits);
+        wrong[UCI_FLOAT] |= !frame->fresult.pass || !right;
+        tally->false_pass[UCI_FLOAT] += frame->fresult.pass && !right;
+      }
+      if (run->decoders & BIT(UCI_EXACT)) {
+        hps_m_uci_rate_recover(frame->bank, &frame->job, block, frame->llr);
+        hps_m_scl_decode_uci(frame->llr, &sizes->cons, sizes->L, &frame->result);
+        int right = uci_block_right(&frame->job, block, frame->result.bits);
+        wrong[UCI_EXACT] |= !frame->result.pass || !right;
+        tally->false_pass[UCI_EXACT] += frame->result.pass && !right;
+        tally->saturated += frame->result.saturations > 0;
+        if (frame->result.cycles > tally->cycles_max) tally->cycles_max = frame->result.cycles;
+      }
+    }
+    for (int d = 0; d < UCI_DECODERS; d++) tally->errors[d] += wrong[d];
+    tally->blocks += sizes->C;
+    tally->jobs++;
+  }
+  free(frame);
+}
+
+static uci_tally_t uci_run_scaled(const uci_code_t *code, double snr, double rms, int noise_off,
+                                  unsigned decoders, long jobs) {
+  long chunks = (jobs + UCI_CHUNK - 1) / UCI_CHUNK;
+  uci_run_t run = {code, snr, rms, noise_off, decoders, jobs,
+                   calloc((size_t)chunks, sizeof(uci_tally_t))};
+  run_pool(uci_chunk, &run, chunks);
+  uci_tally_t total;
+  memset(&total, 0, sizeof(total));
+  for (long c = 0; c < chunks; c++) {
+    const uci_tally_t *part = &run.tally[c];
+    total.jobs += part->jobs;
+    total.blocks += part->blocks;
+    for (int d = 0; d < UCI_DECODERS; d++) {
+      total.errors[d] += part->errors[d];
+      total.false_pass[d] += part->false_pass[d];
+    }
+    total.saturated += part->saturated;
+    if (part->cycles_max > total.cycles_max) total.cycles_max = part->cycles_max;
+  }
+  free(run.tally);
+  return total;
+}
+
+static uci_tally_t uci_run(const uci_code_t *code, double snr, int noise_off, unsigned decoders,
+                           long jobs) {
+  return uci_run_scaled(code, snr, NOISE_RMS, noise_off, decoders, jobs);
+}
+
+static double uci_fer_float(const void *code, double snr, long jobs) {
+  uci_tally_t tally = uci_run(code, snr, 0, BIT(UCI_FLOAT), jobs);
+  printf("    %6.2f dB: float FER %.5f over %ld jobs\n", snr, rate(tally.errors[UCI_FLOAT], jobs),
+         jobs);
+  fflush(stdout);
+  return rate(tally.errors[UCI_FLOAT], tally.jobs);
+}
+
+/* BINOMIAL INTERVALS */
+
+static double binomial_at_most(long k, long n, double p) {
+  if (p <= 0.0) return 1.0;
+  if (p >= 1.0) return k >= n ? 1.0 : 0.0;
+  double sum = 0.0;
+  double log_p = log(p);
+  double log_q = log1p(-p);
+  for (long i = 0; i <= k; i++)
+    sum += exp(lgamma(n + 1.0) - lgamma(i + 1.0) - lgamma(n - i + 1.0) + i * log_p + (n - i) * log_q);
+  return sum;
+}
+
+/* Clopper-Pearson interval at 95% */
+static void binomial_interval(long k, long n, double *low, double *high) {
+  *low = 0.0;
+  *high = 1.0;
+  if (k > 0) {
+    double a = 0.0, b = (double)k / n;
+    for (int step = 0; step < 60; step++) {
+      double p = 0.5 * (a + b);
+      if (1.0 - binomial_at_most(k - 1, n, p) < 0.025) a = p;
+      else b = p;
+    }
+    *low = 0.5 * (a + b);
+  }
+  if (k < n) {
+    double a = (double)k / n, b = 1.0;
+    for (int step = 0; step < 60; step++) {
+      double p = 0.5 * (a + b);
+      if (binomial_at_most(k, n, p) > 0.025) a = p;
+      else b = p;
+    }
+    *high = 0.5 * (a + b);
+  }
+}
+
+static void print_rate(const char *name, long count, long trials) {
+  double low, high;
+  binomial_interval(count, trials, &low, &high);
+  printf("    %-34s %.3e (%ld of %ld), 95%% interval %.3e to %.3e\n", name, rate(count, trials), count,
+         trials, low, high);
+}
+
+/* UCI STUDY */
+
+static const char *uci_mode_name(const hps_m_ucons_t *cons) {
+  return cons->mode == HPS_M_MODE_REP     ? "repetition"
+         : cons->mode == HPS_M_MODE_PUNCT ? "puncturing"
+                                          : "shortening";
+}
+
+static void uci_describe(const uci_code_t *code) {
+  const hps_m_uci_t *sizes = &code->sizes;
+  printf("  A %d E %d: %d block(s), filler %d, K_r %d, E_r %d, N %d, %s, CRC%d, n_PC %d, n_PC^wm %d\n",
+         sizes->A, sizes->E, sizes->C, sizes->filler, sizes->K, sizes->E_r, sizes->cons.N,
+         uci_mode_name(&sizes->cons), sizes->L, sizes->cons.n_pc, sizes->cons.n_pc_wm);
+}
+
+static int uci_study(long final_jobs) {
+  clock_gettime(CLOCK_MONOTONIC, &study_start);
+  printf("UCI decoder study: %d threads, seed 0x%016llx, L = %d\n", thread_count,
+         (unsigned long long)STUDY_SEED, HPS_M_SCL_LIST);
+  printf("QPSK with the channel unit's noise at sigma = 8192 * 10^(-SNR/20), SNR in 0.01 dB,\n"
+         "GAIN = round(%.1f * 65536 / sigma), UCI_RNTI 0x%04X, UCI_NID %d\n\n", NOISE_RMS,
+         STUDY_N_RNTI, STUDY_N_ID);
+
+  uci_code_t *codes = calloc(2, sizeof(uci_code_t));
+  printf("Pairs\n");
+  for (int p = 0; p < 2; p++) {
+    uci_code_setup(&codes[p], uci_pairs[p].A, uci_pairs[p].E);
+    uci_describe(&codes[p]);
+  }
+  printf("\n");
+
+  printf("FER 1e-2 points of the floating-point model, %ld jobs at the last point\n", final_jobs);
+  for (int p = 0; p < 2; p++) {
+    uci_code_t *code = &codes[p];
+    printf("  A %d E %d\n", code->sizes.A, code->sizes.E);
+    search_snr(uci_fer_float, code, uci_pairs[p].start, 1000, 10000, final_jobs, &code->snr,
+               &code->fer);
+    long errors = lround(code->fer * final_jobs);
+    printf("  A %d E %d: SNR %.2f dB\n", code->sizes.A, code->sizes.E, code->snr);
+    print_rate("float FER", errors, final_jobs);
+    printf("  [%.0f s]\n", elapsed());
+  }
+  printf("\n");
+
+  printf("Both models at that point, %ld fresh jobs, one channel draw for both\n", final_jobs);
+  for (int p = 0; p < 2; p++) {
+    uci_code_t *code = &codes[p];
+    uci_tally_t t = uci_run(code, code->snr, 0, BIT(UCI_FLOAT) | BIT(UCI_EXACT), final_jobs);
+    printf("  A %d E %d at %.2f dB\n", code->sizes.A, code->sizes.E, code->snr);
+    for (int d = 0; d < UCI_DECODERS; d++) {
+      char name[64];
+      snprintf(name, sizeof name, "%s FER", uci_decoder_name[d]);
+      print_rate(name, t.errors[d], t.jobs);
+    }
+    for (int d = 0; d < UCI_DECODERS; d++) {
+      char name[64];
+      snprintf(name, sizeof name, "%s CRC%d pass, wrong payload", uci_decoder_name[d], code->sizes.L);
+      print_rate(name, t.false_pass[d], t.blocks);
+    }
+    printf("    bit-exact blocks with a clipped metric difference %ld of %ld, longest decode %ld cycles\n",
+           t.saturated, t.blocks, t.cycles_max);
+    printf("  [%.0f s]\n", elapsed());
+  }
+  printf("\n");
+
+  static const double rms_list[] = {3, 4, 5, 6, 8};
+  long scale_jobs = final_jobs / 5;
+  printf("Bit-exact FER against the noise rms in LLR units, %ld jobs per entry\n", scale_jobs);
+  for (int p = 0; p < 2; p++) {
+    uci_code_t *code = &codes[p];
+    printf("  A %d E %d at %.2f dB:", code->sizes.A, code->sizes.E, code->snr);
+    for (size_t r = 0; r < sizeof(rms_list) / sizeof(rms_list[0]); r++) {
+      uci_tally_t t = uci_run_scaled(code, code->snr, rms_list[r], 0, BIT(UCI_EXACT), scale_jobs);
+      printf("  %.0f: %.5f", rms_list[r], rate(t.errors[UCI_EXACT], t.jobs));
+      fflush(stdout);
+    }
+    printf("\n");
+  }
+  printf("  [%.0f s]\n", elapsed());
+  printf("UCI study done in %.0f s\n", elapsed());
+  free(codes);
+  return 0;
+}
+
+/* UCI QUICK CHECKS */
+
+static void check_uci(void) {
+  static const int clean_sizes[][2] = {{12, 36}, {19, 64}, {19, 320}, {200, 1728}, {1013, 1728}, {1706, 1728}};
+  uci_code_t *code = malloc(sizeof(uci_code_t));
+  int wrong = 0;
+  int jobs = 0;
+  for (size_t s = 0; s < sizeof(clean_sizes) / sizeof(clean_sizes[0]); s++) {
+    uci_code_setup(code, clean_sizes[s][0], clean_sizes[s][1]);
+    uci_tally_t t = uci_run(code, 20.0, 1, BIT(UCI_FLOAT) | BIT(UCI_EXACT), 20);
+    wrong += (int)(t.errors[UCI_FLOAT] + t.errors[UCI_EXACT]);
+    jobs += (int)t.jobs;
+  }
+  check(wrong == 0, "clean UCI jobs of six sizes decode right in the float and bit-exact models (%d of %d wrong)",
+        wrong, 2 * jobs);
+
+  for (int p = 0; p < 2; p++) {
+    const uci_pair_t *pair = &uci_pairs[p];
+    uci_code_setup(code, pair->A, pair->E);
+    long jobs_at = p == 0 ? 4000 : 2000;
+    uci_tally_t at = uci_run(code, pair->snr, 0, BIT(UCI_FLOAT) | BIT(UCI_EXACT), jobs_at);
+    double fer_float = rate(at.errors[UCI_FLOAT], at.jobs);
+    double fer_exact = rate(at.errors[UCI_EXACT], at.jobs);
+    check(fer_float >= 0.4e-2 && fer_float <= 2.0e-2,
+          "(UCI A %d, E %d) at %.2f dB: float FER %.4f within 0.004..0.02 over %ld jobs", pair->A,
+          pair->E, pair->snr, fer_float, at.jobs);
+    check(fer_exact <= 3.5e-2, "(UCI A %d, E %d) at %.2f dB: bit-exact FER %.4f at most 0.035", pair->A,
+          pair->E, pair->snr, fer_exact);
+
+    uci_tally_t above = uci_run(code, pair->snr + 3.0, 0, BIT(UCI_FLOAT) | BIT(UCI_EXACT), 1000);
+    check(above.errors[UCI_FLOAT] == 0 && above.errors[UCI_EXACT] == 0,
+          "(UCI A %d, E %d) 3 dB higher: no errors in 1000 jobs (float %ld, bit-exact %ld)", pair->A,
+          pair->E, above.errors[UCI_FLOAT], above.errors[UCI_EXACT]);
+    uci_tally_t below = uci_run(code, pair->snr - 4.0, 0, BIT(UCI_FLOAT) | BIT(UCI_EXACT), 500);
+    check(rate(below.errors[UCI_FLOAT], 500) > 0.3 && rate(below.errors[UCI_EXACT], 500) > 0.3,
+          "(UCI A %d, E %d) 4 dB lower: FER above 0.3 (float %.3f, bit-exact %.3f)", pair->A, pair->E,
+          rate(below.errors[UCI_FLOAT], 500), rate(below.errors[UCI_EXACT], 500));
+  }
+  free(code);
+}
+
+/* FRAME ERROR CASES */
+
+#define UCI_CASE_JOBS 2000
+#define UCI_CASE_SLOT 5000
+#define UCI_PAYLOAD_ENTRIES 8
+
+static void uci_hex(const uint8_t *payload, int A, char *text) {
+  uint32_t words[HPS_M_UCI_PAYLOAD_WORDS];
+  hps_m_uci_payload_to_words(payload, A, words);
+  int digits = (A + 3) / 4;
+  text[0] = '0';
+  text[1] = 'x';
+  for (int d = 0; d < digits; d++) {
+    int nibble = digits - 1 - d;
+    text[2 + d] = "0123456789abcdef"[(words[nibble / 8] >> (4 * (nibble % 8))) & 15u];
+  }
+  text[2 + digits] = '\0';
+}
+
+static const char *grouped(int value, char *text) {
+  if (value >= 1000)
+    sprintf(text, "%d,%03d", value / 1000, value % 1000);
+  else
+    sprintf(text, "%d", value);
+  return text;
+}
+
+/* Each slot takes as many jobs as fit in the bank and the payload memory, so
+   that no push finds the memory full. */
+static int write_uci_case(const char *folder, int index) {
+  const uci_pair_t *pair = &uci_pairs[index];
+  uci_code_t *code = malloc(sizeof(uci_code_t));
+  uci_code_setup(code, pair->A, pair->E);
+  int words = (pair->E + 3) / 4;
+  int per_slot = HPS_M_BANK_LLRS / 4 / words;
+  if (per_slot > UCI_PAYLOAD_ENTRIES) per_slot = UCI_PAYLOAD_ENTRIES;
+  int slots = (UCI_CASE_JOBS + per_slot - 1) / per_slot;
+  int centi = (int)lround(pair->snr * 100.0);
+  uint16_t gain = gain_for(sigma_of(centi / 100.0), NOISE_RMS);
+
+  char path[1024];
+  snprintf(path, sizeof path, "%s/fer_uci_a%d_e%d.txt", folder, pair->A, pair->E);
+  FILE *file = fopen(path, "w");
+  if (!file) {
+    perror(path);
+    free(code);
+    return 1;
+  }
+  char jobs[16], size_a[16], size_e[16];
+  fprintf(file,
+          "# %s UCI jobs of A %s at E %s through generate, the channel unit's\n"
+          "# noise and loopback, each decoded in the next slot, at the SNR where the\n"
+          "# floating-point list decoder gives FER 1e-2. Written by the decoder study\n"
+          "# with STUDY_CASES.\n\n",
+          grouped(slots * per_slot, jobs), grouped(pair->A, size_a), grouped(pair->E, size_e));
+  fprintf(file, "slot_load slot=%d\nstrobe\nrun cycles=16\n", UCI_CASE_SLOT);
+  fprintf(file, "cfg ue=1 rnti=0x%04x nid=%d sizes=57 uci_rnti=0x%04x uci_nid=%d\n", STUDY_N_RNTI,
+          STUDY_N_ID, STUDY_N_RNTI, STUDY_N_ID);
+  fprintf(file, "apb write addr=0x024 data=%u\ncommit slot=%d\n", gain, UCI_CASE_SLOT + 1);
+
+  rng_t rng;
+  rng_seed(&rng, 0x55434900u + (uint64_t)index);
+  uint8_t payload[HPS_M_UCI_A_MAX];
+  char hex[HPS_M_UCI_A_MAX / 4 + 4];
+  for (int i = 0; i <= slots; i++) {
+    int slot = UCI_CASE_SLOT + 1 + i;
+    fprintf(file, "\n");
+    for (int j = 0; i < slots && j < per_slot; j++) {
+      uci_payload(code, &rng, payload);
+      uci_hex(payload, pair->A, hex);
+      fprintf(file, "ugen slot=%d ue=1 a=%d e=%d llr=%d uci=%s snr_db=%.2f loop=1 sym=0\n", slot,
+              pair->A, pair->E, j * words, hex, centi / 100.0);
+    }
+    fprintf(file, "run cycles=64\nstrobe\n");
+    for (int j = 0; i > 0 && j < per_slot; j++)
+      fprintf(file, "udec slot=%d ue=1 a=%d e=%d llr=%d\n", slot - 1, pair->A, pair->E, j * words);
+    fprintf(file, "run cycles=8\nrun idle\n");
+  }
+  fclose(file);
+  printf("%s: %d jobs in %d slots at %.2f dB, GAIN %u\n", path, slots * per_slot, slots,
+         centi / 100.0, gain);
+  free(code);
+  return 0;
+}
+
 int main(void) {
   long cores = sysconf(_SC_NPROCESSORS_ONLN);
   const char *threads = getenv("STUDY_THREADS");
@@ -1592,10 +2026,16 @@ int main(void) {
   if (thread_count < 1) thread_count = 1;
   if (thread_count > THREADS_MAX) thread_count = THREADS_MAX;
 
+  hps_m_chan_tables();
+
+  const char *cases_folder = getenv("STUDY_CASES");
+  if (cases_folder) return write_uci_case(cases_folder, 0) | write_uci_case(cases_folder, 1);
   const char *quick_mode = getenv("STUDY_QUICK");
   if (quick_mode && atoi(quick_mode)) return quick();
   const char *short_mode = getenv("STUDY_SHORT");
   int reduced = short_mode && atoi(short_mode);
+  const char *uci_mode = getenv("STUDY_UCI");
+  if (uci_mode && atoi(uci_mode)) return uci_study(reduced ? 10000 : 100000);
   const char *explore_mode = getenv("STUDY_EXPLORE");
   if (explore_mode && atoi(explore_mode)) {
     long scale = reduced ? 5 : 1;
