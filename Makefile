@@ -149,9 +149,11 @@ clean:
 # Long top-level runs in Verilator, outside the CI set. et searches noise-only
 # candidates together with signal candidates and prints the mean decode cycles
 # of the noise-only ones over the longest decode of the same code. fer runs
-# 2,000 loopback frames per pair and holds each to a FER of at most 1.5e-2.
+# 2,000 loopback frames or UCI jobs per pair and holds each to a FER of at most
+# 1.5e-2.
 ET_TESTS := et_reset et_above
 FER_TESTS := fer_a57_al4 fer_a39_al16
+FER_UCI_TESTS := fer_uci_a19_e320 fer_uci_a1013_e1728
 FER_LIMIT := 0.015
 LONG_TIMEOUT := 21600
 TOP_LOG = $(BUILD)/ci/logs/top_$(1)_s$(SEED).log
@@ -181,6 +183,45 @@ END {
 endef
 export ET_CYCLES
 
+# A UCI job is right when its decode report is OK, every block passed and the
+# payload equals the one of the ugen line with the same slot and start word
+define UCI_FER
+function value(key) {
+  if (!match($$0, " " key "=[^ ]*")) return ""
+  return substr($$0, RSTART + length(key) + 2, RLENGTH - length(key) - 2)
+}
+function payload(hex, a,    digits, top) {
+  hex = tolower(hex)
+  sub(/^0x/, "", hex)
+  digits = int((a + 3) / 4)
+  while (length(hex) < digits) hex = "0" hex
+  hex = substr(hex, length(hex) - digits + 1)
+  if (a % 4) {
+    top = (index("0123456789abcdef", substr(hex, 1, 1)) - 1) % (2 ^ (a % 4))
+    hex = substr("0123456789abcdef", top + 1, 1) substr(hex, 2)
+  }
+  return hex
+}
+FNR == NR && /^ugen / { sent[value("slot") " " value("llr")] = payload(value("uci"), value("a")) }
+FNR == NR && /^udec / { jobs++ }
+FNR == NR { next }
+/^report .* kind=uci .* blocks=/ {
+  key = value("slot") " " value("llr")
+  if (!(key in sent) || (key in seen)) { print "  unexpected decode report: " $$0; stray++; next }
+  seen[key] = 1
+  reports++
+  passed = value("pass0") == 1 && (value("blocks") == 1 || value("pass1") == 1)
+  errors += !(value("status") == "OK" && passed && payload(value("payload"), value("a")) == sent[key])
+}
+END {
+  printf "  %d UCI decode jobs, %d decode reports, %d job errors\n", jobs, reports, errors
+  if (jobs == 0 || reports != jobs || stray) { print "  not every job gave exactly one decode report"; exit 1 }
+  printf "  FER %.4f, target at most %s: %s\n", errors / jobs, limit, errors / jobs <= limit ? "met" : "missed"
+  exit errors / jobs > limit
+}
+endef
+export UCI_FER
+
 .PHONY: et fer
 
 et:
@@ -203,5 +244,10 @@ fer:
 	  echo "$$line" | awk -v limit=$(FER_LIMIT) '{ fer = $$8 / $$3; \
 	    printf "  FER %.4f, target at most %s: %s\n", fer, limit, fer <= limit ? "met" : "missed"; \
 	    exit fer > limit }' || status=1; \
+	done; \
+	for test in $(FER_UCI_TESTS); do \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 || status=1; \
+	  echo "$$test:"; \
+	  awk -v limit=$(FER_LIMIT) "$$UCI_FER" dv/tests/cases/$$test.txt $(call TOP_LOG,$${test}) || status=1; \
 	done; \
 	exit $$status
