@@ -3,8 +3,9 @@ List decoder study
 
 Three C models of the list decoder in ``dv/model`` check the decoder rules of
 the Coding conventions against the accuracy and early-termination targets and
-set the checkpoints and reset values of the metric-stop threshold table. Every
-result comes from ``make study`` unless a section names another target.
+set the checkpoints and reset values of the metric-stop threshold table. Two
+of them also measure the accuracy of the UCI mode. Every result comes from
+``make study`` unless a section names another target.
 
 Models
 ------
@@ -57,9 +58,8 @@ conventions, List decoder section, with these points:
   moves the least live metric into the base, so a full metric saturates
   only where a path trails the least live path by more than 1,023. The
   result counts these clipped differences.
-- Decoder (b) takes frozen subtrees whole as Rate-0 nodes. Under min-sum this
-  gives the same list and metrics as decoding them leaf by leaf, which the
-  quick check confirms on 300 noisy frames.
+- Decoder (b) takes frozen subtrees whole as Rate-0 nodes, which under
+  min-sum gives the same list and metrics as decoding them leaf by leaf.
 
 Channel
 -------
@@ -156,8 +156,8 @@ draws.
 - The CRC rule (a wrong-sign LLR at an unmasked CRC bit no longer loses the
   correct path) puts (a) about 20% below (b), more than quantization and the
   node rules cost.
-- The quantizer works on the unsaturated noisy component: at -10.44 dB sigma
-  is 27,200, so x + n clipped to 16 bits would saturate at 1.2 sigma.
+- The quantizer works on the unsaturated noisy component. At -10.44 dB sigma
+  is 27,200, and x + n clipped to 16 bits would saturate at 1.2 sigma.
 - Across the 57 codes of the next section the bit-exact FER at the FER 1e-2
   point of (b) was 0.24e-2 to 1.24e-2 (points from 5,000 frames, FERs from
   25,000, so not a test of the target code by code).
@@ -410,15 +410,12 @@ unmasked CRC bit starts.
 Other stop rules
 ----------------
 
-``STUDY_EXPLORE=1`` runs the two pairs at their accuracy points and searches
-three kinds of rule for the shortest noise-only time within a loss budget:
-the three sixteenths with a split of the budget over them, three checkpoints
-right after unmasked CRC bits, and three checkpoints at any information
-bits. In its last run, made before normalisation followed every metric
-update and not repeated since, no rule came near 45%: the best time was
-0.903 at a FER of 1.6e-2, and checkpoints after the unmasked CRC bits did no
-better than sixteenths, so the placement rule of the Coding conventions
-stays.
+``STUDY_EXPLORE=1`` searches other placements of three checkpoints (any
+sixteenths with any split of the budget, right after unmasked CRC bits, or at
+any information bit) at the two pairs. Its last run was made before
+normalisation followed every metric update and has not been repeated. No rule
+came near 45% (best 0.903 at a FER of 1.6e-2), so the placement rule of the
+Coding conventions stays.
 
 Stop set for a higher operating point
 -------------------------------------
@@ -639,15 +636,157 @@ Every decode of these runs matched the bit-exact model in every path's
 failed flag, full metric, syndrome and bits, and every hit in its payload
 and metric.
 
+UCI mode
+--------
+
+We measure the UCI decode at two (A, E) pairs with the floating-point model
+(``hps_m_frate_recover_uci`` and ``hps_m_fscl_decode_uci``, single bits and
+Rate-0 nodes) and the bit-exact model (``hps_m_uci_rate_recover`` and
+``hps_m_scl_decode_uci``), both with L = 8. ``STUDY_UCI=1`` runs these steps,
+and ``make study`` runs them after the PDCCH study.
+
+.. list-table:: UCI pairs
+   :header-rows: 1
+
+   * - A
+     - E
+     - blocks
+     - K_r
+     - E_r
+     - N
+     - rate matching
+     - CRC
+     - n_PC, n_PC^wm
+   * - 19
+     - 320
+     - 1
+     - 25
+     - 320
+     - 256
+     - repetition
+     - CRC6
+     - 3, 1
+   * - 1,013
+     - 1,728
+     - 2, filler bit in block 0
+     - 518
+     - 864
+     - 1,024
+     - shortening
+     - CRC11
+     - 0, 0
+
+- A 19 is the largest payload with CRC6 and parity-check bits, and at E 320
+  every parity-check rule is used (E_r - K_r + 3 is 298) while 64 of the
+  256 coded bits are sent twice, so rate recovery accumulates.
+- A 1,013 is the smallest payload that is split at any E and is odd, so
+  block 0 carries the filler bit, and at E 1,728 each block is shortened from
+  N = 1,024 to 864 bits at a code rate of 0.6.
+
+The channel is that of the PDCCH study with one change: the noise comes from
+the model of the channel unit (``hps_m_chan_job``), so the SNR moves in
+0.01 dB steps and the noise has the fixed-point shape the RTL produces. Its
+generator state is drawn from the study's stream for every block of 50 jobs.
+The LLRs are placed at W = 0 with GAIN = round(4 x 65536 / sigma), and c_init
+comes from UCI_RNTI 0x4E21 and UCI_NID 301. A job is wrong when a block fails
+its CRC or the payload without the filler bit differs from the one sent.
+
+The SNR point is found as for the PDCCH pairs, from the floating-point
+model, with 10^5 jobs at the last point. Both models then decode 10^5 fresh
+jobs there on the same channel draws. Intervals are 95% Clopper-Pearson.
+
+.. list-table:: UCI FER at the FER 1e-2 point of the floating-point model, 10^5 jobs per run
+   :header-rows: 1
+
+   * - pair
+     - SNR
+     - float, last search run
+     - float
+     - bit-exact
+     - bit-exact at most 1.1e-2
+   * - A 19, E 320
+     - -6.68 dB
+     - 1.035e-2 (1,035), 0.973e-2 to 1.100e-2
+     - 0.950e-2 (950), 0.891e-2 to 1.012e-2
+     - 0.979e-2 (979), 0.919e-2 to 1.042e-2
+     - met
+   * - A 1,013, E 1,728
+     - 3.02 dB
+     - 0.993e-2 (993), 0.933e-2 to 1.056e-2
+     - 1.007e-2 (1,007), 0.946e-2 to 1.071e-2
+     - 1.212e-2 (1,212), 1.145e-2 to 1.282e-2
+     - missed
+
+.. list-table:: Blocks whose CRC passed with a wrong payload, same runs
+   :header-rows: 1
+
+   * - pair
+     - blocks
+     - float
+     - bit-exact
+   * - A 19, E 320 (CRC6)
+     - 10^5
+     - 151 (1.51e-3), 1.28e-3 to 1.77e-3
+     - 142 (1.42e-3), 1.20e-3 to 1.67e-3
+   * - A 1,013, E 1,728 (CRC11)
+     - 2 x 10^5
+     - 4 (2.0e-5), 0.5e-5 to 5.1e-5
+     - 4 (2.0e-5), 0.5e-5 to 5.1e-5
+
+.. list-table:: Bit-exact UCI FER against the noise rms in LLR units, 20,000 jobs per entry
+   :header-rows: 1
+
+   * - rms
+     - 3
+     - 4
+     - 5
+     - 6
+     - 8
+   * - A 19, E 320, -6.68 dB
+     - 0.975e-2
+     - 1.045e-2
+     - 1.055e-2
+     - 1.005e-2
+     - 0.990e-2
+   * - A 1,013, E 1,728, 3.02 dB
+     - 1.265e-2
+     - 0.995e-2
+     - 1.100e-2
+     - 0.990e-2
+     - 0.995e-2
+
+- The bit-exact model misses the model target at the segmented pair. On the
+  same draws it has 20% more job errors than the floating-point model, which
+  at the slope there (3 to 4 decades per dB) is about 0.025 dB. No block of
+  the run clipped a metric difference.
+- Each entry of the rms table has draws of its own and a spread of about 7%
+  at 20,000 jobs. Between 4 and 8 LLR steps it shows no trend, so these runs
+  give no reason to change GAIN.
+- With CRC6 about one failed job in seven passes its CRC with a wrong
+  payload, which a host must allow for at A 12 to 19. With CRC11 it is 4 in
+  2 x 10^5 blocks.
+
+``make fer`` repeats both pairs on the RTL with fer_uci_a19_e320 and
+fer_uci_a1013_e1728: 2,000 loopback generate jobs (``ugen`` with ``snr_db``
+at the SNR above and GAIN as above), each decoded by ``udec`` in the next
+slot, 8 jobs a slot at A 19 and 4 at A 1,013. The target takes every decode
+report from the log and counts a job as right when its status is OK, every
+block passed and the payload equals the one of the ``ugen`` line with the
+same slot and W. It fails unless every job gave exactly one report and the
+FER is at most 1.5e-2. ``STUDY_CASES=DIR`` writes both case files again.
+Until the decode direction is built, every ``udec`` push is refused, so both
+runs end without a decode report and the target fails.
+
 Running the study
 -----------------
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
-number of threads); it took 29 minutes on two threads of a shared 8-core
-machine. ``STUDY_SHORT=1`` runs the same steps on a tenth of the frames or
-less, ``STUDY_EXPLORE=1`` the search for other stop rules. ``make
-study-quick`` (CI) runs the same program with ``STUDY_QUICK=1`` in a few
-seconds and checks:
+number of threads). The PDCCH part took 29 minutes on two threads of a
+shared 8-core machine, and the UCI part 17 minutes on four threads.
+``STUDY_SHORT=1`` runs the same steps on a tenth of the frames or less,
+``STUDY_EXPLORE=1`` the search for other stop rules. ``make study-quick``
+(CI) runs the same program with ``STUDY_QUICK=1`` in about a minute and
+checks:
 
 - ``hps_m_sort16`` against plain rank counting on 20,000 random sets;
 - that every unmasked CRC bit follows the payload bits it covers, for A = 12
@@ -659,6 +798,10 @@ seconds and checks:
 - at both pairs, FER (b) between 0.4e-2 and 2e-2 and bit-exact FER at most
   3.5e-2 over 4,000 frames, no errors 3 dB higher and FER above 0.3 4 dB
   lower, at most 12 frames lost to the stop, and a noise-only decode time
-  below a full decode.
+  below a full decode;
+- clean UCI jobs of six sizes decoded right by both UCI models;
+- at both UCI pairs, float FER between 0.4e-2 and 2e-2 and bit-exact FER at
+  most 3.5e-2 over 4,000 (A 19) and 2,000 (A 1,013) jobs, no errors over
+  1,000 jobs 3 dB higher and FER above 0.3 over 500 jobs 4 dB lower.
 
 It ends with ``N passed, M failed`` and exits non-zero on a failure.
