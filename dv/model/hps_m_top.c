@@ -323,6 +323,8 @@ static int total_frame_errors;
 static int total_noise_decodes;    /* decodes of noise-only candidates, and those the stop ended */
 static int total_noise_stops;
 static int noise_stop_wanted;      /* a noise-only candidate was staged with stop */
+static int total_udec_status[8];
+static int total_udec_found;       /* UCI loopback payloads decoded again */
 
 /* COVER POINTS, printed one a line as "cover NAME COUNT" */
 enum {
@@ -385,7 +387,26 @@ enum {
   COVER_UCI_TRUNCATED,
   COVER_UCI_CLEARED,
   COVER_UCI_NO_ENTRY,
-  COVER_UCI_DECODE_REFUSED,
+  COVER_UDEC_OK,
+  COVER_UDEC_ABORTED,
+  COVER_UDEC_OVERRUN,
+  COVER_UDEC_LATE,
+  COVER_UDEC_INVALID,
+  COVER_UDEC_TWO_BLOCKS,
+  COVER_UDEC_BLOCK_PASS,
+  COVER_UDEC_BLOCK_FAIL,
+  COVER_UDEC_PASS_AND_FAIL,
+  COVER_UDEC_FILLER,
+  COVER_UDEC_PARITY_WM,
+  COVER_UDEC_REPETITION,
+  COVER_UDEC_PUNCTURING,
+  COVER_UDEC_SHORTENING,
+  COVER_UDEC_N1024,
+  COVER_UDEC_A12_E36,
+  COVER_UDEC_BANK_END,
+  COVER_UDEC_STORE_FULL,
+  COVER_UDEC_WITH_PDCCH,
+  COVER_UDEC_LOOPBACK,
   COVER_POINTS
 };
 
@@ -449,7 +470,26 @@ static const char *const cover_names[COVER_POINTS] = {
     "uci_truncated",
     "uci_loopback_cleared",
     "uci_push_no_entry",
-    "uci_decode_refused",
+    "udec_ok",
+    "udec_aborted",
+    "udec_overrun",
+    "udec_late",
+    "udec_invalid",
+    "udec_two_blocks",
+    "udec_block_pass",
+    "udec_block_fail",
+    "udec_pass_and_fail",
+    "udec_filler",
+    "udec_parity_check_wm",
+    "udec_repetition",
+    "udec_puncturing",
+    "udec_shortening",
+    "udec_n1024",
+    "udec_a12_e36",
+    "udec_bank_end",
+    "udec_store_full",
+    "udec_with_pdcch",
+    "udec_loopback_found",
 };
 
 static long long cover_count[COVER_POINTS];
@@ -653,6 +693,23 @@ static int uci_descriptor_ok(const job_t *job) {
   return uci_shape(uci_a(job), uci_e(job), uci_w(job), &shape) == 0;
 }
 
+/* UCI DECODE FORM */
+static int udec(const job_t *job) { return job->is_search && job->kind; }
+static int udec_a(const job_t *job) { return (int)(job->desc[1] & 0x7FFu); }
+static int udec_e(const job_t *job) { return (int)((job->desc[1] >> 16) & 0x3FFFu); }
+static int udec_w(const job_t *job) { return (int)(job->desc[2] & 0x7FFu); }
+
+static int udec_descriptor_ok(const job_t *job) {
+  uci_shape_t shape;
+  return uci_shape(udec_a(job), udec_e(job), udec_w(job), &shape) == 0;
+}
+
+/* Code blocks of a UCI decode job, 0 when it is INVALID by its fields */
+static int udec_blocks(const job_t *job) {
+  uci_shape_t shape;
+  return uci_shape(udec_a(job), udec_e(job), udec_w(job), &shape) == 0 ? shape.C : 0;
+}
+
 /* LLRs, symbols and loopback words of a generate job of either kind */
 static int gen_e(const job_t *job) {
   return gen_uci(job) ? uci_e(job) : LLRS_PER_CCE << (gen_al_code(job) & 7);
@@ -764,6 +821,8 @@ void hps_top_init(int seed) {
   total_noise_decodes = 0;
   total_noise_stops = 0;
   noise_stop_wanted = 0;
+  memset(total_udec_status, 0, sizeof total_udec_status);
+  total_udec_found = 0;
   memset(cover_count, 0, sizeof cover_count);
   top->random_state = 0xA5A5000000000000ull ^ (uint64_t)(uint32_t)seed;
   for (int i = 0; i < IMAGES; i++) top->eq[i].used = 0;
@@ -850,16 +909,14 @@ static int base_status(const job_t *job, int epoch) {
   ue_t ue = ue_of_epoch(epoch, job->ue);
   if (!ue.valid) return HPS_TOP_INVALID;
   if (!job->is_search && !gen_descriptor_ok(job)) return HPS_TOP_INVALID;
+  if (udec(job) && !udec_descriptor_ok(job)) return HPS_TOP_INVALID;
   return HPS_TOP_OK;
 }
 
 /* Bit mask of the statuses the job may report. A kill takes effect somewhere
    in [from, until]; the job is past its reach once its report was offered
    (or, for a job rejected at dispatch, once it was dispatched). */
-static unsigned status_choices(const job_t *job, int epoch) {
-  int base = base_status(job, epoch);
-  if (base == HPS_TOP_LATE) return 1u << HPS_TOP_LATE;
-  long long decisive = base == HPS_TOP_INVALID ? job->dispatch_cycle : job->unit_cycle;
+static unsigned kill_choices(const job_t *job, int base, long long decisive) {
   if (decisive < 0) decisive = job->unit_cycle;
   if (decisive < 0) decisive = 0x7FFFFFFFFFFFFFFFll;
 
@@ -870,6 +927,18 @@ static unsigned status_choices(const job_t *job, int epoch) {
     if (decisive >= kill->from) allowed |= 1u << kill->status;
   }
   return allowed | (1u << base);
+}
+
+static unsigned status_choices(const job_t *job, int epoch) {
+  int base = base_status(job, epoch);
+  if (base == HPS_TOP_LATE) return 1u << HPS_TOP_LATE;
+  if (base != HPS_TOP_INVALID) return kill_choices(job, base, job->unit_cycle);
+  unsigned allowed = kill_choices(job, base, job->dispatch_cycle);
+  /* The field checks of a UCI decode job may sit anywhere from the dispatch
+     register to the search unit's output, so kills up to its report count. */
+  if (udec(job) && ue_of_epoch(epoch, job->ue).valid)
+    allowed |= kill_choices(job, base, job->unit_cycle);
+  return allowed;
 }
 
 /* REGISTER FILE */
@@ -1021,10 +1090,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   int may_pass = high < HPS_TOP_QUEUE_DEPTH;
   unsigned sure = 0;
   unsigned recent = 0;
-  if (kind && is_search) {
-    must_fail = 1;
-    may_pass = 0;
-  } else if (kind) {
+  if (kind && !is_search) {
     check_copy_wait(REG_GEN_PUSH, cycle);
     pay_free_sets(cycle - 1, &sure, &recent);
     if (!sure && !recent) must_fail = 1;
@@ -1036,9 +1102,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   else if (may_pass)
     check(!pslverr, "%s%s push with %d queued got pslverr", kind ? "UCI " : "", name, high);
   if (pslverr) {
-    if (kind && is_search)
-      cover_count[COVER_UCI_DECODE_REFUSED]++;
-    else if (kind && !sure && low < HPS_TOP_QUEUE_DEPTH)
+    if (kind && !is_search && !sure && low < HPS_TOP_QUEUE_DEPTH)
       cover_count[COVER_UCI_NO_ENTRY]++;
     else
       cover_count[is_search ? COVER_PUSH_FULL_SEARCH : COVER_PUSH_FULL_GEN]++;
@@ -1064,6 +1128,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
     job->ue = (int)((job->desc[0] >> 16) & 7u);
     job->seq = top->srch_seq;
     top->srch_seq = (top->srch_seq + 1) & 0xFF;
+    job->kind = kind;
   } else {
     memcpy(job->desc, top->gen_desc, sizeof top->gen_desc);
     job->slot = (int)(job->desc[5] & 0xFFFFu);
@@ -1493,6 +1558,15 @@ void hps_top_dispatch(int is_search, int seq, long long cycle) {
         !job->reported) {
       job->dispatch_cycle = cycle;
       job->gain = top->gain;
+      if (udec(job) && !job->late && !job->kill_count && udec_descriptor_ok(job)) {
+        int holding = 0;
+        for (int k = 0; k < i; k++) {
+          const job_t *other = &top->jobs[k];
+          holding += udec(other) && other->dispatch_cycle >= 0 && !other->reported &&
+                     !other->late && !other->kill_count && udec_descriptor_ok(other);
+        }
+        if (holding >= HPS_TOP_UCI_STORE) cover_count[COVER_UDEC_STORE_FULL]++;
+      }
       return;
     }
   }
@@ -2192,7 +2266,12 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
   window_t *window = window_of(job->slot);
   cover_count[COVER_SHARED_DECODE] += expect->shared;
   cover_count[COVER_RNTI_NOT_CONFIGURED] += expect->unconfigured;
-  int table_unsure = window->count > HPS_TOP_DECODE_TABLE;
+  /* each block of a UCI decode job of the window holds a table entry too */
+  int uci_entries = 0;
+  for (int i = 0; i < top->job_count; i++)
+    if (udec(&top->jobs[i]) && top->jobs[i].slot == job->slot)
+      uci_entries += udec_blocks(&top->jobs[i]);
+  int table_unsure = window->count + uci_entries > HPS_TOP_DECODE_TABLE;
   if (table_unsure) note("slot %d window holds %d decodes, table capacity not predicted", job->slot,
                           window->count);
 
@@ -2275,6 +2354,232 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
   if (!(flags & 6)) loopback_invariant(job, epoch, beats, hit_count);
   free(expect);
   return 0;
+}
+
+/* UCI DECODE EXPECTATIONS */
+
+typedef struct {
+  int blocks;
+  int unsure;
+  int pass[2];
+  int metric[2];
+  int cycles[2];
+  uint32_t payload[HPS_M_UCI_PAYLOAD_WORDS];
+  uint32_t c_init;
+  int filler;
+  int n_pc_wm;
+  int mode;
+  int N;
+} udec_expect_t;
+
+/* Bank of a slot as its search window reads it; 1 when a word of
+   first_word..last_word has contents the model cannot tell */
+static int bank_of_slot(int slot, int8_t *bank, int first_word, int last_word) {
+  memset(bank, 0, BANK_LLRS);
+  image_t *image = image_of(slot);
+  if (!image) {
+    fail("model: bank of slot %d is no longer held", slot);
+    return 0;
+  }
+  int unsure = 0;
+  for (int w = 0; w < BANK_WORDS; w++) {
+    if (image->state[w] == WORD_EMPTY) continue;
+    memcpy(&bank[4 * w], &image->llr[4 * w], 4);
+    if (w >= first_word && w <= last_word && image->state[w] == WORD_UNSURE) unsure = 1;
+  }
+  return unsure;
+}
+
+static uint32_t udec_c_init(const job_t *job, int epoch) {
+  ue_t ue = ue_of_epoch(epoch, job->ue);
+  return hps_m_uci_c_init((uint16_t)ue.uci_rnti, (uint16_t)ue.uci_nid);
+}
+
+/* Sizes and construction of a UCI decode job, NULL when its fields are INVALID */
+static hps_m_uci_t *udec_sizes(const job_t *job, int epoch) {
+  hps_m_uci_t *uci = (hps_m_uci_t *)calloc(1, sizeof(hps_m_uci_t));
+  if (hps_m_uci_sizes(udec_a(job), udec_e(job), udec_w(job), uci) != HPS_M_UCI_VALID) {
+    free(uci);
+    return NULL;
+  }
+  uci->c_init = udec_c_init(job, epoch);
+  return uci;
+}
+
+/* Every block rate-recovered from the bank and decoded, and the payload put
+   together from the blocks' payload parts without the filler bit */
+static int udec_expect(const job_t *job, int epoch, udec_expect_t *out) {
+  memset(out, 0, sizeof(*out));
+  hps_m_uci_t *uci = udec_sizes(job, epoch);
+  if (!uci) return -1;
+  int8_t *bank = (int8_t *)malloc(BANK_LLRS);
+  hps_m_scl_uci_result_t *result = (hps_m_scl_uci_result_t *)malloc(sizeof(hps_m_scl_uci_result_t));
+  uint8_t bits[2 * HPS_M_UCI_K_MAX];
+  int8_t llr[HPS_M_UCI_N_MAX];
+  int W = udec_w(job);
+  int status = 0;
+  out->unsure = bank_of_slot(job->slot, bank, W, W + (udec_e(job) + 3) / 4 - 1);
+  out->blocks = uci->C;
+  out->c_init = uci->c_init;
+  out->filler = uci->filler;
+  out->n_pc_wm = uci->cons.n_pc_wm;
+  out->mode = uci->cons.mode;
+  out->N = uci->cons.N;
+
+  int part = uci->K - uci->L;
+  for (int r = 0; r < uci->C && status == 0; r++) {
+    if (hps_m_uci_rate_recover(bank, uci, r, llr) != 0 ||
+        hps_m_scl_decode_uci(llr, &uci->cons, uci->L, result) < 0 || result->winner < 0) {
+      fail("model: block %d of UCI A %d E %d does not decode", r, udec_a(job), udec_e(job));
+      status = -1;
+      break;
+    }
+    out->pass[r] = result->pass;
+    out->metric[r] = result->metric;
+    out->cycles[r] = result->cycles;
+    memcpy(bits + r * part, result->bits, (size_t)part);
+  }
+  if (status == 0) hps_m_uci_payload_to_words(bits + uci->filler, udec_a(job), out->payload);
+  free(result);
+  free(bank);
+  free(uci);
+  return status;
+}
+
+/* 32-bit word w of the payload beats of a UCI decode report */
+static uint32_t udec_payload_word(const long long *beats, int count, int w) {
+  int beat = 3 + w / 2;
+  if (beat >= count) return 0;
+  return (uint32_t)((uint64_t)beats[beat] >> (32 * (w % 2)));
+}
+
+static uint32_t low_bits(int bits) {
+  return bits >= 32 ? 0xFFFFFFFFu : bits <= 0 ? 0u : (1u << bits) - 1u;
+}
+
+/* A UCI generate job looped back into the same words at high SNR decodes to
+   its own payload. Only the last such job of the slot holds the words. */
+static void udec_loopback_invariant(const job_t *search, const long long *beats, int count,
+                                    const udec_expect_t *expect) {
+  int A = udec_a(search);
+  int E = udec_e(search);
+  int W = udec_w(search);
+  image_t *image = image_of(search->slot);
+  const job_t *source = NULL;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *gen = &top->jobs[i];
+    if (!gen_uci(gen) || gen->slot != search->slot || !gen_loop(gen)) continue;
+    if (uci_w(gen) * 4 >= 4 * W + E || 4 * uci_w(gen) + uci_e(gen) <= 4 * W) continue;
+    source = NULL;
+    int ran = gen->reported ? gen->status == HPS_TOP_OK
+                            : gen->unit_cycle >= 0 && gen->unit_status == HPS_TOP_OK;
+    if (!ran || uci_a(gen) != A || uci_e(gen) != E || uci_w(gen) != W) continue;
+    if (!gen_noise_off(gen) && gen_snr(gen) < 3000) continue;
+    ue_t gen_ue = ue_of_epoch(job_epoch(gen), gen->ue);
+    if (hps_m_uci_c_init((uint16_t)gen_ue.uci_rnti, (uint16_t)gen_ue.uci_nid) != expect->c_init)
+      continue;
+    source = gen;
+  }
+  if (!source || !image) return;
+  for (int w = W; w < W + (E + 3) / 4; w++)
+    if (image->state[w] != WORD_LOOP) return;
+
+  int same = (int)(((uint64_t)beats[1] >> 37) & 3) == (expect->blocks == 2 ? 3 : 1);
+  for (int w = 0; w < HPS_M_UCI_PAYLOAD_WORDS && 32 * w < A; w++) {
+    uint32_t mask = low_bits(A - 32 * w);
+    if ((udec_payload_word(beats, count, w) & mask) != (source->payload[w] & mask)) same = 0;
+  }
+  total_udec_found++;
+  if (same) cover_count[COVER_UDEC_LOOPBACK]++;
+  check(same, "loopback invariant: udec seq %d of slot %d does not return the payload of gen seq "
+        "%d (a %d e %d llr %d)", search->seq, search->slot, source->seq, A, E, W);
+}
+
+static void cover_udec(const job_t *job, const udec_expect_t *expect) {
+  int A = udec_a(job);
+  int E = udec_e(job);
+  if (expect->blocks == 2) cover_count[COVER_UDEC_TWO_BLOCKS]++;
+  for (int r = 0; r < expect->blocks; r++)
+    cover_count[expect->pass[r] ? COVER_UDEC_BLOCK_PASS : COVER_UDEC_BLOCK_FAIL]++;
+  if (expect->blocks == 2 && expect->pass[0] != expect->pass[1])
+    cover_count[COVER_UDEC_PASS_AND_FAIL]++;
+  if (expect->filler) cover_count[COVER_UDEC_FILLER]++;
+  if (expect->n_pc_wm) cover_count[COVER_UDEC_PARITY_WM]++;
+  if (expect->mode >= HPS_M_MODE_REP && expect->mode <= HPS_M_MODE_SHORT)
+    cover_count[COVER_UDEC_REPETITION + expect->mode]++;
+  if (expect->N == HPS_M_UCI_N_MAX) cover_count[COVER_UDEC_N1024]++;
+  if (A == 12 && E == 36) cover_count[COVER_UDEC_A12_E36]++;
+  if (4 * udec_w(job) + E == BANK_LLRS) cover_count[COVER_UDEC_BANK_END]++;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *other = &top->jobs[i];
+    if (other->is_search && !other->kind && other->slot == job->slot && other->checked &&
+        other->status == HPS_TOP_OK) {
+      cover_count[COVER_UDEC_WITH_PDCCH]++;
+      break;
+    }
+  }
+}
+
+static void judge_udec(job_t *job, int epoch, int status, const long long *beats, int count) {
+  uint64_t header = (uint64_t)beats[0];
+  int A = udec_a(job);
+  int E = udec_e(job);
+  int W = udec_w(job);
+  int flags = (int)((header >> 48) & 0xF);
+  int hit_count = (int)((header >> 52) & 0x1FF);
+  total_udec_status[status & 7]++;
+  check(hit_count == 0 && flags == 0, "udec seq %d: header with %d hits and flags 0x%x", job->seq,
+        hit_count, flags);
+
+  int wanted = status == HPS_TOP_OK ? 3 + (A + 63) / 64 : 2;
+  check(count == wanted, "udec seq %d: %s report of %d beats, expected %d", job->seq,
+        status_name(status), count, wanted);
+  uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
+  check((int)(beat & 0x7FF) == A && (int)((beat >> 11) & 0x3FFF) == E &&
+            (int)((beat >> 25) & 0x7FF) == W && (beat >> 39) == 0,
+        "udec seq %d: beat 1 0x%016llx does not echo A %d E %d W %d", job->seq,
+        (unsigned long long)beat, A, E, W);
+  if (status != HPS_TOP_OK) {
+    check(((beat >> 37) & 3) == 0, "udec seq %d: %s report with PASS bits set", job->seq,
+          status_name(status));
+    return;
+  }
+
+  udec_expect_t expect;
+  if (udec_expect(job, epoch, &expect) != 0) {
+    fail("udec seq %d of slot %d: OK report for A %d E %d W %d, which the model cannot decode",
+         job->seq, job->slot, A, E, W);
+    return;
+  }
+  if (expect.unsure)
+    fail("udec seq %d of slot %d reads LLR words whose contents the model cannot tell "
+         "(case error)", job->seq, job->slot);
+  int two = (int)((beat >> 36) & 1);
+  int pass0 = (int)((beat >> 37) & 1);
+  int pass1 = (int)((beat >> 38) & 1);
+  check(two == (expect.blocks == 2), "udec seq %d: TWO_BLOCKS %d for %d blocks", job->seq, two,
+        expect.blocks);
+  check(pass0 == expect.pass[0] && pass1 == expect.pass[1],
+        "udec seq %d of slot %d: PASS0 %d PASS1 %d, model %d %d", job->seq, job->slot, pass0,
+        pass1, expect.pass[0], expect.pass[1]);
+  uint64_t blocks = count > 2 ? (uint64_t)beats[2] : 0;
+  int metric[2] = {(int)(blocks & 0xFFFF), (int)((blocks >> 32) & 0xFFFF)};
+  int cycles[2] = {(int)((blocks >> 16) & 0xFFFF), (int)((blocks >> 48) & 0xFFFF)};
+  for (int r = 0; r < 2; r++) {
+    check(metric[r] == expect.metric[r], "udec seq %d of slot %d block %d: metric %d, model %d",
+          job->seq, job->slot, r, metric[r], expect.metric[r]);
+    check(cycles[r] == expect.cycles[r], "udec seq %d of slot %d block %d: %d cycles, model %d",
+          job->seq, job->slot, r, cycles[r], expect.cycles[r]);
+  }
+  for (int w = 0; w < 2 * ((A + 63) / 64); w++) {
+    uint32_t got = udec_payload_word(beats, count, w);
+    if (got == expect.payload[w]) continue;
+    check(0, "udec seq %d of slot %d: payload bits %d..%d are 0x%08x, model 0x%08x", job->seq,
+          job->slot, 32 * w, 32 * w + 31, got, expect.payload[w]);
+    break;
+  }
+  cover_udec(job, &expect);
+  udec_loopback_invariant(job, beats, count, &expect);
 }
 
 /* A report can be judged once the data it depends on is settled */
@@ -2376,6 +2681,24 @@ static void report_text(const long long *beats, int count) {
              (int)((beat >> 32) & 0xFF), (int)(beat & 0xFFFF));
     return;
   }
+  if ((header >> HEADER_KIND_BIT) & 1) {
+    uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
+    int a = (int)(beat & 0x7FF);
+    int two = (int)((beat >> 36) & 1);
+    append(text, size, " kind=uci a=%d e=%d llr=%d blocks=%d", a, (int)((beat >> 11) & 0x3FFF),
+           (int)((beat >> 25) & 0x7FF), two + 1);
+    if ((header & 7) != HPS_TOP_OK || count < 3) return;
+    uint64_t blocks = (uint64_t)beats[2];
+    for (int r = 0; r <= two; r++)
+      append(text, size, " pass%d=%d metric%d=%d cycles%d=%d", r, (int)((beat >> (37 + r)) & 1), r,
+             (int)((blocks >> (32 * r)) & 0xFFFF), r, (int)((blocks >> (32 * r + 16)) & 0xFFFF));
+    append(text, size, " payload=0x");
+    for (int nibble = (a + 3) / 4 - 1; nibble >= 0; nibble--) {
+      uint32_t word = udec_payload_word(beats, count, nibble / 8);
+      append(text, size, "%x", (unsigned)((word >> (4 * (nibble % 8))) & 0xFu));
+    }
+    return;
+  }
   for (int h = 0; h < hits && 4 + 4 * h < count; h++) {
     uint64_t beat1 = (uint64_t)beats[1 + 4 * h];
     int a = (int)((beat1 >> 26) & 0xFF);
@@ -2415,15 +2738,19 @@ static void judge(job_t *job) {
         job->slot, status_name(status), text);
   job->status = status;
   job->checked = 1;
-  total_status[job->is_search][status & 7]++;
+  if (!udec(job)) total_status[job->is_search][status & 7]++;
   if (job->is_search) total_hits += hit_count;
   if ((flags >> 3) & 1) total_truncated++;
   if ((flags >> 3) & 1 && status == HPS_TOP_ABORTED) cover_count[COVER_TRUNCATED_ABORTED]++;
   if ((flags >> 3) & 1 && status == HPS_TOP_OVERRUN) cover_count[COVER_TRUNCATED_OVERRUN]++;
 
-  check((int)((header >> HEADER_KIND_BIT) & 1) == gen_uci(job),
+  check((int)((header >> HEADER_KIND_BIT) & 1) == job->kind,
         "%s seq %d: header KIND %d for a %s job", kind, job->seq,
-        (int)((header >> HEADER_KIND_BIT) & 1), gen_uci(job) ? "UCI" : "PDCCH");
+        (int)((header >> HEADER_KIND_BIT) & 1), job->kind ? "UCI" : "PDCCH");
+  if (udec(job)) {
+    judge_udec(job, epoch, status, beats, count);
+    return;
+  }
 
   if (!job->is_search) {
     uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
@@ -2583,10 +2910,15 @@ int hps_top_finish(long long cycle) {
   cover_count[COVER_TABLE_FULL] = total_flag_reports[1];
   cover_count[COVER_HITS_DROPPED] = total_flag_reports[2];
   cover_count[COVER_BOTH_FINISH] = total_both_finish;
+  for (int s = HPS_TOP_OK; s <= HPS_TOP_INVALID; s++)
+    cover_count[COVER_UDEC_OK + s] = total_udec_status[s];
   for (int q = 0; q < 2; q++)
     note("%s reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID", q ? "search" : "generate",
          total_status[q][0], total_status[q][1], total_status[q][2], total_status[q][3],
          total_status[q][4]);
+  note("UCI decode reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID; %d loopback "
+       "payloads decoded again", total_udec_status[0], total_udec_status[1], total_udec_status[2],
+       total_udec_status[3], total_udec_status[4], total_udec_found);
   note("%d hits, %d truncated symbol packets", total_hits, total_truncated);
   note("search flags: %d SKIPPED, %d TABLE_FULL, %d HITS_DROPPED; %d shared finishes of both cores",
        total_flag_reports[0], total_flag_reports[1], total_flag_reports[2], total_both_finish);
@@ -2909,6 +3241,8 @@ int hps_top_both_finishes(void) { return total_both_finish; }
 
 int hps_top_hits(void) { return total_hits; }
 
+int hps_top_udec_found(void) { return total_udec_found; }
+
 int hps_top_cover_points(void) { return COVER_POINTS; }
 const char *hps_top_cover_name(int index) {
   return index >= 0 && index < COVER_POINTS ? cover_names[index] : "";
@@ -2935,7 +3269,7 @@ int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, 
   int shared = 0;
   for (int i = 0; i < top->job_count; i++) {
     const job_t *job = &top->jobs[i];
-    if (!job->is_search || job->slot != slot || job->late) continue;
+    if (!job->is_search || job->kind || job->slot != slot || job->late) continue;
     if (job_consumes(job, code0, cce0, a0, (uint32_t)c_init0) &&
         job_consumes(job, code1, cce1, a1, (uint32_t)c_init1))
       shared++;
@@ -2999,4 +3333,79 @@ int hps_mon_uci(int seq, int epoch, int block) {
   mon_out[390] = (uint32_t)uci->cons.mode;
   mon_out[391] = (uint32_t)uci_e(job);
   return 0;
+}
+
+/* The UCI decode job behind a decode command: the job of the window's slot
+   whose block starts at bank LLR llr_start with E_r LLRs and whose UE gives
+   c_init. mon_out[0..31] is the information set, [32..63] the parity-check
+   positions, [64..319] the channel LLRs of the block, four a word, and
+   [320..322] K_r, the CRC length and the job's search sequence number. The
+   result is n << 8 | mode, -1 for no such job and -2 when the bank words are
+   not known. */
+int hps_mon_udec(int slot, int llr_start, int e_r, int block, int c_init) {
+  memset(mon_out, 0, sizeof mon_out);
+  const job_t *job = NULL;
+  int epoch = 0;
+  for (int i = 0; i < top->job_count && !job; i++) {
+    const job_t *candidate = &top->jobs[i];
+    if (!udec(candidate) || candidate->reported || candidate->slot != (slot & 0xFFFF)) continue;
+    int blocks = udec_blocks(candidate);
+    int length = blocks ? udec_e(candidate) / blocks : 0;
+    if (block >= blocks || length != e_r || 4 * udec_w(candidate) + block * length != llr_start)
+      continue;
+    int candidate_epoch = job_epoch(candidate);
+    if (udec_c_init(candidate, candidate_epoch) != (uint32_t)c_init) continue;
+    job = candidate;
+    epoch = candidate_epoch;
+  }
+  if (!job) return -1;
+  hps_m_uci_t *uci = udec_sizes(job, epoch);
+  if (!uci) return -1;
+  for (int p = 0; p < uci->cons.N; p++) {
+    out_bit(0, p, uci->cons.info[p]);
+    out_bit(32, p, uci->cons.pc[p]);
+  }
+  mon_out[320] = (uint32_t)uci->K;
+  mon_out[321] = (uint32_t)uci->L;
+  mon_out[322] = (uint32_t)job->seq;
+  int result = (uci->cons.n << 8) | uci->cons.mode;
+  int8_t *bank = (int8_t *)malloc(BANK_LLRS);
+  int8_t llr[HPS_M_UCI_N_MAX];
+  int W = udec_w(job);
+  if (bank_of_slot(job->slot, bank, W, W + (udec_e(job) + 3) / 4 - 1))
+    result = -2;
+  else if (hps_m_uci_rate_recover(bank, uci, block, llr) != 0)
+    result = -1;
+  else
+    for (int p = 0; p < uci->cons.N; p++)
+      mon_out[64 + p / 4] |= ((uint32_t)(uint8_t)llr[p]) << (8 * (p % 4));
+  free(bank);
+  free(uci);
+  return result;
+}
+
+/* One UCI block decoded from the channel LLRs at mon_in[0..255], four a word,
+   with the construction of K_r and E_r. mon_out[0] is the verdict, [1] the
+   metric, [2] the cycles and [3..34] the winner's K_r bits in c order. */
+int hps_mon_udecode(int k, int e, int crc_len) {
+  memset(mon_out, 0, sizeof mon_out);
+  int n_pc = crc_len == 6 ? 3 : 0;
+  int n_pc_wm = n_pc && e - k + 3 > 192;
+  hps_m_ucons_t *cons = (hps_m_ucons_t *)calloc(1, sizeof(hps_m_ucons_t));
+  hps_m_scl_uci_result_t *result = (hps_m_scl_uci_result_t *)malloc(sizeof(hps_m_scl_uci_result_t));
+  int8_t llr[HPS_M_UCI_N_MAX];
+  int status = -1;
+  if (hps_m_uci_cons(k, e, n_pc, n_pc_wm, cons) == 0) {
+    for (int p = 0; p < cons->N; p++) llr[p] = (int8_t)((mon_in[p / 4] >> (8 * (p % 4))) & 0xFFu);
+    if (hps_m_scl_decode_uci(llr, cons, crc_len, result) >= 0 && result->winner >= 0) {
+      mon_out[0] = result->pass;
+      mon_out[1] = result->metric;
+      mon_out[2] = (uint32_t)result->cycles;
+      for (int i = 0; i < k; i++) out_bit(3, i, result->bits[i]);
+      status = 0;
+    }
+  }
+  free(result);
+  free(cons);
+  return status;
 }

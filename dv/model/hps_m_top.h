@@ -13,6 +13,7 @@ extern "C" {
 #define HPS_TOP_QUEUE_DEPTH 64
 #define HPS_TOP_DECODE_TABLE 128
 #define HPS_TOP_HIT_RECORDS 256
+#define HPS_TOP_UCI_STORE 4     /* result store entries of UCI decode jobs */
 
 /* STATUS CODES */
 #define HPS_TOP_OK 0
@@ -46,6 +47,7 @@ int hps_top_irq_sample(long long cycle, int irq);
 int hps_top_flag_reports(int flag);
 int hps_top_both_finishes(void);
 int hps_top_hits(void);
+int hps_top_udec_found(void);
 int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, int c_init0,
                         int code1, int cce1, int a1, int c_init1);
 
@@ -92,6 +94,8 @@ int hps_mon_cfg(int epoch, int ue);
 int hps_mon_stop(int slot, int al_code, int k);
 int hps_mon_ucons(int k, int e);
 int hps_mon_uci(int seq, int epoch, int block);
+int hps_mon_udec(int slot, int llr_start, int e_r, int block, int c_init);
+int hps_mon_udecode(int k, int e, int crc_len);
 
 #ifdef __cplusplus
 }
