@@ -28,18 +28,19 @@ static const cmd_spec_t specs[] = {
     {"search", HPS_CMD_SEARCH, " slot ue al1 al2 al4 al8 al16 count ", " slot ue "},
     {"ugen", HPS_CMD_UGEN, " slot ue a e llr uci snr_db loop sym count ", " slot ue a e llr uci "},
     {"udec", HPS_CMD_UDEC, " slot ue a e llr count ", " slot ue a e llr "},
-    {"abort", HPS_CMD_ABORT, " slot busy ", " slot "},
+    {"abort", HPS_CMD_ABORT, " slot busy udec pair ", " slot "},
     {"slot_load", HPS_CMD_SLOT_LOAD, " slot arm ", " slot "},
     {"strobe", HPS_CMD_STROBE, " count every after on lead measure ", ""},
     {"run", HPS_CMD_RUN, " cycles idle sym_stall rpt_stall llr_gap ", ""},
     {"llr", HPS_CMD_LLR,
      " slot ue rnti a al cce dci snr_db nid nrnti send gap first last words reset at tag noise stop ",
      " slot "},
-    {"reset", HPS_CMD_RESET, " cycles busy ", ""},
+    {"reset", HPS_CMD_RESET, " cycles busy udec pair ", ""},
     {"apb", HPS_CMD_APB, " read write addr data expect mask err strb busy ", " addr "},
-    {"expect", HPS_CMD_EXPECT, " decodes table_full hits_dropped both_finish budget after_reset hits ", ""},
+    {"expect", HPS_CMD_EXPECT,
+     " decodes table_full hits_dropped both_finish budget after_reset hits uci_found ", ""},
     {"random", HPS_CMD_RANDOM,
-     " slots first ues gen search period commit abort load measure uci uci_e uci_snr ",
+     " slots first ues gen search period commit abort load measure uci uci_e uci_snr uci_db udec ",
      " slots first "},
     {"fer", CMD_FER, " slots first ue rnti nid a al snr_db ", " slots first a al snr_db "},
     {"noise_search", CMD_NOISE_SEARCH, " slots first ue rnti nid a al snr_db signal noise stop ",
@@ -433,17 +434,27 @@ static void random_hex(char *text, int bits) {
   text[2 + digits] = '\0';
 }
 
+typedef struct {
+  int ue;
+  int a;
+  int e;
+  int w;
+  int loop;
+} uci_job_t;
+
 /* One UCI generate job of the slot. A loopback job takes bank words outside
    the CCEs and words of the slot's earlier jobs and marks its CCEs, so that
    later PDCCH jobs keep clear of it. Noise comes only with the symbols, which the model needs to
-   predict noisy loopback LLRs. */
-static void emit_uci(int slot, int u, int max_e, int snr_percent, uint8_t *words_used, int *cce_used) {
+   predict noisy loopback LLRs. Under a load the stream fills the bank, so
+   the job only sends symbols. */
+static uci_job_t emit_uci(int slot, int u, int max_e, int snr_percent, int least_db, int load,
+                          uint8_t *words_used, int *cce_used) {
   char text[HPS_CMD_TEXT_LEN];
   char payload[HPS_CMD_VALUE_LEN];
   int a, e;
   draw_uci_size(max_e, &a, &e);
   int words = (e + 3) / 4;
-  int loop = draw_below(4) != 0;
+  int loop = draw_below(4) != 0 && !load;
   int w = -1;
   for (int attempt = 0; loop && attempt < 20 && w < 0; attempt++) {
     int start = draw_below(2048 - words + 1);
@@ -466,8 +477,33 @@ static void emit_uci(int slot, int u, int max_e, int snr_percent, uint8_t *words
   int length = snprintf(text, sizeof text, "ugen slot=%d ue=%d a=%d e=%d llr=%d uci=%s loop=%d sym=%d",
                         slot, u, a, e, w, payload, loop, sym);
   if (noisy)
-    snprintf(text + length, sizeof text - (size_t)length, " snr_db=%d.%02d", 2 + draw_below(20),
-             draw_below(100));
+    snprintf(text + length, sizeof text - (size_t)length, " snr_db=%d.%02d",
+             least_db + draw_below(20), draw_below(100));
+  hps_cmd_push_text(text);
+  uci_job_t job = {u, a, e, w, loop};
+  return job;
+}
+
+/* UCI decode job number index of the slot: the first ones take the words of
+   the slot's loopback UCI jobs in turn with their sizes and UE, later ones
+   such a job again or a random size over random words, which under a load
+   hold the stream's PDCCH candidates */
+static void emit_udec(int slot, int index, int ues, int max_e, const uci_job_t *jobs, int count) {
+  char text[HPS_CMD_TEXT_LEN];
+  int looped[8];
+  int loops = 0;
+  for (int j = 0; j < count && loops < 8; j++)
+    if (jobs[j].loop) looped[loops++] = j;
+  if (index < loops || (loops && draw_below(2))) {
+    const uci_job_t *job = &jobs[looped[index < loops ? index : draw_below(loops)]];
+    snprintf(text, sizeof text, "udec slot=%d ue=%d a=%d e=%d llr=%d", slot, job->ue, job->a,
+             job->e, job->w);
+  } else {
+    int a, e;
+    draw_uci_size(max_e, &a, &e);
+    snprintf(text, sizeof text, "udec slot=%d ue=%d a=%d e=%d llr=%d", slot, draw_below(ues), a, e,
+             draw_below(2048 - (e + 3) / 4 + 1));
+  }
   hps_cmd_push_text(text);
 }
 
@@ -538,6 +574,8 @@ static void expand_random(const hps_cmd_t *cmd) {
   int ucis = (int)hps_cmd_int(cmd, "uci", 0);
   int uci_max_e = (int)hps_cmd_int(cmd, "uci_e", 2048);
   int uci_snr = (int)hps_cmd_int(cmd, "uci_snr", 0);
+  int udecs = (int)hps_cmd_int(cmd, "udec", 0);
+  int uci_db = (int)hps_cmd_int(cmd, "uci_db", 2);
   if (ues < 1) ues = 1;
   if (ues > 8) ues = 8;
 
@@ -546,7 +584,7 @@ static void expand_random(const hps_cmd_t *cmd) {
   for (int u = 0; u < ues; u++) {
     random_ue(&ue[u], u);
     if (load) load_sizes(&ue[u]);
-    if (ucis) random_uci_word(&ue[u]);
+    if (ucis || udecs) random_uci_word(&ue[u]);
     emit_cfg(u, &ue[u]);
   }
   snprintf(text, sizeof text, "commit slot=%d", first & 0xFFFF);
@@ -562,7 +600,7 @@ static void expand_random(const hps_cmd_t *cmd) {
         int u = draw_below(ues);
         random_ue(&ue[u], u);
         if (load) load_sizes(&ue[u]);
-        if (ucis) random_uci_word(&ue[u]);
+        if (ucis || udecs) random_uci_word(&ue[u]);
         emit_cfg(u, &ue[u]);
       }
       snprintf(text, sizeof text, "commit slot=%d", slot);
@@ -573,12 +611,15 @@ static void expand_random(const hps_cmd_t *cmd) {
        and after them */
     int used[75] = {0};
     uint8_t words_used[2048] = {0};
+    uci_job_t uci_jobs[16];
+    int uci_count = 0;
     int ucis_later = 0;
     for (int x = 0; x < ucis; x++) {
       if (draw_below(2))
         ucis_later++;
-      else
-        emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, words_used, used);
+      else if (uci_count < 16)
+        uci_jobs[uci_count++] =
+            emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, uci_db, load, words_used, used);
     }
     int cand_al[16];
     int cand_cce[16];
@@ -615,10 +656,14 @@ static void expand_random(const hps_cmd_t *cmd) {
       cand_count++;
     }
 
-    for (int x = 0; x < ucis_later; x++)
-      emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, words_used, used);
+    for (int x = 0; x < ucis_later && uci_count < 16; x++)
+      uci_jobs[uci_count++] =
+          emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, uci_db, load, words_used, used);
 
     if (load) emit_load(slot, load, ue, ues);
+
+    /* UCI decode jobs of this slot, run in the next one beside its searches */
+    for (int x = 0; x < udecs; x++) emit_udec(slot, x, ues, uci_max_e, uci_jobs, uci_count);
 
     /* search jobs of this slot, run in the next one */
     for (int s = 0; s < searches && !load; s++) {
