@@ -121,7 +121,7 @@ module hps_tb;
   int measure_decodes[CoreNum];
   longint measure_idle[CoreNum];
   longint report_idle[CoreNum];
-  int expect_base[4] = '{0, 0, 0, 0};  // flag reports, shared finishes and hits at the last expect
+  int expect_base[5] = '{0, 0, 0, 0, 0};  // flag reports, shared finishes, hits and UCI payloads found
 
   // REPORT HEADER STALLED across an abort and a strobe
   bit rpt_in_packet = 1'b0;  // a beat after the header is next
@@ -431,7 +431,7 @@ module hps_tb;
   endtask
 
   task automatic do_expect();
-    int seen[4];
+    int seen[5];
     if (has_key("decodes") && decodes != hps_cmd_get("decodes", 0)) begin
       $error("line %0d: %0d decodes ran, the case expects %0d", hps_cmd_line(), decodes,
              hps_cmd_get("decodes", 0));
@@ -439,12 +439,14 @@ module hps_tb;
     end
     decodes = 0;
     seen = '{
-        hps_top_flag_reports(1), hps_top_flag_reports(2), hps_top_both_finishes(), hps_top_hits()
+        hps_top_flag_reports(1), hps_top_flag_reports(2), hps_top_both_finishes(), hps_top_hits(),
+        hps_top_udec_found()
     };
     expect_at_least("table_full", seen[0] - expect_base[0]);
     expect_at_least("hits_dropped", seen[1] - expect_base[1]);
     expect_at_least("both_finish", seen[2] - expect_base[2]);
     expect_at_least("hits", seen[3] - expect_base[3]);
+    expect_at_least("uci_found", seen[4] - expect_base[4]);
     expect_base = seen;
     if (has_key("budget")) check_budget(hps_cmd_get("budget", 0));
     // the units leave reset two cycles after the port, so both complete in R + 3
@@ -459,19 +461,28 @@ module hps_tb;
   // Waits until both cores hold decodes of overlapping candidates
   localparam int BusyWait = 20_000;
 
+  // or, with udec, until a core decodes a UCI block, and with pair, until
+  // both cores decode the two blocks of one UCI job
   task automatic expect_busy(string what);
     int waited = 0;
-    if (!has_key("busy")) return;
-    while (u_dut.u_core_mon.overlap !== 1'b1 && waited < BusyWait) begin
+    string state = has_key("pair") ? "both cores on the two blocks of one UCI job" :
+        has_key("udec") ? "a core on a UCI block" : "both cores on overlapping candidates";
+    if (!has_key("busy") && !has_key("udec") && !has_key("pair")) return;
+    while (!core_state() && waited < BusyWait) begin
       @(posedge clk);
       waited++;
     end
-    if (u_dut.u_core_mon.overlap !== 1'b1) begin
-      $error("line %0d: %s waited %0d cycles without both cores on overlapping candidates",
-             hps_cmd_line(), what, BusyWait);
+    if (!core_state()) begin
+      $error("line %0d: %s waited %0d cycles without %s", hps_cmd_line(), what, BusyWait, state);
       tb_errors++;
     end
   endtask
+
+  function automatic bit core_state();
+    if (has_key("pair")) return u_dut.u_core_mon.uci_pair === 1'b1;
+    if (has_key("udec")) return u_dut.u_core_mon.uci_busy === 1'b1;
+    return u_dut.u_core_mon.overlap === 1'b1;
+  endfunction
 
   // The figure runs from the measured strobe to the last report beat after it
   task automatic check_budget(int limit);
@@ -613,6 +624,7 @@ module hps_tb;
     for (int i = 0; i < hps_top_cover_points(); i++)
       $display("cover %s %0d", hps_top_cover_name(i), hps_top_cover_count(i));
     $display("cover report_header_stalled %0d", header_stalls);
+    $display("cover udec_blocks_both_cores %0d", u_dut.u_core_mon.uci_pairs);
     $display("cover llr_stalled %0d", u_dut.u_chk_llr.stalled_count);
     $display("cover llr_packet_end %0d", u_dut.u_chk_llr.packet_end_count);
     $display("cover sym_stalled %0d", u_dut.u_chk_sym.stalled_count);

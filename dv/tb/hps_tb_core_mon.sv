@@ -34,6 +34,9 @@ module hps_tb_core_mon
   int both_finish = 0;  // cycles with a new result on both cores
   int outstanding[CoreNum] = '{0, 0};  // decodes accepted and not yet finished
   bit overlap = 1'b0;  // both cores decode candidates with a CCE in common
+  bit uci_busy = 1'b0;  // a core decodes a UCI block
+  bit uci_pair = 1'b0;  // the cores decode the two blocks of one UCI job
+  int uci_pairs = 0;  // cycles in which uci_pair rose
 
   // A decode waits for at most one decode ahead of it and for the walks of
   // both results, so these limits are far above any legal wait.
@@ -62,6 +65,19 @@ module hps_tb_core_mon
       if (cmd.entry == result.entry && cmd.generation == result.generation) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Block 1 starts E_r LLRs after block 0 and shares its slot and scrambling
+  function automatic bit same_job(bit busy0, bit busy1);
+    dec_cmd_t first;
+    dec_cmd_t second;
+    if (!busy0 || !busy1) return 1'b0;
+    first = running[0][0].uci.block ? running[1][0] : running[0][0];
+    second = running[0][0].uci.block ? running[0][0] : running[1][0];
+    return first.kind == KindUci && second.kind == KindUci && !first.uci.block &&
+        second.uci.block && first.slot == second.slot && first.c_init == second.c_init &&
+        first.uci.e == second.uci.e &&
+        int'(second.uci.llr_start) == int'(first.uci.llr_start) + int'(first.uci.e);
   endfunction
 
   function automatic void check_progress(int core, longint cycle, logic valid);
@@ -94,6 +110,8 @@ module hps_tb_core_mon
       held = '{1'b0, 1'b0};
       outstanding = '{0, 0};
       overlap = 1'b0;
+      uci_busy = 1'b0;
+      uci_pair = 1'b0;
     end else begin
       fresh[0] = new_result(0);
       fresh[1] = new_result(1);
@@ -111,7 +129,8 @@ module hps_tb_core_mon
       end
       if (fresh[0] && fresh[1]) begin
         both_finish++;
-        if (known[0] && known[1] && done[0].slot == done[1].slot)
+        if (known[0] && known[1] && done[0].slot == done[1].slot && done[0].kind == KindPdcch &&
+            done[1].kind == KindPdcch)
           void'(hps_top_both_finish(
               cycle, int'(done[0].slot), int'(done[0].al), int'(done[0].cce), int'(done[0].a),
               int'(done[0].c_init), int'(done[1].al), int'(done[1].cce), int'(done[1].a),
@@ -148,9 +167,14 @@ module hps_tb_core_mon
         outstanding[core] = running[core].size();
         if (outstanding[core] == 0) idle[core]++;
       end
-      overlap = outstanding[0] != 0 && outstanding[1] != 0 &&
+      overlap = outstanding[0] != 0 && outstanding[1] != 0 && running[0][0].kind == KindPdcch &&
+          running[1][0].kind == KindPdcch &&
           int'(running[0][0].cce) < int'(running[1][0].cce) + (1 << running[1][0].al) &&
           int'(running[1][0].cce) < int'(running[0][0].cce) + (1 << running[0][0].al);
+      uci_busy = (outstanding[0] != 0 && running[0][0].kind == KindUci) ||
+          (outstanding[1] != 0 && running[1][0].kind == KindUci);
+      if (!uci_pair && same_job(outstanding[0] != 0, outstanding[1] != 0)) uci_pairs++;
+      uci_pair = same_job(outstanding[0] != 0, outstanding[1] != 0);
       check_progress(0, cycle, result0_valid);
       check_progress(1, cycle, result1_valid);
       held[0] = result0_valid === 1'b1 && result0_ready !== 1'b1;

@@ -224,9 +224,14 @@ module hps_tb_mon_rx
 
   task automatic check_dec_cmd();
     dec_cmd_t cmd = hps_tb.u_dut.dec_cmd.cmd;
-    int code = hps_mon_cons(int'(cmd.a) + CrcW, LlrPerCce << cmd.al);
+    int code;
     expect_true(cmd.bank == cmd.slot[0], "hps_srch",
                 $sformatf("entry %0d of slot %0d reads bank %0d", cmd.entry, cmd.slot, cmd.bank));
+    if (cmd.kind == KindUci) begin
+      check_udec_cmd(cmd);
+      return;
+    end
+    code = hps_mon_cons(int'(cmd.a) + CrcW, LlrPerCce << cmd.al);
     expect_true(code >= 0 && int'(cmd.cons.n_log2) == (code >> 8) && int'(cmd.cons.mode) == (code & 3),
                 "hps_srch", $sformatf("entry %0d: construction n %0d mode %0d for A %0d AL code %0d",
                                       cmd.entry, cmd.cons.n_log2, cmd.cons.mode, cmd.a, cmd.al));
@@ -251,25 +256,93 @@ module hps_tb_mon_rx
                             cmd.stop.threshold[c], hps_mon_get(StopPoints + c), hps_mon_get(c)));
   endtask
 
+  // A UCI block command carries the sizes, construction and scrambling of its job
+  task automatic check_udec_cmd(dec_cmd_t cmd);
+    int code = hps_mon_udec(int'(cmd.slot), int'(cmd.uci.llr_start), int'(cmd.uci.e),
+                            int'(cmd.uci.block), int'(cmd.c_init));
+    if (code == -1) begin
+      expect_true(0, "hps_srch", $sformatf(
+                  "entry %0d: UCI block %0d of slot %0d at LLR %0d, E_r %0d, c_init 0x%08x matches no UCI decode job",
+                  cmd.entry, cmd.uci.block, cmd.slot, cmd.uci.llr_start, cmd.uci.e, cmd.c_init));
+      return;
+    end
+    expect_true(int'(cmd.cons.n_log2) == ((code >> 8) & 'hF) && int'(cmd.cons.mode) == (code & 3) &&
+                    cmd.uci.long_crc == (hps_mon_get(321) == 11),
+                "hps_srch", $sformatf("entry %0d: UCI block n %0d mode %0d CRC11 %0d, model n %0d mode %0d CRC %0d",
+                                      cmd.entry, cmd.cons.n_log2, cmd.cons.mode, cmd.uci.long_crc,
+                                      (code >> 8) & 'hF, code & 3, hps_mon_get(321)));
+    expect_true(cmd.al == '0 && cmd.cce == '0 && cmd.a == '0 && cmd.stop == '0, "hps_srch",
+                $sformatf("entry %0d: UCI command with PDCCH fields set", cmd.entry));
+    for (int p = 0; p < NMax; p++)
+      if (cmd.cons.info[p] != mon_bit(p / 32, p % 32) || cmd.cons.pc[p] != mon_bit(32 + p / 32, p % 32))
+      begin
+        expect_true(0, "hps_srch", $sformatf("entry %0d: UCI information or parity-check set differs at u_%0d",
+                                             cmd.entry, p));
+        break;
+      end
+  endtask
+
   // HPS_RR: the channel LLRs written for each decode
   logic [LlrW-1:0] chbuf[CoreNum][NMax];
   logic [NMax-1:0] chbuf_written[CoreNum];
 
-  task automatic collect_chbuf(int core, logic en, logic [LlrReadPorts-1:0] mask,
+  // Writes are kept until the core takes its command, because only the
+  // command's kind tells whether clear and wr_accumulate apply
+  typedef struct packed {
+    logic clear;
+    logic en;
+    logic accumulate;
+    logic [LlrReadPorts-1:0] mask;
+    logic [LlrReadPorts-1:0][NAddrW-1:0] addr;
+    logic [LlrReadPorts-1:0][LlrW-1:0] data;
+  } chbuf_write_t;
+  chbuf_write_t chbuf_writes[CoreNum][$];
+
+  task automatic collect_chbuf(int core, logic clear, logic en, logic accumulate,
+                               logic [LlrReadPorts-1:0] mask,
                                logic [LlrReadPorts-1:0][NAddrW-1:0] addr,
                                logic [LlrReadPorts-1:0][LlrW-1:0] data);
-    if (!en) return;
-    for (int i = 0; i < LlrReadPorts; i++)
-      if (mask[i]) begin
-        chbuf[core][addr[i]] = data[i];
-        chbuf_written[core][addr[i]] = 1'b1;
+    if (clear || en) chbuf_writes[core].push_back('{clear, en, accumulate, mask, addr, data});
+  endtask
+
+  // A UCI accumulate write adds in port order and saturates after every addition
+  task automatic replay_chbuf(int core, kind_e kind);
+    int sum;
+    chbuf_write_t write;
+    chbuf_written[core] = '0;
+    while (chbuf_writes[core].size() != 0) begin
+      write = chbuf_writes[core].pop_front();
+      if (kind == KindUci && write.clear) begin
+        expect_true(!write.en, "hps_rr",
+                    $sformatf("core %0d: channel memory clear and write in one cycle", core));
+        for (int p = 0; p < NMax; p++) chbuf[core][p] = '0;
+        chbuf_written[core] = '1;
       end
+      if (!write.en) continue;
+      for (int i = 0; i < LlrReadPorts; i++) begin
+        if (!write.mask[i]) continue;
+        if (kind == KindUci && write.accumulate) begin
+          sum = int'($signed(chbuf[core][write.addr[i]])) + int'($signed(write.data[i]));
+          if (sum > 127) sum = 127;
+          if (sum < -127) sum = -127;
+          chbuf[core][write.addr[i]] = LlrW'(sum);
+        end else begin
+          chbuf[core][write.addr[i]] = write.data[i];
+        end
+        chbuf_written[core][write.addr[i]] = 1'b1;
+      end
+    end
   endtask
 
   task automatic check_rr(int core, dec_cmd_t cmd);
-    int n = hps_mon_rate_recover(int'(cmd.slot), int'(cmd.al), int'(cmd.cce), int'(cmd.a),
-                                 int'(cmd.c_init));
+    int n;
     int value;
+    if (cmd.kind == KindUci) begin
+      check_urr(core, cmd);
+      return;
+    end
+    n = hps_mon_rate_recover(int'(cmd.slot), int'(cmd.al), int'(cmd.cce), int'(cmd.a),
+                             int'(cmd.c_init));
     if (n < 0) return;
     expect_true(n == (1 << cmd.cons.n_log2), "hps_rr",
                 $sformatf("core %0d entry %0d: N %0d, model %0d", core, cmd.entry,
@@ -287,10 +360,33 @@ module hps_tb_mon_rx
     checks++;
   endtask
 
+  task automatic check_urr(int core, dec_cmd_t cmd);
+    int code = hps_mon_udec(int'(cmd.slot), int'(cmd.uci.llr_start), int'(cmd.uci.e),
+                            int'(cmd.uci.block), int'(cmd.c_init));
+    int n = 1 << ((code >> 8) & 'hF);
+    int value;
+    if (code < 0) return;
+    for (int p = 0; p < n; p++) begin
+      value = hps_mon_get(64 + p / 4);
+      if (!chbuf_written[core][p] || chbuf[core][p] != value[8*(p%4)+:8]) begin
+        expect_true(0, "hps_rr", $sformatf(
+                    "core %0d entry %0d (UCI block %0d of udec seq %0d, E_r %0d): LLR at %0d is %0d%s, model %0d",
+                    core, cmd.entry, cmd.uci.block, hps_mon_get(322), cmd.uci.e, p,
+                    $signed(chbuf[core][p]), chbuf_written[core][p] ? "" : " (not written)",
+                    $signed(value[8*(p%4)+:8])));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
   // HPS_SCL: every result against a decode of the same channel LLRs
   typedef struct packed {
     logic [DecIdxW-1:0] entry;
     logic generation;
+    kind_e kind;
+    dec_uci_t uci;
+    logic [UciKW:0] k;  // K_r of a UCI block
     logic [AW-1:0] a;
     logic [NLog2W-1:0] n_log2;
     logic [NMax-1:0] info;
@@ -302,9 +398,14 @@ module hps_tb_mon_rx
 
   task automatic start_decode(int core, dec_cmd_t cmd);
     decode_t decode;
+    replay_chbuf(core, cmd.kind);
     check_rr(core, cmd);
     decode.entry = cmd.entry;
     decode.generation = cmd.generation;
+    decode.kind = cmd.kind;
+    decode.uci = cmd.uci;
+    decode.k = '0;
+    for (int p = 0; p < NMax; p++) decode.k += (UciKW + 1)'(cmd.cons.info[p]);
     decode.a = cmd.a;
     decode.n_log2 = cmd.cons.n_log2;
     decode.info = cmd.cons.info;
@@ -312,7 +413,6 @@ module hps_tb_mon_rx
     decode.stop = cmd.stop;
     for (int p = 0; p < NMax; p++) decode.llr[p] = chbuf[core][p];
     pending[core].push_back(decode);
-    chbuf_written[core] = '0;
   endtask
 
   task automatic check_result(int core, core_result_t result);
@@ -328,6 +428,13 @@ module hps_tb_mon_rx
       decode = pending[core].pop_front();
       if (decode.entry == result.entry && decode.generation == result.generation) break;
     end
+    if (decode.kind == KindUci) begin
+      check_uci_result(core, decode, result);
+      return;
+    end
+    expect_true(result.kind == KindPdcch && !result.uci_pass && result.uci_metric == '0 &&
+                    result.uci_bits == '0, "hps_scl",
+                $sformatf("core %0d entry %0d: PDCCH result with UCI fields set", core, decode.entry));
     k = int'(decode.a) + CrcW;
     hps_mon_clear();
     for (int w = 0; w < NMax / 4; w++)
@@ -363,9 +470,37 @@ module hps_tb_mon_rx
     end
   endtask
 
+  task automatic check_uci_result(int core, decode_t decode, core_result_t result);
+    int k = int'(decode.k);
+    hps_mon_clear();
+    for (int w = 0; w < NMax / 4; w++)
+      hps_mon_put(w, int'({decode.llr[4*w+3], decode.llr[4*w+2], decode.llr[4*w+1], decode.llr[4*w]}));
+    if (hps_mon_udecode(k, int'(decode.uci.e), decode.uci.long_crc ? 11 : 6) != 0) begin
+      expect_true(0, "hps_scl", $sformatf("core %0d entry %0d: UCI block of K_r %0d E_r %0d the model cannot decode",
+                                          core, decode.entry, k, decode.uci.e));
+      return;
+    end
+    expect_true(result.kind == KindUci && result.failed == '0 && result.metric == '0 &&
+                    result.syndrome == '0 && result.bits == '0, "hps_scl",
+                $sformatf("core %0d entry %0d: UCI result with PDCCH fields set", core, decode.entry));
+    expect_true(int'(result.uci_pass) == hps_mon_get(0) && int'(result.uci_metric) == hps_mon_get(1) &&
+                    int'(result.cycles) == hps_mon_get(2), "hps_scl",
+                $sformatf("core %0d entry %0d UCI block %0d: pass %0d metric %0d cycles %0d, model %0d %0d %0d",
+                          core, decode.entry, decode.uci.block, result.uci_pass, result.uci_metric,
+                          result.cycles, hps_mon_get(0), hps_mon_get(1), hps_mon_get(2)));
+    for (int i = 0; i < int'(UciKMax); i++)
+      if (result.uci_bits[i] != (i < k ? mon_bit(3 + i / 32, i % 32) : 1'b0)) begin
+        expect_true(0, "hps_scl", $sformatf("core %0d entry %0d UCI block %0d: bit %0d differs",
+                                            core, decode.entry, decode.uci.block, i));
+        break;
+      end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       chbuf_written = '{default: '0};
+      chbuf_writes[0].delete();
+      chbuf_writes[1].delete();
       pending[0].delete();
       pending[1].delete();
     end else begin
@@ -377,9 +512,11 @@ module hps_tb_mon_rx
         start_decode(0, hps_tb.u_dut.core_cmd0.cmd);
       if (hps_tb.u_dut.core_cmd1.valid && hps_tb.u_dut.core_cmd1.ready)
         start_decode(1, hps_tb.u_dut.core_cmd1.cmd);
-      collect_chbuf(0, hps_tb.u_dut.chbuf0.wr_en, hps_tb.u_dut.chbuf0.wr_mask,
+      collect_chbuf(0, hps_tb.u_dut.chbuf0.clear, hps_tb.u_dut.chbuf0.wr_en,
+                    hps_tb.u_dut.chbuf0.wr_accumulate, hps_tb.u_dut.chbuf0.wr_mask,
                     hps_tb.u_dut.chbuf0.wr_addr, hps_tb.u_dut.chbuf0.wr_data);
-      collect_chbuf(1, hps_tb.u_dut.chbuf1.wr_en, hps_tb.u_dut.chbuf1.wr_mask,
+      collect_chbuf(1, hps_tb.u_dut.chbuf1.clear, hps_tb.u_dut.chbuf1.wr_en,
+                    hps_tb.u_dut.chbuf1.wr_accumulate, hps_tb.u_dut.chbuf1.wr_mask,
                     hps_tb.u_dut.chbuf1.wr_addr, hps_tb.u_dut.chbuf1.wr_data);
     end
   end

@@ -76,6 +76,7 @@ package hps_tb_pkg;
   import "DPI-C" function int hps_top_flag_reports(input int flag);
   import "DPI-C" function int hps_top_both_finishes();
   import "DPI-C" function int hps_top_hits();
+  import "DPI-C" function int hps_top_udec_found();
   import "DPI-C" function int hps_top_cover_points();
   import "DPI-C" function string hps_top_cover_name(input int index);
   import "DPI-C" function longint hps_top_cover_count(input int index);
@@ -103,6 +104,9 @@ package hps_tb_pkg;
   import "DPI-C" function int hps_mon_stop(input int slot, input int al_code, input int k);
   import "DPI-C" function int hps_mon_ucons(input int k, input int e);
   import "DPI-C" function int hps_mon_uci(input int seq, input int epoch, input int block);
+  import "DPI-C" function int hps_mon_udec(input int slot, input int llr_start, input int e_r,
+                                           input int block, input int c_init);
+  import "DPI-C" function int hps_mon_udecode(input int k, input int e, input int crc_len);
   import "DPI-C" function string hps_mon_message();
 
   // Drains the model's messages into $error, so that every simulator fails the run
