@@ -115,6 +115,16 @@ Testbenches
   sets, the codeword, every bit pair after scrambling and every loopback
   word, with two zero LLRs after the last one of a job whose E is not a
   multiple of 4.
+- UCI decode jobs: the top model rate-recovers every block from its model
+  of the bank with ``hps_m_uci_rate_recover`` and decodes it with
+  ``hps_m_scl_decode_uci``, then checks beat 1, the verdicts, metrics and
+  cycles of beat 2 and the payload beats, with the filler bit removed. The
+  search unit's monitor checks each block command (sizes, construction,
+  scrambling), the rate-recovery monitor replays the clears and
+  accumulate writes of the channel memory against the model's LLRs, and
+  the core monitor decodes every UCI result again from those LLRs. The
+  result store is seen only as delay, so the reports are checked for order
+  and content alone.
 - Both simulators start the block from a random state
   (``+verilator+rand+reset+2`` with ``--x-initial unique`` in Verilator, a
   random two-state start of the unit in the event simulator).
@@ -159,7 +169,8 @@ Tests
      - symbol packets under backpressure, truncated by abort and overrun
    * - reconfig
      - 3
-     - 3 slots at the budget's load with a commit every slot
+     - 3 slots at the budget's load with a commit every slot, and a UCI
+       generate job and two UCI decode jobs beside it in every slot
    * - abort_random
      - 1
      - random traffic of 8 slots with aborts at random cycles
@@ -218,7 +229,7 @@ Tests
    * - uci_invalid
      - 1
      - each INVALID rule of the UCI form next to a valid job, among PDCCH
-       jobs; a UCI decode push refused with ``PUSH_FULL``
+       jobs, for generate and for decode jobs
    * - uci_payload
      - 1
      - eight waiting UCI jobs hold every payload entry, a ninth push fails
@@ -238,9 +249,38 @@ Tests
      - a reset with six payload entries held and an LLR packet under way, an
        access in the first cycle after it, then eight pushes that all find
        an entry
+   * - uloop
+     - 1, 2
+     - 8 slots of random UCI generate jobs over the whole range of A and E
+       (E up to 8,192 in four slots, up to 2,048 in the others), decoded again
+       in the slot after, without noise or at 30 dB and more; every decode
+       that reads a loopback job's words must return its payload
+   * - udec_corners
+     - 1
+     - the corners of uci_coding and uci_segment decoded again, a failed
+       CRC, a two-block job whose block 1 was overwritten, the INVALID rules,
+       and a common-search-space UE with its PDCCH search in the same window
+   * - udec_mixed
+     - 1
+     - UCI decode and PDCCH search jobs pushed in turn into one window, then
+       the budget's 96 decodes with two UCI generate and three UCI decode jobs
+       beside them; last report within 75,000 cycles of the strobe
+   * - udec_store
+     - 1
+     - eight UCI decode jobs in one window, four with two blocks, behind a
+       report sink stalled 70 percent of the time
+   * - udec_abort
+     - 1
+     - abort while both blocks of one job are on the two cores, a push after
+       the abort, a LATE push, and six long jobs overrun by the window's end
+   * - udec_reset
+     - 1
+     - reset during a UCI block decode and an LLR packet, an access and a
+       beat in the first cycle after it, then UCI decodes from a new slot load
    * - reconfig_long
      - 1
-     - 200 slots at full load; its own target, outside the CI set
+     - 200 slots at full load with UCI jobs beside it; its own target,
+       outside the CI set
 
 Results
 -------
@@ -464,9 +504,29 @@ prints counts as unreached.
        last word and jobs ending at the last LLR of the bank
    * - ``uci_truncated``, ``uci_loopback_cleared``
      - UCI symbol packets truncated and UCI loopback ranges cleared
-   * - ``uci_push_no_entry``, ``uci_decode_refused``
-     - UCI pushes refused for want of a payload entry, and refused UCI
-       decode pushes
+   * - ``uci_push_no_entry``
+     - UCI pushes refused for want of a payload entry
+   * - ``udec_ok``, ``udec_aborted``, ``udec_overrun``, ``udec_late``,
+       ``udec_invalid``
+     - UCI decode reports with each status
+   * - ``udec_two_blocks``, ``udec_block_pass``, ``udec_block_fail``,
+       ``udec_pass_and_fail``
+     - OK UCI decode reports with two blocks, blocks whose CRC checked and
+       blocks whose CRC failed, and a job with one of each
+   * - ``udec_filler``, ``udec_parity_check_wm``, ``udec_repetition``,
+       ``udec_puncturing``, ``udec_shortening``, ``udec_n1024``,
+       ``udec_a12_e36``, ``udec_bank_end``
+     - UCI decodes with the filler bit, with the minimum row-weight bit, of
+       each rate-matching mode, of N = 1,024, of A 12 at E 36 and of a job
+       ending at the last LLR of the bank
+   * - ``udec_store_full``
+     - a UCI decode job dispatched while four earlier ones have not finished
+       their reports, so that it waits for a result store entry
+   * - ``udec_blocks_both_cores``
+     - both blocks of one UCI decode job on the two cores at once
+   * - ``udec_with_pdcch``, ``udec_loopback_found``
+     - UCI decode jobs in a window with an OK PDCCH search, and UCI decodes
+       that returned the payload of the loopback job in their words
 
 Coverage
 --------
