@@ -271,61 +271,39 @@ module hps_tb_mon_gen
   end
 
   task automatic check_gen_cons(gen_cons_rsp_t rsp);
-    gen_cons_req_t req;
-    int code;
-    string what;
     if (gen_cons_req.size() == 0) begin
       if (!cons_flushed[0]) expect_true(0, "hps_cons", "generate port answered without a request");
       return;
     end
-    req = gen_cons_req.pop_front();
-    what = $sformatf("generate port %s K %0d E %0d", req.kind.name(), req.k, req.e);
-    if (req.kind == KindUci) begin
-      code = hps_mon_ucons(int'(req.k), int'(req.e));
-      expect_true(code >= 0 && int'(rsp.n_log2) == (code >> 8) && int'(rsp.mode) == (code & 3),
-                  "hps_cons", $sformatf("%s: n %0d mode %0d, model n %0d mode %0d", what,
-                                        rsp.n_log2, rsp.mode, code >> 8, code & 3));
-      for (int p = 0; p < int'(UciNMax); p++) begin
-        logic info = p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0;
-        logic pc = p < (1 << (code >> 8)) ? mon_bit(32 + p / 32, p % 32) : 1'b0;
-        if (rsp.info[p] != info || rsp.pc[p] != pc) begin
-          expect_true(0, "hps_cons", $sformatf("%s: u_%0d information %0d parity check %0d, model %0d %0d",
-                                               what, p, rsp.info[p], rsp.pc[p], info, pc));
-          break;
-        end
-      end
-      return;
-    end
-    code = hps_mon_cons(int'(req.k), int'(req.e));
-    expect_true(code >= 0 && int'(rsp.n_log2) == (code >> 8) && int'(rsp.mode) == (code & 3),
-                "hps_cons", $sformatf("%s: n %0d mode %0d, model n %0d mode %0d", what,
-                                      rsp.n_log2, rsp.mode, code >> 8, code & 3));
-    for (int p = 0; p < int'(UciNMax); p++)
-      if (rsp.info[p] != (p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0) ||
-          rsp.pc[p] != 1'b0) begin
-        expect_true(0, "hps_cons", $sformatf("%s: information set differs at u_%0d", what, p));
-        break;
-      end
+    check_cons(gen_cons_req.pop_front(), rsp, "generate");
   endtask
 
   task automatic check_srch_cons(cons_rsp_t rsp);
-    cons_req_t req;
-    int code;
     if (srch_cons_req.size() == 0) begin
       if (!cons_flushed[1]) expect_true(0, "hps_cons", "search port answered without a request");
       return;
     end
-    req = srch_cons_req.pop_front();
-    code = hps_mon_cons(int'(req.k), int'(req.e));
+    check_cons(srch_cons_req.pop_front(), rsp, "search");
+  endtask
+
+  // Both ports answer both kinds; a PDCCH answer has the parity-check set clear
+  task automatic check_cons(cons_req_t req, cons_rsp_t rsp, string port);
+    int code;
+    string what = $sformatf("%s port %s K %0d E %0d", port, req.kind.name(), req.k, req.e);
+    code = req.kind == KindUci ? hps_mon_ucons(int'(req.k), int'(req.e)) :
+        hps_mon_cons(int'(req.k), int'(req.e));
     expect_true(code >= 0 && int'(rsp.n_log2) == (code >> 8) && int'(rsp.mode) == (code & 3),
-                "hps_cons", $sformatf("search port K %0d E %0d: n %0d mode %0d, model n %0d mode %0d",
-                                      req.k, req.e, rsp.n_log2, rsp.mode, code >> 8, code & 3));
-    for (int p = 0; p < NMax; p++)
-      if (rsp.info[p] != (p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0)) begin
-        expect_true(0, "hps_cons", $sformatf("search port K %0d E %0d: information set differs at u_%0d",
-                                             req.k, req.e, p));
+                "hps_cons", $sformatf("%s: n %0d mode %0d, model n %0d mode %0d", what,
+                                      rsp.n_log2, rsp.mode, code >> 8, code & 3));
+    for (int p = 0; p < int'(UciNMax); p++) begin
+      logic info = p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0;
+      logic pc = req.kind == KindUci && p < (1 << (code >> 8)) ? mon_bit(32 + p / 32, p % 32) : 1'b0;
+      if (rsp.info[p] != info || rsp.pc[p] != pc) begin
+        expect_true(0, "hps_cons", $sformatf("%s: u_%0d information %0d parity check %0d, model %0d %0d",
+                                             what, p, rsp.info[p], rsp.pc[p], info, pc));
         break;
       end
+    end
   endtask
 
   // HPS_ENC: codeword of the c' and construction seen at its input
