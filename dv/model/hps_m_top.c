@@ -1141,7 +1141,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   /* lowest free entry, or one just released below it */
   job->pay_entry = -1;
   job->pay_release = -1;
-  if (job->kind) {
+  if (gen_uci(job)) {
     memcpy(job->payload, top->uci_stage, sizeof top->uci_stage);
     int entry = lowest_bit(sure ? sure : recent);
     job->pay_choices = sure ? (1u << entry) | (recent & ((1u << entry) - 1u)) : recent;
