@@ -458,11 +458,11 @@ module hps_tb;
     end
   endtask
 
-  // Waits until both cores hold decodes of overlapping candidates
+  // Waits until both cores hold decodes of overlapping candidates (busy), a
+  // core decodes a UCI block (udec) or both cores decode the two blocks of one
+  // UCI job (pair)
   localparam int BusyWait = 20_000;
 
-  // or, with udec, until a core decodes a UCI block, and with pair, until
-  // both cores decode the two blocks of one UCI job
   task automatic expect_busy(string what);
     int waited = 0;
     string state = has_key("pair") ? "both cores on the two blocks of one UCI job" :
