@@ -184,7 +184,8 @@ endef
 export ET_CYCLES
 
 # A UCI job is right when its decode report is OK, every block passed and the
-# payload equals the one of the ugen line with the same slot and start word
+# payload equals the one of the ugen command with the same slot and start
+# word, as the command trace of the log gives it
 define UCI_FER
 function value(key) {
   if (!match($$0, " " key "=[^ ]*")) return ""
@@ -202,9 +203,8 @@ function payload(hex, a,    digits, top) {
   }
   return hex
 }
-FNR == NR && /^ugen / { sent[value("slot") " " value("llr")] = payload(value("uci"), value("a")) }
-FNR == NR && /^udec / { jobs++ }
-FNR == NR { next }
+/^cycle [0-9]+ line [0-9]+: ugen / { sent[value("slot") " " value("llr")] = payload(value("uci"), value("a")) }
+/^cycle [0-9]+ line [0-9]+: udec / { jobs++ }
 /^report .* kind=uci .* blocks=/ {
   key = value("slot") " " value("llr")
   if (!(key in sent) || (key in seen)) { print "  unexpected decode report: " $$0; stray++; next }
@@ -246,8 +246,8 @@ fer:
 	    exit fer > limit }' || status=1; \
 	done; \
 	for test in $(FER_UCI_TESTS); do \
-	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 || status=1; \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 PLUSARGS=+trace_cmd || status=1; \
 	  echo "$$test:"; \
-	  awk -v limit=$(FER_LIMIT) "$$UCI_FER" dv/tests/cases/$$test.txt $(call TOP_LOG,$${test}) || status=1; \
+	  awk -v limit=$(FER_LIMIT) "$$UCI_FER" $(call TOP_LOG,$${test}) || status=1; \
 	done; \
 	exit $$status

@@ -767,15 +767,14 @@ jobs there on the same channel draws. Intervals are 95% Clopper-Pearson.
   2 x 10^5 blocks.
 
 ``make fer`` repeats both pairs on the RTL with fer_uci_a19_e320 and
-fer_uci_a1013_e1728: 2,000 loopback generate jobs (``ugen`` with ``snr_db``
-at the SNR above and GAIN as above), each decoded by ``udec`` in the next
-slot, 8 jobs a slot at A 19 and 4 at A 1,013. The target takes every decode
-report from the log and counts a job as right when its status is OK, every
-block passed and the payload equals the one of the ``ugen`` line with the
-same slot and W. It fails unless every job gave exactly one report and the
-FER is at most 1.5e-2. ``STUDY_CASES=DIR`` writes both case files again.
-Until the decode direction is built, every ``udec`` push is refused, so both
-runs end without a decode report and the target fails.
+fer_uci_a1013_e1728: 2,000 loopback generate jobs with random payloads
+(``ugen`` with ``snr_db`` at the SNR above and GAIN as above, written by the
+``ufer`` directive of the command text), each decoded by ``udec`` in the next
+slot, 8 jobs a slot at A 19 and 4 at A 1,013. The target takes every command
+and decode report from the log and counts a job as right when its status is
+OK, every block passed and the payload equals the one of the ``ugen`` command
+with the same slot and W. It fails unless every job gave exactly one report
+and the FER is at most 1.5e-2.
 
 Running the study
 -----------------

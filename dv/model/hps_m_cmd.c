@@ -11,6 +11,7 @@
 /* Directives of the frame error and noise-only runs. Like random they expand
    into plain commands and never reach the testbench. */
 #define CMD_FER 100
+#define CMD_UFER 102
 #define CMD_NOISE_SEARCH 101
 
 typedef struct {
@@ -43,6 +44,7 @@ static const cmd_spec_t specs[] = {
      " slots first ues gen search period commit abort load measure uci uci_e uci_snr uci_db udec ",
      " slots first "},
     {"fer", CMD_FER, " slots first ue rnti nid a al snr_db ", " slots first a al snr_db "},
+    {"ufer", CMD_UFER, " slots first ue a e jobs snr_db ", " slots first a e snr_db "},
     {"noise_search", CMD_NOISE_SEARCH, " slots first ue rnti nid a al snr_db signal noise stop ",
      " slots first a al snr_db "},
 };
@@ -816,6 +818,46 @@ static void expand_fer(const hps_cmd_t *cmd) {
   }
 }
 
+/* ufer: loopback UCI generate jobs with the channel unit's noise and random
+   payloads, side by side in the bank, each decoded in the next slot */
+static void expand_ufer(const hps_cmd_t *cmd) {
+  int slots = (int)hps_cmd_int(cmd, "slots", 1);
+  int first = (int)hps_cmd_int(cmd, "first", 0);
+  int ue = (int)hps_cmd_int(cmd, "ue", 1) & 7;
+  int a = (int)hps_cmd_int(cmd, "a", 12);
+  int e = (int)hps_cmd_int(cmd, "e", 64);
+  int jobs = (int)hps_cmd_int(cmd, "jobs", 1);
+  int words = (e + 3) / 4;
+  int centi = hps_cmd_centi(cmd, "snr_db", 0);
+  char text[HPS_CMD_TEXT_LEN];
+  char payload[HPS_CMD_VALUE_LEN];
+
+  snprintf(text, sizeof text, "cfg ue=%d rnti=0x4e21 nid=301 sizes=57 uci_rnti=0x4e21 uci_nid=301", ue);
+  hps_cmd_push_text(text);
+  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(centi));
+  hps_cmd_push_text(text);
+  snprintf(text, sizeof text, "commit slot=%d", first & 0xFFFF);
+  hps_cmd_push_text(text);
+  for (int i = 0; i <= slots; i++) {
+    int slot = (first + i) & 0xFFFF;
+    for (int j = 0; i < slots && j < jobs; j++) {
+      random_hex(payload, a);
+      snprintf(text, sizeof text, "ugen slot=%d ue=%d a=%d e=%d llr=%d uci=%s snr_db=%.2f loop=1 sym=0",
+               slot, ue, a, e, j * words, payload, centi / 100.0);
+      hps_cmd_push_text(text);
+    }
+    hps_cmd_push_text("run cycles=64");
+    hps_cmd_push_text("strobe");
+    for (int j = 0; i > 0 && j < jobs; j++) {
+      snprintf(text, sizeof text, "udec slot=%d ue=%d a=%d e=%d llr=%d", (slot - 1) & 0xFFFF, ue, a, e,
+               j * words);
+      hps_cmd_push_text(text);
+    }
+    hps_cmd_push_text("run cycles=8");
+    hps_cmd_push_text("run idle");
+  }
+}
+
 /* noise_search: LLR packets with signal candidates at the first positions and
    noise-only candidates after them, all searched together. With stop the
    run fails unless the stop ends at least one noise-only decode. */
@@ -864,10 +906,13 @@ int hps_cmd_next(void) {
       expand_random(&directive);
       continue;
     }
-    if (script.current.kind == CMD_FER || script.current.kind == CMD_NOISE_SEARCH) {
+    if (script.current.kind == CMD_FER || script.current.kind == CMD_UFER ||
+        script.current.kind == CMD_NOISE_SEARCH) {
       hps_cmd_t directive = script.current;
       if (directive.kind == CMD_FER)
         expand_fer(&directive);
+      else if (directive.kind == CMD_UFER)
+        expand_ufer(&directive);
       else
         expand_noise_search(&directive);
       continue;

@@ -1934,91 +1934,6 @@ static void check_uci(void) {
   free(code);
 }
 
-/* FRAME ERROR CASES */
-
-#define UCI_CASE_JOBS 2000
-#define UCI_CASE_SLOT 5000
-#define UCI_PAYLOAD_ENTRIES 8
-
-static void uci_hex(const uint8_t *payload, int A, char *text) {
-  uint32_t words[HPS_M_UCI_PAYLOAD_WORDS];
-  hps_m_uci_payload_to_words(payload, A, words);
-  int digits = (A + 3) / 4;
-  text[0] = '0';
-  text[1] = 'x';
-  for (int d = 0; d < digits; d++) {
-    int nibble = digits - 1 - d;
-    text[2 + d] = "0123456789abcdef"[(words[nibble / 8] >> (4 * (nibble % 8))) & 15u];
-  }
-  text[2 + digits] = '\0';
-}
-
-static const char *grouped(int value, char *text) {
-  if (value >= 1000)
-    sprintf(text, "%d,%03d", value / 1000, value % 1000);
-  else
-    sprintf(text, "%d", value);
-  return text;
-}
-
-/* Each slot takes as many jobs as fit in the bank and the payload memory, so
-   that no push finds the memory full. */
-static int write_uci_case(const char *folder, int index) {
-  const uci_pair_t *pair = &uci_pairs[index];
-  uci_code_t *code = malloc(sizeof(uci_code_t));
-  uci_code_setup(code, pair->A, pair->E);
-  int words = (pair->E + 3) / 4;
-  int per_slot = HPS_M_BANK_LLRS / 4 / words;
-  if (per_slot > UCI_PAYLOAD_ENTRIES) per_slot = UCI_PAYLOAD_ENTRIES;
-  int slots = (UCI_CASE_JOBS + per_slot - 1) / per_slot;
-  int centi = (int)lround(pair->snr * 100.0);
-  uint16_t gain = gain_for(sigma_of(centi / 100.0), NOISE_RMS);
-
-  char path[1024];
-  snprintf(path, sizeof path, "%s/fer_uci_a%d_e%d.txt", folder, pair->A, pair->E);
-  FILE *file = fopen(path, "w");
-  if (!file) {
-    perror(path);
-    free(code);
-    return 1;
-  }
-  char jobs[16], size_a[16], size_e[16];
-  fprintf(file,
-          "# %s UCI jobs of A %s at E %s through generate, the channel unit's\n"
-          "# noise and loopback, each decoded in the next slot, at the SNR where the\n"
-          "# floating-point list decoder gives FER 1e-2. Written by the decoder study\n"
-          "# with STUDY_CASES.\n\n",
-          grouped(slots * per_slot, jobs), grouped(pair->A, size_a), grouped(pair->E, size_e));
-  fprintf(file, "slot_load slot=%d\nstrobe\nrun cycles=16\n", UCI_CASE_SLOT);
-  fprintf(file, "cfg ue=1 rnti=0x%04x nid=%d sizes=57 uci_rnti=0x%04x uci_nid=%d\n", STUDY_N_RNTI,
-          STUDY_N_ID, STUDY_N_RNTI, STUDY_N_ID);
-  fprintf(file, "apb write addr=0x024 data=%u\ncommit slot=%d\n", gain, UCI_CASE_SLOT + 1);
-
-  rng_t rng;
-  rng_seed(&rng, 0x55434900u + (uint64_t)index);
-  uint8_t payload[HPS_M_UCI_A_MAX];
-  char hex[HPS_M_UCI_A_MAX / 4 + 4];
-  for (int i = 0; i <= slots; i++) {
-    int slot = UCI_CASE_SLOT + 1 + i;
-    fprintf(file, "\n");
-    for (int j = 0; i < slots && j < per_slot; j++) {
-      uci_payload(code, &rng, payload);
-      uci_hex(payload, pair->A, hex);
-      fprintf(file, "ugen slot=%d ue=1 a=%d e=%d llr=%d uci=%s snr_db=%.2f loop=1 sym=0\n", slot,
-              pair->A, pair->E, j * words, hex, centi / 100.0);
-    }
-    fprintf(file, "run cycles=64\nstrobe\n");
-    for (int j = 0; i > 0 && j < per_slot; j++)
-      fprintf(file, "udec slot=%d ue=1 a=%d e=%d llr=%d\n", slot - 1, pair->A, pair->E, j * words);
-    fprintf(file, "run cycles=8\nrun idle\n");
-  }
-  fclose(file);
-  printf("%s: %d jobs in %d slots at %.2f dB, GAIN %u\n", path, slots * per_slot, slots,
-         centi / 100.0, gain);
-  free(code);
-  return 0;
-}
-
 int main(void) {
   long cores = sysconf(_SC_NPROCESSORS_ONLN);
   const char *threads = getenv("STUDY_THREADS");
@@ -2028,8 +1943,6 @@ int main(void) {
 
   hps_m_chan_tables();
 
-  const char *cases_folder = getenv("STUDY_CASES");
-  if (cases_folder) return write_uci_case(cases_folder, 0) | write_uci_case(cases_folder, 1);
   const char *quick_mode = getenv("STUDY_QUICK");
   if (quick_mode && atoi(quick_mode)) return quick();
   const char *short_mode = getenv("STUDY_SHORT");
