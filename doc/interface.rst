@@ -662,9 +662,10 @@ Search descriptor, UCI decode form
 
 A UCI decode job is INVALID under the same rules as a UCI generate job. Its
 LLRs are read from the bank of its search window, LLRs 4W to 4W + E - 1.
-The decode direction is not built yet: until it is, a ``SRCH_PUSH`` whose
-staged KIND is 1 completes with ``pslverr``, sets
-``IRQ_STATUS.PUSH_FULL`` and queues nothing.
+A ``SRCH_PUSH`` whose staged KIND is 1 queues a UCI decode job under the
+same full-queue rule as a PDCCH search push. It takes no payload entry and
+does not wait for a payload copy. The register file checks none of its
+fields, so an INVALID job is queued and reported as INVALID in queue order.
 
 UCI payloads
 ~~~~~~~~~~~~

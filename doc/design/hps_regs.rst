@@ -68,9 +68,8 @@ threshold tables and the threshold addresses with an AL code above 4 (0x940
 to 0x9FF and 0xB40 to 0xBFF) are outside the map. A push to a queue whose
 count (as reported by hps_slot) is ``QueueDepth`` completes with ``pslverr``,
 queues nothing and sets ``PUSH_FULL``. The same happens to a ``GEN_PUSH`` of
-the UCI form while ``host.pay_free`` is low and to every ``SRCH_PUSH`` whose
-staged KIND is 1. Writes to read-only registers complete without error and
-change nothing.
+the UCI form while ``host.pay_free`` is low. Writes to read-only registers
+complete without error and change nothing.
 
 Configuration banks and commit
 ------------------------------
@@ -152,8 +151,14 @@ stood when it was taken. Other accesses, PDCCH pushes included, do not wait.
 ``host.pay_free`` comes from a flop in hps_slot and shows whether an entry is
 free in the take cycle. An entry that hps_dci frees in that cycle is not seen.
 
-The search side has no UCI path yet. ``SRCH_DESC0[31]`` is decoded only to
-refuse the push, and no search descriptor field changes with it.
+``SRCH_DESC0[31]`` selects the form of the search descriptor in the same
+way. The UCI decode form takes slot and UE from word 0, A and E from word 1
+(bits 10:0 and 29:16) and W from word 2 (bits 10:0), and leaves the counts
+and CCE starts zero. The PDCCH form leaves ``a``, ``e`` and ``llr_word``
+zero. A UCI decode push is judged like a PDCCH search push, by the queue
+count alone. It does not look at ``pay_free`` or ``pay_busy``, and we leave
+every INVALID check to the search controller, which sees the job's UE
+record.
 
 The UE record has a sixth word, ``UE_UCI`` at offset 0x14, with ``uci_rnti``
 and ``uci_nid`` of ``ue_cfg_t``. It lives in the shadow bank and both active
@@ -345,16 +350,20 @@ The directed part covers:
   with junk in the unused bits, a UCI push with and without a free entry and
   to a full queue, a PDCCH push without a free entry, payload writes, UCI
   pushes, descriptor writes and PDCCH pushes met by a copy (only the first
-  two wait), a copy that ends in the strobe hold, a refused UCI decode push,
+  two wait), a copy that ends in the strobe hold, UCI decode pushes with
+  junk in the unused bits, without a free entry, during a copy and to a
+  full queue,
   ``UE_UCI`` through a commit to both snapshot ports, and a payload read in
   the first access after reset;
-- random traffic with strobes, events, payload writes, UCI pushes and random
-  ``pay_free`` and ``pay_busy``, and a reset in random traffic.
+- random traffic with strobes, events, payload writes, pushes of both forms
+  on both queues and random ``pay_free`` and ``pay_busy``, and a reset in
+  random traffic.
 
 The model checks ``host.uci_payload`` against the staging words in every
 cycle. The bound port checker asserts that a UCI push is raised only with a
 free entry and no copy, and that a payload write completes only if it was
-taken outside a copy.
+taken outside a copy. The inner checker asserts that a pushed search
+descriptor carries the fields of its own form only.
 
 .. code-block:: none
 

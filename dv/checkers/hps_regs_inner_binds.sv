@@ -10,7 +10,7 @@ bind hps_regs hps_regs_inner_chk u_inner_chk (
     .irq         (irq),
     .begin_valid (host.begin_valid),
     .srch_push   (host.srch_push_valid),
-    .srch_uci    (srch_uci),
+    .srch_desc   (host.srch_push_desc),
     .irq_status  (irq_status),
     .irq_enable  (irq_enable),
     .epoch       (epoch),

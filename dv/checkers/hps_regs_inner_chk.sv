@@ -14,7 +14,7 @@ module hps_regs_inner_chk
     input logic                irq,
     input logic                begin_valid,
     input logic                srch_push,
-    input logic                srch_uci,
+    input srch_desc_t          srch_desc,
 
     input logic [  IrqW-1:0] irq_status,
     input logic [  IrqW-1:0] irq_enable,
@@ -36,9 +36,14 @@ module hps_regs_inner_chk
   epoch_stable_otherwise :
   assert property (disable iff (!checking) !commit_apply |=> epoch == $past(epoch));
 
-  // The decode direction is not built, so a UCI search push is never raised
-  no_uci_search_push :
-  assert property (disable iff (!checking) srch_push |-> !srch_uci);
+  // SEARCH PUSH FORMS
+  uci_search_push_no_candidates :
+  assert property (disable iff (!checking) srch_push && srch_desc.kind == KindUci |->
+                   srch_desc.count == '0 && srch_desc.cce == '0);
+
+  pdcch_search_push_no_uci_fields :
+  assert property (disable iff (!checking) srch_push && srch_desc.kind == KindPdcch |->
+                   srch_desc.a == '0 && srch_desc.e == '0 && srch_desc.llr_word == '0);
 
   // INTERRUPT
   irq_is_enabled_status :

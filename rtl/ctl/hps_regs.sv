@@ -134,10 +134,7 @@ module hps_regs
   logic gen_full;
   logic srch_full;
   logic gen_uci;
-  logic srch_uci;
-  kind_e srch_kind;
   logic gen_refused;
-  logic srch_refused;
   logic push_full;
   logic push_wait;
   logic abort_wait;
@@ -150,14 +147,11 @@ module hps_regs
   assign srch_full = 32'(host.srch_count) >= QueueDepth;
   assign unmapped = (req_area == AreaNone);
 
-  // A UCI push needs a free payload entry, and a UCI decode push is refused
-  // until the decode direction exists
+  // A UCI generate push also needs a free payload entry
   assign gen_uci = host.gen_push_desc.kind == KindUci;
-  assign srch_uci = srch_kind == KindUci;
   assign gen_refused = gen_full || (gen_uci && !host.pay_free);
-  assign srch_refused = srch_full || srch_uci;
   assign push_full = req_write && ((req_area == AreaGenPush && gen_refused) ||
-                                   (req_area == AreaSrchPush && srch_refused));
+                                   (req_area == AreaSrchPush && srch_full));
 
   // Payload staging writes and UCI pushes wait for the copy of the last push
   assign pay_wait = request && req_write && host.pay_busy &&
@@ -165,7 +159,7 @@ module hps_regs
 
   assign host.gen_push_valid = request && req_write && req_area == AreaGenPush && !gen_refused &&
                                !pay_wait;
-  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_refused;
+  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_full;
   assign host.abort_valid = request && req_write && req_area == AreaCtrl && req_addr == RegAbort;
   assign host.abort_slot = req_wdata[SlotW-1:0];
 
@@ -426,8 +420,7 @@ module hps_regs
       .pay_rd_data (pay_rd_data),
       .uci_payload (host.uci_payload),
       .gen_desc    (host.gen_push_desc),
-      .srch_desc   (host.srch_push_desc),
-      .srch_kind   (srch_kind)
+      .srch_desc   (host.srch_push_desc)
   );
 
   hps_regs_bank u_bank (

@@ -23,8 +23,7 @@ module hps_regs_stage
     output logic [UciPayloadBits-1:0] uci_payload,
 
     output gen_desc_t  gen_desc,
-    output srch_desc_t srch_desc,
-    output kind_e      srch_kind
+    output srch_desc_t srch_desc
 );
 
   localparam int unsigned CceWordsPerAl = CandPerAl / 4;
@@ -111,21 +110,26 @@ module hps_regs_stage
   end
 
   // SEARCH DESCRIPTOR
-  assign srch_kind = kind_e'(srch_words[0][DescKindBit]);
-
   always_comb begin
     srch_desc = '0;
+    srch_desc.kind = kind_e'(srch_words[0][DescKindBit]);
     srch_desc.slot = srch_words[0][15:0];
     srch_desc.ue = srch_words[0][18:16];
-    for (int al = 0; al < AlNum; al++) begin
-      // Counts above the list size are taken as a full list
-      if (srch_words[1][4*al+:4] > CandCountW'(CandPerAl)) begin
-        srch_desc.count[al] = CandCountW'(CandPerAl);
-      end else begin
-        srch_desc.count[al] = srch_words[1][4*al+:4];
-      end
-      for (int start = 0; start < CandPerAl; start++) begin
-        srch_desc.cce[al][start] = srch_words[2+CceWordsPerAl*al+start/4][8*(start%4)+:CceW];
+    if (srch_desc.kind == KindUci) begin
+      srch_desc.a = srch_words[1][10:0];
+      srch_desc.e = srch_words[1][29:16];
+      srch_desc.llr_word = srch_words[2][10:0];
+    end else begin
+      for (int al = 0; al < AlNum; al++) begin
+        // Counts above the list size are taken as a full list
+        if (srch_words[1][4*al+:4] > CandCountW'(CandPerAl)) begin
+          srch_desc.count[al] = CandCountW'(CandPerAl);
+        end else begin
+          srch_desc.count[al] = srch_words[1][4*al+:4];
+        end
+        for (int start = 0; start < CandPerAl; start++) begin
+          srch_desc.cce[al][start] = srch_words[2+CceWordsPerAl*al+start/4][8*(start%4)+:CceW];
+        end
       end
     end
   end

@@ -121,7 +121,6 @@ package regs_tb_pkg;
       if (write && addr == 12'h120 && ctx.gen_count >= 64) return 1;
       if (write && addr == 12'h120 && gen_uci() && !ctx.pay_free) return 1;
       if (write && addr == 12'h170 && ctx.srch_count >= 64) return 1;
-      if (write && addr == 12'h170 && srch_uci()) return 1;
       return 0;
     endfunction
 
@@ -319,10 +318,20 @@ package regs_tb_pkg;
       return bits;
     endfunction
 
+    // Each form leaves the fields of the other zero
     function srch_desc_t srch_desc();
       srch_desc_t desc;
+      desc = '0;
       desc.slot = srch_words[0][15:0];
       desc.ue   = srch_words[0][18:16];
+      if (srch_uci()) begin
+        desc.kind = KindUci;
+        desc.a = srch_words[1][10:0];
+        desc.e = srch_words[1][29:16];
+        desc.llr_word = srch_words[2][10:0];
+        return desc;
+      end
+      desc.kind = KindPdcch;
       for (int al = 0; al < 5; al++) begin
         bit [3:0] count;
         count = srch_words[1][4*al+:4];

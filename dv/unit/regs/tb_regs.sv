@@ -179,6 +179,7 @@ module tb;
   int unsigned clear_event_takes = 0;
   int unsigned pay_waits = 0;
   int unsigned uci_pushes = 0;
+  int unsigned uci_search_pushes = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -284,6 +285,7 @@ module tb;
       end
       if (push_srch) begin
         expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
+        if (model.srch_uci()) uci_search_pushes++;
       end
       expect_eq("abort", host.abort_valid && host.abort_ready, take && pwrite && paddr == RegAbort);
       if (host.abort_valid && host.abort_ready) begin
@@ -1004,13 +1006,41 @@ module tb;
       end
     join
 
-    // A UCI decode push is refused whatever the queue holds
-    wr(RegSrchDesc, 32'h8005_0010);
-    wr(RegIrqStatus, IrqAll);
+    // UCI decode pushes: junk in every unused bit, no payload entry needed,
+    // no wait for a copy, and the full-queue rule of PDCCH pushes
+    for (int word = 3; word < int'(SrchDescWords); word++) begin
+      wr(RegSrchDesc + ApbAddrW'(4 * word), 32'hFFFF_FFFF);
+    end
+    wr(RegSrchDesc, 32'hFFFF_FFFF);
+    wr(RegSrchDesc + 12'h004, 32'hFFFF_FFFF);
+    wr(RegSrchDesc + 12'h008, 32'hFFFF_FFFF);
+    pushes_before = uci_search_pushes;
     wr(RegSrchPush, 0);
-    if (!last_err) fail("no pslverr on a UCI decode push");
-    expect_read("PUSH_FULL after a UCI decode push", RegIrqStatus, 32'd1 << IrqPushFull);
+    if (last_err) fail("pslverr on a UCI decode push");
+    wr(RegSrchDesc, 32'h8005_4321);
+    wr(RegSrchDesc + 12'h004, 32'hC000_F800 | (32'd8192 << 16) | 32'd1706);
+    wr(RegSrchDesc + 12'h008, 32'hFFFF_F800 | 32'd1234);
+    stub_pay_free = 1'b0;
+    wr(RegSrchPush, 0);
+    if (last_err) fail("pslverr on a UCI decode push without a free payload entry");
+    stub_pay_free = 1'b1;
+    wr(RegSrchDesc + 12'h004, (32'd18 << 16) | 32'd12);
+    wr(RegSrchDesc + 12'h008, 32'd0);
+    write_in_copy(RegSrchPush, 0, 9, waited);
+    if (waited > 4) fail("UCI decode push waited for a copy");
+    if (uci_search_pushes != pushes_before + 3) fail("UCI decode push not raised");
     wr(RegIrqStatus, IrqAll);
+    stub_srch_count = 7'(QueueDepth);
+    wr(RegSrchPush, 0);
+    if (!last_err) fail("no pslverr on a UCI decode push to a full queue");
+    if (uci_search_pushes != pushes_before + 3) fail("UCI decode push raised to a full queue");
+    expect_read("PUSH_FULL after a UCI decode push to a full queue", RegIrqStatus,
+                32'd1 << IrqPushFull);
+    wr(RegIrqStatus, IrqAll);
+    stub_srch_count = 7'(QueueDepth - 1);
+    wr(RegSrchPush, 0);
+    if (last_err) fail("pslverr on a UCI decode push to a queue with room");
+    stub_srch_count = '0;
     wr(RegSrchDesc, 32'h0005_0010);
     wr(RegSrchPush, 0);
     if (last_err) fail("pslverr on a PDCCH search push");
@@ -1073,8 +1103,11 @@ module tb;
             addr = RegShadowUe + ApbAddrW'($urandom_range(0, 255) & 32'hFC);
           end else if (pick < 85) begin
             addr = RegShadowStop + ApbAddrW'($urandom_range(0, 16'h3FF) & 32'h3FC);
-          end else if (pick < 92) begin
+          end else if (pick < 90) begin
             addr = RegUciPayload + ApbAddrW'($urandom_range(0, 16'hFF) & 32'hFC);
+          end else if (pick < 92) begin
+            wr(RegSrchDesc, {1'($urandom_range(0, 1)), 31'($urandom())});
+            addr = RegSrchPush;
           end else if (pick < 96) begin
             wr(RegGenDesc + 12'h01C, {1'($urandom_range(0, 3) != 0), 31'($urandom())});
             addr = RegGenPush;
@@ -1200,8 +1233,9 @@ module tb;
     read_all();
 
     if (completions < 1000) fail($sformatf("only %0d accesses completed", completions));
-    if (pay_waits < 100 || uci_pushes < 20) begin
-      fail($sformatf("only %0d copy waits and %0d UCI pushes", pay_waits, uci_pushes));
+    if (pay_waits < 100 || uci_pushes < 20 || uci_search_pushes < 20) begin
+      fail($sformatf("only %0d copy waits, %0d UCI pushes and %0d UCI decode pushes", pay_waits,
+                     uci_pushes, uci_search_pushes));
     end
     if (errors == 0) begin
       $display("PASS tb_regs: %0d checks, %0d accesses, seed %0d", checks, completions, seed);
