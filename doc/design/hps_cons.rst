@@ -5,8 +5,8 @@ hps_cons builds the polar code for one (K, E) request at a time. It derives N
 and the rate-matching mode with integer compares, then walks the reliability
 sequence eight positions a cycle from the most reliable end and sets the first
 K positions that rate matching leaves usable in an information bitmap. It
-serves two clients, hps_dci for generate jobs of both kinds and hps_srch for
-search entries.
+serves two clients, hps_dci for generate jobs and hps_srch for decode
+entries, and both clients send requests of both kinds.
 
 A UCI request differs from a PDCCH one in three ways. N may reach 1,024
 (n_max = 10), K may reach 1,023 and E 8,192, and for K of 18 to 25 (A of 12
@@ -25,19 +25,20 @@ Ports
      - use
    * - ``gen_port``
      - ``hps_gen_cons_if.server``
-     - generate client (hps_dci), PDCCH and UCI requests
+     - generate client (hps_dci)
    * - ``srch_port``
      - ``hps_cons_if.server``
      - search client (hps_srch)
 
+Both ports carry ``cons_req_t`` (``kind``, ``k``, ``e``) and ``cons_rsp_t``.
 The response holds ``n_log2``, ``mode`` (repetition, puncturing or
-shortening) and ``info``, bit u set for an information position u. The
-generate port also carries ``pc``, bit u set for a parity-check position,
-and its bitmaps are 1,024 bits wide. The search port sees the low 512 bits
-of ``info``. The response is driven on both ports, and ``rsp_valid`` is
-raised only on the port of the client that owns the request. A search
-request is handled as a PDCCH request, and the search port sees exactly the
-outputs and cycles of release 1.0.
+shortening), ``info`` with bit u set for an information position u and
+``pc`` with bit u set for a parity-check position, both 1,024 bits wide. A
+PDCCH response has ``pc`` clear and ``info`` clear above bit 511. The
+response is driven on both ports, and ``rsp_valid`` is raised only on the
+port of the client that owns the request. The engine does not know which
+port a request came from, so a request gives the same response with the
+same cycle count on either port.
 
 Arbitration
 -----------
@@ -47,6 +48,12 @@ progress at a time and the response must be taken before the next is
 accepted. When both clients ask in the same idle cycle, the one that was not
 served last wins. A client's request is never accepted in a cycle where that
 client asserts ``flush``.
+
+The kind of a request plays no part in the arbitration. A UCI request on one
+port that meets a request of either kind on the other waits for the whole
+construction of the other when it loses, up to 138 cycles plus the time its
+owner takes to accept the response, and then wins the next idle cycle. With
+both clients busy the engine alternates between them.
 
 Normal operation
 ----------------
@@ -183,31 +190,35 @@ reference model over DPI. The PDCCH requests are every K from 36 to 164
 against E of 108, 216, 432, 864 and 1,728 (K <= E), split between the two
 ports, and every K from 4 to 31 against every E from K to 80 on the search
 port, which covers N = 32 and 64 in all three modes. The generate port then
-sends UCI requests:
+sends UCI requests, and the search port sends the same set with its own
+random pairs, spread evenly through its small PDCCH sizes:
 
 - K of 18 to 25 with E - K + 3 of 192 and 193, the two sides of the weighted
   parity-check bit, and with E of K + 3, 64 and 8,192
 - the puncturing and shortening boundary at N = 1,024 (K = floor(7E/16) and
   one more, E of 600, 700, 767, 768, 1,000 and 1,023)
 - K of 1,023 with E of 1,023, 1,024 and 8,192, and K of 864 with E of 4,096
-- 400 random pairs, 30 percent of them with K of 18 to 25
+- 400 random pairs on the generate port and 300 on the search port, 30
+  percent of them with K of 18 to 25
 
 The clients add random gaps, response backpressure, flushes both before and
 after acceptance, and two resets in mid-traffic with the request held over
 the reset. Both ports are busy together for most of the run. A flushed or
-reset request is sent again, so every request is checked once.
+reset request is sent again, so every request is checked once. The test
+fails unless at least 10 grants go to each port in a cycle where both ports
+offer a UCI request.
 
 The bound checker ``hps_cons_chk`` holds:
 
 - valid outputs low from the first reset edge
-- K <= E, K > 0 and E <= 1,728 on every search request, and the same with
-  E <= 8,192 for UCI on the generate port
+- K > 0 and K <= E on every request, E <= 1,728 and K <= 164 for PDCCH,
+  and E <= 8,192 for UCI, on both ports
 - one grant at a time, no grant while a request is in progress, no grant in a
   flush cycle
 - requests held until accepted or flushed, responses held until taken
 - a response only on the owner's port, none after its owner's flush
 - a client quiet during its flush
-- n in 5 to 9 (10 for UCI), no position at or above N, exactly K positions
-  in ``info``, ``pc`` apart from ``info`` with three positions for UCI K of
-  18 to 25 and none otherwise
+- on both ports, n in 5 to 9 (10 for UCI), no position at or above N,
+  exactly K positions in ``info``, ``pc`` apart from ``info`` with three
+  positions for UCI K of 18 to 25 and none otherwise
 - the response within N/8 + 16 cycles of acceptance

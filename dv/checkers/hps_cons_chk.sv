@@ -61,8 +61,8 @@ module hps_cons_chk
     end else if (gen_accept || srch_accept) begin
       busy_q <= 1'b1;
       owner_srch_q <= srch_accept;
-      k_q <= srch_accept ? UciKW'(srch_port.req.k) : gen_port.req.k;
-      uci_q <= gen_accept && gen_port.req.kind == KindUci;
+      k_q <= srch_accept ? srch_port.req.k : gen_port.req.k;
+      uci_q <= srch_accept ? srch_port.req.kind == KindUci : gen_port.req.kind == KindUci;
       age_q <= '0;
     end else if (busy_q && (owner_srch_q ? srch_done : gen_done)) begin
       busy_q <= 1'b0;
@@ -71,24 +71,14 @@ module hps_cons_chk
     end
   end
 
-  function automatic logic info_ok(input logic [NLog2W-1:0] n_log2, input logic [NMax-1:0] info,
-                                   input logic [UciKW-1:0] k);
-    logic [NMax-1:0] above_n;
-    int unsigned ones;
-    above_n = {NMax{1'b1}} << (1 << n_log2);
-    ones = $countones(info);
-    return n_log2 >= NLog2W'(NLog2Min) && n_log2 <= NLog2W'(NLog2Max) && (info & above_n) == '0 &&
-        ones == int'(k);
-  endfunction
-
   // UCI constructions have N up to 1,024 and three parity-check bits for K 18 to 25
-  function automatic logic gen_info_ok(input gen_cons_rsp_t rsp, input logic [UciKW-1:0] k,
-                                       input logic uci);
+  function automatic logic info_ok(input cons_rsp_t rsp, input logic [UciKW-1:0] k,
+                                   input logic uci);
     logic [UciNMax-1:0] above_n;
     int unsigned n_limit;
     int unsigned pc_count;
     above_n = {UciNMax{1'b1}} << (1 << rsp.n_log2);
-    n_limit = uci ? UciNLog2Max : NLog2Max;
+    n_limit = uci ? UciNLog2Max : PdcchNLog2Max;
     pc_count = uci && k >= UciKW'(UciAMin + UciCrcShortW) && k < UciKW'(UciAShortCrc + UciCrcShortW) ?
         UciPcNum : 0;
     return rsp.n_log2 >= NLog2W'(NLog2Min) && rsp.n_log2 <= NLog2W'(n_limit) &&
@@ -102,17 +92,18 @@ module hps_cons_chk
   else report_failure("a_reset_quiet");
 
   // REQUESTS
+  function automatic logic request_ok(input cons_req_t req);
+    return req.k != '0 && UciEW'(req.k) <= req.e &&
+        (req.kind == KindUci ? req.e <= UciEW'(UciEMax) :
+         req.e <= UciEW'(EMax) && req.k <= UciKW'(KMax));
+  endfunction
+
   a_k_within_e :
-  assert property (@(posedge clk) disable iff (!checking)
-                   srch_accept |-> EW'(srch_port.req.k) <= srch_port.req.e && srch_port.req.k != '0 &&
-                   srch_port.req.e <= EW'(EMax))
+  assert property (@(posedge clk) disable iff (!checking) srch_accept |-> request_ok(srch_port.req))
   else report_failure("a_k_within_e");
 
   a_gen_k_within_e :
-  assert property (@(posedge clk) disable iff (!checking)
-                   gen_accept |-> gen_port.req.k != '0 && UciEW'(gen_port.req.k) <= gen_port.req.e &&
-                   (gen_port.req.kind == KindUci ? gen_port.req.e <= UciEW'(UciEMax) :
-                    gen_port.req.e <= UciEW'(EMax) && gen_port.req.k <= UciKW'(KMax)))
+  assert property (@(posedge clk) disable iff (!checking) gen_accept |-> request_ok(gen_port.req))
   else report_failure("a_gen_k_within_e");
 
   a_one_grant :
@@ -188,14 +179,14 @@ module hps_cons_chk
   else report_failure("a_client_quiet_in_flush");
 
   a_gen_info :
-  assert property (@(posedge clk) disable iff (!checking) gen_port.rsp_valid |-> gen_info_ok(
+  assert property (@(posedge clk) disable iff (!checking) gen_port.rsp_valid |-> info_ok(
       gen_port.rsp, k_q, uci_q
   ))
   else report_failure("a_gen_info");
 
   a_srch_info :
   assert property (@(posedge clk) disable iff (!checking) srch_port.rsp_valid |-> info_ok(
-      srch_port.rsp.n_log2, srch_port.rsp.info, k_q
+      srch_port.rsp, k_q, uci_q
   ))
   else report_failure("a_srch_info");
 

@@ -11,7 +11,7 @@ module hps_cons
 
   localparam int unsigned Lanes = 8;
   localparam int unsigned LaneW = $clog2(Lanes);
-  localparam int unsigned RelRows = (UciNMax + NMax + NMax / 2 + NMax / 4 + NMax / 8 + NMax / 16) / Lanes;
+  localparam int unsigned RelRows = (2 * UciNMax - NMin) / Lanes;  // N/8 rows for each N of 32 to 1,024
   localparam int unsigned RelRowW = $clog2(RelRows);
   localparam int unsigned RowCountW = UciNAddrW - LaneW + 1;
   localparam int unsigned Blocks = 32;
@@ -115,7 +115,7 @@ module hps_cons
   logic grant_srch;
   logic accept;
   logic owner_flush;
-  gen_cons_req_t request;
+  cons_req_t request;
 
   assign gen_request = gen_port.req_valid && !gen_port.flush;
   assign srch_request = srch_port.req_valid && !srch_port.flush;
@@ -125,15 +125,7 @@ module hps_cons
   assign accept = gen_port.req_ready || srch_port.req_ready;
   assign owner_flush = owner == OwnerSrch ? srch_port.flush : gen_port.flush;
 
-  always_comb begin
-    if (grant_srch) begin
-      request.kind = KindPdcch;
-      request.k = UciKW'(srch_port.req.k);
-      request.e = UciEW'(srch_port.req.e);
-    end else begin
-      request = gen_port.req;
-    end
-  end
+  assign request = grant_srch ? srch_port.req : gen_port.req;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,7 +163,7 @@ module hps_cons
   assign e_wide  = ProdW'(e_q);
   assign k_wide  = ProdW'(k_q);
   assign n_full  = ProdW'(1) << n_log2_q;
-  assign n_limit = kind_q == KindUci ? NLog2W'(UciNLog2Max) : NLog2W'(NLog2Max);
+  assign n_limit = kind_q == KindUci ? NLog2W'(UciNLog2Max) : NLog2W'(PdcchNLog2Max);
 
   always_comb begin
     n1 = NLog2W'(e_log_q);
@@ -456,6 +448,7 @@ module hps_cons
   assign srch_port.rsp_valid = state == Respond && owner == OwnerSrch;
   assign srch_port.rsp.n_log2 = n_log2_q;
   assign srch_port.rsp.mode = mode_q;
-  assign srch_port.rsp.info = info_q[NMax-1:0];
+  assign srch_port.rsp.info = info_q;
+  assign srch_port.rsp.pc = pc_q;
 
 endmodule

@@ -140,7 +140,7 @@ module cons_gen_client #(
         info_word = 32'(tb_ucons_info_word(word));
         pc_word   = 32'(tb_ucons_pc_word(word));
       end else begin
-        info_word = word < int'(NMax / 32) ? 32'(tb_cons_info_word(word)) : '0;
+        info_word = word < int'(PdcchNMax / 32) ? 32'(tb_cons_info_word(word)) : '0;
         pc_word   = '0;
       end
       if (rsp.info[32*word+:32] != info_word || rsp.pc[32*word+:32] != pc_word) begin

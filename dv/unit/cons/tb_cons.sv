@@ -79,6 +79,52 @@ module tb;
     rst_n <= 1'b1;
   end
 
+  // UCI MEETINGS
+  // A UCI request counts when it is accepted after waiting on a UCI
+  // construction of the other port
+  localparam int unsigned MeetsWanted = 10;
+
+  int uci_meets[2];
+  logic busy;
+  logic busy_srch;
+  logic busy_uci;
+  logic [1:0] waited;
+  logic [1:0] offer_uci;
+  logic [1:0] accept;
+  logic [1:0] flush;
+
+  assign offer_uci = {srch_port.req_valid && srch_port.req.kind == KindUci,
+                      gen_port.req_valid && gen_port.req.kind == KindUci};
+  assign accept = {srch_port.req_valid && srch_port.req_ready,
+                   gen_port.req_valid && gen_port.req_ready};
+  assign flush = {srch_port.flush, gen_port.flush};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      waited <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (accept[port] || flush[port]) begin
+          waited[port] <= 1'b0;
+        end else if (offer_uci[port] && busy && busy_uci && busy_srch != 1'(port)) begin
+          waited[port] <= 1'b1;
+        end
+        if (accept[port] && offer_uci[port] && waited[port]) begin
+          uci_meets[port] <= uci_meets[port] + 1;
+        end
+      end
+      if (accept != '0) begin
+        busy <= 1'b1;
+        busy_srch <= accept[1];
+        busy_uci <= accept[1] ? offer_uci[1] : offer_uci[0];
+      end else if (busy && (busy_srch ? (srch_port.rsp_valid && srch_port.rsp_ready) || flush[1] :
+                                        (gen_port.rsp_valid && gen_port.rsp_ready) || flush[0])) begin
+        busy <= 1'b0;
+      end
+    end
+  end
+
   // END OF TEST
   initial begin
     int total_checked;
@@ -91,8 +137,13 @@ module tb;
     $display(
         "cons: %0d of %0d constructions checked, %0d flushes, %0d requests cut by reset, %0d cycles",
         total_checked, planned, flushes[0] + flushes[1], resets[0] + resets[1], cycle);
+    $display("cons: UCI requests accepted after a UCI request of the other port, %0d generate, %0d search",
+             uci_meets[0], uci_meets[1]);
     if (done != 2'b11) begin
       $fatal(1, "cons: FAIL, timeout");
+    end
+    if (uci_meets[0] < int'(MeetsWanted) || uci_meets[1] < int'(MeetsWanted)) begin
+      $fatal(1, "cons: FAIL, too few UCI requests met on both ports");
     end
     if (total_errors != 0 || total_checked != planned || u_dut.u_cons_chk.failures != 0) begin
       $fatal(1, "cons: FAIL, %0d mismatches, %0d assertion failures", total_errors,
