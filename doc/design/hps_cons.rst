@@ -49,11 +49,11 @@ accepted. When both clients ask in the same idle cycle, the one that was not
 served last wins. A client's request is never accepted in a cycle where that
 client asserts ``flush``.
 
-The kind of a request plays no part in the arbitration. A UCI request on one
-port that meets a request of either kind on the other waits for the whole
-construction of the other when it loses, up to 138 cycles plus the time its
-owner takes to accept the response, and then wins the next idle cycle. With
-both clients busy the engine alternates between them.
+The kind of a request plays no part in the arbitration. A UCI request that
+meets a request of either kind from the other client, and loses, waits for
+the whole construction of the other request (up to 138 cycles, plus the time
+the other client takes to accept its response) and then wins the next idle
+cycle. With both clients busy the engine alternates between them.
 
 Normal operation
 ----------------
@@ -205,8 +205,8 @@ The clients add random gaps, response backpressure, flushes both before and
 after acceptance, and two resets in mid-traffic with the request held over
 the reset. Both ports are busy together for most of the run. A flushed or
 reset request is sent again, so every request is checked once. The test
-fails unless at least 10 grants go to each port in a cycle where both ports
-offer a UCI request.
+fails unless each port has at least 10 UCI requests accepted after waiting
+on a UCI construction of the other port.
 
 The bound checker ``hps_cons_chk`` holds:
 
