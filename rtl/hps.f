@@ -64,5 +64,6 @@ rtl/ctl/hps_srch_disp.sv
 rtl/ctl/hps_srch_walk.sv
 rtl/ctl/hps_srch_hits.sv
 rtl/ctl/hps_srch_rpt.sv
+rtl/ctl/hps_srch_store.sv
 rtl/ctl/hps_srch.sv
 rtl/hps_top.sv

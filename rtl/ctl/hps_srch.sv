@@ -63,6 +63,18 @@ module hps_srch
   logic [HitCountW-1:0] head_hits;
   logic release_valid;
   logic [Jobs-1:0] walk_held;
+  logic invalid_valid;
+  logic [JobIdxW-1:0] invalid_job;
+  logic blk_valid;
+  logic [JobIdxW-1:0] blk_job;
+  uci_blk_t blk;
+  logic store_take;
+  logic [JobIdxW-1:0] store_job;
+  logic [UciStoreIdxW-1:0] store_index;
+  uci_job_t [Jobs-1:0] job_uci;
+  kind_e head_kind;
+  uci_job_t head_uci;
+  logic head_store_held;
 
   hps_srch_jobs #(
       .Jobs    (Jobs),
@@ -90,11 +102,20 @@ module hps_srch
       .hit_job      (hit_job),
       .drop_valid   (drop_valid),
       .drop_job     (drop_job),
+      .invalid_valid(invalid_valid),
+      .invalid_job  (invalid_job),
+      .blk_valid    (blk_valid),
+      .blk_job      (blk_job),
+      .blk          (blk),
+      .store_take   (store_take),
+      .store_job    (store_job),
+      .store_index  (store_index),
       .status       (job_status),
       .table_full   (job_table_full),
       .rnti_valid   (job_rnti_valid),
       .rnti         (job_rnti),
       .size0        (job_size0),
+      .uci          (job_uci),
       .head_ready   (head_ready),
       .head_index   (head_index),
       .head_status  (head_status),
@@ -104,6 +125,9 @@ module hps_srch
       .head_epoch   (head_epoch),
       .head_flags   (head_flags),
       .head_hits    (head_hits),
+      .head_kind    (head_kind),
+      .head_uci     (head_uci),
+      .head_store_held(head_store_held),
       .release_valid(release_valid)
   );
 
@@ -114,6 +138,9 @@ module hps_srch
   logic [OrdinalW-1:0] look_ord;
   dec_key_t look_key;
   logic look_parity;
+  logic store_space;
+  logic [UciStoreIdxW-1:0] store_free;
+  logic table_room;
 
   hps_srch_enum #(
       .Jobs    (Jobs),
@@ -129,6 +156,17 @@ module hps_srch
       .accept_job  (accept_job),
       .skip_valid  (skip_valid),
       .skip_job    (skip_job),
+      .invalid_valid(invalid_valid),
+      .invalid_job (invalid_job),
+      .blk_valid   (blk_valid),
+      .blk_job     (blk_job),
+      .blk_out     (blk),
+      .store_space (store_space),
+      .store_free  (store_free),
+      .store_take  (store_take),
+      .store_job   (store_job),
+      .store_index (store_index),
+      .table_room  (table_room),
       .look_valid  (look_valid),
       .look_end    (look_end),
       .look_job    (look_job),
@@ -153,6 +191,7 @@ module hps_srch
   al_code_t walk_al;
   logic [CceW-1:0] walk_cce;
   logic [AW-1:0] walk_a;
+  kind_e walk_kind;
   logic [NodeW-1:0] walk_head;
   logic [NodeW-1:0] walk_tail;
   logic link_read;
@@ -188,6 +227,7 @@ module hps_srch
       .disp_key       (disp_key),
       .disp_parity    (disp_parity),
       .disp_take      (disp_take),
+      .table_room     (table_room),
       .ent_state      (ent_state),
       .ent_generation (ent_generation),
       .walk_begin     (walk_begin),
@@ -197,6 +237,7 @@ module hps_srch
       .walk_al        (walk_al),
       .walk_cce       (walk_cce),
       .walk_a         (walk_a),
+      .walk_kind      (walk_kind),
       .walk_head      (walk_head),
       .walk_tail      (walk_tail),
       .link_read      (link_read),
@@ -207,6 +248,7 @@ module hps_srch
 
   // DISPATCH
   hps_srch_disp #(
+      .Jobs   (Jobs),
       .Entries(Entries)
   ) u_disp (
       .clk            (clk),
@@ -218,6 +260,7 @@ module hps_srch
       .disp_key       (disp_key),
       .disp_parity    (disp_parity),
       .disp_take      (disp_take),
+      .job_uci        (job_uci),
       .cons           (cons),
       .dec_cmd        (dec_cmd),
       .stop_rd        (stop_rd)
@@ -232,6 +275,13 @@ module hps_srch
   logic list_write;
   logic [NodeW-1:0] list_node;
   hit_list_t list_data;
+  logic word_write;
+  logic [StoreAddrW-1:0] word_addr;
+  logic [UciPayloadWordW-1:0] word_data;
+  logic verdict_write;
+  logic [UciStoreIdxW-1:0] verdict_index;
+  logic verdict_block;
+  uci_verdict_t verdict_data;
 
   hps_srch_walk #(
       .Jobs    (Jobs),
@@ -252,6 +302,7 @@ module hps_srch
       .walk_al       (walk_al),
       .walk_cce      (walk_cce),
       .walk_a        (walk_a),
+      .walk_kind     (walk_kind),
       .walk_head     (walk_head),
       .walk_tail     (walk_tail),
       .link_read     (link_read),
@@ -261,6 +312,7 @@ module hps_srch
       .job_rnti_valid(job_rnti_valid),
       .job_rnti      (job_rnti),
       .job_size0     (job_size0),
+      .job_uci       (job_uci),
       .walked_valid  (walked_valid),
       .walked_job    (walked_job),
       .walk_held     (walk_held),
@@ -275,7 +327,14 @@ module hps_srch
       .rec_data      (rec_data),
       .list_write    (list_write),
       .list_node     (list_node),
-      .list_data     (list_data)
+      .list_data     (list_data),
+      .word_write    (word_write),
+      .word_addr     (word_addr),
+      .word_data     (word_data),
+      .verdict_write (verdict_write),
+      .verdict_index (verdict_index),
+      .verdict_block (verdict_block),
+      .verdict_data  (verdict_data)
   );
 
   // HIT MEMORY
@@ -317,6 +376,35 @@ module hps_srch
       .free_owner    (free_owner)
   );
 
+  // UCI RESULT STORE
+  logic word_read;
+  logic [StoreAddrW-1:0] word_read_addr;
+  logic [UciPayloadWordW-1:0] word_read_data;
+  uci_verdict_t [UciStoreEntries-1:0][UciBlocks-1:0] verdict;
+  logic store_release;
+  logic [UciStoreIdxW-1:0] store_release_index;
+
+  hps_srch_store u_store (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .space         (store_space),
+      .free_index    (store_free),
+      .take          (store_take),
+      .release_valid (store_release),
+      .release_index (store_release_index),
+      .word_write    (word_write),
+      .word_addr     (word_addr),
+      .word_data     (word_data),
+      .verdict_write (verdict_write),
+      .verdict_index (verdict_index),
+      .verdict_block (verdict_block),
+      .verdict_data  (verdict_data),
+      .word_read     (word_read),
+      .word_read_addr(word_read_addr),
+      .word_read_data(word_read_data),
+      .verdict       (verdict)
+  );
+
   // REPORTS
   hps_srch_rpt #(
       .Jobs    (Jobs),
@@ -334,7 +422,16 @@ module hps_srch
       .head_epoch    (head_epoch),
       .head_flags    (head_flags),
       .head_hits     (head_hits),
+      .head_kind     (head_kind),
+      .head_uci      (head_uci),
+      .head_store_held(head_store_held),
       .release_valid (release_valid),
+      .word_read     (word_read),
+      .word_read_addr(word_read_addr),
+      .word_read_data(word_read_data),
+      .verdict       (verdict),
+      .store_release (store_release),
+      .store_release_index(store_release_index),
       .list_read     (list_read),
       .list_read_node(list_read_node),
       .list_grant    (list_grant),

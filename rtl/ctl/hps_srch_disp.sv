@@ -3,7 +3,9 @@ module hps_srch_disp
   import hps_pkg::*;
   import hps_srch_pkg::*;
 #(
+    parameter  int unsigned Jobs    = SrchJobs,
     parameter  int unsigned Entries = DecEntries,
+    localparam int unsigned JobIdxW = $clog2(Jobs),
     localparam int unsigned EntIdxW = $clog2(Entries)
 ) (
     input logic  clk,
@@ -17,6 +19,9 @@ module hps_srch_disp
     input  dec_key_t               disp_key,
     input  logic                   disp_parity,
     output logic                   disp_take,
+
+    // UCI FIELDS OF THE JOBS
+    input uci_job_t [Jobs-1:0] job_uci,
 
     hps_cons_if.client    cons,
     hps_dec_cmd_if.source dec_cmd,
@@ -40,12 +45,20 @@ module hps_srch_disp
   logic handoff;
   logic cmd_valid;
   logic cmd_killed;
+  logic [UciKW-1:0] uci_k;
+  logic [UciEW-1:0] uci_e;
+  logic uci_long_crc;
+  logic [WordAddrW-1:0] llr_word;
+  logic block;
+  logic [BankLlrW-1:0] llr_start;
 
   assign disp_take = state == Idle && disp_valid;
 
   assign k = KW'(key.a) + KW'(CrcW);
+  assign llr_start = {llr_word, 2'b00} + (block ? BankLlrW'(uci_e) : '0);
   assign cons.req_valid = state == Request;
-  assign cons.req = '{kind: KindPdcch, k: UciKW'(k), e: UciEW'(e_of_al(key.al))};
+  assign cons.req = key.kind == KindUci ? '{kind: KindUci, k: uci_k, e: uci_e}
+      : '{kind: KindPdcch, k: UciKW'(k), e: UciEW'(e_of_al(key.al))};
   assign cons.rsp_ready = state == Wait && (!cmd_valid || dec_cmd.ready);
   assign cons.flush = state == Flush;
   assign handoff = state == Wait && cons.rsp_valid && cons.rsp_ready;
@@ -85,6 +98,11 @@ module hps_srch_disp
       generation <= disp_generation;
       key <= disp_key;
       parity <= disp_parity;
+      uci_k <= job_uci[disp_key.cce[JobIdxW:1]].blk.k;
+      uci_e <= job_uci[disp_key.cce[JobIdxW:1]].blk.e;
+      uci_long_crc <= job_uci[disp_key.cce[JobIdxW:1]].blk.long_crc;
+      llr_word <= job_uci[disp_key.cce[JobIdxW:1]].llr_word;
+      block <= disp_key.cce[0];
     end
   end
 
@@ -125,20 +143,37 @@ module hps_srch_disp
 
   always_ff @(posedge clk) begin
     if (handoff) begin
-      dec_cmd.cmd <= '{
-          entry: entry,
-          generation: generation,
-          slot: key.slot,
-          bank: key.slot[0],
-          kind: KindPdcch,
-          al: key.al,
-          cce: key.cce,
-          a: key.a,
-          c_init: key.c_init,
-          stop: '{index: stop_index, threshold: stop_rd.threshold},
-          uci: '0,
-          cons: cons.rsp
-      };
+      if (key.kind == KindUci) begin
+        dec_cmd.cmd <= '{
+            entry: entry,
+            generation: generation,
+            slot: key.slot,
+            bank: key.slot[0],
+            kind: KindUci,
+            al: '0,
+            cce: '0,
+            a: '0,
+            c_init: key.c_init,
+            stop: '0,
+            uci: '{block: block, long_crc: uci_long_crc, e: uci_e, llr_start: llr_start},
+            cons: cons.rsp
+        };
+      end else begin
+        dec_cmd.cmd <= '{
+            entry: entry,
+            generation: generation,
+            slot: key.slot,
+            bank: key.slot[0],
+            kind: KindPdcch,
+            al: key.al,
+            cce: key.cce,
+            a: key.a,
+            c_init: key.c_init,
+            stop: '{index: stop_index, threshold: stop_rd.threshold},
+            uci: '0,
+            cons: cons.rsp
+        };
+      end
     end
   end
 

@@ -20,6 +20,19 @@ module hps_srch_enum
     output srch_job_t               accept_job,
     output logic                    skip_valid,
     output logic      [JobIdxW-1:0] skip_job,
+    output logic                    invalid_valid,
+    output logic      [JobIdxW-1:0] invalid_job,
+    output logic                    blk_valid,
+    output logic      [JobIdxW-1:0] blk_job,
+    output uci_blk_t                blk_out,
+
+    // UCI RESULT STORE AND TABLE ROOM
+    input  logic                          store_space,
+    input  logic [UciStoreIdxW-1:0]       store_free,
+    output logic                          store_take,
+    output logic [JobIdxW-1:0]            store_job,
+    output logic [UciStoreIdxW-1:0]       store_index,
+    input  logic                          table_room,
 
     // LOOKUPS, one a cycle
     output logic                    look_valid,
@@ -32,9 +45,13 @@ module hps_srch_enum
 
   localparam int unsigned AlCodes = 1 << AlCodeW;
 
-  typedef enum logic {
+  typedef enum logic [2:0] {
     Idle,
-    Run
+    Run,
+    UciSize,
+    UciCheck,
+    UciWait,
+    UciIssue
   } enum_state_e;
 
   // CURRENT JOB
@@ -51,6 +68,16 @@ module hps_srch_enum
   al_code_t al;
   logic [CandCountW-1:0] index;
   logic size_index;
+
+  // UCI JOB
+  logic [UciAW-1:0] uci_a;
+  logic [UciEW-1:0] uci_e;
+  logic [WordAddrW-1:0] uci_w;
+  logic uci_ue_valid;
+  uci_blk_t uci_blk;
+  logic uci_bad_fields;
+  logic uci_bad;
+  logic uci_block;
 
   // INTAKE
   logic [AlNum-1:0][CandCountW-1:0] in_count;
@@ -72,8 +99,8 @@ module hps_srch_enum
         in_first_al = al_code_t'(code);
       end
     end
-    intake_live = job_in.job.meta.status == StOk && in_present != '0 &&
-        !kill_hits(kill, job_in.job.desc.slot);
+    intake_live = job_in.job.meta.status == StOk && !kill_hits(kill, job_in.job.desc.slot)
+        && (job_in.job.desc.kind == KindUci || in_present != '0);
   end
 
   // ITERATION
@@ -97,18 +124,63 @@ module hps_srch_enum
     stop = !live || kill_hits(kill, job_slot);
   end
 
+  // UCI CHECKS
+  // The sizes are registered before the rate rule to keep the adders apart.
+  logic [UciPcNum-1:0] uci_pc;
+  logic uci_last_block;
+
+  always_comb begin
+    uci_bad_fields = uci_a < UciAW'(UciAMin) || uci_a > UciAW'(UciAMax) || uci_e[0]
+        || uci_e < UciEW'(UciEMin) || uci_e > UciEW'(UciEMax)
+        || (UciEW + 1)'({uci_w, 2'b00}) + (UciEW + 1)'(uci_e) > (UciEW + 1)'(BankLlrs)
+        || !uci_ue_valid;
+    uci_pc = uci_blk.long_crc ? '0 : UciPcNum'(UciPcNum);
+    uci_bad = uci_bad_fields || UciEW'(uci_blk.k) + UciEW'(uci_pc) > uci_blk.e;
+    uci_last_block = uci_block == uci_blk.two_blocks;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= Idle;
       live  <= 1'b0;
-    end else if (state == Idle) begin
-      if (accept_valid) begin
-        state <= Run;
-        live  <= intake_live;
-      end
-    end else if (stop || last_candidate) begin
-      state <= Idle;
-      live  <= 1'b0;
+    end else begin
+      case (state)
+        Idle: begin
+          if (accept_valid) begin
+            state <= job_in.job.desc.kind == KindUci ? UciSize : Run;
+            live  <= intake_live;
+          end
+        end
+        Run: begin
+          if (stop || last_candidate) begin
+            state <= Idle;
+            live  <= 1'b0;
+          end
+        end
+        UciSize: begin
+          state <= UciCheck;
+          live  <= !stop;
+        end
+        UciCheck: begin
+          state <= UciWait;
+          live  <= !stop && !uci_bad;
+        end
+        UciWait: begin
+          if (stop) begin
+            state <= Idle;
+            live  <= 1'b0;
+          end else if (store_space && table_room) begin
+            state <= UciIssue;
+          end
+        end
+        UciIssue: begin
+          if (stop || uci_last_block) begin
+            state <= Idle;
+            live  <= 1'b0;
+          end
+        end
+        default: state <= Idle;
+      endcase
     end
   end
 
@@ -118,32 +190,57 @@ module hps_srch_enum
         job <= tail_index;
         job_slot <= job_in.job.desc.slot;
         job_parity <= job_in.job.meta.epoch[0];
-        job_c_init <= c_init_of(job_in.job.meta.cfg.n_rnti, job_in.job.meta.cfg.n_id);
+        job_c_init <= job_in.job.desc.kind == KindUci ?
+            uci_c_init_of(job_in.job.meta.cfg.uci_rnti, job_in.job.meta.cfg.uci_nid) :
+            c_init_of(job_in.job.meta.cfg.n_rnti, job_in.job.meta.cfg.n_id);
         job_size <= job_in.job.meta.cfg.size;
         job_count <= (AlCodes * CandCountW)'(in_count);
         job_cce <= (AlCodes * CandPerAl * CceW)'(job_in.job.desc.cce);
         al <= in_first_al;
         index <= '0;
         size_index <= 1'b0;
+        uci_a <= job_in.job.desc.a;
+        uci_e <= job_in.job.desc.e;
+        uci_w <= job_in.job.desc.llr_word;
+        uci_ue_valid <= job_in.job.meta.cfg.valid;
+        uci_block <= 1'b0;
       end
-    end else if (!size_index) begin
-      size_index <= 1'b1;
-    end else begin
-      size_index <= 1'b0;
-      if (last_start) begin
-        al <= next_al;
-        index <= '0;
+    end else if (state == Run) begin
+      if (!size_index) begin
+        size_index <= 1'b1;
       end else begin
-        index <= index + 1'b1;
+        size_index <= 1'b0;
+        if (last_start) begin
+          al <= next_al;
+          index <= '0;
+        end else begin
+          index <= index + 1'b1;
+        end
       end
+    end else if (state == UciIssue) begin
+      uci_block <= 1'b1;
+    end
+    if (state == UciSize) begin
+      uci_blk <= uci_blk_of(uci_a, uci_e);
     end
   end
+
+  // UCI EVENTS
+  assign blk_valid = state == UciCheck;
+  assign blk_job = job;
+  assign blk_out = uci_blk;
+  assign invalid_valid = state == UciCheck && live && uci_bad;
+  assign invalid_job = job;
+  assign store_take = state == UciWait && !stop && store_space && table_room;
+  assign store_job = job;
+  assign store_index = store_free;
 
   // CANDIDATE STAGE
   logic cand_valid;  // a candidate to check
   logic cand_end;  // last item of the job
   logic cand_first;
   logic cand_repeat;  // size 1 equal to size 0
+  logic cand_uci;
   logic [JobIdxW-1:0] cand_job;
   dec_key_t cand_key;
   logic cand_parity;
@@ -155,29 +252,43 @@ module hps_srch_enum
       cand_end <= 1'b0;
       first_pending <= 1'b0;
     end else begin
-      cand_valid <= state == Run && !stop;
-      cand_end   <= state == Run && (stop || last_candidate);
+      cand_valid <= (state == Run || state == UciIssue) && !stop;
+      cand_end <= state == Run && (stop || last_candidate)
+          || state == UciWait && stop || state == UciIssue && (stop || uci_last_block);
       if (accept_valid) begin
         first_pending <= 1'b1;
-      end else if (state == Run) begin
+      end else if (state == Run || state == UciIssue) begin
         first_pending <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == Run) begin
+    if (state != Idle) begin
       cand_first <= first_pending;
-      cand_repeat <= size_index && job_size[1] == job_size[0];
+      cand_repeat <= state == Run && size_index && job_size[1] == job_size[0];
+      cand_uci <= state != Run;
       cand_job <= job;
       cand_parity <= job_parity;
-      cand_key <= '{
-          slot: job_slot,
-          al: al,
-          cce: job_cce[al][index[CandCountW-2:0]],
-          a: job_size[size_index],
-          c_init: job_c_init
-      };
+      if (state == Run) begin
+        cand_key <= '{
+            kind: KindPdcch,
+            slot: job_slot,
+            al: al,
+            cce: job_cce[al][index[CandCountW-2:0]],
+            a: job_size[size_index],
+            c_init: job_c_init
+        };
+      end else begin
+        cand_key <= '{
+            kind: KindUci,
+            slot: job_slot,
+            al: '0,
+            cce: CceW'({job, uci_block}),
+            a: '0,
+            c_init: job_c_init
+        };
+      end
     end
   end
 
@@ -193,7 +304,7 @@ module hps_srch_enum
     bad_size  = cand_key.a < AW'(AMin) || cand_key.a > AW'(AMax);
     bad_cce   = {1'b0, cand_key.cce} + (CceW + 1)'(al_of_code(cand_key.al)) > (CceW + 1)'(CceNum);
     bad_rate  = EW'(cand_key.a) + EW'(CrcW) > e_of_al(cand_key.al);
-    cand_skip = cand_valid && !cand_repeat && (bad_size || bad_cce || bad_rate);
+    cand_skip = cand_valid && !cand_uci && !cand_repeat && (bad_size || bad_cce || bad_rate);
     cand_look = cand_valid && !cand_repeat && !cand_skip && !kill_hits(kill, cand_key.slot);
   end
 

@@ -33,6 +33,14 @@ module hps_srch_jobs
     input logic [JobIdxW-1:0] hit_job,
     input logic               drop_valid,
     input logic [JobIdxW-1:0] drop_job,
+    input logic               invalid_valid,
+    input logic [JobIdxW-1:0] invalid_job,
+    input logic               blk_valid,
+    input logic [JobIdxW-1:0] blk_job,
+    input uci_blk_t           blk,
+    input logic               store_take,
+    input logic [JobIdxW-1:0] store_job,
+    input logic [UciStoreIdxW-1:0] store_index,
 
     // STATE FOR THE OTHER PARTS
     output status_e [Jobs-1:0]                         status,
@@ -40,6 +48,7 @@ module hps_srch_jobs
     output logic    [Jobs-1:0][RntiNum-1:0]            rnti_valid,
     output logic    [Jobs-1:0][RntiNum-1:0][RntiW-1:0] rnti,
     output logic    [Jobs-1:0][     AW-1:0]            size0,
+    output uci_job_t [Jobs-1:0]                        uci,
 
     // HEAD FOR THE REPORT
     output logic                       head_ready,
@@ -51,6 +60,9 @@ module hps_srch_jobs
     output logic       [   EpochW-1:0] head_epoch,
     output rpt_flags_t                 head_flags,
     output logic       [HitCountW-1:0] head_hits,
+    output kind_e                      head_kind,
+    output uci_job_t                   head_uci,
+    output logic                       head_store_held,
     input  logic                       release_valid
 );
 
@@ -66,6 +78,8 @@ module hps_srch_jobs
   logic [Jobs-1:0][EpochW-1:0] epoch;
   logic [Jobs-1:0][SlotW-1:0] slot;
   logic [Jobs-1:0][UeW-1:0] ue;
+  kind_e [Jobs-1:0] kind;
+  logic [Jobs-1:0] store_held;
   logic [JobIdxW-1:0] head;
   logic [JobIdxW-1:0] tail;
 
@@ -93,6 +107,7 @@ module hps_srch_jobs
       created <= '0;
       walked <= '0;
       hits <= '0;
+      store_held <= '0;
       status <= '{default: StOk};
       head <= '0;
       tail <= '0;
@@ -125,6 +140,14 @@ module hps_srch_jobs
         hits_dropped[drop_job] <= 1'b1;
       end
 
+      // A kill in the cycle of the check wins over INVALID.
+      if (invalid_valid && status[invalid_job] == StOk && !kill_hits(kill, slot[invalid_job])) begin
+        status[invalid_job] <= StInvalid;
+      end
+      if (store_take) begin
+        store_held[store_job] <= 1'b1;
+      end
+
       if (release_valid) begin
         occupied[head] <= 1'b0;
         head <= head + 1'b1;
@@ -140,6 +163,7 @@ module hps_srch_jobs
         created[tail] <= '0;
         walked[tail] <= '0;
         hits[tail] <= '0;
+        store_held[tail] <= 1'b0;
         tail <= tail + 1'b1;
       end
     end
@@ -155,6 +179,16 @@ module hps_srch_jobs
       rnti_valid[tail] <= accept_job.meta.cfg.rnti_valid;
       rnti[tail] <= accept_job.meta.cfg.rnti;
       size0[tail] <= accept_job.meta.cfg.size[0];
+      kind[tail] <= accept_job.desc.kind;
+      uci[tail].a <= accept_job.desc.a;
+      uci[tail].e <= accept_job.desc.e;
+      uci[tail].llr_word <= accept_job.desc.llr_word;
+    end
+    if (blk_valid) begin
+      uci[blk_job].blk <= blk;
+    end
+    if (store_take) begin
+      uci[store_job].store <= store_index;
     end
   end
 
@@ -166,6 +200,9 @@ module hps_srch_jobs
   assign head_ue = ue[head];
   assign head_epoch = epoch[head];
   assign head_hits = hits[head];
+  assign head_kind = kind[head];
+  assign head_uci = uci[head];
+  assign head_store_held = store_held[head];
   assign head_flags = '{
           truncated: 1'b0,
           hits_dropped: hits_dropped[head],

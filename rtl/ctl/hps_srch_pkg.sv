@@ -14,13 +14,36 @@ package hps_srch_pkg;
   } entry_state_e;
 
   // DECODE KEY
+  // A UCI key has al and a zero and holds the job index and block in cce, so
+  // it is never equal to another open key.
   typedef struct packed {
+    kind_e kind;
     logic [SlotW-1:0] slot;
     al_code_t al;
     logic [CceW-1:0] cce;
     logic [AW-1:0] a;
     logic [CinitW-1:0] c_init;
   } dec_key_t;
+
+  // UCI RESULT STORE
+  localparam int unsigned StoreWords = 16;  // 64-bit words per block region
+  localparam int unsigned StoreWordW = 4;
+  localparam int unsigned StoreAddrW = UciStoreIdxW + 1 + StoreWordW;
+
+  typedef struct packed {
+    logic pass;
+    logic [PmBaseW-1:0] metric;
+    logic [CycleW-1:0] cycles;
+  } uci_verdict_t;
+
+  // UCI JOB FIELDS, kept per job for dispatch, the walk and the report
+  typedef struct packed {
+    logic [UciAW-1:0] a;
+    logic [UciEW-1:0] e;
+    logic [WordAddrW-1:0] llr_word;
+    uci_blk_t blk;
+    logic [UciStoreIdxW-1:0] store;
+  } uci_job_t;
 
   // HIT RECORD
   typedef struct packed {

@@ -22,7 +22,18 @@ module hps_srch_rpt
     input  logic       [   EpochW-1:0] head_epoch,
     input  rpt_flags_t                 head_flags,
     input  logic       [HitCountW-1:0] head_hits,
+    input  kind_e                      head_kind,
+    input  uci_job_t                   head_uci,
+    input  logic                       head_store_held,
     output logic                       release_valid,
+
+    // UCI RESULT STORE
+    output logic                                                  word_read,
+    output logic         [                     StoreAddrW-1:0] word_read_addr,
+    input  logic         [                UciPayloadWordW-1:0] word_read_data,
+    input  uci_verdict_t [UciStoreEntries-1:0][UciBlocks-1:0] verdict,
+    output logic                                                  store_release,
+    output logic         [                   UciStoreIdxW-1:0] store_release_index,
 
     // HIT MEMORY
     output logic                    list_read,
@@ -39,7 +50,7 @@ module hps_srch_rpt
     hps_rpt_if.source rpt
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     Idle,
     Header,
     Scan,
@@ -47,7 +58,14 @@ module hps_srch_rpt
     Fetch,
     FetchWait,
     Beat,
-    Finish
+    Finish,
+    UciInfo,
+    UciTimes,
+    PayLow,
+    PayHigh,
+    PayCapture,
+    PayForm,
+    PayBeat
   } rpt_state_e;
 
   rpt_state_e state;
@@ -73,9 +91,9 @@ module hps_srch_rpt
     header_ok = header_status == StOk;
     header = '{
         reserved: '0,
-        kind: KindPdcch,
-        hit_count: header_ok ? head_hits : '0,
-        flags: header_ok ? head_flags : '0,
+        kind: head_kind,
+        hit_count: header_ok && head_kind == KindPdcch ? head_hits : '0,
+        flags: header_ok && head_kind == KindPdcch ? head_flags : '0,
         epoch: head_epoch,
         reserved_ue: 1'b0,
         ue: head_ue,
@@ -86,6 +104,105 @@ module hps_srch_rpt
     };
   end
   assign last_hit = sent + 1'b1 == total;
+
+  // UCI BEATS
+  // Each block region holds c_0 upwards from bit 0 of its first word. A
+  // payload beat takes a 64-bit window of each region with a funnel shift,
+  // reversed so that c_0 lands highest, and the upper region is masked to
+  // its own bits below A.
+  localparam int unsigned WordIdxW = UciAW - 6 + 2;  // signed word index
+  localparam logic signed [UciAW+1:0] BeatBits = (UciAW + 2)'(UciPayloadWordW);
+
+  logic [UciStoreIdxW-1:0] uci_store;
+  logic uci_two_blocks;
+  logic uci_ok;
+  logic [UciAW-1:0] low_bits;  // A_r of the lower region
+  logic [UciAW-1:0] padded;  // A'
+  rpt_udec_t info_beat;
+  rpt_udec_blocks_t blocks_beat;
+  uci_verdict_t [UciBlocks-1:0] head_verdict;
+  logic signed [WordIdxW-1:0] low_word;
+  logic signed [WordIdxW-1:0] high_word;
+  logic [5:0] low_shift;
+  logic [5:0] high_shift;
+  logic signed [UciAW+1:0] mask_from;
+  logic signed [UciAW+1:0] mask_to;
+  logic [UciAW-6:0] beats_left;
+  logic primed;
+  logic read_zero;
+  logic read_zero_held;
+  logic [UciPayloadWordW-1:0] low_prev;
+  logic [UciPayloadWordW-1:0] low_new;
+  logic [UciPayloadWordW-1:0] high_prev;
+  logic [UciPayloadWordW-1:0] high_new;
+  logic [UciPayloadWordW-1:0] high_mask;
+  logic [UciPayloadWordW-1:0] payload_beat;
+
+  function automatic logic [UciPayloadWordW-1:0] window(
+      input logic [UciPayloadWordW-1:0] upper, input logic [UciPayloadWordW-1:0] lower,
+      input logic [5:0] shift);
+    logic [UciPayloadWordW-1:0] picked;
+    logic [UciPayloadWordW-1:0] flipped;
+    picked = UciPayloadWordW'({upper, lower} >> shift);
+    for (int index = 0; index < UciPayloadWordW; index++) begin
+      flipped[index] = picked[UciPayloadWordW-1-index];
+    end
+    return flipped;
+  endfunction
+
+  function automatic logic in_region(input logic signed [WordIdxW-1:0] index);
+    return index >= 0 && index < $signed(WordIdxW'(StoreWords));
+  endfunction
+
+  always_comb begin
+    head_verdict = verdict[head_uci.store];
+    padded = head_uci.a + UciAW'(head_uci.a[0]);
+    low_bits = head_uci.blk.two_blocks ? padded >> 1 : head_uci.a;
+    info_beat = '{
+        reserved: '0,
+        pass1: uci_ok && head_uci.blk.two_blocks && head_verdict[1].pass,
+        pass0: uci_ok && head_verdict[0].pass,
+        two_blocks: head_uci.blk.two_blocks,
+        llr_word: head_uci.llr_word,
+        e: head_uci.e,
+        a: head_uci.a
+    };
+    blocks_beat = '{
+        cycles1: head_uci.blk.two_blocks ? head_verdict[1].cycles : '0,
+        metric1: head_uci.blk.two_blocks ? head_verdict[1].metric : '0,
+        cycles0: head_verdict[0].cycles,
+        metric0: head_verdict[0].metric
+    };
+
+    if (mask_from <= 0) begin
+      high_mask = '1;
+    end else if (mask_from >= BeatBits) begin
+      high_mask = '0;
+    end else begin
+      high_mask = '1 << mask_from[5:0];
+    end
+    if (mask_to <= 0) begin
+      high_mask = '0;
+    end else if (mask_to < BeatBits) begin
+      high_mask &= ~('1 << mask_to[5:0]);
+    end
+
+    payload_beat = window(low_prev, low_new, low_shift)
+        | (window(high_prev, high_new, high_shift) & high_mask);
+  end
+
+  assign word_read = (state == PayLow || state == PayHigh) && !read_zero;
+  assign word_read_addr = state == PayLow ? {uci_store, 1'b0, low_word[StoreWordW-1:0]}
+      : {uci_store, 1'b1, high_word[StoreWordW-1:0]};
+
+  always_comb begin
+    read_zero = 1'b1;
+    if (state == PayLow) begin
+      read_zero = !in_region(low_word);
+    end else if (state == PayHigh) begin
+      read_zero = !uci_two_blocks || !in_region(high_word);
+    end
+  end
 
   // BEAT LAYOUT
   function automatic logic [RptW-1:0] hit_beat(input hit_rec_t rec, input logic [1:0] index);
@@ -108,13 +225,52 @@ module hps_srch_rpt
           if (head_ready) begin
             state <= Header;
             out_valid <= 1'b1;
-            rpt.last <= !header_ok || head_hits == '0;
+            rpt.last <= head_kind == KindPdcch && (!header_ok || head_hits == '0);
           end
         end
         Header: begin
           if (rpt.ready) begin
+            if (head_kind == KindUci) begin
+              state <= UciInfo;
+              rpt.last <= !uci_ok;
+            end else begin
+              out_valid <= 1'b0;
+              state <= rpt.last ? Finish : Scan;
+            end
+          end
+        end
+        UciInfo: begin
+          if (rpt.ready) begin
+            if (rpt.last) begin
+              out_valid <= 1'b0;
+              state <= Finish;
+            end else begin
+              state <= UciTimes;
+            end
+          end
+        end
+        UciTimes: begin
+          if (rpt.ready) begin
             out_valid <= 1'b0;
-            state <= rpt.last ? Finish : Scan;
+            state <= PayLow;
+          end
+        end
+        PayLow: state <= PayHigh;
+        PayHigh: state <= PayCapture;
+        PayCapture: state <= PayForm;
+        PayForm: begin
+          if (primed) begin
+            state <= PayBeat;
+            out_valid <= 1'b1;
+            rpt.last <= beats_left == 1;
+          end else begin
+            state <= PayLow;
+          end
+        end
+        PayBeat: begin
+          if (rpt.ready) begin
+            out_valid <= 1'b0;
+            state <= rpt.last ? Finish : PayLow;
           end
         end
         Scan: begin
@@ -161,6 +317,52 @@ module hps_srch_rpt
         sent <= '0;
         ord <= '0;
         rpt.data <= header;
+        uci_store <= head_uci.store;
+        uci_two_blocks <= head_uci.blk.two_blocks;
+        uci_ok <= header_ok && head_store_held;
+        low_word <= WordIdxW'(low_bits >> 6);
+        high_word <= WordIdxW'(padded >> 6);
+        low_shift <= low_bits[5:0];
+        high_shift <= padded[5:0];
+        mask_from <= (UciAW + 2)'(low_bits);
+        mask_to <= (UciAW + 2)'(head_uci.a);
+        beats_left <= (UciAW - 5)'((head_uci.a + UciAW'(UciPayloadWordW - 1)) >> 6);
+        primed <= 1'b0;
+      end
+      Header: begin
+        if (rpt.ready) begin
+          rpt.data <= RptW'(info_beat);
+        end
+      end
+      UciInfo: begin
+        if (rpt.ready) begin
+          rpt.data <= RptW'(blocks_beat);
+        end
+      end
+      PayLow: begin
+        low_word <= low_word - 1'b1;
+        read_zero_held <= read_zero;
+      end
+      PayHigh: begin
+        low_new <= read_zero_held ? '0 : word_read_data;
+        high_word <= high_word - 1'b1;
+        read_zero_held <= read_zero;
+      end
+      PayCapture: high_new <= read_zero_held ? '0 : word_read_data;
+      PayForm: begin
+        low_prev <= low_new;
+        high_prev <= high_new;
+        primed <= 1'b1;
+        if (primed) begin
+          rpt.data <= payload_beat;
+        end
+      end
+      PayBeat: begin
+        if (rpt.ready) begin
+          beats_left <= beats_left - 1'b1;
+          mask_from <= mask_from - BeatBits;
+          mask_to <= mask_to - BeatBits;
+        end
       end
       ScanWait: begin
         list  <= list_read_data;
@@ -197,5 +399,7 @@ module hps_srch_rpt
   assign free_valid = state == Finish;
   assign free_owner = head_index;
   assign release_valid = state == Finish;
+  assign store_release = state == Finish && head_store_held;
+  assign store_release_index = head_uci.store;
 
 endmodule

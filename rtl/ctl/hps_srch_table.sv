@@ -40,6 +40,9 @@ module hps_srch_table
     output logic                   disp_parity,
     input  logic                   disp_take,
 
+    // ROOM FOR THE BLOCKS OF A UCI JOB
+    output logic table_room,
+
     // RESULT WALK
     output entry_state_e [Entries-1:0] ent_state,
     output logic         [Entries-1:0] ent_generation,
@@ -50,6 +53,7 @@ module hps_srch_table
     output al_code_t                   walk_al,
     output logic         [   CceW-1:0] walk_cce,
     output logic         [     AW-1:0] walk_a,
+    output kind_e                      walk_kind,
     output logic         [  NodeW-1:0] walk_head,
     output logic         [  NodeW-1:0] walk_tail,
     input  logic                       link_read,
@@ -104,7 +108,7 @@ module hps_srch_table
     s1_key <= look_key;
     s1_parity <= look_parity;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      s1_equal[entry] <= open[entry] && key[entry] == look_key;
+      s1_equal[entry] <= open[entry] && key[entry] == look_key && look_key.kind == KindPdcch;
     end
   end
 
@@ -236,7 +240,7 @@ module hps_srch_table
         !kill_hits(kill, s2_key.slot);
     commit_bypass = last_alloc_valid && last_alloc_key == s2_key;
     commit_entry = commit_bypass ? last_alloc_entry : s2_entry;
-    commit_open = (commit_bypass || s2_match) && open[commit_entry]
+    commit_open = (commit_bypass || s2_match) && open[commit_entry] && s2_key.kind == KindPdcch
         && !(walk_begin && walk_entry == commit_entry);
     commit_append = commit_go && commit_open;
 
@@ -407,11 +411,19 @@ module hps_srch_table
       .rdata(link_next)
   );
 
+  // UCI ROOM
+  // Two distinct free entries and FIFO room for two items, with no lookup in
+  // the stages and no allocation at the last edge, so the free search is
+  // current. Nothing else allocates while the enumerator issues the blocks.
+  assign table_room = free_any && free_low != free_high && !last_alloc_valid
+      && !look_valid && !s1_valid && !s2_valid && order_count < EntIdxW'(Entries - 2);
+
   // WALK VIEW
   assign walk_slot = key[walk_entry].slot;
   assign walk_al = key[walk_entry].al;
   assign walk_cce = key[walk_entry].cce;
   assign walk_a = key[walk_entry].a;
+  assign walk_kind = key[walk_entry].kind;
   assign walk_head = head[walk_entry];
   assign walk_tail = tail[walk_entry];
 

@@ -27,6 +27,7 @@ module hps_srch_walk
     input  al_code_t                   walk_al,
     input  logic         [   CceW-1:0] walk_cce,
     input  logic         [     AW-1:0] walk_a,
+    input  kind_e                      walk_kind,
     input  logic         [  NodeW-1:0] walk_head,
     input  logic         [  NodeW-1:0] walk_tail,
     output logic                       link_read,
@@ -38,6 +39,7 @@ module hps_srch_walk
     input  logic [   Jobs-1:0][RntiNum-1:0]            job_rnti_valid,
     input  logic [   Jobs-1:0][RntiNum-1:0][RntiW-1:0] job_rnti,
     input  logic [   Jobs-1:0][     AW-1:0]            job_size0,
+    input  uci_job_t [Jobs-1:0]                        job_uci,
     output logic                                       walked_valid,
     output logic [JobIdxW-1:0]                         walked_job,
     output logic [   Jobs-1:0]                         walk_held,
@@ -54,7 +56,16 @@ module hps_srch_walk
     output hit_rec_t                rec_data,
     output logic                    list_write,
     output logic      [  NodeW-1:0] list_node,
-    output hit_list_t               list_data
+    output hit_list_t               list_data,
+
+    // UCI RESULT STORE
+    output logic                       word_write,
+    output logic [       StoreAddrW-1:0] word_addr,
+    output logic [  UciPayloadWordW-1:0] word_data,
+    output logic                       verdict_write,
+    output logic [     UciStoreIdxW-1:0] verdict_index,
+    output logic                       verdict_block,
+    output uci_verdict_t               verdict_data
 );
 
   typedef enum logic [3:0] {
@@ -67,7 +78,9 @@ module hps_srch_walk
     Store,
     List,
     Next,
-    Release
+    Release,
+    UciWord,
+    UciDone
   } walk_state_e;
 
   walk_state_e state;
@@ -79,6 +92,9 @@ module hps_srch_walk
   logic [ListSize-1:0][CrcW-1:0] result_syndrome;
   logic [ListSize-1:0][KMax-1:0] result_bits;
   logic [CycleW-1:0] result_cycles;
+  logic result_uci_pass;
+  logic [PmBaseW-1:0] result_uci_metric;
+  logic [StoreWords*UciPayloadWordW-1:0] result_uci_bits;
 
   always_comb begin
     if (port) begin
@@ -87,12 +103,18 @@ module hps_srch_walk
       result_syndrome = result1.result.syndrome;
       result_bits = result1.result.bits;
       result_cycles = result1.result.cycles;
+      result_uci_pass = result1.result.uci_pass;
+      result_uci_metric = result1.result.uci_metric;
+      result_uci_bits = (StoreWords * UciPayloadWordW)'(result1.result.uci_bits);
     end else begin
       result_failed = result0.result.failed;
       result_metric = result0.result.metric;
       result_syndrome = result0.result.syndrome;
       result_bits = result0.result.bits;
       result_cycles = result0.result.cycles;
+      result_uci_pass = result0.result.uci_pass;
+      result_uci_metric = result0.result.uci_metric;
+      result_uci_bits = (StoreWords * UciPayloadWordW)'(result0.result.uci_bits);
     end
   end
   assign walk_entry = entry;
@@ -148,6 +170,7 @@ module hps_srch_walk
   hit_list_t list;
   logic killed;
   logic begin_current;
+  logic [StoreWordW-1:0] word;
 
   assign begin_current = ent_state[entry] == EntIssued && ent_generation[entry] == generation;
   assign walk_begin = state == Begin && begin_current;
@@ -249,7 +272,19 @@ module hps_srch_walk
             port  <= 1'b1;
           end
         end
-        Begin: state <= killed || !begin_current ? Idle : Eval;
+        Begin: begin
+          if (killed || !begin_current) begin
+            state <= Idle;
+          end else begin
+            state <= walk_kind == KindUci ? UciWord : Eval;
+          end
+        end
+        UciWord: begin
+          if (word == StoreWordW'(StoreWords - 1)) begin
+            state <= UciDone;
+          end
+        end
+        UciDone: state <= Release;
         Eval: begin
           state <= Find;
           link_pending <= node != tail;
@@ -293,7 +328,10 @@ module hps_srch_walk
         tail <= walk_tail;
         path_ok <= begin_ok;
         beats <= begin_beats;
+        job <= walk_head[NodeW-1:OrdinalW];
+        word <= '0;
       end
+      UciWord: word <= word + 1'b1;
       Eval: begin
         job  <= node_job;
         best <= match_best;
@@ -362,7 +400,7 @@ module hps_srch_walk
       walk_held <= '0;
     end else if (state == Idle || state == Release || killed) begin
       walk_held <= '0;
-    end else if (state == List) begin
+    end else if (state == List || state == UciDone) begin
       walk_held[job] <= 1'b1;
     end
   end
@@ -375,11 +413,31 @@ module hps_srch_walk
   assign list_write = state == List;
   assign list_node = node;
   assign list_data = list;
-  assign walked_valid = state == List;
+  assign walked_valid = state == List || state == UciDone;
   assign walked_job = job;
   assign hit_valid = rec_write;
   assign hit_job = job;
   assign drop_valid = state == Store && !rec_space;
   assign drop_job = job;
+
+  // UCI BLOCK
+  // Block 0 of two goes to the upper region of the entry, any other block to
+  // the lower one. The block is the ordinal of the entry's only record.
+  logic uci_block;
+  logic uci_region;
+
+  assign uci_block = node[0];
+  assign uci_region = job_uci[job].blk.two_blocks && !uci_block;
+  assign word_write = state == UciWord && !killed;
+  assign word_addr = {job_uci[job].store, uci_region, word};
+  assign word_data = result_uci_bits[word*UciPayloadWordW+:UciPayloadWordW];
+  assign verdict_write = state == UciDone && !killed;
+  assign verdict_index = job_uci[job].store;
+  assign verdict_block = uci_block;
+  assign verdict_data = '{
+          pass: result_uci_pass,
+          metric: result_uci_metric,
+          cycles: result_cycles
+      };
 
 endmodule
