@@ -65,7 +65,16 @@ module hps_srch_formal_chk
     input logic    [   Jobs-1:0][OrdinalW-1:0] job_walked,
     input logic    [JobIdxW-1:0]               head_index,
     input logic    [   Jobs-1:0]               walk_held,
-    input logic    [        2:0]               rpt_state,
+    input logic    [        3:0]               rpt_state,
+
+    // UCI RESULT STORE
+    input logic                                      store_take,
+    input logic [UciStoreIdxW-1:0]                   store_index,
+    input logic [JobIdxW-1:0]                        store_job,
+    input logic                                      store_release,
+    input logic [UciStoreIdxW-1:0]                   store_release_index,
+    input logic [UciStoreEntries-1:0]                store_used_now,
+    input logic                                      release_valid,
 
     // LOOKUP PIPELINE
     input logic                    enum_run,
@@ -133,6 +142,7 @@ module hps_srch_formal_chk
   status_e head_status;
   logic head_aborted;
   logic head_overrun;
+  logic head_invalid;
   logic [Entries-1:0] live;
   logic [Entries-1:0][SlotW-1:0] live_slot;
   logic [Entries-1:0][1:0] commands;
@@ -185,6 +195,7 @@ module hps_srch_formal_chk
       .head_status    (head_status),
       .head_aborted   (head_aborted),
       .head_overrun   (head_overrun),
+      .head_invalid   (head_invalid),
       .live           (live),
       .live_slot      (live_slot),
       .commands       (commands),
@@ -213,7 +224,8 @@ module hps_srch_formal_chk
   assert property (rpt_valid && open |-> rpt_last == (beats_left == 12'd1));
 
   p_rpt_header_last :
-  assert property (rpt_valid && !open |-> rpt_last == (header_fields.hit_count == '0));
+  assert property (rpt_valid && !open |->
+                   rpt_last == (header_fields.kind == KindPdcch && header_fields.hit_count == '0));
 
   p_rpt_pending :
   assert property (header |-> head_pending);
@@ -227,7 +239,8 @@ module hps_srch_formal_chk
   p_rpt_status :
   assert property (header |->
                    (head_status == StOk ?
-                    (header_fields.status == StOk ||
+                    ((header_fields.status == StOk && !head_invalid) ||
+                     (header_fields.status == StInvalid && head_invalid) ||
                      (header_fields.status == StAborted && head_aborted) ||
                      (header_fields.status == StOverrun && head_overrun)) :
                     header_fields.status == head_status));
@@ -303,6 +316,8 @@ module hps_srch_formal_chk
   localparam logic [3:0] WalkList = 4'd7;
   localparam logic [3:0] WalkNext = 4'd8;
   localparam logic [3:0] WalkRelease = 4'd9;
+  localparam logic [3:0] WalkUciWord = 4'd10;
+  localparam logic [3:0] WalkUciDone = 4'd11;
 
   logic [Nodes-1:0] member;
   logic [Nodes-1:0][EntIdxW-1:0] member_entry;
@@ -331,7 +346,8 @@ module hps_srch_formal_chk
 
   assign cursor_job = walk_node[NodeW-1:OrdinalW];
   assign walk_active = !walk_idle;
-  assign walk_on_member = walk_state >= WalkEval && walk_state <= WalkList;
+  assign walk_on_member = walk_state >= WalkEval && walk_state <= WalkList
+      || walk_state == WalkUciWord || walk_state == WalkUciDone;
   assign walk_past_member = walk_state == WalkNext || walk_state == WalkRelease;
   assign walk_reading = walk_state > WalkEval && walk_state < WalkRelease;
   assign cand_any = cand_valid || cand_end;
@@ -356,7 +372,7 @@ module hps_srch_formal_chk
       .commit_entry (commit_alloc ? alloc_entry : commit_entry),
       .commit_node  (commit_node),
       .freed        (freed_now),
-      .walk_list    (walk_state == WalkList),
+      .walk_list    (walk_state == WalkList || walk_state == WalkUciDone),
       .walk_entry   (walk_entry),
       .walk_node    (walk_node),
       .member       (member),
@@ -656,7 +672,7 @@ module hps_srch_formal_chk
   assert property (link_write && walk_active |-> walk_node != link_write_node);
 
   l_reuse_report :
-  assert property (rpt_state != 3'd0 |-> job_records[head_index] == '0 && job_enum_done[head_index]);
+  assert property (rpt_state != 4'd0 |-> job_records[head_index] == '0 && job_enum_done[head_index]);
 
   function automatic logic records_owned();
     for (int record = 0; record < Records; record++) begin
@@ -669,5 +685,59 @@ module hps_srch_formal_chk
 
   l_reuse_owner :
   assert property (records_owned());
+
+  // UCI RESULT STORE
+  // A model of the store entries: the job index that took each one. An entry
+  // is taken only while free, released only by the report of its own job,
+  // and a job slot is released only with its entry.
+  logic [UciStoreEntries-1:0] store_used;
+  logic [UciStoreEntries-1:0][JobIdxW-1:0] store_owner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_used <= '0;
+      store_owner <= '0;
+    end else begin
+      if (store_release) begin
+        store_used[store_release_index] <= 1'b0;
+      end
+      if (store_take) begin
+        store_used[store_index] <= 1'b1;
+        store_owner[store_index] <= store_job;
+      end
+    end
+  end
+
+  p_store_take :
+  assert property (store_take |-> !store_used[store_index]);
+
+  p_store_release :
+  assert property (store_release |-> store_used[store_release_index] &&
+                   store_owner[store_release_index] == head_index && release_valid);
+
+  p_store_used :
+  assert property (store_used_now == store_used);
+
+  p_uci_alone :
+  assert property (commit_append |-> ent_key[commit_entry].kind == KindPdcch);
+
+  for (genvar entry = 0; entry < UciStoreEntries; entry++) begin : g_store
+    p_store_kept :
+    assert property (release_valid && store_used[entry] && store_owner[entry] == head_index |->
+                     store_release && store_release_index == UciStoreIdxW'(entry));
+
+    p_store_owner_held :
+    assert property (store_used[entry] |-> job_occupied[store_owner[entry]]);
+
+    p_store_reuse :
+    assert property (job_valid && job_ready |->
+                     !(store_used[entry] && store_owner[entry] == tail_index));
+
+    for (genvar other = entry + 1; other < UciStoreEntries; other++) begin : g_pair
+      p_store_distinct :
+      assert property (store_used[entry] && store_used[other] |->
+                       store_owner[entry] != store_owner[other]);
+    end
+  end
 
 endmodule

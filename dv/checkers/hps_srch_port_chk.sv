@@ -48,6 +48,9 @@ module hps_srch_port_chk
   logic [JobIdxW:0] intake_count;
   logic in_packet;
   logic [HitCountW+2:0] beats_left;
+  logic uci_info;  // beat 1 of a UCI report is next
+  logic uci_ok;
+  rpt_udec_t info;
   logic accept;
   logic beat;
   logic header_beat;
@@ -57,6 +60,7 @@ module hps_srch_port_chk
   assign beat = rpt.valid && rpt.ready;
   assign header_beat = beat && !in_packet;
   assign header = rpt_header_t'(rpt.data);
+  assign info = rpt_udec_t'(rpt.data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,6 +69,8 @@ module hps_srch_port_chk
       intake_count <= '0;
       in_packet <= 1'b0;
       beats_left <= '0;
+      uci_info <= 1'b0;
+      uci_ok <= 1'b0;
     end else begin
       if (accept) begin
         intake_seq[intake_write] <= job_in.job.meta.seq;
@@ -78,8 +84,16 @@ module hps_srch_port_chk
       end
       intake_count <= intake_count + (JobIdxW + 1)'(accept) - (JobIdxW + 1)'(header_beat);
       if (beat) begin
-        in_packet  <= !rpt.last;
-        beats_left <= header_beat ? (HitCountW + 3)'(header.hit_count) * 4 : beats_left - 1'b1;
+        in_packet <= !rpt.last;
+        uci_info  <= header_beat && header.kind == KindUci;
+        if (header_beat) begin
+          uci_ok <= header.status == StOk;
+          beats_left <= (HitCountW + 3)'(header.hit_count) * 4;
+        end else if (uci_info) begin
+          beats_left <= (HitCountW + 3)'((info.a + UciAW'(RptW - 1)) / RptW) + 1'b1;
+        end else begin
+          beats_left <= beats_left - 1'b1;
+        end
       end
     end
   end
@@ -143,7 +157,7 @@ module hps_srch_port_chk
 
   a_cons_k_within_e :
   assert property (@(posedge clk) disable iff (!checking)
-                   cons.req_valid |-> EW'(cons.req.k) <= cons.req.e);
+                   cons.req_valid |-> UciEW'(cons.req.k) <= cons.req.e);
 
   a_result0_release :
   assert property (@(posedge clk) disable iff (!checking) result0.ready |-> result0.valid);
@@ -165,11 +179,19 @@ module hps_srch_port_chk
   a_token_no_hits :
   assert property (@(posedge clk) disable iff (!checking)
                    header_beat && header.status != StOk
-                   |-> header.hit_count == '0 && header.flags == '0 && rpt.last);
+                   |-> header.hit_count == '0 && header.flags == '0
+                   && rpt.last == (header.kind == KindPdcch));
 
+  // A UCI report has beat 1, and when OK beat 2 and ceil(A / 64) payload beats.
   a_hit_beats :
   assert property (@(posedge clk) disable iff (!checking)
-                   beat |-> rpt.last == (header_beat ? header.hit_count == '0 : beats_left == 1));
+                   beat |-> rpt.last == (header_beat ? header.kind == KindPdcch && header.hit_count == '0
+                   : uci_info ? !uci_ok : beats_left == 1));
+
+  a_uci_no_hits :
+  assert property (@(posedge clk) disable iff (!checking)
+                   header_beat && header.kind == KindUci |-> header.hit_count == '0
+                   && header.flags == '0);
 
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!checking) intake_count <= (JobIdxW + 1)'(Jobs));

@@ -8,6 +8,7 @@ rtl/if/hps_core_result_if.sv
 rtl/if/hps_rpt_if.sv
 rtl/if/hps_stop_if.sv
 rtl/common/hps_ram_sp.sv
+rtl/common/hps_ram_tp.sv
 rtl/ctl/hps_srch_pkg.sv
 rtl/ctl/hps_srch_jobs.sv
 rtl/ctl/hps_srch_enum.sv
@@ -16,6 +17,7 @@ rtl/ctl/hps_srch_disp.sv
 rtl/ctl/hps_srch_walk.sv
 rtl/ctl/hps_srch_hits.sv
 rtl/ctl/hps_srch_rpt.sv
+rtl/ctl/hps_srch_store.sv
 rtl/ctl/hps_srch.sv
 dv/checkers/hps_srch_port_chk.sv
 dv/checkers/hps_srch_inner_chk.sv

@@ -215,9 +215,232 @@ int srch_cons_mode(int k, int e) { return cons_of(k, e)->mode; }
 int srch_cons_info(int k, int e, int word) {
   const hps_m_cons_t *cons = cons_of(k, e);
   uint32_t value = 0;
-  for (int i = 0; i < 32; i++)
+  for (int i = 0; i < 32 && 32 * word + i < HPS_M_N_MAX; i++)
     if (cons->info[32 * word + i]) value |= 1u << i;
   return (int)value;
+}
+
+/* UCI DECODE JOBS
+   The testbench names each UCI job it pushes, and a decode command is matched
+   to its job by bank, first LLR, E_r and c_init. Block results come from the
+   model's rate recovery and list decoder on the bank as it is at the first
+   decode, and the expected report beats are built from them. */
+
+#define UCI_JOBS 64
+
+typedef struct {
+  int b;
+  int a;
+  int e;
+  int w;
+  uint16_t n_rnti;
+  uint16_t n_id;
+  uint8_t payload[HPS_M_UCI_A_MAX];
+  int decoded[2];
+  hps_m_scl_uci_result_t result[2];
+} uci_job_t;
+
+static uci_job_t uci_jobs[UCI_JOBS];
+static int uci_count;
+static hps_m_uci_t uci_sizes;
+
+void srch_uci_clear(void) { uci_count = 0; }
+
+int srch_uci_job(int b, int a, int e, int w, int n_rnti, int n_id) {
+  if (uci_count == UCI_JOBS) return -1;
+  uci_job_t *job = &uci_jobs[uci_count];
+  memset(job, 0, sizeof(*job));
+  job->b = b;
+  job->a = a;
+  job->e = e;
+  job->w = w;
+  job->n_rnti = (uint16_t)n_rnti;
+  job->n_id = (uint16_t)n_id;
+  /* a job pushed again over the same LLRs expects the payload placed there */
+  for (int i = 0; i < uci_count; i++) {
+    const uci_job_t *other = &uci_jobs[i];
+    if (other->b == b && other->a == a && other->e == e && other->w == w &&
+        other->n_rnti == job->n_rnti && other->n_id == job->n_id)
+      memcpy(job->payload, other->payload, sizeof(job->payload));
+  }
+  return uci_count++;
+}
+
+/* Encodes a random payload of the job into its bank at LLR 4W; every flips-th
+   LLR is negated and halved to add errors. */
+int srch_uci_place(int h, int seed, int flips) {
+  static hps_m_uci_t uci;
+  static int8_t llr[HPS_M_UCI_E_MAX];
+  uci_job_t *job = &uci_jobs[h];
+  noise_state = (uint32_t)seed * 2246822519u + 7u;
+  for (int i = 0; i < job->a; i++) job->payload[i] = (uint8_t)(next_random() & 1u);
+  if (hps_m_encode_uci(job->payload, job->a, job->e, job->w, job->n_rnti, job->n_id, &uci) != 0)
+    return -1;
+  hps_m_demap(uci.iq, uci.E, HPS_M_GAIN_RESET, llr);
+  for (int k = 0; k < uci.E; k++) {
+    int value = llr[k];
+    if (flips > 0 && (int)(next_random() % (uint32_t)flips) == 0) value = -value / 2;
+    bank[job->b][4 * job->w + k] = (int8_t)value;
+  }
+  cache_drop_bank(job->b);
+  for (int i = 0; i < uci_count; i++)
+    if (uci_jobs[i].b == job->b) uci_jobs[i].decoded[0] = uci_jobs[i].decoded[1] = 0;
+  return 0;
+}
+
+static int uci_setup(const uci_job_t *job) {
+  if (hps_m_uci_sizes(job->a, job->e, job->w, &uci_sizes) != HPS_M_UCI_VALID) return -1;
+  uci_sizes.n_rnti = job->n_rnti;
+  uci_sizes.n_id = job->n_id;
+  uci_sizes.c_init = hps_m_uci_c_init(job->n_rnti, job->n_id);
+  return 0;
+}
+
+static const hps_m_scl_uci_result_t *uci_block(int h, int block) {
+  uci_job_t *job = &uci_jobs[h];
+  int8_t llr[HPS_M_UCI_N_MAX];
+  if (!job->decoded[block]) {
+    if (uci_setup(job) != 0) return NULL;
+    if (hps_m_uci_rate_recover(bank[job->b], &uci_sizes, block, llr) != 0) return NULL;
+    if (hps_m_scl_decode_uci(llr, &uci_sizes.cons, uci_sizes.L, &job->result[block]) < 0)
+      return NULL;
+    job->decoded[block] = 1;
+  }
+  return &job->result[block];
+}
+
+/* The job a command belongs to, or -1. */
+int srch_uci_find(int b, int llr_start, int block, int e_r, int c_init) {
+  for (int h = 0; h < uci_count; h++) {
+    const uci_job_t *job = &uci_jobs[h];
+    if (job->b != b || uci_setup(job) != 0) continue;
+    if (block >= uci_sizes.C || uci_sizes.E_r != e_r) continue;
+    if (4 * job->w + block * e_r != llr_start || uci_sizes.c_init != (uint32_t)c_init) continue;
+    return h;
+  }
+  return -1;
+}
+
+/* Sizes and construction of a job: 0 K_r, 1 long CRC, 2 n, 3 mode, 4 C. */
+int srch_uci_size(int h, int item) {
+  if (uci_setup(&uci_jobs[h]) != 0) return -1;
+  switch (item) {
+    case 0: return uci_sizes.K;
+    case 1: return uci_sizes.L == 11;
+    case 2: return uci_sizes.cons.n;
+    case 3: return uci_sizes.cons.mode;
+    default: return uci_sizes.C;
+  }
+}
+
+int srch_uci_cons_word(int h, int pc, int word) {
+  uint32_t value = 0;
+  if (uci_setup(&uci_jobs[h]) != 0) return 0;
+  const uint8_t *set = pc ? uci_sizes.cons.pc : uci_sizes.cons.info;
+  for (int i = 0; i < 32; i++)
+    if (set[32 * word + i]) value |= 1u << i;
+  return (int)value;
+}
+
+/* Result of a block: 0 pass, 1 metric, 2 cycles; -1 when the model fails. */
+int srch_uci_res(int h, int block, int item) {
+  const hps_m_scl_uci_result_t *out = uci_block(h, block);
+  if (out == NULL) return -1;
+  if (item == 0) return out->pass;
+  if (item == 1) return out->metric;
+  return out->cycles;
+}
+
+/* Bit i of the word is c_(32 word + i) of the block's winner, zero from K_r. */
+int srch_uci_res_bits(int h, int block, int word) {
+  const hps_m_scl_uci_result_t *out = uci_block(h, block);
+  uint32_t value = 0;
+  if (out == NULL || uci_setup(&uci_jobs[h]) != 0) return 0;
+  for (int i = 0; i < 32; i++) {
+    int index = 32 * word + i;
+    if (index < uci_sizes.K && out->bits[index]) value |= 1u << i;
+  }
+  return (int)value;
+}
+
+/* 1 when every block passed and the decoded payload is the one placed. */
+int srch_uci_recovered(int h) {
+  const uci_job_t *job = &uci_jobs[h];
+  if (uci_setup(job) != 0) return 0;
+  int part = (job->a + uci_sizes.filler) / uci_sizes.C;
+  int source = -uci_sizes.filler;
+  for (int r = 0; r < uci_sizes.C; r++) {
+    const hps_m_scl_uci_result_t *out = uci_block(h, r);
+    if (out == NULL || !out->pass) return 0;
+    for (int k = 0; k < part; k++, source++)
+      if (source >= 0 && out->bits[k] != job->payload[source]) return 0;
+  }
+  return 1;
+}
+
+/* Beat n of the report of an OK job, n from 1; payload beats follow beat 2. The
+   payload is rebuilt as the A-bit number with a_0 at bit A - 1: the bits of
+   block 0 come first in a, its filler is skipped, and block 1 follows. */
+int srch_uci_beats(int h) { return 2 + (uci_jobs[h].a + 63) / 64; }
+
+int64_t srch_uci_beat(int h, int n) {
+  const uci_job_t *job = &uci_jobs[h];
+  uint64_t value = 0;
+  if (uci_setup(job) != 0) return 0;
+  int two = uci_sizes.C == 2;
+  const hps_m_scl_uci_result_t *out0 = uci_block(h, 0);
+  const hps_m_scl_uci_result_t *out1 = two ? uci_block(h, 1) : NULL;
+  if (out0 == NULL || (two && out1 == NULL)) return 0;
+  if (n == 1) {
+    value = (uint64_t)job->a | (uint64_t)job->e << 11 | (uint64_t)job->w << 25 |
+            (uint64_t)two << 36 | (uint64_t)out0->pass << 37 |
+            (uint64_t)(two ? out1->pass : 0) << 38;
+  } else if (n == 2) {
+    value = (uint64_t)out0->metric | (uint64_t)(out0->cycles & 0xFFFF) << 16;
+    if (two) value |= (uint64_t)out1->metric << 32 | (uint64_t)(out1->cycles & 0xFFFF) << 48;
+  } else {
+    uint8_t a_bits[HPS_M_UCI_A_MAX];
+    int part = (job->a + uci_sizes.filler) / uci_sizes.C;
+    int index = 0;
+    for (int r = 0; r <= two; r++) {
+      const hps_m_scl_uci_result_t *out = r ? out1 : out0;
+      for (int k = r == 0 ? uci_sizes.filler : 0; k < part; k++) a_bits[index++] = out->bits[k];
+    }
+    for (int i = 0; i < 64; i++) {
+      int position = 64 * (n - 3) + i;
+      if (position < job->a && a_bits[job->a - 1 - position]) value |= 1ull << i;
+    }
+  }
+  return (int64_t)value;
+}
+
+/* UCI construction answer: 0 n, 1 mode, then info words from 2, pc words after. */
+static hps_m_ucons_t ucons_last;
+static int ucons_k = -1;
+static int ucons_e = -1;
+
+int srch_ucons(int k, int e, int item) {
+  if (k != ucons_k || e != ucons_e) {
+    int n_pc = k <= 25 ? HPS_M_UCI_PC_BITS : 0;
+    int n_pc_wm = n_pc > 0 && e - k + 3 > HPS_M_UCI_PC_WM_LIMIT;
+    if (hps_m_uci_cons(k, e, n_pc, n_pc_wm, &ucons_last) != 0) return -1;
+    ucons_k = k;
+    ucons_e = e;
+  }
+  if (item == 0) return ucons_last.n;
+  if (item == 1) return ucons_last.mode;
+  const uint8_t *set = item < 2 + HPS_M_UCI_N_MAX / 32 ? ucons_last.info : ucons_last.pc;
+  int word = (item - 2) % (HPS_M_UCI_N_MAX / 32);
+  uint32_t value = 0;
+  for (int i = 0; i < 32; i++)
+    if (set[32 * word + i]) value |= 1u << i;
+  return (int)value;
+}
+
+/* INVALID rule check of the model: 0 valid, else the first rule broken. */
+int srch_uci_check(int a, int e, int w) {
+  static hps_m_uci_t sizes;
+  return hps_m_uci_sizes(a, e, w, &sizes);
 }
 
 int srch_c_init(int n_rnti, int n_id) { return (int)hps_m_c_init((uint16_t)n_rnti, (uint16_t)n_id); }

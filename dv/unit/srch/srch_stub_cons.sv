@@ -24,6 +24,12 @@ module srch_stub_cons
     input int word
   );
 
+  import "DPI-C" function int srch_ucons(
+    input int k,
+    input int e,
+    input int item
+  );
+
   logic busy;
   int countdown;
   cons_req_t request;
@@ -41,7 +47,13 @@ module srch_stub_cons
       flushes <= flushes + 1;
     end else if (!busy) begin
       if (port.req_valid && port.req_ready) begin
-        if (port.req.k > KW'(port.req.e) || port.req.k < KW'(KMin) || port.req.k > KW'(KMax)) begin
+        if (port.req.kind == KindUci) begin
+          if (int'(port.req.k) > int'(port.req.e) || port.req.k == '0
+              || port.req.e > UciEW'(UciEMax)) begin
+            $error("UCI construction request out of range: K %0d E %0d", port.req.k, port.req.e);
+          end
+        end else if (port.req.k > KW'(port.req.e) || port.req.k < KW'(KMin)
+            || port.req.k > KW'(KMax)) begin
           $error("construction request out of range: K %0d E %0d", port.req.k, port.req.e);
         end
         busy <= 1'b1;
@@ -56,11 +68,23 @@ module srch_stub_cons
     end else if (countdown > 0) begin
       countdown <= countdown - 1;
     end else begin
-      port.rsp_valid  <= 1'b1;
-      port.rsp.n_log2 <= NLog2W'(srch_cons_n_log2(int'(request.k), int'(request.e)));
-      port.rsp.mode   <= rm_mode_e'(srch_cons_mode(int'(request.k), int'(request.e)));
-      for (int word = 0; word < NMax / 32; word++) begin
-        port.rsp.info[32*word+:32] <= srch_cons_info(int'(request.k), int'(request.e), word);
+      port.rsp_valid <= 1'b1;
+      if (request.kind == KindUci) begin
+        port.rsp.n_log2 <= NLog2W'(srch_ucons(int'(request.k), int'(request.e), 0));
+        port.rsp.mode   <= rm_mode_e'(srch_ucons(int'(request.k), int'(request.e), 1));
+        for (int word = 0; word < NMax / 32; word++) begin
+          port.rsp.info[32*word+:32] <= srch_ucons(int'(request.k), int'(request.e), 2 + word);
+          port.rsp.pc[32*word+:32] <= srch_ucons(
+              int'(request.k), int'(request.e), 2 + NMax / 32 + word
+          );
+        end
+      end else begin
+        port.rsp.n_log2 <= NLog2W'(srch_cons_n_log2(int'(request.k), int'(request.e)));
+        port.rsp.mode   <= rm_mode_e'(srch_cons_mode(int'(request.k), int'(request.e)));
+        port.rsp.pc     <= '0;
+        for (int word = 0; word < NMax / 32; word++) begin
+          port.rsp.info[32*word+:32] <= srch_cons_info(int'(request.k), int'(request.e), word);
+        end
       end
     end
   end

@@ -61,6 +61,84 @@ module srch_stub_dec
     input int word
   );
 
+  import "DPI-C" function int srch_uci_find(
+    input int b,
+    input int llr_start,
+    input int block,
+    input int e_r,
+    input int c_init
+  );
+  import "DPI-C" function int srch_uci_size(
+    input int h,
+    input int item
+  );
+  import "DPI-C" function int srch_uci_cons_word(
+    input int h,
+    input int pc,
+    input int word
+  );
+  import "DPI-C" function int srch_uci_res(
+    input int h,
+    input int block,
+    input int item
+  );
+  import "DPI-C" function int srch_uci_res_bits(
+    input int h,
+    input int block,
+    input int word
+  );
+
+  function automatic int uci_job_of(input dec_cmd_t cmd);
+    return srch_uci_find(int'(cmd.bank), int'(cmd.uci.llr_start), int'(cmd.uci.block),
+                         int'(cmd.uci.e), int'(cmd.c_init));
+  endfunction
+
+  // A UCI command must name a job of the testbench and carry that job's
+  // block sizes and construction, with the PDCCH fields zero.
+  function automatic logic uci_matches(input dec_cmd_t cmd);
+    int handle;
+    handle = uci_job_of(cmd);
+    if (handle < 0) return 1'b0;
+    if (cmd.al != '0 || cmd.cce != '0 || cmd.a != '0 || cmd.stop != '0) return 1'b0;
+    if (int'(cmd.uci.long_crc) != srch_uci_size(handle, 1)) return 1'b0;
+    if (int'(cmd.cons.n_log2) != srch_uci_size(handle, 2)) return 1'b0;
+    if (int'(cmd.cons.mode) != srch_uci_size(handle, 3)) return 1'b0;
+    for (int word = 0; word < NMax / 32; word++) begin
+      if (cmd.cons.info[32*word+:32] != srch_uci_cons_word(handle, 0, word)) return 1'b0;
+      if (cmd.cons.pc[32*word+:32] != srch_uci_cons_word(handle, 1, word)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic core_result_t decode_uci(input dec_cmd_t cmd);
+    core_result_t result;
+    int handle;
+    int block;
+    int k;
+    result = '0;
+    result.entry = cmd.entry;
+    result.generation = cmd.generation;
+    result.kind = KindUci;
+    handle = uci_job_of(cmd);
+    block = int'(cmd.uci.block);
+    if (handle < 0 || srch_uci_res(handle, block, 0) < 0) begin
+      $error("model decode failed for the UCI block at LLR %0d", cmd.uci.llr_start);
+      return result;
+    end
+    k = srch_uci_size(handle, 0);
+    result.uci_pass = srch_uci_res(handle, block, 0) != 0;
+    result.uci_metric = PmBaseW'(srch_uci_res(handle, block, 1));
+    result.cycles = CycleW'(srch_uci_res(handle, block, 2));
+    for (int word = 0; word < (k + 31) / 32; word++) begin
+      logic [31:0] value;
+      value = srch_uci_res_bits(handle, block, word);
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        if (32 * word + bit_index < UciKMax) result.uci_bits[32*word+bit_index] = value[bit_index];
+      end
+    end
+    return result;
+  endfunction
+
   function automatic logic killed(input dec_cmd_t cmd);
     return kill.valid && kill.srch_en && kill.srch_slot == cmd.slot;
   endfunction
@@ -81,6 +159,7 @@ module srch_stub_dec
   function automatic core_result_t decode(input dec_cmd_t cmd);
     core_result_t result;
     int handle;
+    if (cmd.kind == KindUci) return decode_uci(cmd);
     handle = srch_decode(
         int'(cmd.bank),
         int'(cmd.al),
@@ -148,7 +227,14 @@ module srch_stub_dec
       // intake
       if (dec_cmd.valid && dec_cmd.ready) begin
         commands <= commands + 1;
-        if (dec_cmd.cmd.bank != dec_cmd.cmd.slot[0] || !cons_matches(
+        if (dec_cmd.cmd.kind == KindUci) begin
+          if (dec_cmd.cmd.bank != dec_cmd.cmd.slot[0] || !uci_matches(dec_cmd.cmd)) begin
+            $error("bad UCI decode command: entry %0d slot %0d block %0d LLR %0d E_r %0d",
+                   dec_cmd.cmd.entry, dec_cmd.cmd.slot, dec_cmd.cmd.uci.block,
+                   dec_cmd.cmd.uci.llr_start, dec_cmd.cmd.uci.e);
+            errors <= errors + 1;
+          end
+        end else if (dec_cmd.cmd.bank != dec_cmd.cmd.slot[0] || !cons_matches(
                 dec_cmd.cmd
             ) || int'(dec_cmd.cmd.cce) + int'(al_of_code(
                 dec_cmd.cmd.al

@@ -68,6 +68,32 @@ module tb;
     input int r3
   );
 
+  import "DPI-C" function void srch_uci_clear();
+  import "DPI-C" function int srch_uci_job(
+    input int b,
+    input int a,
+    input int e,
+    input int w,
+    input int n_rnti,
+    input int n_id
+  );
+  import "DPI-C" function int srch_uci_place(
+    input int h,
+    input int seed,
+    input int flips
+  );
+  import "DPI-C" function int srch_uci_beats(input int h);
+  import "DPI-C" function longint srch_uci_beat(
+    input int h,
+    input int n
+  );
+  import "DPI-C" function int srch_uci_recovered(input int h);
+  import "DPI-C" function int srch_uci_check(
+    input int a,
+    input int e,
+    input int w
+  );
+
   localparam int unsigned PhaseTimeout = 400000;
 
   // REFERENCE TYPES
@@ -84,6 +110,7 @@ module tb;
 
   typedef struct {
     srch_job_t job;
+    int uci_handle;
     bit accepted;
     longint accept_cycle;
     longint header_cycle;
@@ -312,13 +339,17 @@ module tb;
       string text;
       text = key_text(dec_cmd.cmd.slot, dec_cmd.cmd.al, dec_cmd.cmd.cce, dec_cmd.cmd.a,
                       dec_cmd.cmd.c_init);
+      if (dec_cmd.cmd.kind == KindUci) begin
+        text = $sformatf("uci/%0d/%0d/%0d", dec_cmd.cmd.slot, dec_cmd.cmd.uci.llr_start,
+                         dec_cmd.cmd.uci.block);
+      end
       if (decode_count.exists(text)) begin
         decode_count[text] = decode_count[text] + 1;
       end else begin
         decode_count[text] = 1;
       end
       decode_order.push_back(text);
-      check_stop(dec_cmd.cmd);
+      if (dec_cmd.cmd.kind == KindPdcch) check_stop(dec_cmd.cmd);
     end
   end
 
@@ -501,6 +532,86 @@ module tb;
         && beats[3][63:28] == '0;
   endfunction
 
+  // UCI REPORT CHECK
+  int uci_reports;
+  int uci_recovered;
+  int uci_failed_blocks;
+
+  function automatic bit uci_invalid(input srch_job_t job);
+    return !job.meta.cfg.valid || srch_uci_check(
+        int'(job.desc.a), int'(job.desc.e), int'(job.desc.llr_word)
+    ) != 0;
+  endfunction
+
+  function automatic bit uci_two_blocks(input srch_job_t job);
+    return job.desc.a >= UciAW'(UciASegLong)
+        || (job.desc.a >= UciAW'(UciASegShort) && job.desc.e >= UciEW'(UciESeg));
+  endfunction
+
+  task automatic check_uci_packet(input job_rec_t rec);
+    rpt_header_t header;
+    status_e status;
+    rpt_udec_t info;
+    bit ok;
+    ok = 1;
+    header = rpt_header_t'(packet[0]);
+    status = rec.job.meta.status;
+    if (status == StOk && uci_invalid(rec.job)) status = StInvalid;
+    if (status == StOk) status = expected_status(rec);
+    checks++;
+    uci_reports++;
+
+    if (header.is_search != 1'b1 || header.kind != KindUci || header.seq != rec.job.meta.seq
+        || header.slot != rec.job.desc.slot || header.ue != rec.job.desc.ue
+        || header.epoch != rec.job.meta.epoch || header.status != status
+        || header.hit_count != '0 || header.flags != '0 || header.reserved != '0
+        || header.reserved_ue != 1'b0) begin
+      $display("ERROR %s job %0d: UCI header %h, expected status %0d seq %0d slot %0d",
+               phase_name, report_index, packet[0], status, rec.job.meta.seq, rec.job.desc.slot);
+      ok = 0;
+    end
+
+    if (status != StOk) begin
+      killed_seen += int'(status inside {StAborted, StOverrun});
+      info = '0;
+      if (packet.size() == 2) info = rpt_udec_t'(packet[1]);
+      if (packet.size() != 2 || info.a != rec.job.desc.a || info.e != rec.job.desc.e
+          || info.llr_word != rec.job.desc.llr_word || info.two_blocks != uci_two_blocks(rec.job)
+          || info.pass0 || info.pass1 || info.reserved != '0) begin
+        $display("ERROR %s job %0d: UCI report with status %0d has %0d beats, beat 1 %h",
+                 phase_name, report_index, status, packet.size(),
+                 packet.size() > 1 ? packet[1] : '0);
+        ok = 0;
+      end
+    end else begin
+      int beats;
+      beats = srch_uci_beats(rec.uci_handle);
+      if (packet.size() != beats + 1) begin
+        $display("ERROR %s job %0d: UCI report of %0d beats, expected %0d", phase_name,
+                 report_index, packet.size(), beats + 1);
+        ok = 0;
+      end
+      for (int n = 1; n <= beats && n < packet.size() && ok; n++) begin
+        logic [RptW-1:0] expected;
+        expected = RptW'(srch_uci_beat(rec.uci_handle, n));
+        if (packet[n] !== expected) begin
+          $display("ERROR %s job %0d (A %0d E %0d): UCI beat %0d is %h, expected %h", phase_name,
+                   report_index, rec.job.desc.a, rec.job.desc.e, n, packet[n], expected);
+          ok = 0;
+        end
+      end
+      info = rpt_udec_t'(packet[1]);
+      uci_recovered += srch_uci_recovered(rec.uci_handle);
+      uci_failed_blocks += int'(!info.pass0) + int'(info.two_blocks && !info.pass1);
+    end
+
+    if (ok) begin
+      reports_ok++;
+    end else begin
+      errors++;
+    end
+  endtask
+
   int hits_full_total;
   int hits_full_dropped_jobs;
 
@@ -515,6 +626,10 @@ module tb;
 
     ok = 1;
     rec = recs[report_index];
+    if (rec.job.desc.kind == KindUci) begin
+      check_uci_packet(rec);
+      return;
+    end
     header = rpt_header_t'(packet[0]);
     status = expected_status(rec);
     checks++;
@@ -522,7 +637,7 @@ module tb;
     if (header.is_search != 1'b1 || header.seq != rec.job.meta.seq
         || header.slot != rec.job.desc.slot || header.ue != rec.job.desc.ue
         || header.epoch != rec.job.meta.epoch || header.status != status
-        || header.reserved != '0 || header.reserved_ue != 1'b0) begin
+        || header.reserved != '0 || header.reserved_ue != 1'b0 || header.kind != KindPdcch) begin
       $display("ERROR %s job %0d: header %h, expected status %0d seq %0d slot %0d", phase_name,
                report_index, packet[0], status, rec.job.meta.seq, rec.job.desc.slot);
       ok = 0;
@@ -669,6 +784,7 @@ module tb;
                          input status_e status = StOk, input int force_count = -1);
     job_rec_t rec;
     rec = '{default: 0};
+    rec.uci_handle = -1;
     rec.job = '0;
     rec.job.meta.seq = SeqW'(seq_next);
     rec.job.meta.epoch = epoch_of(slot);
@@ -686,6 +802,45 @@ module tb;
     seq_next++;
     recs.push_back(rec);
   endtask
+
+  // Adds a UCI decode job reading bank slot mod 2 at word w.
+  task automatic add_uci_job(input int slot, input int ue, input int a, input int e, input int w,
+                             input status_e status = StOk);
+    job_rec_t rec;
+    rec = '{default: 0};
+    rec.job = '0;
+    rec.job.meta.seq = SeqW'(seq_next);
+    rec.job.meta.epoch = epoch_of(slot);
+    rec.job.meta.status = status;
+    rec.job.meta.cfg = ues[ue];
+    rec.job.desc.slot = SlotW'(slot);
+    rec.job.desc.ue = UeW'(ue);
+    rec.job.desc.kind = KindUci;
+    rec.job.desc.a = UciAW'(a);
+    rec.job.desc.e = UciEW'(e);
+    rec.job.desc.llr_word = WordAddrW'(w);
+    // fields of the PDCCH form are ignored in a UCI job
+    rec.job.desc.count[1] = CandCountW'(3);
+    rec.job.desc.cce[1][0] = CceW'(5);
+    rec.uci_handle = srch_uci_job(
+        slot % 2, a, e, w, int'(ues[ue].uci_rnti), int'(ues[ue].uci_nid)
+    );
+    seq_next++;
+    recs.push_back(rec);
+  endtask
+
+  // Encodes a payload for the last UCI job added.
+  function automatic void uci_place(input int flips = 0);
+    if (srch_uci_place(recs[$].uci_handle, $urandom, flips) != 0) begin
+      $display("ERROR %s: UCI placement failed", phase_name);
+      errors++;
+    end
+  endfunction
+
+  function automatic void set_uci(input int ue, input logic [RntiW-1:0] rnti, input int n_id);
+    ues[ue].uci_rnti = rnti;
+    ues[ue].uci_nid  = NidW'(n_id);
+  endfunction
 
   function automatic int place(input int b, input int al_code, input int cce, input int a,
                                input int rnti, input int ue, input int flips = 0);
@@ -750,6 +905,10 @@ module tb;
       $display("ERROR %s: hit records still held", phase_name);
       errors++;
     end
+    if (u_dut.u_store.used != '0) begin
+      $display("ERROR %s: UCI result store entries still held", phase_name);
+      errors++;
+    end
 `endif
     if (result0.valid || result1.valid) begin
       $display("ERROR %s: a core result was never released", phase_name);
@@ -780,6 +939,7 @@ module tb;
     table_relaxed = 0;
     hits_full_mode = 0;
     slot_epoch.delete();
+    srch_uci_clear();
     load_stop_tables(100);
     cons_hold <= 1'b0;
     cons_delay_max = 8;
@@ -1372,6 +1532,311 @@ module tb;
     end_phase();
   endtask
 
+  // UCI DECODE JOBS
+  // UE 1 scrambles UCI with fields of its own, unlike its PDCCH ones.
+  task automatic uci_ues();
+    ues[1] = make_ue(16'h0000, 301, 4'b0001, {16'h0, 16'h0, 16'h0, 16'h4E21}, 40, 0);
+    set_uci(1, 16'h4E21, 301);
+    ues[2] = make_ue(16'h1234, 17, 4'b0011, {16'h0, 16'h0, 16'hFFFE, 16'h4E21}, 39, 57);
+    set_uci(2, 16'hC0DE, 1000);
+  endtask
+
+  task automatic uci_summary(input int reports_before, input int recovered_before,
+                             input int min_recovered);
+    $display("  %0d UCI reports, %0d recovered the payload placed", uci_reports - reports_before,
+             uci_recovered - recovered_before);
+    if (uci_recovered - recovered_before < min_recovered) begin
+      $display("ERROR %s: %0d UCI jobs recovered their payload, expected at least %0d",
+               phase_name, uci_recovered - recovered_before, min_recovered);
+      errors++;
+    end
+  endtask
+
+  task automatic phase_uci_single();
+    int reports_before;
+    int recovered_before;
+    start_phase("UCI one block");
+    reports_before = uci_reports;
+    recovered_before = uci_recovered;
+    uci_ues();
+    srch_bank_noise(0, 20, 6);
+    // parity-check bits, n_PC^wm on both sides, repetition, the longest block
+    add_uci_job(520, 1, 12, 36, 0);
+    uci_place();
+    add_uci_job(520, 1, 19, 64, 10);
+    uci_place();
+    add_uci_job(520, 2, 13, 208, 30);
+    uci_place();
+    add_uci_job(520, 1, 12, 208, 90);
+    uci_place();
+    add_uci_job(520, 2, 200, 1728, 150);
+    uci_place();
+    add_uci_job(520, 1, 1012, 1086, 600);
+    uci_place();
+    add_uci_job(520, 2, 359, 1088, 880);
+    uci_place();
+    // too many errors to pass its CRC
+    add_uci_job(520, 1, 100, 200, 1160);
+    uci_place(2);
+    wait_reports(PhaseTimeout);
+    uci_summary(reports_before, recovered_before, 7);
+    check_idle();
+    end_phase();
+  endtask
+
+  task automatic phase_uci_two();
+    int reports_before;
+    int recovered_before;
+    start_phase("UCI two blocks");
+    reports_before = uci_reports;
+    recovered_before = uci_recovered;
+    uci_ues();
+    srch_bank_noise(1, 21, 6);
+    add_uci_job(521, 1, 360, 1088, 0);
+    uci_place();
+    // odd A and odd E_r
+    add_uci_job(521, 2, 361, 1090, 272);
+    uci_place();
+    add_uci_job(521, 1, 1013, 2200, 545);
+    uci_place();
+    // the largest payload, ending at the last LLR of the bank
+    add_uci_job(521, 2, 1706, 3808, 1096);
+    uci_place();
+    wait_reports(PhaseTimeout);
+    uci_summary(reports_before, recovered_before, 4);
+    check_idle();
+    end_phase();
+  endtask
+
+  task automatic phase_uci_invalid();
+    int reports_before;
+    start_phase("UCI INVALID");
+    reports_before = uci_reports;
+    uci_ues();
+    ues[5] = ues[1];
+    ues[5].valid = 1'b0;
+    srch_bank_noise(0, 22, 6);
+    add_uci_job(522, 1, 40, 200, 0);
+    uci_place();
+    add_uci_job(522, 1, 11, 200, 100);
+    add_uci_job(522, 1, 1707, 4000, 100);
+    add_uci_job(522, 1, 40, 201, 100);
+    add_uci_job(522, 1, 40, 16, 100);
+    add_uci_job(522, 1, 40, 8194, 0);
+    add_uci_job(522, 1, 40, 400, 1949);
+    add_uci_job(522, 1, 12, 20, 100);
+    add_uci_job(522, 5, 40, 200, 0);
+    // the edges that are still valid
+    add_uci_job(522, 1, 12, 22, 200);
+    uci_place();
+    add_uci_job(522, 1, 40, 392, 1950);
+    uci_place();
+    wait_reports(PhaseTimeout);
+    for (int job = 1; job < 9; job++) begin
+      if (!uci_invalid(recs[job].job)) begin
+        $display("ERROR %s: job %0d is valid in the model", phase_name, job);
+        errors++;
+      end
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // Six UCI jobs with slow cores: the fifth waits for a store entry, and the
+  // PDCCH job behind it waits in queue order.
+  task automatic phase_uci_store_full();
+    int starts[5][$];
+    int reports_before;
+    int recovered_before;
+    bit waited;
+    longint start;
+    start_phase("UCI store full");
+    reports_before = uci_reports;
+    recovered_before = uci_recovered;
+    core_delay_min = 300;
+    core_delay_max = 400;
+    uci_ues();
+    srch_bank_noise(0, 23, 6);
+    void'(place(0, 1, 4, 39, 16'h4E21, 2));
+    for (int job = 0; job < 6; job++) begin
+      add_uci_job(524, job % 2 + 1, 20 + 30 * job, 400, 200 + 110 * job);
+      uci_place();
+    end
+    starts = '{'{}, '{4}, '{}, '{}, '{}};
+    add_job(524, 2, starts);
+    waited = 0;
+    start = cycle;
+    while (report_index < recs.size() && cycle - start < PhaseTimeout) begin
+      @(posedge clk);
+      if (u_dut.u_store.used == '1 && u_dut.u_enum.state == 3'd4) waited = 1;
+    end
+    wait_reports(PhaseTimeout);
+    if (!waited) begin
+      $display("ERROR %s: no job waited for a store entry", phase_name);
+      errors++;
+    end
+    uci_summary(reports_before, recovered_before, 6);
+    check_idle();
+    end_phase();
+  endtask
+
+  // UCI and PDCCH jobs of one window; the PDCCH candidates sit below LLR 1,728.
+  task automatic phase_uci_mixed();
+    int starts[5][$];
+    int reports_before;
+    int recovered_before;
+    int hits_before;
+    start_phase("UCI and PDCCH in one window");
+    reports_before = uci_reports;
+    recovered_before = uci_recovered;
+    hits_before = hits_seen;
+    uci_ues();
+    ues[3] = make_ue(16'h0000, 500, 4'b0011, {16'h0, 16'h0, 16'h1111, 16'hFFFF}, 40, 60);
+    set_uci(3, 16'h0042, 7);
+    srch_bank_noise(0, 24, 8);
+    void'(place(0, 2, 8, 40, 16'hFFFF, 3));
+    void'(place(0, 1, 4, 39, 16'h4E21, 2));
+    starts = '{'{}, '{4}, '{8}, '{}, '{}};
+    add_job(526, 3, starts);
+    add_uci_job(526, 1, 500, 1500, 500);
+    uci_place();
+    add_job(526, 2, starts);
+    add_uci_job(526, 3, 30, 120, 900);
+    uci_place();
+    add_uci_job(526, 2, 1100, 2400, 1000);
+    uci_place();
+    add_job(526, 3, starts);
+    wait_reports(PhaseTimeout);
+    if (hits_seen - hits_before < 2) begin
+      $display("ERROR %s: %0d PDCCH hits beside the UCI jobs", phase_name, hits_seen - hits_before);
+      errors++;
+    end
+    uci_summary(reports_before, recovered_before, 3);
+    check_idle();
+    end_phase();
+  endtask
+
+  // An abort while both blocks of one job are in the two cores.
+  task automatic phase_uci_abort();
+    int reports_before;
+    longint start;
+    bit both;
+    start_phase("UCI abort with both blocks in the cores");
+    reports_before = uci_reports;
+    core_delay_min = 400;
+    core_delay_max = 500;
+    rr_delay_max = 2;
+    uci_ues();
+    srch_bank_noise(0, 25, 6);
+    add_uci_job(528, 1, 1013, 2200, 0);
+    uci_place();
+    add_uci_job(528, 2, 60, 300, 600);
+    uci_place();
+    start = cycle;
+    both = 0;
+    while (!both && cycle - start < 20000) begin
+      @(posedge clk);
+      both = u_dec.core_busy == 2'b11 && u_dec.core_cmd[0].kind == KindUci
+          && u_dec.core_cmd[1].kind == KindUci && u_dec.core_cmd[0].uci.llr_start
+          != u_dec.core_cmd[1].uci.llr_start && u_dec.core_cmd[0].uci.e == 1100
+          && u_dec.core_cmd[1].uci.e == 1100;
+    end
+    if (!both) begin
+      $display("ERROR %s: the two blocks were never in the cores at once", phase_name);
+      errors++;
+    end
+    kill_slot(528, StAborted);
+    // a job after the abort takes a store entry again
+    add_uci_job(528, 1, 1013, 2200, 0);
+    wait_reports(PhaseTimeout);
+    if (expected_status(recs[0]) != StAborted || expected_status(recs[1]) != StAborted) begin
+      $display("ERROR %s: the jobs in flight were not aborted", phase_name);
+      errors++;
+    end
+    if (expected_status(recs[2]) != StOk) begin
+      $display("ERROR %s: the job after the abort was caught", phase_name);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // An overrun at a random time over UCI and PDCCH jobs of two windows.
+  task automatic phase_uci_overrun();
+    int starts[5][$];
+    start_phase("UCI overrun");
+    core_delay_min = 50;
+    core_delay_max = 300;
+    uci_ues();
+    srch_bank_noise(0, 26, 8);
+    srch_bank_noise(1, 27, 8);
+    void'(place(0, 1, 4, 39, 16'h4E21, 2));
+    starts = '{'{}, '{4}, '{}, '{}, '{}};
+    for (int job = 0; job < 10; job++) begin
+      int slot;
+      slot = 530 + job % 2;
+      if (job % 3 == 2) begin
+        add_job(slot, 2, starts);
+      end else begin
+        add_uci_job(slot, job % 2 + 1, job < 5 ? 200 : 1200, 2400, 1000 + 10 * job);
+        if (job < 2) uci_place();
+      end
+    end
+    fork
+      begin
+        repeat (200 + $urandom_range(1500)) @(posedge clk);
+        kill_slot(530, StOverrun);
+      end
+      wait_reports(PhaseTimeout);
+    join
+    check_idle();
+    end_phase();
+  endtask
+
+  // A reset while a UCI block is in a core, then a job offered in the first
+  // cycle after the reset.
+  task automatic phase_uci_reset();
+    longint start;
+    start_phase("UCI reset in mid-decode");
+    uci_ues();
+    srch_bank_noise(0, 28, 6);
+    add_uci_job(532, 1, 400, 1200, 0);
+    uci_place();
+    add_uci_job(532, 2, 1500, 3000, 400);
+    uci_place();
+    start = cycle;
+    while (!(u_dec.core_busy != '0 && (u_dec.core_cmd[0].kind == KindUci
+        || u_dec.core_cmd[1].kind == KindUci)) && cycle - start < 20000) @(posedge clk);
+    if (u_dec.core_busy == '0) begin
+      $display("ERROR %s: no UCI block reached a core", phase_name);
+      errors++;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b0;
+    driver_clear <= 1'b1;
+    job_gap_max = 0;
+    repeat (4) @(posedge clk);
+    driver_clear <= 1'b0;
+    recs = {};
+    kills = {};
+    packet = {};
+    push_index = 0;
+    accept_index = 0;
+    report_index = 0;
+    add_uci_job(532, 1, 400, 1200, 0);
+    add_uci_job(532, 2, 1500, 3000, 400);
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (!(job_in.valid && job_in.ready)) begin
+      $display("ERROR %s: job offered after reset not taken at once", phase_name);
+      errors++;
+    end
+    wait_reports(PhaseTimeout);
+    check_idle();
+    end_phase();
+  endtask
+
   task automatic phase_random(input int seed, input bit heavy);
     int placements;
     int slots[2];
@@ -1536,7 +2001,9 @@ module tb;
     // a name that is not one of the cases below runs them all
     if (!(only inside {"enum", "shared", "rnti", "table_full", "hits_full", "kill_enum",
                        "kill_intake", "kill_cores", "kill_edges", "ranking", "early_end",
-                       "reset", "random"})) begin
+                       "reset", "random", "uci_single", "uci_two", "uci_invalid",
+                       "uci_store_full", "uci_mixed", "uci_abort", "uci_overrun",
+                       "uci_reset"})) begin
       only = "all";
     end
 
@@ -1552,6 +2019,14 @@ module tb;
     if (only == "all" || only == "ranking") phase_ranking();
     if (only == "all" || only == "early_end") phase_early_end();
     if (only == "all" || only == "reset") phase_reset();
+    if (only == "all" || only == "uci_single") phase_uci_single();
+    if (only == "all" || only == "uci_two") phase_uci_two();
+    if (only == "all" || only == "uci_invalid") phase_uci_invalid();
+    if (only == "all" || only == "uci_store_full") phase_uci_store_full();
+    if (only == "all" || only == "uci_mixed") phase_uci_mixed();
+    if (only == "all" || only == "uci_abort") phase_uci_abort();
+    if (only == "all" || only == "uci_overrun") phase_uci_overrun();
+    if (only == "all" || only == "uci_reset") phase_uci_reset();
     if (only == "all" || only == "random") begin
       phase_random(seed, 1);
       phase_random(seed + 1, 1);
@@ -1563,6 +2038,8 @@ module tb;
         "reports checked %0d, hits %0d, skipped flags %0d, killed jobs %0d, table full %0d, construction flushes %0d, all paths failed %0d",
         checks, hits_seen, skipped_seen, killed_seen, table_full_seen, flushes_total,
         all_failed_total);
+    $display("UCI reports %0d, payloads recovered %0d, blocks failed %0d", uci_reports,
+             uci_recovered, uci_failed_blocks);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
     if (phases_failed != 0 || phases_passed == 0) begin
       $error("search controller testbench failed");
@@ -1624,7 +2101,14 @@ bind hps_srch hps_srch_formal_chk #(
     .head_index       (u_jobs.head),
     .walk_held        (walk_held),
     .rpt_state        (u_rpt.state),
-    .enum_run         (u_enum.state == 1'b1),
+    .store_take       (store_take),
+    .store_index      (store_free),
+    .store_job        (store_job),
+    .store_release    (store_release),
+    .store_release_index(store_release_index),
+    .store_used_now   (u_store.used),
+    .release_valid    (release_valid),
+    .enum_run         (u_enum.state != 3'd0),
     .enum_first       (u_enum.first_pending),
     .enum_job         (u_enum.job),
     .enum_slot        (u_enum.job_slot),
