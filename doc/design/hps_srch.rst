@@ -10,7 +10,12 @@ result, hps_srch walks the entry's consumers, checks each consumer's RNTIs
 against the eight paths and writes the hits to a hit memory. Reports leave in
 job order once all of a job's decodes have been walked.
 
-The unit is split into seven parts, one module each.
+UCI decode jobs share the queue, the job table, the decode table, the
+dispatch and the report order. Each of their code blocks gets a table entry
+of its own, and the winner of each block goes to a result store instead of
+the hit memory (see UCI decode jobs below).
+
+The unit is split into eight parts, one module each.
 
 .. list-table::
    :header-rows: 1
@@ -33,6 +38,8 @@ The unit is split into seven parts, one module each.
      - hit records, per-consumer hit lists and record ownership
    * - ``hps_srch_rpt``
      - report assembly in job order
+   * - ``hps_srch_store``
+     - UCI result store of 4 entries, payload words and block verdicts
 
 Shared types are in ``hps_srch_pkg``. The number of jobs held, the width of
 the candidate ordinal, the number of table entries and the number of hit
@@ -386,6 +393,155 @@ no hits, otherwise on the fourth beat of the last hit. The job's slot in the
 table is freed in the cycle after ``last`` transfers, and the next report can
 start in the cycle after that.
 
+UCI decode jobs
+---------------
+
+A job with KIND 1 is a UCI decode job. It uses the slot, UE, A, E and W of
+the descriptor and the UCI_RNTI and UCI_NID of its UE snapshot. Its table
+entries, store entry and report follow the same slot, kill and order rules as
+a PDCCH job.
+
+Intake and checks
+~~~~~~~~~~~~~~~~~
+
+The enumerator takes a UCI job in one cycle like any other. It then spends
+one cycle on the block sizes (``uci_blk_of``) and one on the descriptor rules
+of the Interface note, which mark the job INVALID when any of these holds:
+
+- the UE record of the snapshot is not valid;
+- A is outside 12 to 1,706;
+- E is odd or outside 18 to 8,192;
+- 4W + E exceeds 8,192;
+- K_r + n_PC exceeds E_r, with n_PC = 3 for A 12 to 19.
+
+The sizes are registered between the two cycles to keep the adders apart.
+The job table keeps A, E, W, the block sizes and the store entry of every
+job. A job that is INVALID, or was not OK when it arrived, sends its end
+marker and nothing else. A kill of its slot in the cycle of the check wins
+over INVALID.
+
+Store entry and table room
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An OK job then waits until a store entry is free and the decode table has
+room for both blocks, and takes the lowest free store entry in the cycle it
+goes on. Jobs behind it wait, because the enumerator serves one job at a
+time. The table has room when two distinct entries are free in the
+registered free search, no entry was allocated at the last edge, no lookup is
+in the three table stages or at their input, and the dispatch FIFO holds at
+most 125 items. Only the enumerator allocates, so the two entries are still
+free when the blocks commit, and a UCI job never sees TABLE_FULL. The wait
+always ends, because every earlier job's decodes are already in the table
+and every store entry belongs to an earlier job that will report.
+
+The job then issues one lookup per block on consecutive cycles, block 0 with
+ordinal 0 and block 1 with ordinal 1, the last one carrying the end marker.
+The key of a block has KIND 1, the job's slot, AL and A zero, the job index
+and the block in the CCE field, and c_init = uci_c_init_of(UCI_RNTI,
+UCI_NID). The commit stage never appends to an entry with a UCI key, and the
+compare stage never matches one, so each block has its own entry with a
+single consumer record. Job indices of live jobs are distinct, so no two
+open keys are equal either.
+
+Dispatch
+~~~~~~~~
+
+UCI entries leave in allocation order together with the PDCCH entries. The
+construction request is ``'{kind: KindUci, k: K_r, e: E_r}``, and the
+command carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``entry``, ``generation``, ``slot``, ``bank``
+     - as for a PDCCH entry
+   * - ``kind``
+     - KindUci
+   * - ``c_init``
+     - the key's c_init
+   * - ``uci.block``, ``uci.long_crc``, ``uci.e``
+     - the block, CRC11 for A of 20 or more, E_r
+   * - ``uci.llr_start``
+     - 4W + block x E_r
+   * - ``cons``
+     - the construction response
+   * - ``al``, ``cce``, ``a``, ``stop``
+     - zero
+
+The two blocks of a segmented job are dispatched back to back and can run on
+both cores at once.
+
+Result walk
+~~~~~~~~~~~
+
+A current UCI result is walked like a PDCCH result, with Begin marking the
+entry Walking. The walk then copies the winner's bits c_0 upward, 64 bits a
+cycle, into the words of the job's store entry, up to the word that holds
+c_(K_r - 1). In the next cycle it writes the block verdict (the core's
+``uci_pass``, ``uci_metric`` and ``cycles``), counts the record as walked and
+holds the job index as for a PDCCH record, and then releases the result and
+frees the entry. A block of K_r bits takes ceil(K_r / 64) + 3 cycles.
+
+Result store
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - memory
+     - size
+     - contents
+   * - payload words
+     - 128 x 64
+     - per entry a lower and an upper region of 16 words; two-port RAM
+   * - verdicts
+     - 4 x 2 x 33
+     - per block pass, metric and cycles, flops
+   * - ownership
+     - 4 x 1
+     - used bit per entry, flops
+
+A single block and block 1 of two go to the lower region, block 0 of two to
+the upper one. The verdicts of an entry are cleared when it is taken. The
+walk writes and report assembly reads on separate ports, and a report reads
+an entry only after every block of its job has been written.
+
+Report
+~~~~~~
+
+Report assembly builds the header with KIND 1, no hits and no flags, then
+sends beat 1 (``rpt_udec_t``) with A, E, W and TWO_BLOCKS. TWO_BLOCKS follows
+the segmentation rule of A and E whatever the status. PASS0 and PASS1 come
+from the verdicts when the status is OK and are zero otherwise. A report
+that is not OK ends at beat 1. An OK report goes on with beat 2
+(``rpt_udec_blocks_t``, block 1 zero with one block) and ceil(A / 64)
+payload beats.
+
+The payload is the A-bit number with a_0 at bit A - 1. Block b's c_j
+(j < A_r = K_r - L) lands at bit offset_b + A_r - 1 - j, with offset 0 for a
+single block or block 1, and A'/2 for block 0 of two. For payload beat i the
+assembly reads one new word of each region, going down from the word that
+holds the top bit, and keeps the previous one. Each region gives a 64-bit
+window of its c bits by a funnel shift of the two words, with a shift of
+A_r mod 64 (lower region) or A' mod 64 (upper region), reversed so that the
+lowest c lands highest. The upper window is masked to bits A'/2 to A - 1 of
+the payload, which drops the filler, the CRC bits and any word the walk did
+not write, and the two windows are ORed. A beat takes four cycles before it
+is offered. The store entry is freed in the cycle after the last beat, with
+the job's slot in the job table.
+
+Abort, overrun and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A kill acts on UCI jobs as on PDCCH jobs: the job takes the kill's status,
+the enumerator drops its lookups or stops waiting, the entries of its blocks
+are freed in any state and a walk of them stops. The store entry stays with
+the job until its report (header and beat 1) has left. Reset frees every
+store entry. The payload RAM is not reset.
+
 Abort and overrun
 -----------------
 
@@ -415,8 +571,9 @@ Reset
 -----
 
 Reset clears the job table, the enumerator, every table entry, the dispatch
-order, the dispatch stages, the walk and its screen, the record ownership and
-report assembly. The RAMs are not reset. From the first reset edge
+order, the dispatch stages, the walk and its screen, the record ownership,
+the result store's ownership and verdicts and report assembly. The RAMs are
+not reset. From the first reset edge
 ``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and both result
 ``ready`` outputs are low. ``job_in.ready`` follows the enumerator's idle
 state and space and may be high in reset. hps_slot is reset in the same
@@ -469,7 +626,13 @@ SVA, is bound as well (see the Formal verification note).
 The testbench in ``dv/unit/srch`` drives the unit with a construction
 stand-in, a rate recovery stand-in and two core stand-ins that decode with
 the C model and the thresholds of each command, and checks every report
-against a reference written in the testbench from the rules above. A model of
+against a reference written in the testbench from the rules above. For UCI
+jobs the stand-ins find the job of each command by bank, first LLR, E_r and
+c_init, check the command's sizes and construction against the model, and
+decode the block with the model's rate recovery and UCI list decoder. Every
+beat of a UCI report is compared with beats built in ``srch_ref.c`` from the
+model's block results, and the payload of a job whose blocks pass is also
+compared with the payload placed. A model of
 the threshold table answers ``stop_rd`` one cycle after the address. Bank 0
 holds the reset thresholds and bank 1 a looser set with some checkpoints
 off, and every slot gets a random epoch, so both banks are used. Every
@@ -509,6 +672,28 @@ its window's epoch. Its cases are:
    * - ``reset``
      - reset in traffic, jobs queued during reset and taken as soon as they
        are offered after it
+   * - ``uci_single``
+     - one-block UCI jobs from A 12 to 1,012, with parity-check bits, n_PC^wm
+       at 192 and 193, repetition, and a job whose CRC fails
+   * - ``uci_two``
+     - two-block jobs at A 360 and 1,013, odd A with odd E_r, and A 1,706
+       ending at the last LLR of the bank
+   * - ``uci_invalid``
+     - each INVALID rule once, an invalid UE record, and the valid jobs at
+       the edges of the rules
+   * - ``uci_store_full``
+     - six UCI jobs with slow cores, so the fifth waits for a store entry,
+       and a PDCCH job behind them
+   * - ``uci_mixed``
+     - UCI and PDCCH jobs in one window, with PDCCH hits
+   * - ``uci_abort``
+     - an abort while both blocks of one job are in the two cores, and a
+       later job that takes a store entry again
+   * - ``uci_overrun``
+     - an overrun at a random time over UCI and PDCCH jobs of two windows
+   * - ``uci_reset``
+     - reset while a UCI block is decoding, and a job taken in the first
+       cycle after it
    * - ``random``
      - random UEs, placements, candidate lists, tokens, kills, backpressure
        and decode latencies, two heavy runs (the table may fill) and two
