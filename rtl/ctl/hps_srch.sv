@@ -141,6 +141,7 @@ module hps_srch
   logic store_space;
   logic [UciStoreIdxW-1:0] store_free;
   logic table_room;
+  logic table_room_two;
 
   hps_srch_enum #(
       .Jobs    (Jobs),
@@ -167,6 +168,7 @@ module hps_srch
       .store_job   (store_job),
       .store_index (store_index),
       .table_room  (table_room),
+      .table_room_two(table_room_two),
       .look_valid  (look_valid),
       .look_end    (look_end),
       .look_job    (look_job),
@@ -228,6 +230,7 @@ module hps_srch
       .disp_parity    (disp_parity),
       .disp_take      (disp_take),
       .table_room     (table_room),
+      .table_room_two (table_room_two),
       .ent_state      (ent_state),
       .ent_generation (ent_generation),
       .walk_begin     (walk_begin),

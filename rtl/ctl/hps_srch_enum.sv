@@ -33,6 +33,7 @@ module hps_srch_enum
     output logic [JobIdxW-1:0]            store_job,
     output logic [UciStoreIdxW-1:0]       store_index,
     input  logic                          table_room,
+    input  logic                          table_room_two,
 
     // LOOKUPS, one a cycle
     output logic                    look_valid,
@@ -128,6 +129,7 @@ module hps_srch_enum
   // The sizes are registered before the rate rule to keep the adders apart.
   logic [UciPcNum-1:0] uci_pc;
   logic uci_last_block;
+  logic uci_room;
 
   always_comb begin
     uci_bad_fields = uci_a < UciAW'(UciAMin) || uci_a > UciAW'(UciAMax) || uci_e[0]
@@ -137,6 +139,7 @@ module hps_srch_enum
     uci_pc = uci_blk.long_crc ? '0 : UciPcNum'(UciPcNum);
     uci_bad = uci_bad_fields || UciEW'(uci_blk.k) + UciEW'(uci_pc) > uci_blk.e;
     uci_last_block = uci_block == uci_blk.two_blocks;
+    uci_room = store_space && (uci_blk.two_blocks ? table_room_two : table_room);
   end
 
   always_ff @(posedge clk) begin
@@ -169,7 +172,7 @@ module hps_srch_enum
           if (stop) begin
             state <= Idle;
             live  <= 1'b0;
-          end else if (store_space && table_room) begin
+          end else if (uci_room) begin
             state <= UciIssue;
           end
         end
@@ -231,7 +234,7 @@ module hps_srch_enum
   assign blk_out = uci_blk;
   assign invalid_valid = state == UciCheck && live && uci_bad;
   assign invalid_job = job;
-  assign store_take = state == UciWait && !stop && store_space && table_room;
+  assign store_take = state == UciWait && !stop && uci_room;
   assign store_job = job;
   assign store_index = store_free;
 

@@ -330,7 +330,7 @@ module hps_srch_rpt
         primed <= 1'b0;
       end
       Header: begin
-        if (rpt.ready) begin
+        if (rpt.ready && head_kind == KindUci) begin
           rpt.data <= RptW'(info_beat);
         end
       end

@@ -41,7 +41,8 @@ module hps_srch_table
     input  logic                   disp_take,
 
     // ROOM FOR THE BLOCKS OF A UCI JOB
-    output logic table_room,
+    output logic table_room,  // one block
+    output logic table_room_two,
 
     // RESULT WALK
     output entry_state_e [Entries-1:0] ent_state,
@@ -412,11 +413,15 @@ module hps_srch_table
   );
 
   // UCI ROOM
-  // Two distinct free entries and FIFO room for two items, with no lookup in
-  // the stages and no allocation at the last edge, so the free search is
-  // current. Nothing else allocates while the enumerator issues the blocks.
-  assign table_room = free_any && free_low != free_high && !last_alloc_valid
-      && !look_valid && !s1_valid && !s2_valid && order_count < EntIdxW'(Entries - 2);
+  // A free entry and FIFO room for each block, with no lookup in the stages
+  // and no allocation at the last edge, so the free search is current.
+  // Nothing else allocates while the enumerator issues the blocks.
+  logic table_quiet;
+
+  assign table_quiet = free_any && !last_alloc_valid && !look_valid && !s1_valid && !s2_valid;
+  assign table_room = table_quiet && order_count <= EntIdxW'(Entries - 2);
+  assign table_room_two = table_quiet && free_low != free_high
+      && {1'b0, order_count} + (EntIdxW + 1)'(2) <= (EntIdxW + 1)'(Entries - 1);
 
   // WALK VIEW
   assign walk_slot = key[walk_entry].slot;

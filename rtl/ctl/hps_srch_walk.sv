@@ -171,6 +171,7 @@ module hps_srch_walk
   logic killed;
   logic begin_current;
   logic [StoreWordW-1:0] word;
+  logic [StoreWordW-1:0] uci_last_word;
 
   assign begin_current = ent_state[entry] == EntIssued && ent_generation[entry] == generation;
   assign walk_begin = state == Begin && begin_current;
@@ -280,7 +281,7 @@ module hps_srch_walk
           end
         end
         UciWord: begin
-          if (word == StoreWordW'(StoreWords - 1)) begin
+          if (word == uci_last_word) begin
             state <= UciDone;
           end
         end
@@ -422,12 +423,15 @@ module hps_srch_walk
 
   // UCI BLOCK
   // Block 0 of two goes to the upper region of the entry, any other block to
-  // the lower one. The block is the ordinal of the entry's only record.
+  // the lower one. The block is the ordinal of the entry's only record. Only
+  // the words up to c_(K_r - 1) are written, and report assembly masks the
+  // bits of older words that a window of the upper region can reach.
   logic uci_block;
   logic uci_region;
 
   assign uci_block = node[0];
   assign uci_region = job_uci[job].blk.two_blocks && !uci_block;
+  assign uci_last_word = StoreWordW'((job_uci[job].blk.k - 1'b1) >> 6);
   assign word_write = state == UciWord && !killed;
   assign word_addr = {job_uci[job].store, uci_region, word};
   assign word_data = result_uci_bits[word*UciPayloadWordW+:UciPayloadWordW];
