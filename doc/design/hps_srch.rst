@@ -426,10 +426,11 @@ Store entry and table room
 An OK job then waits until a store entry is free and the decode table has
 room for both blocks, and takes the lowest free store entry in the cycle it
 goes on. Jobs behind it wait, because the enumerator serves one job at a
-time. The table has room when two distinct entries are free in the
-registered free search, no entry was allocated at the last edge, no lookup is
-in the three table stages or at their input, and the dispatch FIFO holds at
-most 125 items. Only the enumerator allocates, so the two entries are still
+time. The table has room when the registered free search shows a free
+entry for each block (two distinct ones for two blocks), no entry was
+allocated at the last edge, no lookup is in the three table stages or at
+their input, and the dispatch FIFO can take an item for each block (at most
+126 items held for one block, 125 for two). Only the enumerator allocates, so the two entries are still
 free when the blocks commit, and a UCI job never sees TABLE_FULL. The wait
 always ends, because every earlier job's decodes are already in the table
 and every store entry belongs to an earlier job that will report.
