@@ -1649,7 +1649,6 @@ module tb;
     int reports_before;
     int recovered_before;
     bit waited;
-    longint start;
     start_phase("UCI store full");
     reports_before = uci_reports;
     recovered_before = uci_recovered;
@@ -1664,13 +1663,10 @@ module tb;
     end
     starts = '{'{}, '{4}, '{}, '{}, '{}};
     add_job(524, 2, starts);
-    waited = 0;
-    start = cycle;
-    while (report_index < recs.size() && cycle - start < PhaseTimeout) begin
-      @(posedge clk);
-      if (u_dut.u_store.used == '1 && u_dut.u_enum.state == 3'd4) waited = 1;
-    end
     wait_reports(PhaseTimeout);
+    // The sixth job is taken only after the fifth has left its wait, which
+    // needs the entry of the first job, freed after that job's report.
+    waited = recs[5].accepted && recs[0].header_seen && recs[5].accept_cycle > recs[0].header_cycle;
     if (!waited) begin
       $display("ERROR %s: no job waited for a store entry", phase_name);
       errors++;
