@@ -675,7 +675,8 @@ its window's epoch. Its cases are:
        are offered after it
    * - ``uci_single``
      - one-block UCI jobs from A 12 to 1,012, with parity-check bits, n_PC^wm
-       at 192 and 193, repetition, and a job whose CRC fails
+       at 192 and 193, repetition, and a job whose CRC fails, then A 64 and
+       A 1,024 (two blocks), whose block payloads fill whole words
    * - ``uci_two``
      - two-block jobs at A 360 and 1,013, odd A with odd E_r, and A 1,706
        ending at the last LLR of the bank

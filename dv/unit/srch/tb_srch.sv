@@ -1578,8 +1578,13 @@ module tb;
     // too many errors to pass its CRC
     add_uci_job(520, 1, 100, 200, 1160);
     uci_place(2);
+    // block payloads that fill whole words, one and two blocks
+    add_uci_job(520, 2, 64, 128, 1220);
+    uci_place();
+    add_uci_job(520, 1, 1024, 2300, 1260);
+    uci_place();
     wait_reports(PhaseTimeout);
-    uci_summary(reports_before, recovered_before, 7);
+    uci_summary(reports_before, recovered_before, 9);
     check_idle();
     end_phase();
   endtask
