@@ -220,7 +220,11 @@ are free within these rules:
 - slots, starts, scrambling seeds and RNTIs vary in their lowest bit only,
   syndromes in bits 23 and 0, and the epoch in bit 0. Inside the unit these
   values are carried or compared for equality, so two values of each are
-  enough for keys, slots and RNTIs to match or differ.
+  enough for keys, slots and RNTIs to match or differ;
+- jobs are PDCCH jobs, except in the two UCI tasks. There a job may be of either
+  kind, with any E, W and UE record and A below 64, so that its report fits
+  the depth. The winner's bits and metric of a UCI result are held at zero,
+  because they are only stored and sent.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -253,6 +257,17 @@ are free within these rules:
    * - ``p_reuse_entry``
      - when a job index is taken in again, no entry that is not yet free
        names it as the head or tail of its consumer list
+   * - ``p_store_take``, ``p_store_release``, ``p_store_kept``,
+       ``p_store_used``
+     - a store entry is taken only while free and freed exactly once, by the
+       end of the report of the job that took it and in the same cycle as
+       that job's slot, and the store's used bits match a model of takes and
+       frees
+   * - ``p_store_owner_held``, ``p_store_distinct``, ``p_store_reuse``
+     - a used store entry belongs to a held job, no job holds two entries,
+       and a job index is not taken in again while an entry names it
+   * - ``p_uci_alone``
+     - no consumer record is appended to an entry with a UCI key
 
 The first four groups are full proofs by k-induction (depth 12, Yices). The
 harness carries lemmas (``l_*``) that make them inductive:
@@ -276,7 +291,11 @@ harness carries lemmas (``l_*``) that make them inductive:
   ``l_free_low``, ``l_free_high`` and ``l_reuse_open`` fail there, although
   no run from reset reaches such a state;
 - the registered free search names a free entry or the one allocated at
-  the last edge.
+  the last edge;
+- with PDCCH jobs only, the enumerator, the walk and report assembly stay in
+  their PDCCH states, every live key, held job and stage carries KIND 0, the
+  store is empty, and the model holds no UCI framing or INVALID expectation
+  (``l_pdcch_*``).
 
 These lemmas are white-box facts that the solver proves together with the
 properties. Only ``l_head`` is repeated in simulation, without the parity,
@@ -329,6 +348,22 @@ lemmas state the following:
   (``l_reuse_shape``, ``l_reuse_budget``, ``l_reuse_budget_new`` and
   ``l_reuse_ordinals``) depend on the job rules of the harness.
 
+The UCI task is a bounded proof only. Its properties (the report, status,
+framing, entry and reuse groups together with the store group and
+``p_uci_alone``) hold for every trace of 20 cycles from reset, with
+both kinds of jobs mixed. That depth reaches the report of an INVALID UCI job
+(cycle 11), the report of a killed job that holds a store entry (cycle 14)
+and the end of the walk of a one-block job (cycle 18), but not the report of
+an OK one, and a two-block job, whose A is at least 360, is out of its
+reach. The ``uci_cover`` task shows that these three are reached
+(``c_uci_invalid``, ``c_uci_release``, ``c_uci_walk``). The ``uci`` task
+took 35 minutes of wall time under a load of about 20, and each further
+cycle of depth takes about half as long again as the one before. The lemmas are
+written for PDCCH jobs and are not carried over, so the UCI states are not
+covered by induction. The unit test checks the rest in simulation, where
+``hps_srch_formal_chk`` carries the store group and ``p_uci_alone`` as
+concurrent SVA at the full sizes.
+
 When a job is taken in, its index is neither occupied in the ring nor held
 by the walk. By these lemmas no lookup, marked record, list head or tail,
 walk position or hit record can then name it, which is the reuse group.
@@ -350,6 +385,12 @@ induction step of the reuse task fails on ``p_reuse_entry``.
    * - ``reuse``
      - induction, depth 1, with the lemmas of the four tasks above assumed
      - proved
+   * - ``uci``
+     - bounded, 20 cycles from reset, every property, no lemma
+     - no failure within the depth
+   * - ``uci_cover``
+     - 20 cycles
+     - every UCI cover reached
    * - ``cover``
      - 24 cycles
      - every cover reached
@@ -369,7 +410,9 @@ task fails or ends undecided. With ``FORMAL_JOBS=3`` on a shared 8-core
 machine the whole target took 5 minutes of wall time under a load of about
 8, and 10 to 11 minutes under a load of 15 to 20, with 10 to 11 minutes of
 processor time. The longest task is ``gen4`` of hps_slot (about 7 minutes
-of processor time), and the reuse proof took 1.5 to 4 minutes. A single
+of processor time), and the reuse proof took 1.5 to 4 minutes. The bounded
+UCI task of hps_srch, added later, takes about 35 minutes on its own and
+sets the length of the whole target. A single
 task runs as shown below.
 
 .. code-block:: none
@@ -377,6 +420,7 @@ task runs as shown below.
    make formal
    cd dv/formal && sby -f --prefix ../../build/formal/hps_slot hps_slot.sby gen
    cd dv/formal && sby -f --prefix ../../build/formal/hps_srch hps_srch.sby reuse
+   cd dv/formal && sby -f --prefix ../../build/formal/hps_srch hps_srch.sby uci
 
 Both checkers are bound in the unit testbenches of their units. In
 simulation, ``hps_slot_formal_chk`` follows every job in flight instead of

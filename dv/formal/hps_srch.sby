@@ -4,23 +4,30 @@ status prove deep
 framing prove deep
 entries prove deep
 reuse prove
-cover
+uci ucijobs
+cover covers
+uci_cover covers ucijobs
 
 [options]
 vcd_sim on
 prove: mode prove
 deep: depth 12
 reuse: depth 1
-cover: mode cover
+uci: mode bmc
+uci: depth 20
+covers: mode cover
 cover: depth 24
+uci_cover: depth 20
 
 [engines]
 deep: smtbmc yices
 reuse: smtbmc bitwuzla
-cover: smtbmc yices
+uci: smtbmc yices
+covers: smtbmc yices
 
 [script]
-read_slang --top hps_srch_formal -f hps_srch_formal.f
+~ucijobs: read_slang --top hps_srch_formal -f hps_srch_formal.f
+ucijobs: read_slang --top hps_srch_formal -G Uci=1 -f hps_srch_formal.f
 prep -top hps_srch_formal
 flatten
 
@@ -36,8 +43,14 @@ entries: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps
 # lemmas, which the four tasks above prove
 reuse: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_* %u %d
 reuse: chformal -assert -assert2assume hps_srch_formal/l_* hps_srch_formal/l_reuse_* %d
-~cover: chformal -cover -remove
-cover: chformal -assert -remove
+# The UCI task is a bounded run from reset with UCI jobs allowed. It keeps
+# every property and drops the lemmas, which are written for PDCCH jobs
+uci: chformal -assert -remove hps_srch_formal/l_*
+
+~covers: chformal -cover -remove
+covers: chformal -assert -remove
+cover: chformal -cover -remove hps_srch_formal/c_uci_*
+uci_cover: chformal -cover -remove hps_srch_formal/c_* hps_srch_formal/c_uci_* %d
 
 memory_map
 opt -full
@@ -53,6 +66,7 @@ hps_srch_formal.f
 ../../rtl/if/hps_rpt_if.sv
 ../../rtl/if/hps_stop_if.sv
 ../../rtl/common/hps_ram_sp.sv
+../../rtl/common/hps_ram_tp.sv
 ../../rtl/ctl/hps_srch_pkg.sv
 ../../rtl/ctl/hps_srch_jobs.sv
 ../../rtl/ctl/hps_srch_enum.sv
@@ -61,6 +75,7 @@ hps_srch_formal.f
 ../../rtl/ctl/hps_srch_walk.sv
 ../../rtl/ctl/hps_srch_hits.sv
 ../../rtl/ctl/hps_srch_rpt.sv
+../../rtl/ctl/hps_srch_store.sv
 ../../rtl/ctl/hps_srch.sv
 hps_srch_formal_model.sv
 hps_srch_formal_lists.sv

@@ -7,6 +7,7 @@ hps_core_result_if.sv
 hps_rpt_if.sv
 hps_stop_if.sv
 hps_ram_sp.sv
+hps_ram_tp.sv
 hps_srch_pkg.sv
 hps_srch_jobs.sv
 hps_srch_enum.sv
@@ -15,6 +16,7 @@ hps_srch_disp.sv
 hps_srch_walk.sv
 hps_srch_hits.sv
 hps_srch_rpt.sv
+hps_srch_store.sv
 hps_srch.sv
 hps_srch_formal_model.sv
 hps_srch_formal_lists.sv

@@ -6,6 +6,7 @@ module hps_srch_formal
     parameter  int unsigned Entries  = 2,
     parameter  int unsigned Records  = 2,
     parameter  int unsigned OrdinalW = 2,
+    parameter  bit          Uci      = 1'b0,  // UCI decode jobs allowed
     localparam int unsigned JobIdxW  = $clog2(Jobs),
     localparam int unsigned EntIdxW  = $clog2(Entries),
     localparam int unsigned NodeW    = JobIdxW + OrdinalW
@@ -145,6 +146,7 @@ module hps_srch_formal
   status_e head_status;
   logic head_aborted;
   logic head_overrun;
+  logic head_invalid;
   logic [Entries-1:0] live;
   logic [Entries-1:0][SlotW-1:0] live_slot;
   logic [Entries-1:0][1:0] commands;
@@ -194,6 +196,7 @@ module hps_srch_formal
       .head_status    (head_status),
       .head_aborted   (head_aborted),
       .head_overrun   (head_overrun),
+      .head_invalid   (head_invalid),
       .live           (live),
       .live_slot      (live_slot),
       .commands       (commands),
@@ -338,6 +341,13 @@ module hps_srch_formal
     a_result1_entry : assume (32'(result1_data.entry) < Entries);
     a_result0_cycles : assume (result0_data.cycles == '0);
     a_result1_cycles : assume (result1_data.cycles == '0);
+
+    // UCI jobs only in the UCI task, with at most 63 payload bits so that a
+    // report fits the depth. The winner's bits and metric are only stored.
+    a_job_kind : assume (Uci || job.desc.kind == KindPdcch);
+    a_job_uci_a : assume (job.desc.a < UciAW'(64));
+    a_result0_uci : assume (result0_data.uci_bits == '0 && result0_data.uci_metric == '0);
+    a_result1_uci : assume (result1_data.uci_bits == '0 && result1_data.uci_metric == '0);
   end
 
   // SMALL JOBS
@@ -408,7 +418,8 @@ module hps_srch_formal
       p_rpt_jobs : assert (32'(SeqW'(accepted - reported)) <= Jobs);
       p_rpt_length : assert (!(rpt.valid && open) || rpt.last == (beats_left == 12'd1));
       p_rpt_header_last :
-      assert (!(rpt.valid && !open) || rpt.last == (header_fields.hit_count == '0));
+      assert (!(rpt.valid && !open) ||
+              rpt.last == (header_fields.kind == KindPdcch && header_fields.hit_count == '0));
     end
     if (checking && header && checked) begin
       p_rpt_pending : assert (head_pending);
@@ -418,7 +429,8 @@ module hps_srch_formal
                              header_fields.is_search);
       p_rpt_status :
       assert (head_status == StOk ?
-                             (header_fields.status == StOk ||
+                             ((header_fields.status == StOk && !head_invalid) ||
+                              (header_fields.status == StInvalid && head_invalid) ||
                               (header_fields.status == StAborted && head_aborted) ||
                               (header_fields.status == StOverrun && head_overrun)) :
                              header_fields.status == head_status);
@@ -431,7 +443,7 @@ module hps_srch_formal
   // LEMMAS ON REPORT ASSEMBLY
   // White-box facts that tie the report stage to the framing model, so that
   // the framing properties are inductive.
-  logic [2:0] rpt_state;
+  logic [3:0] rpt_state;
   logic rpt_idle;
   logic rpt_header;
   logic rpt_beat;
@@ -1157,6 +1169,109 @@ module hps_srch_formal
     end
   end
 
+  // UCI RESULT STORE
+  // A model of the store entries: the job index that took each one. An entry
+  // is taken only while free, released only by the report of its own job,
+  // and a job slot is released only with its entry.
+  logic [UciStoreEntries-1:0] store_used;
+  logic [UciStoreEntries-1:0][JobIdxW-1:0] store_owner;
+  logic store_take;
+  logic [UciStoreIdxW-1:0] store_index;
+  logic store_release;
+  logic [UciStoreIdxW-1:0] store_release_index;
+
+  assign store_take = u_dut.store_take;
+  assign store_index = u_dut.store_free;
+  assign store_release = u_dut.store_release;
+  assign store_release_index = u_dut.store_release_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_used <= '0;
+      store_owner <= '0;
+    end else begin
+      if (store_release) begin
+        store_used[store_release_index] <= 1'b0;
+      end
+      if (store_take) begin
+        store_used[store_index] <= 1'b1;
+        store_owner[store_index] <= u_dut.store_job;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      p_store_take : assert (!store_take || !store_used[store_index]);
+      p_store_release :
+      assert (!store_release ||
+              (store_used[store_release_index] &&
+               store_owner[store_release_index] == u_dut.u_jobs.head &&
+               u_dut.release_valid));
+      p_store_used : assert (u_dut.u_store.used == store_used);
+      p_uci_alone :
+      assert (!u_dut.u_table.commit_append ||
+              u_dut.u_table.key[u_dut.u_table.commit_entry].kind == KindPdcch);
+    end
+  end
+
+  for (genvar entry = 0; entry < UciStoreEntries; entry++) begin : g_store
+    always_comb begin
+      if (checking) begin
+        p_store_kept :
+        assert (!(u_dut.release_valid && store_used[entry] &&
+                  store_owner[entry] == u_dut.u_jobs.head) ||
+                (store_release && store_release_index == UciStoreIdxW'(entry)));
+        p_store_owner_held :
+        assert (!store_used[entry] || u_dut.u_jobs.occupied[store_owner[entry]]);
+        p_store_reuse : assert (!accept_now || !(store_used[entry] && store_owner[entry] == reuse));
+      end
+    end
+    for (genvar other = entry + 1; other < UciStoreEntries; other++) begin : g_pair
+      always_comb begin
+        if (checking) begin
+          p_store_distinct :
+          assert (!(store_used[entry] && store_used[other]) ||
+                  store_owner[entry] != store_owner[other]);
+        end
+      end
+    end
+  end
+
+  // PDCCH ONLY
+  // Without UCI jobs none of their states can be reached.
+  always_comb begin
+    if (checking && !Uci) begin
+      l_pdcch_enum :
+      assert (u_dut.u_enum.state <= 3'd1 &&
+              (!(u_dut.u_enum.cand_valid || u_dut.u_enum.cand_end) ||
+               (!u_dut.u_enum.cand_uci && u_dut.u_enum.cand_key.kind == KindPdcch)));
+      l_pdcch_walk : assert (u_dut.u_walk.state <= 4'd9);
+      l_pdcch_rpt : assert (u_dut.u_rpt.state <= 4'd7);
+      l_pdcch_store : assert (store_used == '0 && u_dut.u_store.used == '0);
+      l_pdcch_model : assert (!u_model.uci_info && u_model.invalid_rec == '0);
+      l_pdcch_header : assert (!rpt_header || rpt_out_header.kind == KindPdcch);
+      l_pdcch_stages :
+      assert ((!(u_dut.u_enum.look_valid || u_dut.u_enum.look_end) ||
+               u_dut.u_enum.look_key.kind == KindPdcch) &&
+              (!(u_dut.u_table.s1_valid || u_dut.u_table.s1_end) ||
+               u_dut.u_table.s1_key.kind == KindPdcch) &&
+              (!(u_dut.u_table.s2_valid || u_dut.u_table.s2_end) ||
+               u_dut.u_table.s2_key.kind == KindPdcch) &&
+              (!u_dut.u_table.last_alloc_valid || u_dut.u_table.last_alloc_key.kind == KindPdcch) &&
+              (!u_dut.u_table.head_live || u_dut.u_table.head_key.kind == KindPdcch) &&
+              (u_dut.u_disp.state == 2'd0 || u_dut.u_disp.key.kind == KindPdcch));
+      for (int job_index = 0; job_index < Jobs; job_index++) begin
+        assert (!u_dut.u_jobs.occupied[job_index] ||
+                (u_dut.u_jobs.kind[job_index] == KindPdcch &&
+                 !u_dut.u_jobs.store_held[job_index]));
+      end
+      for (int entry = 0; entry < Entries; entry++) begin
+        assert (u_dut.ent_state[entry] == EntFree || u_dut.u_table.key[entry].kind == KindPdcch);
+      end
+    end
+  end
+
   // COVER
   always_comb begin
     if (checking) begin
@@ -1167,6 +1282,10 @@ module hps_srch_formal
       c_shared : cover (dec_cmd.valid && dec_cmd.ready && accepted == 8'd2 && reported == '0);
       c_reuse : cover (accept_now && accepted == 8'(Jobs));
       c_entry_killed : cover (prev_killed != '0 && live == '0);
+      c_uci_walk : cover (Uci && u_dut.walked_valid && u_dut.u_walk.state == 4'd11);
+      c_uci_invalid :
+      cover (Uci && header && header_fields.kind == KindUci && header_fields.status == StInvalid);
+      c_uci_release : cover (Uci && store_release);
     end
   end
 

@@ -50,6 +50,7 @@ module hps_srch_formal_model
     output status_e              head_status,
     output logic                 head_aborted,  // a kill of its slot went out while held
     output logic                 head_overrun,
+    output logic                 head_invalid,  // a UCI job that breaks a descriptor rule
 
     output logic [Entries-1:0]            live,
     output logic [Entries-1:0][SlotW-1:0] live_slot,
@@ -66,6 +67,8 @@ module hps_srch_formal_model
   logic accept;
   logic record_accept;
   rpt_header_t header_fields;
+  rpt_udec_t info_fields;
+  logic uci_info;  // beat 1 of an OK UCI report is next
 
   assign accept = job_valid && job_ready;
   assign accept_index = Records > 1 ? RecordW'(accepted) : '0;
@@ -75,6 +78,7 @@ module hps_srch_formal_model
   assign beat = rpt_valid && rpt_ready;
   assign header = beat && !open;
   assign header_fields = rpt_data;
+  assign info_fields = rpt_data;
 
   // REPORT FRAMING
   always_ff @(posedge clk) begin
@@ -83,6 +87,7 @@ module hps_srch_formal_model
       reported <= '0;
       open <= 1'b0;
       beats_left <= '0;
+      uci_info <= 1'b0;
     end else begin
       if (accept) begin
         accepted <= accepted + 1'b1;
@@ -90,9 +95,19 @@ module hps_srch_formal_model
       if (header) begin
         reported <= reported + 1'b1;
       end
+      // A UCI report has beat 1, and when OK beat 2 and ceil(A / 64) payload beats.
       if (beat) begin
         open <= !rpt_last;
-        beats_left <= header ? 12'(header_fields.hit_count) * 12'd4 : beats_left - 1'b1;
+        uci_info <= header && header_fields.kind == KindUci && header_fields.status == StOk;
+        if (header && header_fields.kind == KindUci) begin
+          beats_left <= header_fields.status == StOk ? 12'd2 : 12'd1;
+        end else if (header) begin
+          beats_left <= 12'(header_fields.hit_count) * 12'd4;
+        end else if (uci_info) begin
+          beats_left <= 12'((info_fields.a + UciAW'(RptW - 1)) >> 6) + 12'd1;
+        end else begin
+          beats_left <= beats_left - 1'b1;
+        end
       end
     end
   end
@@ -106,7 +121,27 @@ module hps_srch_formal_model
   status_e status_rec[Records];
   logic [Records-1:0] aborted_rec;
   logic [Records-1:0] overrun_rec;
+  logic [Records-1:0] invalid_rec;
   logic job_killed;
+  logic job_invalid;
+
+  // UCI DESCRIPTOR RULES
+  function automatic logic uci_invalid(input srch_job_t uci_job);
+    int a;
+    int e;
+    int blocks;
+    int k;
+    int pc;
+    a = int'(uci_job.desc.a);
+    e = int'(uci_job.desc.e);
+    blocks = a >= 1013 || (a >= 360 && e >= 1088) ? 2 : 1;
+    k = (a + blocks - 1) / blocks + (a >= 20 ? 11 : 6);
+    pc = a < 20 ? 3 : 0;
+    return !uci_job.meta.cfg.valid || a < 12 || a > 1706 || e % 2 != 0 || e < 18 || e > 8192
+        || 4 * int'(uci_job.desc.llr_word) + e > 8192 || k + pc > e / blocks;
+  endfunction
+
+  assign job_invalid = job.desc.kind == KindUci && uci_invalid(job);
 
   assign job_killed = kill_hits(kill, job.desc.slot);
 
@@ -115,6 +150,7 @@ module hps_srch_formal_model
       pending <= '0;
       aborted_rec <= '0;
       overrun_rec <= '0;
+      invalid_rec <= '0;
       for (int index = 0; index < Records; index++) begin
         seq_rec[index] <= '0;
         slot_rec[index] <= '0;
@@ -141,6 +177,7 @@ module hps_srch_formal_model
         status_rec[accept_index] <= job.meta.status;
         aborted_rec[accept_index] <= job_killed && kill.status == StAborted;
         overrun_rec[accept_index] <= job_killed && kill.status == StOverrun;
+        invalid_rec[accept_index] <= job_invalid;
       end
     end
   end
@@ -153,6 +190,7 @@ module hps_srch_formal_model
   assign head_status = status_rec[head_index];
   assign head_aborted = aborted_rec[head_index];
   assign head_overrun = overrun_rec[head_index];
+  assign head_invalid = invalid_rec[head_index];
 
   // ENTRY LIFETIMES
   always_comb begin
