@@ -424,16 +424,17 @@ Store entry and table room
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An OK job then waits until a store entry is free and the decode table has
-room for both blocks, and takes the lowest free store entry in the cycle it
+room for its blocks, and takes the lowest free store entry in the cycle it
 goes on. Jobs behind it wait, because the enumerator serves one job at a
 time. The table has room when the registered free search shows a free
 entry for each block (two distinct ones for two blocks), no entry was
 allocated at the last edge, no lookup is in the three table stages or at
 their input, and the dispatch FIFO can take an item for each block (at most
-126 items held for one block, 125 for two). Only the enumerator allocates, so the two entries are still
-free when the blocks commit, and a UCI job never sees TABLE_FULL. The wait
-always ends, because every earlier job's decodes are already in the table
-and every store entry belongs to an earlier job that will report.
+126 items held for one block, 125 for two). Only the enumerator allocates,
+so the entries are still free when the blocks commit, and a UCI job never
+sees TABLE_FULL. We made the job wait rather than report a partial decode.
+The wait always ends, because every earlier job's decodes are already in the
+table and every store entry belongs to an earlier job that will report.
 
 The job then issues one lookup per block on consecutive cycles, block 0 with
 ordinal 0 and block 1 with ordinal 1, the last one carrying the end marker.
