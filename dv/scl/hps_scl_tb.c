@@ -422,6 +422,313 @@ int tb_sort_live(int rank) { return sort_out[rank].live; }
 int tb_sort_index(int rank) { return sort_out[rank].index; }
 int tb_sort_metric(int rank) { return sort_out[rank].metric; }
 
+/* UCI CASES */
+
+enum { UCI_ZERO = 5 };  /* every LLR zero, so every path ties */
+
+typedef struct {
+  int valid;
+  int A;  /* 0 on a random information set */
+  int E;
+  int block;
+  int crc_len;
+  int free_set;
+  hps_m_uci_t job;  /* sizes, construction and coded bits of the job */
+  int8_t bank[HPS_M_BANK_LLRS];
+  int8_t llr[HPS_M_UCI_N_MAX];
+  uint8_t c[HPS_M_UCI_K_MAX];
+  hps_m_scl_uci_result_t ref;
+  int node_count;
+  hps_m_node_t node[HPS_M_UCI_N_MAX];
+  int32_t walk[HPS_M_UCI_E_MAX];  /* codeword position of bank LLR k of the block */
+} tb_uci_t;
+
+static tb_uci_t uci_cases[CASE_SLOTS];
+
+static tb_uci_t *uci_of(int id) { return &uci_cases[id % CASE_SLOTS]; }
+
+static int channel_llr(int sign, double amplitude, double sigma) {
+  int llr = (int)lround(sign * amplitude + sigma * rng_gauss());
+  if (llr > HPS_M_CHAN_LLR_MAX) llr = HPS_M_CHAN_LLR_MAX;
+  if (llr < -HPS_M_CHAN_LLR_MAX) llr = -HPS_M_CHAN_LLR_MAX;
+  return llr;
+}
+
+/* Decoder LLRs drawn directly, for kinds that no channel gives */
+static int direct_llr(tb_uci_t *t, int kind) {
+  int N = t->job.cons.N;
+  switch (kind) {
+    case CASE_SMALL:
+      for (int i = 0; i < N; i++) t->llr[i] = (int8_t)(rng_below(9) - 4);
+      return 1;
+    case CASE_EXTREME:
+      for (int i = 0; i < N; i++) {
+        int pick = rng_below(5);
+        t->llr[i] = (int8_t)(pick == 0 ? 0 : pick == 1 ? 127 : pick == 2 ? -127 : rng_below(255) - 127);
+      }
+      return 1;
+    case CASE_RANDOM:
+      for (int i = 0; i < N; i++) t->llr[i] = (int8_t)(rng_below(255) - 127);
+      return 1;
+    case UCI_ZERO:
+      memset(t->llr, 0, sizeof(t->llr));
+      return 1;
+    default:
+      return 0;
+  }
+}
+
+static int finish_uci(tb_uci_t *t) {
+  t->node_count = hps_m_scl_classify_uci(&t->job.cons, HPS_M_NODES_FAST, t->node);
+  if (hps_m_scl_decode_uci(t->llr, &t->job.cons, t->crc_len, &t->ref) < 0) return -1;
+  t->valid = 1;
+  return t->job.cons.n;
+}
+
+/* Bank LLR k of the block lands on the codeword position its interleaver
+   row and column, the rate-matching mode and the sub-block deinterleave give. */
+static void uci_walk(tb_uci_t *t) {
+  const hps_m_ucons_t *cons = &t->job.cons;
+  int E_r = t->job.E_r;
+  int N = cons->N;
+  int side = 0;
+  while (side * (side + 1) / 2 < E_r) side++;
+  int k = 0;
+  for (int column = 0; column < side; column++)
+    for (int row = 0; row < side - column; row++) {
+      int position = row * side - row * (row - 1) / 2 + column;
+      if (position >= E_r) continue;
+      if (cons->mode == HPS_M_MODE_REP)
+        position &= N - 1;
+      else if (cons->mode == HPS_M_MODE_PUNCT)
+        position += N - E_r;
+      t->walk[k++] = hps_m_subblock_index(position, N);
+    }
+}
+
+/* A UCI job of A and E with its LLRs at word W of a bank, decoded as block
+   block. Channel kinds go through the bank and the model's rate recovery.
+   Returns n, or -1 when the job is INVALID or has no such block. */
+int tb_uci_job(int id, int A, int E, int block, int kind, int noise_milli) {
+  tb_uci_t *t = uci_of(id);
+  uint8_t payload[HPS_M_UCI_A_MAX];
+  memset(t, 0, sizeof(*t));
+  int W = 0;
+  if (hps_m_uci_sizes(A, E, 0, &t->job) != HPS_M_UCI_VALID) return -1;
+  if (block >= t->job.C) return -1;
+  W = rng_below((HPS_M_BANK_LLRS - E) / 4 + 1);
+  for (int i = 0; i < A; i++) payload[i] = (uint8_t)rng_below(2);
+  if (hps_m_encode_uci(payload, A, E, W, (uint16_t)rng_below(65536), (uint16_t)rng_below(1024),
+                       &t->job) != HPS_M_UCI_VALID)
+    return -1;
+  t->A = A;
+  t->E = E;
+  t->block = block;
+  t->crc_len = t->job.L;
+  memcpy(t->c, t->job.c[block], (size_t)t->job.K);
+
+  if (!direct_llr(t, kind)) {
+    double sigma = noise_milli / 1000.0;
+    for (int k = 0; k < E; k++) {
+      int sign = t->job.f[k] ? -1 : 1;
+      if (kind == CASE_SATURATED)
+        t->bank[4 * W + k] = (int8_t)(sign * HPS_M_CHAN_LLR_MAX * (rng_below(100) < noise_milli / 400 ? -1 : 1));
+      else
+        t->bank[4 * W + k] = (int8_t)channel_llr(sign, 20.0, sigma);
+    }
+    if (hps_m_uci_rate_recover(t->bank, &t->job, block, t->llr) != 0) return -1;
+  }
+  uci_walk(t);
+  return finish_uci(t);
+}
+
+/* K + n_pc positions of a random set of 2^n positions, in aligned blocks of
+   random kinds as for PDCCH. The parity-check positions are drawn from the
+   frozen ones, with shared set when they must share one residue mod 5.
+   With upper set the lower half stays frozen. */
+static int random_uci_info(hps_m_ucons_t *cons, int n, int K, int n_pc, int shared, int upper) {
+  int N = 1 << n;
+  int start = upper ? N / 2 : 0;
+  memset(cons, 0, sizeof(*cons));
+  cons->n = n;
+  cons->N = N;
+  cons->K = K;
+  cons->E = N;
+  cons->mode = HPS_M_MODE_SHORT;
+  cons->n_pc = n_pc;
+
+  for (int leaf = start; leaf < N;) {
+    int top = leaf == 0 ? n : count_trailing_zeros(leaf);
+    if (top > 6) top = 6;
+    int size = 1 << rng_below(top + 1);
+    int style = rng_below(5);
+    for (int i = 0; i < size; i++) {
+      int bit = style == 1 || (style == 2 && i == size - 1) || (style == 3 && i > 0) ||
+                (style == 4 && rng_below(2));
+      cons->info[leaf + i] = (uint8_t)bit;
+    }
+    leaf += size;
+  }
+
+  int ones = 0;
+  for (int i = 0; i < N; i++) ones += cons->info[i];
+  while (ones > K) {
+    int i = start + rng_below(N - start);
+    if (cons->info[i]) {
+      cons->info[i] = 0;
+      ones--;
+    }
+  }
+  while (ones < K) {
+    int i = start + rng_below(N - start);
+    if (!cons->info[i]) {
+      cons->info[i] = 1;
+      ones++;
+    }
+  }
+
+  int placed = 0;
+  for (int guard = 0; placed < n_pc && guard < 100000; guard++) {
+    int i = start + rng_below(N - start);
+    if (shared && placed > 0) {
+      int first = -1;
+      for (int p = 0; p < N && first < 0; p++)
+        if (cons->pc[p]) first = p;
+      i = first + 5 * (1 + rng_below(8)) * (rng_below(2) ? 1 : -1);
+      if (i < 0 || i >= N) continue;
+    }
+    if (cons->info[i] || cons->pc[i]) continue;
+    cons->pc[i] = 1;
+    placed++;
+  }
+  if (placed < n_pc) return -1;
+  for (int i = 0, j = 0; i < N; i++)
+    if (cons->info[i]) cons->info_pos[j++] = (uint16_t)i;
+  return 0;
+}
+
+/* A block of K_r bits with an L-bit CRC on a random set of 2^n positions,
+   with n_pc parity-check bits. */
+int tb_uci_free(int id, int n, int K, int crc_len, int n_pc, int shared, int upper, int kind,
+                int noise_milli) {
+  tb_uci_t *t = uci_of(id);
+  uint8_t u[HPS_M_UCI_N_MAX];
+  uint8_t d[HPS_M_UCI_N_MAX];
+  memset(t, 0, sizeof(*t));
+  if (n < HPS_M_N_MIN_LOG || n > HPS_M_UCI_N_MAX_LOG || K <= crc_len || K > HPS_M_UCI_K_MAX ||
+      K + n_pc > (1 << n))
+    return -1;
+  if (upper && K + n_pc > (1 << n) / 2) upper = 0;
+  if (random_uci_info(&t->job.cons, n, K, n_pc, shared, upper) != 0) return -1;
+  t->free_set = 1;
+  t->crc_len = crc_len;
+  t->job.K = K;
+  t->job.E_r = t->job.E = 1 << n;
+  t->job.C = 1;
+  t->job.L = crc_len;
+  t->job.c_init = (uint32_t)rng_below(1 << 30);
+  t->E = 1 << n;
+
+  for (int i = 0; i < K - crc_len; i++) t->c[i] = (uint8_t)rng_below(2);
+  hps_m_uci_crc(t->c, K - crc_len, crc_len, t->c + K - crc_len);
+  hps_m_uci_polar_encode(t->c, &t->job.cons, u, d);
+  if (!direct_llr(t, kind)) {
+    double sigma = noise_milli / 1000.0;
+    int magnitude = rng_below(2) ? 124 : HPS_M_LLR_MAX;
+    for (int i = 0; i < t->job.cons.N; i++) {
+      int sign = d[i] ? -1 : 1;
+      if (kind == CASE_SATURATED) {
+        if (rng_below(100) < noise_milli / 400) sign = -sign;
+        t->llr[i] = (int8_t)(sign * magnitude);
+      } else {
+        t->llr[i] = (int8_t)clamp_llr(channel_llr(sign, 20.0, sigma));
+      }
+    }
+  }
+  return finish_uci(t);
+}
+
+/* Command fields */
+int tb_uci_k(int id) { return uci_of(id)->job.K; }
+int tb_uci_a(int id) { return uci_of(id)->A; }
+int tb_uci_e_r(int id) { return uci_of(id)->job.E_r; }
+int tb_uci_crc_len(int id) { return uci_of(id)->crc_len; }
+int tb_uci_blocks(int id) { return uci_of(id)->job.C; }
+int tb_uci_block(int id) { return uci_of(id)->block; }
+int tb_uci_llr_start(int id) {
+  tb_uci_t *t = uci_of(id);
+  return 4 * t->job.W + t->block * t->job.E_r;
+}
+int tb_uci_c_init(int id) { return (int)uci_of(id)->job.c_init; }
+int tb_uci_mode(int id) { return uci_of(id)->job.cons.mode; }
+int tb_uci_n_pc(int id) { return uci_of(id)->job.cons.n_pc; }
+int tb_uci_n_pc_wm(int id) { return uci_of(id)->job.cons.n_pc_wm; }
+int tb_uci_info(int id, int position) { return uci_of(id)->job.cons.info[position]; }
+int tb_uci_pc(int id, int position) { return uci_of(id)->job.cons.pc[position]; }
+int tb_uci_llr(int id, int position) { return uci_of(id)->llr[position]; }
+int tb_uci_sent(int id, int position) { return uci_of(id)->c[position]; }
+
+/* 1 when two parity-check positions share a residue mod 5 */
+int tb_uci_shared_residue(int id) {
+  const hps_m_ucons_t *cons = &uci_of(id)->job.cons;
+  int seen[5] = {0};
+  for (int i = 0; i < cons->N; i++)
+    if (cons->pc[i] && seen[i % 5]++) return 1;
+  return 0;
+}
+
+/* Rate recovery writes: bank LLR k of the block, descrambled, and its position.
+   A shortened position is written at full confidence. */
+int tb_uci_walk_position(int id, int k) { return uci_of(id)->walk[k]; }
+int tb_uci_walk_value(int id, int k) {
+  tb_uci_t *t = uci_of(id);
+  static uint8_t gold[HPS_M_UCI_E_MAX];
+  static uint32_t gold_init = 0xFFFFFFFFu;
+  static int gold_length = -1;
+  int index = t->block * t->job.E_r + k;
+  if (gold_init != t->job.c_init || gold_length != t->job.E) {
+    hps_m_gold(t->job.c_init, t->job.E, gold);
+    gold_init = t->job.c_init;
+    gold_length = t->job.E;
+  }
+  int value = t->bank[4 * t->job.W + index];
+  return gold[index] ? -value : value;
+}
+int tb_uci_shortened(int id, int position) {
+  const hps_m_ucons_t *cons = &uci_of(id)->job.cons;
+  if (cons->mode != HPS_M_MODE_SHORT || uci_of(id)->free_set) return 0;
+  for (int y = cons->E; y < cons->N; y++)
+    if (hps_m_subblock_index(y, cons->N) == position) return 1;
+  return 0;
+}
+
+/* Nodes */
+int tb_uci_node_count(int id) { return uci_of(id)->node_count; }
+int tb_uci_node_type(int id, int k) { return uci_of(id)->node[k].type; }
+int tb_uci_node_stage(int id, int k) { return uci_of(id)->node[k].stage; }
+
+/* Reference decode */
+int tb_uci_pass(int id) { return uci_of(id)->ref.pass; }
+int tb_uci_winner(int id) { return uci_of(id)->ref.winner; }
+int tb_uci_metric(int id) { return uci_of(id)->ref.metric; }
+int tb_uci_bit(int id, int position) { return uci_of(id)->ref.bits[position]; }
+int tb_uci_cycles(int id) { return uci_of(id)->ref.cycles; }
+int tb_uci_saturations(int id) { return uci_of(id)->ref.saturations; }
+
+/* 1 when another live path of the winner's verdict has the winner's metric,
+   so the lower path number decides */
+int tb_uci_tie(int id) {
+  const hps_m_scl_uci_result_t *ref = &uci_of(id)->ref;
+  int w = ref->winner;
+  if (w < 0) return 0;
+  for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+    if (l == w || ref->failed[l]) continue;
+    if (ref->pass && ref->crc[l] != 0) continue;
+    if (ref->path_metric[l] == ref->path_metric[w]) return 1;
+  }
+  return 0;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -119,18 +119,103 @@ module hps_scl_tb;
   import "DPI-C" function int tb_ref_terminated(input int id);
   import "DPI-C" function int tb_ref_cycles(input int id);
 
+  // UCI MODEL
+  import "DPI-C" function int tb_uci_job(
+    input int id,
+    input int a,
+    input int e,
+    input int block,
+    input int kind,
+    input int noise_milli
+  );
+  import "DPI-C" function int tb_uci_free(
+    input int id,
+    input int n_log2,
+    input int k,
+    input int crc_len,
+    input int n_pc,
+    input int shared,
+    input int upper,
+    input int kind,
+    input int noise_milli
+  );
+  import "DPI-C" function int tb_uci_k(input int id);
+  import "DPI-C" function int tb_uci_a(input int id);
+  import "DPI-C" function int tb_uci_e_r(input int id);
+  import "DPI-C" function int tb_uci_crc_len(input int id);
+  import "DPI-C" function int tb_uci_blocks(input int id);
+  import "DPI-C" function int tb_uci_block(input int id);
+  import "DPI-C" function int tb_uci_llr_start(input int id);
+  import "DPI-C" function int tb_uci_c_init(input int id);
+  import "DPI-C" function int tb_uci_mode(input int id);
+  import "DPI-C" function int tb_uci_n_pc(input int id);
+  import "DPI-C" function int tb_uci_n_pc_wm(input int id);
+  import "DPI-C" function int tb_uci_info(
+    input int id,
+    input int position
+  );
+  import "DPI-C" function int tb_uci_pc(
+    input int id,
+    input int position
+  );
+  import "DPI-C" function int tb_uci_llr(
+    input int id,
+    input int position
+  );
+  import "DPI-C" function int tb_uci_sent(
+    input int id,
+    input int position
+  );
+  import "DPI-C" function int tb_uci_shared_residue(input int id);
+  import "DPI-C" function int tb_uci_walk_position(
+    input int id,
+    input int k
+  );
+  import "DPI-C" function int tb_uci_walk_value(
+    input int id,
+    input int k
+  );
+  import "DPI-C" function int tb_uci_shortened(
+    input int id,
+    input int position
+  );
+  import "DPI-C" function int tb_uci_node_count(input int id);
+  import "DPI-C" function int tb_uci_node_type(
+    input int id,
+    input int k
+  );
+  import "DPI-C" function int tb_uci_node_stage(
+    input int id,
+    input int k
+  );
+  import "DPI-C" function int tb_uci_pass(input int id);
+  import "DPI-C" function int tb_uci_winner(input int id);
+  import "DPI-C" function int tb_uci_metric(input int id);
+  import "DPI-C" function int tb_uci_bit(
+    input int id,
+    input int position
+  );
+  import "DPI-C" function int tb_uci_cycles(input int id);
+  import "DPI-C" function int tb_uci_tie(input int id);
+
   localparam int unsigned CaseSlots = 128;
   localparam int unsigned Watchdog = 20_000_000;
   localparam int unsigned CycleBound = 1000;  // decode latency target at N = 512
+  localparam int unsigned UciPlanCycles = 2000;  // planned UCI decode at N = 1,024, printed only
   localparam int unsigned NodeKinds = 5;
-  localparam int unsigned Stages = 10;
+  localparam int unsigned UciNodeKinds = 6;  // with the parity-check leaf
+  localparam int unsigned Stages = NLog2Max + 1;
+  localparam int unsigned KBins = 6;
+  localparam int KBinLow[KBins] = '{18, 26, 64, 128, 256, 512};
+  localparam int KBinHigh[KBins] = '{25, 63, 127, 255, 511, 1023};
 
   typedef enum int {
     KindRandom    = 0,
     KindSmall     = 1,
     KindCodeword  = 2,
     KindExtreme   = 3,
-    KindSaturated = 4
+    KindSaturated = 4,
+    KindZero      = 5
   } case_kind_e;
 
   // node kinds as the model numbers them
@@ -139,7 +224,8 @@ module hps_scl_tb;
     NodeBit   = 1,
     NodeRate1 = 2,
     NodeRep   = 3,
-    NodeSpc   = 4
+    NodeSpc   = 4,
+    NodePc    = 5
   } node_kind_e;
 
   typedef enum int {
@@ -148,8 +234,16 @@ module hps_scl_tb;
     StopTable  = 2
   } stop_style_e;
 
+  // How the channel half is written before a decode
+  typedef enum int {
+    FillPlain      = 0,  // every position, no clear
+    FillSparse     = 1,  // clear, then the nonzero positions
+    FillAccumulate = 2   // clear, shortened positions, then rate recovery order
+  } fill_style_e;
+
   typedef struct {
     int id;
+    logic uci;
     int a;
     int k;
     int e;
@@ -161,6 +255,11 @@ module hps_scl_tb;
     int sweep_al;  // AL code of the cycle sweep, or -1
     logic [SlotW-1:0] slot;
     logic generation;
+    int crc_len;  // UCI only from here
+    int block;
+    int fill;
+    int sweep_bin;  // K_r bin of the UCI cycle sweep, or -1
+    logic bank;
   } case_t;
 
   // CLOCK, RESET AND DUT
@@ -198,6 +297,7 @@ module hps_scl_tb;
   int seed = 1;
   int next_id = 0;
   logic verbose = 1'b0;
+  logic model_only = 1'b0;  // results built from the model, to check the testbench alone
   string test_name;
 
   // COVER COUNTS
@@ -210,6 +310,30 @@ module hps_scl_tb;
   int cover_split[3];  // splits checked after a penalty past 1,023, by style
   int worst_cycles[AlNum];
   int worst_a[AlNum];
+
+  // UCI COVER COUNTS
+  int uci_passed = 0;
+  int uci_node[UciNodeKinds][Stages];
+  int uci_per_n[Stages];
+  int uci_pass_count = 0;
+  int uci_fail_count = 0;
+  int uci_clean = 0;  // noiseless decodes of a codeword
+  int uci_clean_sent = 0;  // and of those, the winner is the sent block
+  int uci_ties = 0;
+  int uci_pc_wm = 0;
+  int uci_pc_shared = 0;
+  int uci_pc_plain = 0;  // three parity-check bits, none of them n_PC^wm
+  int uci_k_edge[2];  // K_r of 18 and of 1,023
+  int uci_fill[3];
+  int uci_mode[3];
+  int uci_after_pdcch = 0;  // results that follow one of the other kind
+  int pdcch_after_uci = 0;
+  logic last_uci = 1'b0;
+  int sweep_worst[2][KBins];  // standard and random sets, by K_r bin
+  int sweep_worst_k[2][KBins];
+  longint sweep_sum[2][KBins];
+  int sweep_count[2][KBins];
+  int half_model[NMax];  // spare half by the write contract
 
   task automatic fail(input string message);
     $display("ERROR: %s (seed %0d)", message, seed);
@@ -244,6 +368,8 @@ module hps_scl_tb;
 
   // STIMULUS DRIVE
   task automatic drive_idle();
+    chbuf.clear = 1'b0;
+    chbuf.wr_accumulate = 1'b0;
     chbuf.wr_en = 1'b0;
     chbuf.wr_mask = '0;
     chbuf.wr_addr = '0;
@@ -299,6 +425,29 @@ module hps_scl_tb;
     chbuf.wr_mask = '0;
   endtask
 
+  function automatic dec_cmd_t uci_command(input case_t one);
+    dec_cmd_t word;
+    int size = 1 << one.n_log2;
+    word = '0;
+    word.entry = DecIdxW'(one.id);
+    word.generation = one.generation;
+    word.slot = one.slot;
+    word.bank = one.bank;
+    word.kind = KindUci;
+    word.c_init = CinitW'(tb_uci_c_init(one.id));
+    word.uci.block = 1'(one.block);
+    word.uci.long_crc = one.crc_len == UciCrcLongW;
+    word.uci.e = UciEW'(one.e);
+    word.uci.llr_start = BankLlrW'(tb_uci_llr_start(one.id));
+    word.cons.n_log2 = NLog2W'(one.n_log2);
+    word.cons.mode = rm_mode_e'(tb_uci_mode(one.id));
+    for (int position = 0; position < size; position++) begin
+      word.cons.info[position] = tb_uci_info(one.id, position) != 0;
+      word.cons.pc[position] = tb_uci_pc(one.id, position) != 0;
+    end
+    return word;
+  endfunction
+
   task automatic offer(input case_t one, input logic kill = 1'b0);
     dec_cmd_t word;
     word = '0;
@@ -316,6 +465,7 @@ module hps_scl_tb;
       word.stop.index[point] = KW'(tb_case_stop_index(one.id, point));
       word.stop.threshold[point] = PmBaseW'(tb_case_stop_threshold(one.id, point));
     end
+    if (one.uci) word = uci_command(one);
     if (verbose) $display("offer %0d: %s", one.id, describe(one.id));
     cmd.cmd   = word;
     cmd.valid = 1'b1;
@@ -344,6 +494,12 @@ module hps_scl_tb;
     one.sweep_al = -1;
     one.slot = SlotW'($urandom_range(0, 1000));
     one.generation = 1'($urandom_range(0, 1));
+    one.uci = 1'b0;
+    one.crc_len = 0;
+    one.block = 0;
+    one.fill = FillPlain;
+    one.sweep_bin = -1;
+    one.bank = 1'($urandom_range(0, 1));
     return one;
   endfunction
 
@@ -422,9 +578,47 @@ module hps_scl_tb;
 
   task automatic run_case(input case_t one);
     cases[one.id%CaseSlots] = one;
-    fill_buffer(one.id, one.n_log2);
-    offer(one);
+    if (one.uci) fill_uci(one);
+    else fill_buffer(one.id, one.n_log2);
+    if (model_only) begin
+      expected.push_back(one.id);
+      check_result(model_result(one));
+    end else begin
+      offer(one);
+    end
   endtask
+
+  // The result a core matching the model gives. With +model_only the
+  // checks run on it alone, which tests the stimulus, the contract model
+  // and the compare code without the RTL.
+  function automatic core_result_t model_result(input case_t one);
+    core_result_t word;
+    word = '0;
+    word.entry = DecIdxW'(one.id);
+    word.generation = one.generation;
+    if (one.uci) begin
+      word.kind = KindUci;
+      word.uci_pass = 1'(tb_uci_pass(one.id));
+      word.uci_metric = PmBaseW'(tb_uci_metric(one.id));
+      for (int position = 0; position < one.k; position++) begin
+        word.uci_bits[position] = 1'(tb_uci_bit(one.id, position));
+      end
+      word.cycles = CycleW'(tb_uci_cycles(one.id));
+    end else begin
+      word.kind = KindPdcch;
+      for (int path = 0; path < ListSize; path++) begin
+        word.failed[path] = 1'(tb_ref_failed(one.id, path));
+        if (word.failed[path]) continue;
+        word.metric[path] = PmBaseW'(tb_ref_metric(one.id, path));
+        word.syndrome[path] = CrcW'(tb_ref_syndrome(one.id, path));
+        for (int position = 0; position < one.k; position++) begin
+          word.bits[path][position] = 1'(tb_ref_bit(one.id, path, position));
+        end
+      end
+      word.cycles = CycleW'(tb_ref_cycles(one.id));
+    end
+    return word;
+  endfunction
 
   // RESULT CHECK
   // Every path's failed flag is compared; a live path's full metric,
@@ -518,10 +712,15 @@ module hps_scl_tb;
     case_t one = cases[id%CaseSlots];
     string code = $sformatf("A %0d K %0d E %0d N %0d", one.a, one.k, one.e, 1 << one.n_log2);
     string set = one.free_set ? "random set" : "standard";
-    string nodes = node_summary(id);
-    string held = table_wait(id);
-    string ending = tb_ref_terminated(id) != 0 ? "ends early" : "ends";
-    int model_cycles = tb_ref_cycles(id);
+    string nodes;
+    string held;
+    string ending;
+    int model_cycles;
+    if (one.uci) return describe_uci(id);
+    nodes = node_summary(id);
+    held = table_wait(id);
+    ending = tb_ref_terminated(id) != 0 ? "ends early" : "ends";
+    model_cycles = tb_ref_cycles(id);
     return $sformatf(
         "%s kind %0d noise %0d %s stop %0d, %s, %s, model %s at cycle %0d",
         code,
@@ -575,7 +774,29 @@ module hps_scl_tb;
       return;
     end
 
+    if (one.uci != last_uci) begin
+      if (one.uci) uci_after_pdcch++;
+      else pdcch_after_uci++;
+    end
+    last_uci = one.uci;
+    if (one.uci) begin
+      mismatches = compare_uci(id, one, got);
+      if (mismatches != 0) begin
+        fail($sformatf("decode %0d differs from the model: %s", id, describe_uci(id)));
+      end else begin
+        passed++;
+        uci_passed++;
+      end
+      count_uci(id, one, got);
+      return;
+    end
+
     mismatches = compare_paths(id, one, got);
+    if (got.kind != KindPdcch || got.uci_pass || got.uci_metric != '0 || got.uci_bits != '0) begin
+      $display("  kind %0d, uci_pass %0d, uci_metric %0d and %0d uci_bits set in a PDCCH result",
+               got.kind, got.uci_pass, got.uci_metric, $countones(got.uci_bits));
+      mismatches++;
+    end
     clean = (one.kind == KindCodeword || one.kind == KindSaturated) && one.noise == 0;
     if (clean && tb_ref_terminated(id) == 0 && !sent_on_list(id, one, got)) begin
       $display("  noiseless codeword not on the list");
@@ -591,7 +812,7 @@ module hps_scl_tb;
     end
     // Random information sets are no codes of the standard, and some of them
     // need more than the bound by the schedule itself.
-    if (one.n_log2 == NLog2Max && !one.free_set) begin
+    if (one.n_log2 == PdcchNLog2Max && !one.free_set) begin
       cover_n512++;
       if (int'(got.cycles) > CycleBound) begin
         $display("  decode cycles %0d past the bound of %0d", got.cycles, CycleBound);
@@ -976,7 +1197,7 @@ module hps_scl_tb;
         case_t one;
         if (a + CrcW > (LlrPerCce << al_code)) continue;
         one = make_case(new_id(), KindCodeword, a, LlrPerCce << al_code);
-        if (one.n_log2 != NLog2Max) begin
+        if (one.n_log2 != PdcchNLog2Max) begin
           skipped++;
           continue;
         end
@@ -990,8 +1211,450 @@ module hps_scl_tb;
     if (skipped != 0) $display("cycle sweep: %0d codes with N below 512 left out", skipped);
   endtask
 
+  // UCI CHANNEL HALF
+  // Entries of one cycle go to ports 0 to 3 in list order, some cycles
+  // leave ports out, and some cycles carry no write. The contract model
+  // applies each port in turn.
+  task automatic write_list(input int positions[$], input int values[$], input logic accumulate);
+    int next = 0;
+    while (next < positions.size()) begin
+      @(negedge clk);
+      chbuf.wr_en = 1'b0;
+      chbuf.wr_mask = '0;
+      chbuf.wr_accumulate = 1'b0;
+      if ($urandom_range(0, 7) != 0) begin
+        logic [LlrReadPorts-1:0] mask = '1;
+        if ($urandom_range(0, 5) == 0) mask = LlrReadPorts'($urandom_range(1, (1 << LlrReadPorts) - 1));
+        chbuf.wr_en = 1'b1;
+        chbuf.wr_accumulate = accumulate;
+        for (int port = 0; port < LlrReadPorts; port++) begin
+          chbuf.wr_addr[port] = NAddrW'($urandom_range(0, NMax - 1));
+          chbuf.wr_data[port] = LlrW'($urandom_range(0, 255));
+          if (mask[port] && next < positions.size()) begin
+            int position = positions[next];
+            int value = values[next];
+            chbuf.wr_mask[port] = 1'b1;
+            chbuf.wr_addr[port] = NAddrW'(position);
+            chbuf.wr_data[port] = LlrW'(value);
+            if (accumulate) begin
+              value += half_model[position];
+              if (value > 127) value = 127;
+              if (value < -127) value = -127;
+            end
+            half_model[position] = value;
+            next++;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    chbuf.wr_en = 1'b0;
+    chbuf.wr_mask = '0;
+    chbuf.wr_accumulate = 1'b0;
+  endtask
+
+  // Clear, then plain writes of the nonzero positions in random order, or
+  // the shortened positions and the block's LLRs in bank order as
+  // accumulate writes. The contract model must then hold the model's LLRs.
+  task automatic fill_uci(input case_t one);
+    int size = 1 << one.n_log2;
+    int positions[$];
+    int values[$];
+    int mismatches = 0;
+    wait_spare();
+    @(negedge clk);
+    chbuf.clear = 1'b1;
+    for (int position = 0; position < NMax; position++) half_model[position] = 0;
+    @(negedge clk);
+    chbuf.clear = 1'b0;
+
+    if (one.fill == FillAccumulate) begin
+      for (int position = 0; position < size; position++) begin
+        if (tb_uci_shortened(one.id, position) != 0) begin
+          positions.push_back(position);
+          values.push_back(127);
+        end
+      end
+      positions.shuffle();
+      write_list(positions, values, 1'b0);
+      positions.delete();
+      values.delete();
+      for (int k = 0; k < one.e; k++) begin
+        positions.push_back(tb_uci_walk_position(one.id, k));
+        values.push_back(tb_uci_walk_value(one.id, k));
+      end
+      write_list(positions, values, 1'b1);
+    end else begin
+      int order[$];
+      for (int position = 0; position < size; position++) begin
+        if (tb_uci_llr(one.id, position) != 0) order.push_back(position);
+      end
+      order.shuffle();
+      foreach (order[index]) begin
+        positions.push_back(order[index]);
+        values.push_back(tb_uci_llr(one.id, order[index]));
+      end
+      write_list(positions, values, 1'b0);
+    end
+
+    for (int position = 0; position < size; position++) begin
+      if (half_model[position] != tb_uci_llr(one.id, position)) mismatches++;
+    end
+    if (mismatches != 0) begin
+      fail($sformatf("uci %0d: contract model differs from the model's LLRs at %0d positions",
+                     one.id, mismatches));
+    end
+  endtask
+
+  // UCI CASES
+  // A job of A and E from the coding rules, drawn when not fixed, decoded
+  // as one of its blocks. E is drawn near K often enough to puncture and
+  // shorten at every N.
+  function automatic case_t make_uci(input int id, input int kind, input int a_fixed,
+                                     input int e_fixed, input int block_fixed = -1,
+                                     input int noise = -1);
+    case_t one;
+    int n_log2;
+    int guard = 0;
+    one = blank_case(id, kind);
+    one.uci = 1'b1;
+    if (noise >= 0) one.noise = noise;
+    do begin
+      int a = a_fixed;
+      int e = e_fixed;
+      int block;
+      int k_guess;
+      if (a <= 0) begin
+        case ($urandom_range(0, 4))
+          0: a = $urandom_range(UciAMin, UciAShortCrc - 1);
+          1: a = $urandom_range(UciAShortCrc, 120);
+          2: a = $urandom_range(UciAShortCrc, UciASegShort - 1);
+          3: a = $urandom_range(UciASegShort, UciASegLong - 1);
+          default: a = $urandom_range(UciASegLong, UciAMax);
+        endcase
+      end
+      k_guess = (a >= UciASegLong) ? a / 2 : a;
+      if (e <= 0) begin
+        case ($urandom_range(0, 3))
+          0: e = $urandom_range(k_guess, k_guess + 80);
+          1: e = $urandom_range(UciEMin, 1400);
+          2: e = 2 * $urandom_range(k_guess, k_guess + 200);
+          default: e = $urandom_range(UciEMin, UciEMax);
+        endcase
+        e -= e % 2;
+      end
+      block = (block_fixed >= 0) ? block_fixed : $urandom_range(0, 1);
+      n_log2 = tb_uci_job(id, a, e, block, kind, one.noise);
+      if (n_log2 < 0 && block == 1) n_log2 = tb_uci_job(id, a, e, 0, kind, one.noise);
+      one.a = a;
+      guard++;
+    end while (n_log2 < 0 && guard < 10000);
+    if (n_log2 < 0) $fatal(1, "uci: no valid job for A %0d E %0d", a_fixed, e_fixed);
+    one.k = tb_uci_k(id);
+    one.e = tb_uci_e_r(id);
+    one.n_log2 = n_log2;
+    one.crc_len = tb_uci_crc_len(id);
+    one.block = tb_uci_block(id);
+    one.fill = (kind == KindCodeword || kind == KindSaturated) && $urandom_range(0, 1) ?
+        FillAccumulate : FillSparse;
+    return one;
+  endfunction
+
+  // A block of K_r bits on a random information set of 2^n positions. K_r
+  // of 25 or less takes CRC6 and three parity-check bits, as A below 20 does.
+  function automatic case_t make_uci_free(input int id, input int kind, input int n_fixed,
+                                          input int k_low, input int k_high,
+                                          input int noise = -1);
+    case_t one;
+    int n_log2;
+    one = blank_case(id, kind);
+    if (noise >= 0) one.noise = noise;
+    one.uci = 1'b1;
+    one.free_set = 1'b1;
+    do begin
+      int n = (n_fixed > 0) ? n_fixed : $urandom_range(NLog2Min, NLog2Max);
+      int top = (k_high < (1 << n)) ? k_high : (1 << n);
+      int k;
+      int crc_len;
+      int n_pc;
+      n_log2 = -1;
+      if (top < k_low) continue;
+      k = $urandom_range(k_low, top);
+      crc_len = (k <= UciAShortCrc - 1 + UciCrcShortW) ? UciCrcShortW : UciCrcLongW;
+      n_pc = (crc_len == UciCrcShortW) ? UciPcNum : 0;
+      if (k + n_pc > (1 << n)) continue;
+      n_log2 = tb_uci_free(id, n, k, crc_len, n_pc, $urandom_range(0, 1),
+                           int'($urandom_range(0, 3) == 0), kind, one.noise);
+    end while (n_log2 < 0);
+    one.k = tb_uci_k(id);
+    one.e = 1 << n_log2;
+    one.n_log2 = n_log2;
+    one.crc_len = tb_uci_crc_len(id);
+    one.fill = FillSparse;
+    return one;
+  endfunction
+
+  function automatic string describe_uci(input int id);
+    case_t one = cases[id%CaseSlots];
+    string code;
+    if (one.free_set) begin
+      code = $sformatf("random set K_r %0d N %0d CRC%0d n_PC %0d", one.k, 1 << one.n_log2,
+                       one.crc_len, tb_uci_n_pc(id));
+    end else begin
+      code = $sformatf("A %0d E %0d block %0d K_r %0d E_r %0d N %0d CRC%0d n_PC %0d wm %0d",
+                       one.a, tb_uci_e_r(id) * tb_uci_blocks(id), one.block, one.k, one.e,
+                       1 << one.n_log2, one.crc_len, tb_uci_n_pc(id), tb_uci_n_pc_wm(id));
+    end
+    return $sformatf("uci %s mode %0d kind %0d noise %0d fill %0d, model winner %0d pass %0d at cycle %0d",
+                     code, tb_uci_mode(id), one.kind, one.noise, one.fill, tb_uci_winner(id),
+                     tb_uci_pass(id), tb_uci_cycles(id));
+  endfunction
+
+  // UCI RESULT CHECK
+  function automatic int compare_uci(input int id, input case_t one, input core_result_t got);
+    int mismatches = 0;
+    if (got.kind != KindUci) begin
+      $display("  kind %0d in a UCI result", got.kind);
+      mismatches++;
+    end
+    if (got.failed != '0 || got.metric != '0 || got.syndrome != '0 || got.bits != '0) begin
+      $display("  PDCCH fields not zero in a UCI result");
+      mismatches++;
+    end
+    if (got.uci_pass != 1'(tb_uci_pass(id))) begin
+      $display("  uci_pass %0d, model %0d (winner path %0d)", got.uci_pass, tb_uci_pass(id),
+               tb_uci_winner(id));
+      mismatches++;
+    end
+    if (int'(got.uci_metric) != tb_uci_metric(id)) begin
+      $display("  uci_metric %0d, model %0d", got.uci_metric, tb_uci_metric(id));
+      mismatches++;
+    end
+    for (int position = 0; position < UciKMax; position++) begin
+      int want = (position < one.k) ? tb_uci_bit(id, position) : 0;
+      if (got.uci_bits[position] != 1'(want)) begin
+        $display("  uci bit %0d is %0d, model %0d", position, got.uci_bits[position], want);
+        mismatches++;
+        break;
+      end
+    end
+    if (int'(got.cycles) != tb_uci_cycles(id)) begin
+      $display("  decode cycles %0d, model %0d", got.cycles, tb_uci_cycles(id));
+      mismatches++;
+    end
+    return mismatches;
+  endfunction
+
+  task automatic count_uci(input int id, input case_t one, input core_result_t got);
+    logic same = 1'b1;
+    for (int k = 0; k < tb_uci_node_count(id); k++) begin
+      int kind = tb_uci_node_type(id, k);
+      int stage = tb_uci_node_stage(id, k);
+      uci_node[kind][stage]++;
+    end
+    uci_per_n[one.n_log2]++;
+    if (tb_uci_pass(id) != 0) uci_pass_count++;
+    else uci_fail_count++;
+    for (int position = 0; position < one.k; position++) begin
+      if (tb_uci_bit(id, position) != tb_uci_sent(id, position)) same = 1'b0;
+    end
+    if (one.noise == 0 && (one.kind == KindCodeword || one.kind == KindSaturated)) begin
+      uci_clean++;
+      if (same && tb_uci_pass(id) != 0) uci_clean_sent++;
+    end
+    if (tb_uci_tie(id) != 0) uci_ties++;
+    if (tb_uci_n_pc_wm(id) != 0) uci_pc_wm++;
+    else if (tb_uci_n_pc(id) != 0) uci_pc_plain++;
+    if (tb_uci_shared_residue(id) != 0) uci_pc_shared++;
+    if (one.k == 18) uci_k_edge[0]++;
+    if (one.k == UciKMax) uci_k_edge[1]++;
+    uci_fill[one.fill]++;
+    uci_mode[tb_uci_mode(id)]++;
+    if (one.sweep_bin >= 0) begin
+      int group = one.free_set ? 1 : 0;
+      sweep_sum[group][one.sweep_bin] += longint'(got.cycles);
+      sweep_count[group][one.sweep_bin]++;
+      if (int'(got.cycles) > sweep_worst[group][one.sweep_bin]) begin
+        sweep_worst[group][one.sweep_bin] = int'(got.cycles);
+        sweep_worst_k[group][one.sweep_bin] = one.k;
+      end
+    end
+  endtask
+
+  // UCI PARTS
+  // A channel kind, clean a quarter of the time
+  function automatic case_t uci_kind_noise(input case_t one);
+    int pick = $urandom_range(0, 9);
+    if (pick < 6) one.kind = KindCodeword;
+    else if (pick == 6) one.kind = KindSaturated;
+    else if (pick == 7) one.kind = KindSmall;
+    else if (pick == 8) one.kind = KindZero;
+    else one.kind = $urandom_range(0, 1) ? KindRandom : KindExtreme;
+    one.noise = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, 9000);
+    return one;
+  endfunction
+
+  // Standard jobs, random sets at N = 1,024 and below, and PDCCH decodes
+  // among them, back to back on one core
+  task automatic test_uci_random(input int count);
+    for (int index = 0; index < count; index++) begin
+      case_t one;
+      int id = new_id();
+      int pick = $urandom_range(0, 9);
+      if (pick < 2) begin
+        one = ($urandom_range(0, 1) == 0) ? make_case(id, $urandom_range(0, 4), 0, 0) :
+            make_free(id, $urandom_range(0, 4), 0, $urandom_range(0, 3) == 0);
+      end else begin
+        case_t draw = uci_kind_noise(blank_case(id, KindCodeword));
+        if (pick < 6) begin
+          one = make_uci(id, draw.kind, 0, 0);
+        end else if (pick < 9) begin
+          one = make_uci_free(id, draw.kind, NLog2Max, 18, UciKMax);
+        end else begin
+          one = make_uci_free(id, draw.kind, 0, 18, UciKMax);
+        end
+      end
+      run_case(one);
+    end
+    wait_results();
+  endtask
+
+  // Parity-check cases, segmentation and rate boundaries, the most
+  // repetition, K_r at both ends, and ties, each noisy and clean and with
+  // both write styles where the kind allows
+  task automatic test_uci_directed();
+    int pairs[$] = '{19, 64, 13, 208, 12, 208, 12, 36, 12, 8192, 19, 8192, 1012, 1086, 359, 1088,
+                     360, 1088, 360, 1086, 361, 1088, 360, 1090, 1012, 2048, 1013, 2048, 1013,
+                     8192, 1706, 3456, 1706, 8192, 200, 1728, 12, 22, 19, 30};
+    for (int index = 0; index < pairs.size(); index += 2) begin
+      for (int round = 0; round < 4; round++) begin
+        case_t one;
+        int noise = (round % 2 == 0) ? 0 : $urandom_range(1000, 7000);
+        one = make_uci(new_id(), KindCodeword, pairs[index], pairs[index+1], round / 2, noise);
+        one.fill = (round < 2) ? FillAccumulate : FillSparse;
+        run_case(one);
+      end
+    end
+    for (int round = 0; round < 6; round++) begin
+      case_t one;
+      run_case(make_uci_free(new_id(), KindCodeword, NLog2Max, 18, 18, 2000 * round));
+      run_case(make_uci_free(new_id(), KindCodeword, NLog2Max, UciKMax, UciKMax, 1000 * round));
+      run_case(make_uci(new_id(), ($urandom_range(0, 1) == 0) ? KindZero : KindSmall, 0, 0));
+      run_case(make_uci_free(new_id(), KindZero, 0, 18, UciKMax));
+    end
+    wait_results();
+  endtask
+
+  // UCI CYCLE SWEEP
+  // Clean codewords at N = 1,024 in every K_r bin, on the standard
+  // construction where it reaches N = 1,024 (K_r of 65 and up) and on
+  // random sets.
+  task automatic test_uci_cycles(input int per_bin);
+    for (int bin = 0; bin < KBins; bin++) begin
+      for (int group = 0; group < 2; group++) begin
+        sweep_worst[group][bin] = 0;
+        sweep_worst_k[group][bin] = 0;
+        sweep_sum[group][bin] = 0;
+        sweep_count[group][bin] = 0;
+      end
+      for (int round = 0; round < per_bin; round++) begin
+        case_t one;
+        one = make_uci_free(new_id(), KindCodeword, NLog2Max, KBinLow[bin], KBinHigh[bin], 0);
+        one.sweep_bin = bin;
+        run_case(one);
+      end
+      if (KBinHigh[bin] < 65) continue;
+      for (int round = 0; round < per_bin; round++) begin
+        case_t one;
+        int guard = 0;
+        do begin
+          int low = (KBinLow[bin] < 65) ? 65 : KBinLow[bin];
+          int k = (round == 0) ? low : (round == 1) ? KBinHigh[bin] : $urandom_range(low, KBinHigh[bin]);
+          int a = k - UciCrcLongW;
+          int e;
+          if (a >= UciASegShort) e = $urandom_range(k, UciESeg - 2);
+          else e = $urandom_range((k > 578) ? k : 578, ($urandom_range(0, 1) == 0) ? 1400 : UciEMax);
+          e -= e % 2;
+          one = make_uci(new_id(), KindCodeword, a, e, 0, 0);
+          guard++;
+        end while ((one.n_log2 != NLog2Max || one.k < KBinLow[bin] || one.k > KBinHigh[bin])
+                   && guard < 200);
+        if (one.n_log2 != NLog2Max) begin
+          fail($sformatf("uci cycles: no standard job at N = 1,024 in K_r bin %0d", bin));
+          continue;
+        end
+        one.sweep_bin = bin;
+        run_case(one);
+      end
+    end
+    wait_results();
+    $display("uci decode cycles at N = 1,024 by K_r bin, worst (K_r) and mean, plan about %0d",
+             UciPlanCycles);
+    for (int bin = 0; bin < KBins; bin++) begin
+      string line = $sformatf("uci cycles K_r %4d-%4d:", KBinLow[bin], KBinHigh[bin]);
+      for (int group = 0; group < 2; group++) begin
+        string name = (group == 0) ? "standard" : "random set";
+        if (sweep_count[group][bin] == 0) begin
+          line = {line, $sformatf("  %s none", name)};
+        end else begin
+          line = {line, $sformatf("  %s worst %0d (K_r %0d) mean %0d over %0d%s", name,
+                                  sweep_worst[group][bin], sweep_worst_k[group][bin],
+                                  int'(sweep_sum[group][bin] / sweep_count[group][bin]),
+                                  sweep_count[group][bin],
+                                  (sweep_worst[group][bin] > UciPlanCycles) ? ", above the plan" : "")};
+        end
+      end
+      $display("%s", line);
+    end
+  endtask
+
+  // UCI COVER REPORT
+  function automatic string uci_kind_name(input int kind);
+    return (kind == NodePc) ? "pc" : kind_name(kind);
+  endfunction
+
+  task automatic report_uci_covers(input logic enforce);
+    for (int kind = 0; kind < UciNodeKinds; kind++) begin
+      int low = (kind == NodePc) ? 0 : stage_low(kind);
+      int high = (kind == NodePc) ? 0 : (kind == NodeRate0) ? NLog2Max - 1 : stage_high(kind);
+      string line = $sformatf("uci cover %-5s", uci_kind_name(kind));
+      for (int stage = low; stage <= high; stage++) begin
+        line = {line, $sformatf(" %0d:%0d", 1 << stage, uci_node[kind][stage])};
+        if (enforce && uci_node[kind][stage] == 0) begin
+          fail($sformatf("uci cover: no %s node of size %0d", uci_kind_name(kind), 1 << stage));
+        end
+      end
+      $display("%s", line);
+    end
+    $display("uci decodes per N: 32:%0d 64:%0d 128:%0d 256:%0d 512:%0d 1024:%0d", uci_per_n[5],
+             uci_per_n[6], uci_per_n[7], uci_per_n[8], uci_per_n[9], uci_per_n[10]);
+    $display("uci cover: %0d pass, %0d fail, %0d ties, %0d clean of which %0d give the sent block",
+             uci_pass_count, uci_fail_count, uci_ties, uci_clean, uci_clean_sent);
+    $display("uci cover: n_PC^wm %0d, three plain %0d, shared residue %0d, K_r 18 %0d, K_r 1,023 %0d",
+             uci_pc_wm, uci_pc_plain, uci_pc_shared, uci_k_edge[0], uci_k_edge[1]);
+    $display("uci cover: fill plain %0d sparse %0d accumulate %0d, mode repeat %0d puncture %0d shorten %0d",
+             uci_fill[0], uci_fill[1], uci_fill[2], uci_mode[0], uci_mode[1], uci_mode[2]);
+    $display("uci cover: %0d UCI results after PDCCH ones, %0d PDCCH results after UCI ones",
+             uci_after_pdcch, pdcch_after_uci);
+    if (enforce) begin
+      if (uci_pass_count == 0 || uci_fail_count == 0) fail("uci cover: no pass or no fail");
+      if (uci_clean_sent == 0) fail("uci cover: no clean decode of the sent block");
+      if (uci_ties == 0) fail("uci cover: no tie for the winner");
+      if (uci_pc_wm == 0 || uci_pc_plain == 0 || uci_pc_shared == 0) begin
+        fail("uci cover: a parity-check case is missing");
+      end
+      if (uci_k_edge[0] == 0 || uci_k_edge[1] == 0) fail("uci cover: no K_r of 18 or of 1,023");
+      if (uci_fill[1] == 0 || uci_fill[2] == 0) fail("uci cover: a write style is missing");
+      if (uci_mode[0] == 0 || uci_mode[1] == 0 || uci_mode[2] == 0) begin
+        fail("uci cover: a rate-matching mode is missing");
+      end
+      if (uci_after_pdcch == 0 || pdcch_after_uci == 0) fail("uci cover: kinds never follow each other");
+      if (uci_per_n[NLog2Max] == 0) fail("uci cover: no decode at N = 1,024");
+    end
+  endtask
+
   // COVER REPORT
-  // Rate-0 nodes reach stage 8, since K > 0 keeps the root out of reach.
+  // Rate-0 nodes reach stage n - 1, since K > 0 keeps the root out of reach.
   function automatic int stage_low(input int kind);
     case (kind)
       NodeRate0, NodeBit: return 0;
@@ -1002,7 +1665,7 @@ module hps_scl_tb;
 
   function automatic int stage_high(input int kind);
     case (kind)
-      NodeRate0: return NLog2Max - 1;
+      NodeRate0: return PdcchNLog2Max - 1;
       NodeBit:   return 0;
       default:   return 5;
     endcase
@@ -1033,17 +1696,19 @@ module hps_scl_tb;
     end
 `ifndef HPS_GATE_LEVEL
     $display("cover window: %0d reads", window_reads);
-    if (window_reads == 0) fail("cover: no window read");
+    if (window_reads == 0 && !model_only) fail("cover: no window read");
 `endif
   endtask
 
   task automatic finish_run();
-    logic run_all = test_name == "all";
+    logic run_pdcch = test_name == "all" || test_name == "pdcch";
+    logic run_uci = test_name == "all" || test_name == "uci";
     $display("decodes per N: 64:%0d 128:%0d 256:%0d 512:%0d", per_n[6], per_n[7], per_n[8],
              per_n[9]);
-    report_covers(test_name == "random" || run_all, test_name == "stop" || run_all,
-                  test_name == "flush_nodes" || run_all);
-    $display("%0d passed, %0d failed", passed, failed);
+    report_covers(test_name == "random" || run_pdcch, test_name == "stop" || run_pdcch,
+                  test_name == "flush_nodes" || run_pdcch);
+    if (uci_passed != 0 || run_uci || test_name == "uci_random") report_uci_covers(run_uci);
+    $display("%0d passed (%0d UCI), %0d failed", passed, uci_passed, failed);
     if (failed != 0) $error("hps_scl_tb: %0d failures", failed);
     $finish;
   endtask
@@ -1051,12 +1716,19 @@ module hps_scl_tb;
   // MAIN
   initial begin
     automatic int   count = 200;
-    automatic logic run_all;
+    automatic int   uci_count = 200;
+    automatic int   uci_per_bin = 30;
+    automatic logic run_pdcch;
+    automatic logic run_uci;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cases=%d", count));
+    void'($value$plusargs("uci_cases=%d", uci_count));
+    void'($value$plusargs("uci_per_bin=%d", uci_per_bin));
     verbose = $test$plusargs("verbose");
+    model_only = $test$plusargs("model_only");
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
-    run_all = test_name == "all";
+    run_pdcch = test_name == "all" || test_name == "pdcch";
+    run_uci = test_name == "all" || test_name == "uci";
     process::self().srandom(seed);
     tb_seed(seed);
     drive_idle();
@@ -1065,15 +1737,20 @@ module hps_scl_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    if (test_name == "random" || run_all) test_random(count);
-    if (test_name == "stop" || run_all) test_stop(count / 4 + 10);
-    if (test_name == "flush_nodes" || run_all) test_flush_nodes(2);
-    if (test_name == "hold" || run_all) test_hold();
-    if (test_name == "flush" || run_all) test_flush();
-    if (test_name == "kill_intake" || run_all) test_kill_intake();
-    if (test_name == "reset" || run_all) test_reset();
-    if (test_name == "metric" || run_all) test_metric(4);
-    if (test_name == "cycles") test_cycles();
+    if (test_name == "random" || run_pdcch) test_random(count);
+    if (test_name == "stop" || run_pdcch) test_stop(count / 4 + 10);
+    if (test_name == "flush_nodes" || run_pdcch) test_flush_nodes(2);
+    if (test_name == "hold" || run_pdcch) test_hold();
+    if (test_name == "flush" || run_pdcch) test_flush();
+    if (test_name == "kill_intake" || run_pdcch) test_kill_intake();
+    if (test_name == "reset" || run_pdcch) test_reset();
+    if (test_name == "metric" || run_pdcch) test_metric(4);
+    if (test_name == "uci_random" || run_uci) test_uci_random(uci_count);
+    if (test_name == "uci_directed" || run_uci) test_uci_directed();
+    if (test_name == "cycles") begin
+      test_cycles();
+      test_uci_cycles(uci_per_bin);
+    end
 
     finish_run();
   end
