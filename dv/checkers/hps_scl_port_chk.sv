@@ -79,12 +79,11 @@ module hps_scl_port_chk
       cmd_word
   ));
 
-  // A PDCCH command's size lies in the range that hps_srch_enum dispatches,
-  // the only sizes whose store bits the CRC unit's order walk writes (m72).
-  // A UCI command carries no A.
+  // A command's size lies in the range that hps_srch_enum dispatches, the
+  // only sizes whose store bits the CRC unit's order walk writes (m72).
   a_cmd_size :
   assert property (@(posedge clk) disable iff (!checking)
-      cmd_valid && cmd_word.kind == KindPdcch |-> cmd_word.a >= AW'(AMin) && cmd_word.a <= AW'(AMax));
+      cmd_valid |-> cmd_word.a >= AW'(AMin) && cmd_word.a <= AW'(AMax));
 
   a_write_spare :
   assert property (@(posedge clk) disable iff (!checking) wr_en |-> spare_free);
