@@ -1520,12 +1520,13 @@ module hps_scl_tb;
   endtask
 
   // Parity-check cases, segmentation and rate boundaries, the most
-  // repetition, K_r at both ends, and ties, each noisy and clean and with
-  // both write styles where the kind allows
+  // repetition, codes of N = 32 that are one SPC or Rate-1 node (A 20 and 21
+  // at E 32), K_r at both ends, and ties, each noisy and clean and with both
+  // write styles where the kind allows
   task automatic test_uci_directed();
     int pairs[$] = '{19, 64, 13, 208, 12, 208, 12, 36, 12, 8192, 19, 8192, 1012, 1086, 359, 1088,
                      360, 1088, 360, 1086, 361, 1088, 360, 1090, 1012, 2048, 1013, 2048, 1013,
-                     8192, 1706, 3456, 1706, 8192, 200, 1728, 12, 22, 19, 30};
+                     8192, 1706, 3456, 1706, 8192, 200, 1728, 12, 22, 19, 30, 20, 32, 21, 32};
     for (int index = 0; index < pairs.size(); index += 2) begin
       for (int round = 0; round < 4; round++) begin
         case_t one;
