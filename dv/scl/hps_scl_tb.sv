@@ -1575,7 +1575,7 @@ module hps_scl_tb;
           int e;
           if (a >= UciASegShort) e = $urandom_range(k, UciESeg - 2);
           else e = $urandom_range((k > 578) ? k : 578, ($urandom_range(0, 1) == 0) ? 1400 : UciEMax);
-          e -= e % 2;
+          e += e % 2;
           one = make_uci(new_id(), KindCodeword, a, e, 0, 0);
           guard++;
         end while ((one.n_log2 != NLog2Max || one.k < KBinLow[bin] || one.k > KBinHigh[bin])
@@ -1709,7 +1709,8 @@ module hps_scl_tb;
     report_covers(test_name == "random" || run_pdcch, test_name == "stop" || run_pdcch,
                   test_name == "flush_nodes" || run_pdcch);
     if (uci_passed != 0 || run_uci || test_name == "uci_random") report_uci_covers(run_uci);
-    $display("%0d passed (%0d UCI), %0d failed", passed, uci_passed, failed);
+    if (uci_passed != 0) $display("%0d UCI decodes passed", uci_passed);
+    $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("hps_scl_tb: %0d failures", failed);
     $finish;
   endtask
