@@ -1592,18 +1592,19 @@ module hps_scl_tb;
     $display("uci decode cycles at N = 1,024 by K_r bin, worst (K_r) and mean, plan about %0d",
              UciPlanCycles);
     for (int bin = 0; bin < KBins; bin++) begin
-      string line = $sformatf("uci cycles K_r %4d-%4d:", KBinLow[bin], KBinHigh[bin]);
+      string line = $sformatf("uci cycles K_r %4d-%4d", KBinLow[bin], KBinHigh[bin]);
       for (int group = 0; group < 2; group++) begin
-        string name = (group == 0) ? "standard" : "random set";
-        if (sweep_count[group][bin] == 0) begin
-          line = {line, $sformatf("  %s none", name)};
-        end else begin
-          line = {line, $sformatf("  %s worst %0d (K_r %0d) mean %0d over %0d%s", name,
-                                  sweep_worst[group][bin], sweep_worst_k[group][bin],
-                                  int'(sweep_sum[group][bin] / sweep_count[group][bin]),
-                                  sweep_count[group][bin],
-                                  (sweep_worst[group][bin] > UciPlanCycles) ? ", above the plan" : "")};
+        string name = "standard";
+        string figure = "none";
+        if (group != 0) name = "random set";
+        if (sweep_count[group][bin] != 0) begin
+          figure = $sformatf("worst %4d (K_r %4d) mean %4d over %0d", sweep_worst[group][bin],
+                             sweep_worst_k[group][bin],
+                             int'(sweep_sum[group][bin] / longint'(sweep_count[group][bin])),
+                             sweep_count[group][bin]);
+          if (sweep_worst[group][bin] > UciPlanCycles) figure = {figure, ", above the plan"};
         end
+        line = {line, "  ", name, " ", figure};
       end
       $display("%s", line);
     end
