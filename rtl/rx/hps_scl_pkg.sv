@@ -41,7 +41,8 @@ package hps_scl_pkg;
     NodeRate0 = 3'd1,  // all frozen
     NodeRep   = 3'd2,  // all frozen but the last
     NodeRate1 = 3'd3,  // all information
-    NodeSpc   = 3'd4   // all information but the first
+    NodeSpc   = 3'd4,  // all information but the first
+    NodePc    = 3'd5   // UCI parity-check leaf, stepped like a Rate-0 leaf
   } node_kind_e;
 
   typedef struct packed {
@@ -51,6 +52,8 @@ package hps_scl_pkg;
     logic last;  // ends at leaf N - 1
     logic [KW-1:0] first_info;  // information index of the first information leaf
     logic [InfoCountW-1:0] info_count;
+    logic [2:0] residue;  // first leaf mod 5
+    logic [2:0] last_residue;  // last leaf mod 5
   } node_t;
 
   // DATAPATH STEP, ONE ROW OF ONE STAGE
@@ -147,6 +150,74 @@ package hps_scl_pkg;
       state = crc_zero_step(state);
     end
     return constants;
+  endfunction
+
+  // UCI REGISTERS
+  // A path keeps the XOR of its information bits u_m by m mod 5, so a
+  // parity-check bit at leaf n reads entry n mod 5. The CRC register runs
+  // over the same bits in decode order with a zero start.
+  localparam int unsigned ParityW = 5;
+  localparam int unsigned UciCrcW = UciCrcLongW;
+  localparam logic [UciCrcW-1:0] UciCrc6Poly = 11'h021;  // D^6 + D^5 + 1 without D^6
+  localparam logic [UciCrcW-1:0] UciCrc11Poly = 11'h621;  // D^11 + D^10 + D^9 + D^5 + 1
+  localparam int unsigned PickChunks = NMax / LaneNum;  // payload walk, 32 positions a cycle
+  localparam int unsigned PickChunkW = $clog2(PickChunks);
+  localparam int unsigned PickCountW = LaneLog2 + 1;
+
+  function automatic logic [2:0] add_mod5(input logic [2:0] a, input logic [2:0] b);
+    logic [3:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= 4'd5) ? 3'(sum - 4'd5) : sum[2:0];
+  endfunction
+
+  // 2^s mod 5, which repeats every four stages
+  function automatic logic [2:0] size_mod5(input logic [1:0] stage);
+    case (stage)
+      2'd0: return 3'd1;
+      2'd1: return 3'd2;
+      2'd2: return 3'd4;
+      default: return 3'd3;
+    endcase
+  endfunction
+
+  function automatic logic [UciCrcW-1:0] uci_crc_step(input logic [UciCrcW-1:0] state,
+                                                      input logic long_crc, input logic value);
+    logic [UciCrcW-1:0] next;
+    logic feedback;
+    if (long_crc) begin
+      feedback = state[UciCrcW-1] ^ value;
+      next = {state[UciCrcW-2:0], 1'b0} ^ (feedback ? UciCrc11Poly : '0);
+    end else begin
+      feedback = state[5] ^ value;
+      next = UciCrcW'({state[4:0], 1'b0}) ^ (feedback ? UciCrc6Poly : '0);
+    end
+    return next;
+  endfunction
+
+  // Register bit i after m steps with a zero input, one column per bit
+  function automatic logic [UciCrcW-1:0][UciCrcW-1:0] uci_crc_advance(input int steps,
+                                                                      input logic long_crc);
+    logic [UciCrcW-1:0][UciCrcW-1:0] columns;
+    for (int i = 0; i < UciCrcW; i++) begin
+      logic [UciCrcW-1:0] state;
+      state = '0;
+      if (long_crc || i < 6) state[i] = 1'b1;
+      for (int step = 0; step < steps; step++) state = uci_crc_step(state, long_crc, 1'b0);
+      columns[i] = state;
+    end
+    return columns;
+  endfunction
+
+  // Register change of a one fed at window position p, the last bit at 31
+  function automatic logic [LaneNum-1:0][UciCrcW-1:0] uci_crc_feed(input logic long_crc);
+    logic [LaneNum-1:0][UciCrcW-1:0] columns;
+    for (int p = 0; p < LaneNum; p++) begin
+      logic [UciCrcW-1:0] state;
+      state = uci_crc_step('0, long_crc, 1'b1);
+      for (int step = p; step < LaneNum - 1; step++) state = uci_crc_step(state, long_crc, 1'b0);
+      columns[p] = state;
+    end
+    return columns;
   endfunction
 
   localparam logic [AMax-1:0][CrcW-1:0] PayloadColumns = payload_columns();
