@@ -8,10 +8,12 @@ module hps_scl_nodes
     input  logic               start,
     input  logic               flush,
     input  logic  [  NMax-1:0] info,
+    input  logic  [  NMax-1:0] pc,
     input  logic  [NLog2W-1:0] n_log2,
     input  logic               pop,
     output node_t              head,
-    output logic               head_valid
+    output logic               head_valid,
+    output logic  [  NMax-1:0] info_mask
 );
 
   localparam int unsigned LevelNum = NLog2Max + 1;
@@ -27,13 +29,16 @@ module hps_scl_nodes
 
   list_state_e state;
   logic [NMax-1:0] info_q;
+  logic [NMax-1:0] pc_q;
   logic [NLog2W-1:0] n_q;
   logic [LeafW-1:0] leaf;
   logic [LeafW-1:0] size;  // N
 
   // CLASSIFIER
   // Flag trees by stage: rate0 all frozen, rate1 all information, rep all
-  // frozen but the last leaf, spc all information but the first.
+  // frozen but the last leaf, spc all information but the first. A
+  // parity-check leaf counts as neither frozen nor information, so no node
+  // of two leaves or more spans one.
   localparam int unsigned FastLevels = LaneLog2 + 1;  // fast nodes are at most 32 leaves
 
   logic [  LevelNum-1:0][NMax-1:0] rate0_tree;
@@ -46,14 +51,14 @@ module hps_scl_nodes
   logic [FastLevels-1:0][NMax-1:0] spc;
 
   always_comb begin
-    rate0_tree = '0;
+    for (int level = 0; level < LevelNum; level++) rate0_tree[level] = '0;
     rate1_tree = '0;
     rep_tree = '0;
     spc_tree = '0;
-    rate0_tree[0] = ~info_q;
+    rate0_tree[0] = ~info_q & ~pc_q;
     rate1_tree[0] = info_q;
     rep_tree[0] = info_q;
-    spc_tree[0] = ~info_q;
+    spc_tree[0] = ~info_q & ~pc_q;
     for (int level = 1; level < LevelNum; level++) begin
       for (int index = 0; index < (NMax >> level); index++) begin
         rate0_tree[level][index] = rate0_tree[level-1][2*index] & rate0_tree[level-1][2*index+1];
@@ -80,6 +85,7 @@ module hps_scl_nodes
   node_t node;
   logic [LeafW-1:0] node_size;
   logic [KW-1:0] info_index;
+  logic [2:0] residue;
 
   always_comb begin
     node.kind = NodeBit;
@@ -113,8 +119,15 @@ module hps_scl_nodes
         end
       end
     end
+    if (pc_q[leaf[NAddrW-1:0]]) begin
+      node.kind = NodePc;
+      node.stage = '0;
+      node.info_count = '0;
+    end
     node_size = LeafW'(1) << node.stage;
     node.leaf = leaf[NAddrW-1:0];
+    node.residue = residue;
+    node.last_residue = add_mod5(residue, add_mod5(size_mod5(node.stage[1:0]), 3'd4));
     node.last = leaf + node_size == size;
     node.first_info = info_index;
   end
@@ -145,13 +158,16 @@ module hps_scl_nodes
   always_ff @(posedge clk) begin
     if (start) begin
       info_q <= info;
+      pc_q <= pc;
       n_q <= n_log2;
       size <= LeafW'(1) << n_log2;
       leaf <= '0;
       info_index <= '0;
+      residue <= '0;
     end else if (push) begin
       leaf <= leaf + node_size;
       info_index <= info_index + KW'(node.info_count);
+      residue <= add_mod5(residue, size_mod5(node.stage[1:0]));
     end
   end
 
@@ -174,5 +190,6 @@ module hps_scl_nodes
 
   assign head = queue[0];
   assign head_valid = count != '0;
+  assign info_mask = info_q;
 
 endmodule
