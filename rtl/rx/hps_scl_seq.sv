@@ -121,7 +121,7 @@ module hps_scl_seq
       issue_step.sink = SinkStore;
     end else begin
       case (issue_in.node.kind)
-        NodeRate0: issue_step.sink = SinkRate0;
+        NodeRate0, NodePc: issue_step.sink = SinkRate0;
         NodeRep: issue_step.sink = SinkRep;
         NodeRate1, NodeSpc: issue_step.sink = SinkFork;
         default: issue_step.sink = SinkLeaf;
@@ -135,7 +135,7 @@ module hps_scl_seq
       issue_state = SeqRun;
     end else if (issue_in.stage == issue_in.node.stage) begin
       case (issue_in.node.kind)
-        NodeRate0: begin
+        NodeRate0, NodePc: begin
           issue_state = SeqTail;
           issue_wait  = Rate0Cycles;
         end
