@@ -11,7 +11,10 @@ module hps_scl_ps
     input  combine_t                             combine,
     input  logic     [ListSize-1:0][LaneNum-1:0] node_bits,
     input  ptr_row_t [ListSize-1:0]              ps_ptr,
-    output ps_row_t  [ListSize-1:0]              beta_q
+    output ps_row_t  [ListSize-1:0]              beta_q,
+    // WINNER READ
+    input  logic     [   PathW-1:0]              pick_path,
+    output logic     [  NMax-2:0]                pick_left
 );
 
   // NODE BETA
@@ -69,6 +72,19 @@ module hps_scl_ps
 
   always_ff @(posedge clk) begin
     if (step_cross.valid && step_cross.g) beta_q <= own_row;
+  end
+
+  // WINNER READ
+  // The left children of one path through its pointers, stage s at bits
+  // 2^(s+1) - 2 down to 2^s - 1
+  always_comb begin
+    for (int stage = 0; stage < StageNum; stage++) begin
+      logic [BetaW-1:0] data;
+      data = stage_data[stage][ps_ptr[pick_path][stage]];
+      for (int position = 0; position < (1 << stage); position++) begin
+        pick_left[(1<<stage)-1+position] = data[position];
+      end
+    end
   end
 
   // COMBINE
