@@ -9,6 +9,7 @@ module hps_scl_crc
     input  logic                             start,
     input  logic                             flush,
     input  logic    [      AW-1:0]           start_a,
+    input  kind_e                            start_kind,
     output logic                             table_ready,
     // NODE WINDOW
     // Only the valid flag and the sink of a step are read here.
@@ -37,9 +38,11 @@ module hps_scl_crc
   logic [  AW-1:0] a_q;
   logic [  KW-1:0] offset_q;  // 164 - K
   logic [CrcW-1:0] crc_const;
+  logic uci;
 
   always_ff @(posedge clk) begin
     if (start) begin
+      uci <= start_kind == KindUci;
       a_q <= start_a;
       offset_q <= KW'(KMaxIl) - KW'(start_a) - KW'(CrcW);
       crc_const <= StartConstants[start_a];
@@ -49,7 +52,8 @@ module hps_scl_crc
   // ORDER WALK
   // Pattern entries are walked eight a cycle. Kept entry number j is
   // information bit j, and its CRC position p maps to a store bit z, so the
-  // table holds j at z.
+  // table holds j at z. A UCI decode has no CRC interleaving and needs no
+  // table, so it is ready from the start.
   logic walking;
   logic [WalkCountW-1:0] walk_count;
   logic [KW-1:0] kept_count;
@@ -90,7 +94,7 @@ module hps_scl_crc
       kept_count <= '0;
       write_valid <= 1'b0;
       write_last <= 1'b0;
-      table_ready <= 1'b0;
+      table_ready <= start && start_kind == KindUci;
     end else begin
       write_valid <= walking;
       write_last  <= walking && int'(walk_count) == WalkCycles - 1;
@@ -123,7 +127,8 @@ module hps_scl_crc
 
   // NODE WINDOW
   // Loaded one cycle after the node's final step issues. Store bits above A
-  // in the payload part are never written, so they are kept out.
+  // in the payload part are never written, so they are kept out. A UCI
+  // decode writes no store bits and checks no CRC bits on the way.
   logic window_load;
 
   assign window_load = step_read.valid && step_read.sink != SinkStore;
@@ -135,13 +140,13 @@ module hps_scl_crc
         logic used;
         distance = order_table[z] - node.first_info;
         used = z >= CrcBase || KW'(z) < KW'(a_q);
-        window.hit[z] <= used && distance < KW'(node.info_count);
+        window.hit[z] <= !uci && used && distance < KW'(node.info_count);
         window.offset[z] <= distance[LaneLog2-1:0];
       end
       for (int index = 0; index < CrcUnmasked; index++) begin
         logic [KW-1:0] distance;
         distance = order_table[CrcBase+index] - node.first_info;
-        window.unmasked[index] <= distance < KW'(node.info_count);
+        window.unmasked[index] <= !uci && distance < KW'(node.info_count);
       end
     end
   end
