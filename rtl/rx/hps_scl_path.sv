@@ -8,6 +8,8 @@ module hps_scl_path
     input  logic                                   start,
     input  logic                                   drop,
     input  stop_cfg_t                              stop_cfg,
+    input  kind_e                                  start_kind,
+    input  logic                                   start_long_crc,
     // OWN ARRAY WRITES
     input  logic                                   llr_own_valid,
     input  logic      [  StageW-1:0]               llr_own_stage,
@@ -15,6 +17,8 @@ module hps_scl_path
     input  logic      [  StageW-1:0]               ps_own_stage,
     // NODE INPUTS, of which the sinks read only the fields they need
     /* verilator lint_off UNUSEDSIGNAL */
+    input  step_t                                  step_read,
+    input  step_t                                  step_compute,
     input  step_t                                  step_output,
     input  step_t                                  step_sum,
     input  step_t                                  step_penalty,
@@ -49,7 +53,8 @@ module hps_scl_path
     output logic      [ PmBaseW-1:0]               base,
     output store_t    [ListSize-1:0]               store,
     output logic                                   store_change,
-    output logic      [ListSize-1:0][ LaneNum-1:0] node_bits
+    output logic      [ListSize-1:0][ LaneNum-1:0] node_bits,
+    output logic      [ListSize-1:0]               crc_zero
 );
 
   localparam logic [PmW-1:0] PmMax = '1;
@@ -86,6 +91,28 @@ module hps_scl_path
     return value;
   endfunction
 
+  // MODE
+  logic uci;
+  logic long_crc;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      uci <= start_kind == KindUci;
+      long_crc <= start_long_crc;
+    end
+  end
+
+  // Node of the last final step read. A selection, the end of a fork node
+  // and a parity-check step all come before the next node's final step is
+  // read, so they find their own node here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  node_t final_node;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (step_read.valid && step_read.sink != SinkStore) final_node <= node;
+  end
+
   // FULL METRICS AND CHECKPOINTS
   // A checkpoint is taken when the node's final step output is ready, which is
   // after every earlier node has settled.
@@ -117,7 +144,7 @@ module hps_scl_path
       for (int point = 0; point < StopPoints; point++) begin
         if (fire[point] && full[path] > stop_q.threshold[point]) stop_fail[path] = 1'b1;
       end
-      stop_fail[path] = stop_fail[path] && !failed[path];
+      stop_fail[path] = stop_fail[path] && !failed[path] && !uci;
     end
   end
 
@@ -260,6 +287,7 @@ module hps_scl_path
 
   // POST-NODE WRITE
   logic [ListSize-1:0][LaneNum-1:0] info_bits;
+  logic [ListSize-1:0] pc_bit;
 
   always_comb begin
     for (int path = 0; path < ListSize; path++) begin
@@ -431,10 +459,28 @@ module hps_scl_path
   assign rate0_last = step_sum.row == stage_rows(step_sum.stage) - RowW'(1);
   assign parity_add = fork_spc && fork_state == ForkSort && fork_timer == 2'd1;
 
+  // A parity-check leaf runs as a Rate-0 row whose penalty is the row sum of
+  // the path's own parity bit, read when the step is computed.
+  logic pc_compute;
+  logic [1:0] pc_pipe;
+  logic pc_sum;
+  logic [ListSize-1:0] pc_value;
+
+  assign pc_compute = step_compute.valid && step_compute.sink == SinkRate0
+                      && final_node.kind == NodePc;
+  assign pc_sum = pc_pipe[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || start) pc_pipe <= '0;
+    else pc_pipe <= {pc_pipe[0], pc_compute};
+  end
+
   always_comb begin
     for (int path = 0; path < ListSize; path++) begin
       norm_from[path] = (parity_add || rate0_first) ? SumW'(metric[path]) : norm_sum[path];
-      norm_add[path]  = parity_add ? PenaltyW'(parity_penalty[path]) : zero_sum[path];
+      if (parity_add) norm_add[path] = PenaltyW'(parity_penalty[path]);
+      else if (pc_sum && pc_value[path]) norm_add[path] = one_sum[path];
+      else norm_add[path] = zero_sum[path];
       norm_next[path] = norm_from[path] + SumW'(norm_add[path]);
     end
     norm_before_next = '0;
@@ -557,6 +603,116 @@ module hps_scl_path
         for (int z = 0; z < StoreW; z++) begin
           if (window.hit[z]) store[path][z] <= info_bits[path][window.offset[z]];
         end
+      end
+    end else if (pc_compute) begin
+      for (int path = 0; path < ListSize; path++) begin
+        node_bits[path] <= {LaneNum{pc_bit[path]}};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pc_compute) pc_value <= pc_bit;
+  end
+
+  // UCI PARITY AND CRC REGISTERS
+  // A single bit or a REP node feeds its bit at the selection. A Rate-1 or
+  // SPC node feeds its information bits in the two cycles after its last
+  // selection: they are registered, right-aligned in a 32-bit window, and the
+  // CRC register then moves by info_count steps at once.
+  localparam logic [LaneNum-1:0][UciCrcW-1:0] FeedShort = uci_crc_feed(1'b0);
+  localparam logic [LaneNum-1:0][UciCrcW-1:0] FeedLong = uci_crc_feed(1'b1);
+
+  logic [ListSize-1:0][ParityW-1:0] parity;
+  logic [ListSize-1:0][UciCrcW-1:0] crc;
+  logic [ListSize-1:0][LaneNum-1:0] feed_bits;
+  logic [StageW-1:0] feed_stage;
+  logic [InfoCountW-1:0] feed_count;
+  logic [2:0] feed_residue;
+  logic feed;
+
+  always_comb begin
+    for (int path = 0; path < ListSize; path++) begin
+      pc_bit[path] = parity[path][final_node.residue];
+      crc_zero[path] = crc[path] == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || start) feed <= 1'b0;
+    else feed <= fork_state == ForkWrite;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fork_state == ForkWrite) begin
+      for (int path = 0; path < ListSize; path++) begin
+        feed_bits[path] <= polar_transform(node_bits[path]) & ~LaneNum'(fork_spc);
+      end
+      feed_stage <= final_node.stage;
+      feed_count <= final_node.info_count;
+      feed_residue <= final_node.residue;
+    end
+  end
+
+  function automatic logic [UciCrcW-1:0] crc_advance(input logic [UciCrcW-1:0] state,
+                                                     input logic [InfoCountW-1:0] count,
+                                                     input logic long);
+    localparam int Counts[9] = '{2, 3, 4, 7, 8, 15, 16, 31, 32};
+    logic [UciCrcW-1:0] next;
+    next = '0;
+    for (int option = 0; option < 9; option++) begin
+      logic [UciCrcW-1:0][UciCrcW-1:0] columns;
+      logic [UciCrcW-1:0] image;
+      columns = uci_crc_advance(Counts[option], long);
+      image = '0;
+      for (int i = 0; i < UciCrcW; i++) if (state[i]) image = image ^ columns[i];
+      if (count == InfoCountW'(Counts[option])) next = image;
+    end
+    return next;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      parity <= '0;
+      crc <= '0;
+    end else if (sel_valid) begin
+      for (int rank = 0; rank < ListSize; rank++) begin
+        logic [PathW-1:0] from;
+        from = parent[rank];
+        if (sel_fork) begin
+          parity[rank] <= parity[from];
+          crc[rank] <= crc[from];
+        end else begin
+          parity[rank] <= parity[from]
+                          ^ (choice[rank] ? ParityW'(1) << final_node.last_residue : '0);
+          crc[rank] <= uci_crc_step(crc[from], long_crc, choice[rank]);
+        end
+      end
+    end else if (feed) begin
+      for (int path = 0; path < ListSize; path++) begin
+        logic [LaneNum-1:0] aligned;
+        logic [ParityW-1:0] by_lane;
+        logic [ParityW-1:0] by_leaf;
+        logic [UciCrcW-1:0] change;
+        aligned = feed_bits[path] << (LaneNum - (1 << feed_stage));
+        change = '0;
+        for (int p = 0; p < LaneNum; p++) begin
+          if (aligned[p]) change = change ^ (long_crc ? FeedLong[p] : FeedShort[p]);
+        end
+        by_lane = '0;
+        for (int lane = 0; lane < LaneNum; lane++) begin
+          by_lane[lane%ParityW] = by_lane[lane%ParityW] ^ feed_bits[path][lane];
+        end
+        by_leaf = '0;
+        for (int offset = 0; offset < ParityW; offset++) begin
+          for (int entry = 0; entry < ParityW; entry++) begin
+            if (add_mod5(feed_residue, 3'(offset)) == 3'(entry)) begin
+              by_leaf[entry] = by_leaf[entry] ^ by_lane[offset];
+            end
+          end
+        end
+        parity[path] <= parity[path] ^ by_leaf;
+        crc[path] <= crc_advance(crc[path], feed_count, long_crc) ^ change;
       end
     end
   end
