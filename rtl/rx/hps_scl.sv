@@ -31,6 +31,8 @@ module hps_scl
   logic crc_settling;
   logic [ListSize-1:0] failed;
   logic result_full;
+  logic settled;
+  logic pick_done;
   logic latch;
   logic [DecIdxW-1:0] latch_entry;
   logic latch_generation;
@@ -59,6 +61,8 @@ module hps_scl
       .store_change    (store_change),
       .crc_settling    (crc_settling),
       .failed          (failed),
+      .settled         (settled),
+      .pick_done       (pick_done),
       .result_full     (result_full),
       .result_release  (result.ready),
       .latch           (latch),
@@ -78,6 +82,7 @@ module hps_scl
   logic split_done;
   store_t [ListSize-1:0] store;
   logic [ListSize-1:0][CrcW-1:0] syndrome;
+  logic [NMax-1:0] info_mask;
 
   hps_scl_nodes u_nodes (
       .clk       (clk),
@@ -85,10 +90,12 @@ module hps_scl
       .start     (start),
       .flush     (drop),
       .info      (start_cmd.cons.info),
+      .pc        (start_cmd.cons.pc),
       .n_log2    (start_cmd.cons.n_log2),
       .pop       (node_pop),
       .head      (node_head),
-      .head_valid(node_valid)
+      .head_valid(node_valid),
+      .info_mask (info_mask)
   );
 
   // SEQUENCER AND STEP PIPELINE
@@ -131,6 +138,7 @@ module hps_scl
       .start       (start),
       .flush       (drop),
       .start_a     (start_cmd.a),
+      .start_kind  (start_cmd.kind),
       .table_ready (table_ready),
       .step_read   (step_read),
       .node        (node_out),
@@ -201,6 +209,8 @@ module hps_scl
 
   // PARTIAL SUMS
   logic [ListSize-1:0][LaneNum-1:0] node_bits;
+  logic [PathW-1:0] pick_path;
+  logic [NMax-2:0] pick_left;
 
   hps_scl_ps u_ps (
       .clk       (clk),
@@ -208,7 +218,9 @@ module hps_scl
       .combine   (combine),
       .node_bits (node_bits),
       .ps_ptr    (ps_ptr),
-      .beta_q    (beta_q)
+      .beta_q    (beta_q),
+      .pick_path (pick_path),
+      .pick_left (pick_left)
   );
 
   // PATH STATE AND SORTER
@@ -222,6 +234,7 @@ module hps_scl
   logic [ListSize-1:0][PmW-1:0] sel_metric;
   logic [ListSize-1:0][PmW-1:0] metric;
   logic [PmBaseW-1:0] base;
+  logic [ListSize-1:0] crc_zero;
 
   hps_scl_path u_path (
       .clk          (clk),
@@ -229,10 +242,14 @@ module hps_scl
       .start        (start),
       .drop         (drop),
       .stop_cfg     (start_cmd.stop),
+      .start_kind   (start_cmd.kind),
+      .start_long_crc(start_cmd.uci.long_crc),
       .llr_own_valid(step_compute.valid),
       .llr_own_stage(step_compute.stage),
       .ps_own_valid (combine.valid),
       .ps_own_stage (combine.high),
+      .step_read    (step_read),
+      .step_compute (step_compute),
       .step_output  (step_output),
       .step_sum     (step_sum),
       .step_penalty (step_penalty),
@@ -260,7 +277,8 @@ module hps_scl
       .base         (base),
       .store        (store),
       .store_change (store_change),
-      .node_bits    (node_bits)
+      .node_bits    (node_bits),
+      .crc_zero     (crc_zero)
   );
 
   hps_sort u_sort (
@@ -284,6 +302,9 @@ module hps_scl
       .rst_n           (rst_n),
       .start           (start),
       .start_a         (start_cmd.a),
+      .start_kind      (start_cmd.kind),
+      .start_n_log2    (start_cmd.cons.n_log2),
+      .drop            (drop),
       .latch           (latch),
       .latch_entry     (latch_entry),
       .latch_generation(latch_generation),
@@ -293,6 +314,14 @@ module hps_scl
       .base            (base),
       .syndrome        (syndrome),
       .store           (store),
+      .settled         (settled),
+      .crc_zero        (crc_zero),
+      .node_bits       (node_bits),
+      .last_stage      (node_out.stage),
+      .info            (info_mask),
+      .pick_path       (pick_path),
+      .pick_left       (pick_left),
+      .pick_done       (pick_done),
       .full            (result_full),
       .ready           (result.ready),
       .valid           (result.valid),

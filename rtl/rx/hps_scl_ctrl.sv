@@ -10,7 +10,7 @@ module hps_scl_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
     // COMMAND
     input  logic                    cmd_valid,
-    // Only the slot is read here, the rest is held for the datapath.
+    // Only the slot and the kind are read here, the rest is held for the datapath.
     /* verilator lint_off UNUSEDSIGNAL */
     input  dec_cmd_t                cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,6 +34,8 @@ module hps_scl_ctrl
     input  logic                    store_change,
     input  logic                    crc_settling,
     input  logic     [ListSize-1:0] failed,
+    output logic                    settled,
+    input  logic                    pick_done,
     // RESULT REGISTER
     input  logic                    result_full,
     input  logic                    result_release,
@@ -62,12 +64,15 @@ module hps_scl_ctrl
 
   // COMPLETION
   // A normal end waits for the last penalty, selection, fork check and
-  // syndrome. When every path has failed, the decode ends in the cycle this is
-  // seen and every pipeline is dropped.
+  // syndrome. A UCI decode then picks its winner and walks its payload. When
+  // every path has failed, the decode ends in the cycle this is seen and every
+  // pipeline is dropped.
   logic complete;
+  logic active_uci;
 
   assign dead = seq_running && &failed;
-  assign complete = (seq_done && !seq_busy && !fork_busy && !store_change && !crc_settling) || dead;
+  assign settled = seq_done && !seq_busy && !fork_busy && !store_change && !crc_settling;
+  assign complete = (active_uci ? pick_done : settled) || dead;
 
   // EVENTS
   logic accept;
@@ -161,6 +166,7 @@ module hps_scl_ctrl
   always_ff @(posedge clk) begin
     if (start) begin
       active_half_q <= pending_half;
+      active_uci <= pending.kind == KindUci;
       active_slot <= pending.slot;
       active_entry <= pending.entry;
       active_generation <= pending.generation;
