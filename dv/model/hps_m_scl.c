@@ -695,7 +695,8 @@ static int metric_stop(scl_t *d, const hps_m_scl_stop_t *stop, int decided, int 
 #define TABLE_READY 23
 #define ROW_WIDTH 32
 #define ROW_GAP 2
-#define WINNER_PICK 1
+#define WINNER_PICK 3  /* winner register, then the walk's transform and compaction stages */
+#define PICK_WIDTH 32  /* payload positions walked a cycle */
 
 static int stage_rows(int stage) { return stage <= 5 ? 1 : (1 << stage) / ROW_WIDTH; }
 
@@ -984,7 +985,7 @@ static void report_uci(const scl_t *d, int leaves, hps_m_scl_uci_result_t *out) 
   memset(out, 0, sizeof(*out));
   out->leaves = leaves;
   out->saturations = d->saturations;
-  out->cycles = d->cycles + WINNER_PICK;
+  out->cycles = d->cycles + WINNER_PICK + d->N / PICK_WIDTH;
   out->winner = -1;
   for (int pass = 1; pass >= 0 && out->winner < 0; pass--)
     for (int l = 0; l < LIST; l++) {
