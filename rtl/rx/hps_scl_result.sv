@@ -69,19 +69,27 @@ module hps_scl_result
   logic [PathW-1:0] best;
   logic best_pass;
 
+  // A tournament of three levels, the left entrant winning a tie
   always_comb begin
-    logic [PmW+1:0] best_key;
-    best = '0;
-    best_key = '1;
-    for (int path = ListSize - 1; path >= 0; path--) begin
-      logic [PmW+1:0] key;
-      key = {failed[path], !crc_zero[path], metric[path]};
-      if (key <= best_key) begin
-        best = PathW'(path);
-        best_key = key;
+    logic [ListSize-1:0][PmW+1:0] key;
+    logic [ListSize-1:0][PathW-1:0] entrant;
+    for (int path = 0; path < ListSize; path++) begin
+      key[path] = {failed[path], !crc_zero[path], metric[path]};
+      entrant[path] = PathW'(path);
+    end
+    for (int level = 0; level < PathW; level++) begin
+      for (int match = 0; match < (ListSize >> (level + 1)); match++) begin
+        if (key[2*match+1] < key[2*match]) begin
+          key[match] = key[2*match+1];
+          entrant[match] = entrant[2*match+1];
+        end else begin
+          key[match] = key[2*match];
+          entrant[match] = entrant[2*match];
+        end
       end
     end
-    best_pass = !best_key[PmW];
+    best = entrant[0];
+    best_pass = !key[0][PmW];
   end
 
   logic pick_begin;
@@ -90,11 +98,8 @@ module hps_scl_result
 
   always_ff @(posedge clk) begin
     if (pick_begin) begin
-      logic [PmBaseW:0] full_metric;
-      full_metric = {1'b0, base} + (PmBaseW + 1)'(metric[best]);
       winner <= best;
       winner_pass <= best_pass;
-      winner_metric <= full_metric[PmBaseW] ? '1 : full_metric[PmBaseW-1:0];
     end
   end
 
@@ -118,6 +123,16 @@ module hps_scl_result
   logic b_last;
 
   assign walk_end = walk_index == walk_last;
+
+  // The winner's full metric is formed in the first walk cycle, from a
+  // path state that no longer moves, to keep the add off the compare.
+  always_ff @(posedge clk) begin
+    if (pick_state == PickWalk && walk_index == '0) begin
+      logic [PmBaseW:0] full_metric;
+      full_metric = {1'b0, base} + (PmBaseW + 1)'(metric[winner]);
+      winner_metric <= full_metric[PmBaseW] ? '1 : full_metric[PmBaseW-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || drop || start) begin
