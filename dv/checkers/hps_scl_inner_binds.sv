@@ -21,5 +21,12 @@ bind hps_scl hps_scl_inner_chk u_inner_chk (
     .failed       (failed),
     .base         (base),
     .normalize    (u_path.normalize),
-    .least_zero   (u_port_chk.least_zero)
+    .least_zero   (u_port_chk.least_zero),
+    .node_head    (node_head),
+    .node_valid   (node_valid),
+    .uci          (u_result.uci),
+    .n_log2       (u_result.n_log2),
+    .settled      (settled),
+    .pick_begin   (u_result.pick_begin),
+    .pick_done    (pick_done)
 );

@@ -28,7 +28,15 @@ module hps_scl_inner_chk
     input logic    [ PmBaseW-1:0] base,
     input logic                   normalize,
     // Some live path has metric 0, from the port checker
-    input logic                   least_zero
+    input logic                   least_zero,
+    // UCI MODE
+    input node_t                  node_head,
+    input logic                   node_valid,
+    input logic                   uci,
+    input logic    [  NLog2W-1:0] n_log2,
+    input logic                   settled,
+    input logic                   pick_begin,
+    input logic                   pick_done
 );
 
   // BUFFER HALVES AND LIFECYCLE
@@ -80,5 +88,41 @@ module hps_scl_inner_chk
 
   a_normalized_least :
   assert property (@(posedge clk) disable iff (!checking) normalized && !(&failed) |-> least_zero);
+
+  // UCI MODE
+  // Without CRC checks or a metric stop a UCI decode never loses a path, and
+  // the payload walk reads a path state that no longer moves.
+  a_pc_leaf :
+  assert property (@(posedge clk) disable iff (!checking)
+      node_valid && node_head.kind == NodePc |-> node_head.stage == '0
+      && node_head.info_count == '0);
+
+  a_uci_paths_kept :
+  assert property (@(posedge clk) disable iff (!checking)
+      uci && active_valid && !start && !$past(start) && !flush
+      |-> $countones(~failed) >= $past($countones(~failed)));
+
+  logic walking;
+  int walk_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || flush) begin
+      walking <= 1'b0;
+    end else if (pick_begin) begin
+      walking <= 1'b1;
+      walk_cycles <= 0;
+    end else if (walking) begin
+      walk_cycles <= walk_cycles + 1;
+      if (pick_done) walking <= 1'b0;
+    end
+  end
+
+  a_walk_settled :
+  assert property (@(posedge clk) disable iff (!checking)
+      walking |-> settled && !sel_valid && !combine.valid);
+
+  a_walk_length :
+  assert property (@(posedge clk) disable iff (!checking)
+      walking && pick_done |-> walk_cycles + 1 == 3 + (1 << (int'(n_log2) - LaneLog2)));
 
 endmodule

@@ -79,11 +79,18 @@ module hps_scl_port_chk
       cmd_word
   ));
 
-  // A command's size lies in the range that hps_srch_enum dispatches, the
-  // only sizes whose store bits the CRC unit's order walk writes (m72).
+  // A PDCCH command's size lies in the range that hps_srch_enum dispatches,
+  // the only sizes whose store bits the CRC unit's order walk writes (m72).
+  // A UCI command leaves A at zero.
   a_cmd_size :
   assert property (@(posedge clk) disable iff (!checking)
-      cmd_valid |-> cmd_word.a >= AW'(AMin) && cmd_word.a <= AW'(AMax));
+      cmd_valid && cmd_word.kind == KindPdcch |-> cmd_word.a >= AW'(AMin)
+      && cmd_word.a <= AW'(AMax));
+
+  a_cmd_uci_size :
+  assert property (@(posedge clk) disable iff (!checking)
+      cmd_valid && cmd_word.kind == KindUci |-> cmd_word.a == '0
+      && cmd_word.cons.n_log2 >= NLog2W'(NLog2Min) && cmd_word.cons.n_log2 <= NLog2W'(NLog2Max));
 
   a_write_spare :
   assert property (@(posedge clk) disable iff (!checking) wr_en |-> spare_free);
