@@ -1,8 +1,8 @@
 hps_scl
 =======
 
-hps_scl is one SC list decoder core. It decodes a candidate of N = 32 to 512
-with eight paths, each with 32 min-sum f and g elements, following the
+hps_scl is one SC list decoder core. It decodes a PDCCH candidate of N = 32
+to 512 or a UCI code block of N = 32 to 1,024 with eight paths, each with 32 min-sum f and g elements, following the
 decoder rules of the Coding conventions note bit for bit. The tree is cut into
 Rate-0, REP, Rate-1 and SPC nodes and single bits. Every stage below the root has eight physical
 LLR arrays and eight partial-sum arrays, and a path reaches its parent's data
@@ -37,16 +37,18 @@ The core is split into these modules.
    * - ``hps_scl_pe``
      - 32 f and g elements of one path, lane routing, row sums
    * - ``hps_scl_ps``
-     - partial-sum arrays, node beta select and the combine network
+     - partial-sum arrays, node beta select, the combine network and the
+       read of one path's left children
    * - ``hps_scl_path``
-     - metrics, base, pointer rows, node bits, decided bits, candidates,
-       fork engine, checkpoints and selection update
+     - metrics, base, pointer rows, node bits, decided bits, UCI parity and
+       CRC registers, candidates, fork engine, checkpoints and selection
+       update
    * - ``hps_scl_order``
      - least reliable lanes of one path's node inputs
    * - ``hps_scl_crc``
      - information order table, node windows, syndrome trees
    * - ``hps_scl_result``
-     - result formatting and result register
+     - UCI winner and payload walk, result formatting and result register
    * - ``hps_sort``
      - 16-to-8 selection, see its own note
 
@@ -315,6 +317,113 @@ already leave it out. All earlier penalties, selections and CRC checks have
 landed by cycle O. A threshold of 0xFFFF never fires, since a full metric
 saturates at 65535.
 
+UCI mode
+--------
+
+A command of kind UCI decodes one code block. The core takes ``cons.info``,
+``cons.pc``, ``cons.n_log2`` and ``uci.long_crc`` from it and ignores the
+PDCCH fields. The tree, the node kinds, the list and the sorter are those of
+the PDCCH mode, with these differences.
+
+- Information bit j is c_j, so the decode order is the payload order. The CRC
+  unit raises ``table_ready`` in the cycle after the start and no node waits
+  for the order table.
+- No bit is written into the decided bit store, no CRC bit is checked on the
+  way and the metric stop is off. A UCI decode therefore never loses a path.
+- The node list takes the parity-check mask. A parity-check leaf is a node of
+  its own (``NodePc``), and the flag trees count it as neither frozen nor
+  information, so no Rate-0, REP or SPC node spans one. The sequencer steps
+  it as a Rate-0 leaf. The filler bit is an ordinary information bit.
+- Each path keeps a parity register and a CRC register, which a selection
+  copies with the path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - register
+     - bits
+     - contents
+   * - ``parity``
+     - 5
+     - entry r is the XOR of the path's information bits u_m with
+       m mod 5 = r
+   * - ``crc``
+     - 11
+     - CRC6 (bits 5:0) or CRC11 register over the path's information bits in
+       decode order, zero at the start
+
+The cyclic register of TS 38.212 turns at every leaf and is fed by the
+information bits only. We keep its contents by residue instead, so that a
+parity-check bit at leaf n is entry n mod 5 and frozen leaves change
+nothing. Each node of the list carries its first and last leaf mod 5, which
+the list generator keeps with a mod-5 adder.
+
+- A single bit or a REP node adds its bit at the selection, to parity entry
+  (last leaf mod 5) and as one CRC step.
+- A Rate-1 or SPC node registers its u bits (SPC without u_0) in the fork
+  write cycle. In the next cycle the parity entries take the XOR of the bits
+  by leaf mod 5, and the CRC register becomes T^m R XOR the sum of constant
+  columns of the bits right-aligned in a 32-bit window, where T is one CRC
+  step with a zero input and m is the node's count of information bits (2,
+  3, 4, 7, 8, 15, 16, 31 or 32).
+- A parity-check leaf reads p = parity[n mod 5] of every path in the compute
+  cycle of its step, sets the path's node bits to p and keeps p. Its row sum
+  adds the all-one sum when p = 1 and the all-zero sum otherwise, which is
+  the frozen-bit penalty of p, and is normalised like a Rate-0 row. Every
+  earlier bit has reached the registers by that cycle.
+
+Winner and payload
+~~~~~~~~~~~~~~~~~~
+
+In the first cycle in which a PDCCH decode would be complete, the result unit
+registers the winner. It is the live path of least path metric among those
+whose CRC register is zero, or among all live paths when none is, the lower
+path on a tie. ``uci_pass`` tells which case it was, and ``uci_metric`` is
+the winner's base plus path metric, saturated at 65535. Path metrics are
+compared rather than full metrics because the base can saturate at
+N = 1,024.
+
+No path carries its information bits. On the right spine of the tree the
+left child at stage s covers leaves N - 2^(s+1) to N - 2^s - 1, and its
+partial sums, transformed by G_(2^s), are the u bits of those leaves. The
+last node's leaves take the winner's node bits. The partial-sum unit reads
+the winner's left children through its pointers (``pick_path`` in,
+``pick_left`` out, stage s at bits 2^(s+1) - 2 to 2^s - 1). The walk then
+takes 32 positions a cycle from the top of the codeword in three stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - stage
+     - work
+   * - A
+     - The top chunk puts the left children of stages 0 to 4 and the last
+       node side by side. Chunk c of a stage s >= 5 is the XOR of the chunks
+       c' of that stage that contain c as a bit set, which is the part of the
+       transform across chunks. The chunk's information mask and each lane's
+       rank among its information lanes are registered with it.
+   * - B
+     - G_32, where in the top chunk a butterfly joins only lanes of one
+       piece, and the information bits are packed by rank.
+   * - C
+     - The payload register shifts left by the chunk's count of information
+       bits and takes the packed bits at the bottom.
+
+The last chunk walked holds c_0, which so ends at bit 0, and bits from K_r
+up stay zero. ``pick_done`` is high from the cycle after the last shift,
+3 + N / 32 cycles after the winner cycle, and the decode is complete then.
+Because the walk reads the node list's information mask and the path state,
+it must finish before the next decode starts, which the lifecycle
+guarantees.
+
+A UCI result holds ``kind``, ``uci_pass``, ``uci_metric``, ``uci_bits``, the
+entry, the generation and the cycle count. Its ``failed``, ``metric``,
+``syndrome`` and ``bits`` are zero. A PDCCH result has its UCI fields zero.
+Every unit registers the kind at the start, so decodes of the two kinds can
+follow each other back to back.
+
 Flush and reset
 ---------------
 
@@ -363,6 +472,9 @@ All storage is in flops. No array is over 4,096 bits.
    * - node flag trees
      - 1,023 + 3 x 63 bits
      -
+   * - node list masks (information, parity check)
+     - 2 x 1,024 bits
+     -
    * - step registers (read, cross, result, row sums)
      - 8 x (512 + 512 + 256 + 88) + 512 bits
      -
@@ -375,8 +487,14 @@ All storage is in flops. No array is over 4,096 bits.
    * - syndrome trees
      - 8 x 6 x 24 bits
      -
+   * - UCI parity and CRC registers, node feed
+     - 8 x (5 + 11 + 32) + 16 bits
+     -
+   * - UCI payload walk (stage registers, payload)
+     - 32 + 32 + 160 + 32 + 12 + 1,023 bits
+     -
    * - result register
-     - 1,664 bits
+     - 2,697 bits
      -
 
 Decode cycles
@@ -458,23 +576,13 @@ by ``make cycles``, are below. The decode latency target is 1,000 cycles.
      - 813
      - 140
 
-The model also counts the cycles of a UCI decode
-(``hps_m_scl_decode_uci``) for a core extended to N = 1,024. The core for it
-is not built yet, and the count rests on these assumptions:
-
-- Rows stay 32 lanes wide, so stage 9 takes 16 rows and is followed by two
-  idle cycles like any stage of several rows.
-- No node waits for the information order table, because UCI decodes in
-  payload order.
-- A parity-check leaf is timed as a Rate-0 node of one row (X = 3, Y = 7).
-  Its penalty is one of the two row sums, chosen by the path's parity bit.
-- The parity and CRC registers of a node are updated in the same cycles as
-  the decided bit store, so they add no cycles.
-- Picking the winner takes one cycle after the last node's result.
-
-With these figures the worst count of one block over a grid of 25,588 valid
-(A, E) pairs across the whole range is 2,084 cycles (A 1,552, E 2,042, two
-blocks of K_r 787 at N = 1,024 with shortening).
+A UCI decode follows the same rules with three changes. No node waits for
+the information order table. A parity-check leaf is timed as a Rate-0 node
+of one row (X = 3, Y = 7). The result is complete 3 + N / 32 cycles after the
+cycle in which the last node's result would be complete, which is the winner
+register and the payload walk (see UCI mode). Over a grid of 25,588 valid
+(A, E) pairs the worst count of one block is 2,118 cycles (A 1,552, E 2,042,
+two blocks of K_r 787 at N = 1,024 with shortening).
 
 Decisions
 ---------
@@ -521,4 +629,7 @@ that a selection never meets another path state update, that selections are at
 least four cycles apart, that no selection names a failed parent or keeps more
 survivors than twice the live parents, that a decode with every path failed is
 complete, and that full metrics never decrease across a selection, a penalty
-or a parity correction.
+or a parity correction. For a UCI decode they also assert that a
+parity-check node is a single leaf, that no path is lost, that the path
+state stays settled during the payload walk, and that the walk takes
+3 + N / 32 cycles.
