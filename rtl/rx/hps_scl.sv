@@ -158,16 +158,19 @@ module hps_scl
   llr_row_t chan_b;
 
   hps_scl_chmem u_chmem (
-      .clk      (clk),
-      .wr_half  (spare_half),
-      .wr_en    (chbuf.wr_en),
-      .wr_mask  (chbuf.wr_mask),
-      .wr_addr  (chbuf.wr_addr),
-      .wr_data  (chbuf.wr_data),
-      .rd_half  (active_half),
-      .step_read(step_read),
-      .rd_data_a(chan_a),
-      .rd_data_b(chan_b)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_half      (spare_half),
+      .clear        (chbuf.clear),
+      .wr_en        (chbuf.wr_en),
+      .wr_accumulate(chbuf.wr_accumulate),
+      .wr_mask      (chbuf.wr_mask),
+      .wr_addr      (chbuf.wr_addr),
+      .wr_data      (chbuf.wr_data),
+      .rd_half      (active_half),
+      .step_read    (step_read),
+      .rd_data_a    (chan_a),
+      .rd_data_b    (chan_b)
   );
 
   hps_scl_llr u_llr (
