@@ -204,6 +204,8 @@ module hps_scl
 
   // PARTIAL SUMS
   logic [ListSize-1:0][LaneNum-1:0] node_bits;
+  logic [PathW-1:0] pick_path;
+  logic [NMax-2:0] pick_left;
 
   hps_scl_ps u_ps (
       .clk       (clk),
@@ -211,7 +213,9 @@ module hps_scl
       .combine   (combine),
       .node_bits (node_bits),
       .ps_ptr    (ps_ptr),
-      .beta_q    (beta_q)
+      .beta_q    (beta_q),
+      .pick_path (pick_path),
+      .pick_left (pick_left)
   );
 
   // PATH STATE AND SORTER

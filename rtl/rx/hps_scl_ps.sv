@@ -11,7 +11,10 @@ module hps_scl_ps
     input  combine_t                             combine,
     input  logic     [ListSize-1:0][LaneNum-1:0] node_bits,
     input  ptr_row_t [ListSize-1:0]              ps_ptr,
-    output ps_row_t  [ListSize-1:0]              beta_q
+    output ps_row_t  [ListSize-1:0]              beta_q,
+    // LEFT CHILDREN OF ONE PATH, FOR THE RESULT
+    input  logic     [   PathW-1:0]              pick_path,
+    output logic     [    NMax-2:0]              pick_left
 );
 
   // NODE BETA
@@ -69,6 +72,23 @@ module hps_scl_ps
 
   always_ff @(posedge clk) begin
     if (step_cross.valid && step_cross.g) beta_q <= own_row;
+  end
+
+  // PICKED PATH
+  // Stage s is placed at bits 2^s - 1 to 2^(s+1) - 2, one cycle after pick_path.
+  ptr_row_t pick_ptr;
+  logic [NMax-2:0] pick_data;
+
+  assign pick_ptr = ps_ptr[pick_path];
+
+  for (genvar stage = 0; stage < StageNum; stage++) begin : g_pick
+    localparam int unsigned Width = 1 << stage;
+
+    assign pick_data[Width-1+:Width] = stage_data[stage][pick_ptr[stage]][Width-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    pick_left <= pick_data;
   end
 
   // COMBINE
