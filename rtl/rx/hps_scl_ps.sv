@@ -12,9 +12,9 @@ module hps_scl_ps
     input  logic     [ListSize-1:0][LaneNum-1:0] node_bits,
     input  ptr_row_t [ListSize-1:0]              ps_ptr,
     output ps_row_t  [ListSize-1:0]              beta_q,
-    // WINNER READ
+    // LEFT CHILDREN OF ONE PATH, FOR THE RESULT
     input  logic     [   PathW-1:0]              pick_path,
-    output logic     [  NMax-2:0]                pick_left
+    output logic     [    NMax-2:0]              pick_left
 );
 
   // NODE BETA
@@ -74,17 +74,21 @@ module hps_scl_ps
     if (step_cross.valid && step_cross.g) beta_q <= own_row;
   end
 
-  // WINNER READ
-  // The left children of one path through its pointers, stage s at bits
-  // 2^(s+1) - 2 down to 2^s - 1
-  always_comb begin
-    for (int stage = 0; stage < StageNum; stage++) begin
-      logic [BetaW-1:0] data;
-      data = stage_data[stage][ps_ptr[pick_path][stage]];
-      for (int position = 0; position < (1 << stage); position++) begin
-        pick_left[(1<<stage)-1+position] = data[position];
-      end
-    end
+  // PICKED PATH
+  // Stage s is placed at bits 2^s - 1 to 2^(s+1) - 2, one cycle after pick_path.
+  ptr_row_t pick_ptr;
+  logic [NMax-2:0] pick_data;
+
+  assign pick_ptr = ps_ptr[pick_path];
+
+  for (genvar stage = 0; stage < StageNum; stage++) begin : g_pick
+    localparam int unsigned Width = 1 << stage;
+
+    assign pick_data[Width-1+:Width] = stage_data[stage][pick_ptr[stage]][Width-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    pick_left <= pick_data;
   end
 
   // COMBINE
