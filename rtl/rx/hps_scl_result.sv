@@ -55,8 +55,9 @@ module hps_scl_result
   // The least path metric among the paths whose CRC register is zero, else
   // among all live paths, the lower path on a tie. Full metrics are not
   // compared because the base can saturate at N = 1,024.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PickIdle,
+    PickRead,
     PickWalk,
     PickDrain,
     PickDone
@@ -107,7 +108,8 @@ module hps_scl_result
 
   // PAYLOAD WALK
   // The winner's u bits are the polar transform of its left children along
-  // the right spine, and of the last node's own bits. The walk takes 32
+  // the right spine, and of the last node's own bits. The partial-sum unit
+  // registers the children one cycle after the winner. The walk then takes 32
   // positions a cycle from the top: transform inputs (A), transform and
   // compaction of the information positions (B), then a shift into the
   // payload register (C), so that c_0 ends at bit 0.
@@ -139,7 +141,8 @@ module hps_scl_result
       pick_state <= PickIdle;
     end else begin
       case (pick_state)
-        PickIdle: if (pick_begin) pick_state <= PickWalk;
+        PickIdle: if (pick_begin) pick_state <= PickRead;
+        PickRead: pick_state <= PickWalk;
         PickWalk: if (walk_end) pick_state <= PickDrain;
         PickDrain: if (b_last) pick_state <= PickDone;
         default: ;
@@ -212,9 +215,17 @@ module hps_scl_result
     end
   end
 
+  // The information mask of the next chunk is fetched a cycle ahead.
+  logic [LaneNum-1:0] info_word;
+
+  always_ff @(posedge clk) begin
+    if (pick_state == PickRead) info_word <= info[info_chunk*LaneNum+:LaneNum];
+    else if (pick_state == PickWalk) info_word <= info[(info_chunk-1'b1)*LaneNum+:LaneNum];
+  end
+
   always_comb begin
     logic [RankW:0] count;
-    chunk_info = info[info_chunk*LaneNum+:LaneNum];
+    chunk_info = info_word;
     count = '0;
     for (int lane = 0; lane < LaneNum; lane++) begin
       chunk_rank[lane] = count[RankW-1:0];
