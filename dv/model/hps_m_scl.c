@@ -695,7 +695,7 @@ static int metric_stop(scl_t *d, const hps_m_scl_stop_t *stop, int decided, int 
 #define TABLE_READY 23
 #define ROW_WIDTH 32
 #define ROW_GAP 2
-#define WINNER_PICK 3  /* winner register, then the walk's transform and compaction stages */
+#define WINNER_PICK 4  /* winner and partial-sum registers, then the walk's transform and compaction stages */
 #define PICK_WIDTH 32  /* payload positions walked a cycle */
 
 static int stage_rows(int stage) { return stage <= 5 ? 1 : (1 << stage) / ROW_WIDTH; }

@@ -373,7 +373,7 @@ def reference_uci(root, info, pc, L):
 def expected_cycles(nodes, n):
     # Decode cycles from the node list: rows of 32 lanes, two idle cycles after
     # a stage of several rows, parity-check leaves timed as Rate-0 rows, no wait
-    # for an information order table, three cycles for the winner and the
+    # for an information order table, four cycles for the winner and the
     # payload walk, and N / 32 cycles of that walk.
     def rows(t):
         return max(1, (1 << t) // 32)
@@ -388,7 +388,7 @@ def expected_cycles(nodes, n):
         gap, end = {"rate0": (3, 7), "pc": (3, 7), "bit": (6, 9), "rep": (8, 11)}.get(kind, (4 * forks + 7, 4 * forks + 11))
         issue = final + gap
         cycles = final + end
-    return cycles + 3 + (1 << n) // 32
+    return cycles + 4 + (1 << n) // 32
 
 
 # CASES
