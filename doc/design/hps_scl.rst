@@ -389,8 +389,9 @@ left child at stage s covers leaves N - 2^(s+1) to N - 2^s - 1, and its
 partial sums, transformed by G_(2^s), are the u bits of those leaves. The
 last node's leaves take the winner's node bits. The partial-sum unit reads
 the winner's left children through its pointers (``pick_path`` in,
-``pick_left`` out, stage s at bits 2^(s+1) - 2 to 2^s - 1). The walk then
-takes 32 positions a cycle from the top of the codeword in three stages.
+``pick_left`` out, stage s at bits 2^(s+1) - 2 to 2^s - 1, registered one
+cycle after ``pick_path``). The walk then takes 32 positions a cycle from the
+top of the codeword in three stages.
 
 .. list-table::
    :header-rows: 1
@@ -413,7 +414,7 @@ takes 32 positions a cycle from the top of the codeword in three stages.
 
 The last chunk walked holds c_0, which so ends at bit 0, and bits from K_r
 up stay zero. ``pick_done`` is high from the cycle after the last shift,
-3 + N / 32 cycles after the winner cycle, and the decode is complete then.
+4 + N / 32 cycles after the winner cycle, and the decode is complete then.
 Because the walk reads the node list's information mask and the path state,
 it must finish before the next decode starts, which the lifecycle
 guarantees.
@@ -578,10 +579,10 @@ by ``make cycles``, are below. The decode latency target is 1,000 cycles.
 
 A UCI decode follows the same rules with three changes. No node waits for
 the information order table. A parity-check leaf is timed as a Rate-0 node
-of one row (X = 3, Y = 7). The result is complete 3 + N / 32 cycles after the
+of one row (X = 3, Y = 7). The result is complete 4 + N / 32 cycles after the
 cycle in which the last node's result would be complete, which is the winner
 register and the payload walk (see UCI mode). Over a grid of 25,588 valid
-(A, E) pairs the worst count of one block is 2,118 cycles (A 1,552, E 2,042,
+(A, E) pairs the worst count of one block is 2,119 cycles (A 1,552, E 2,042,
 two blocks of K_r 787 at N = 1,024 with shortening).
 
 Decisions
@@ -632,4 +633,4 @@ complete, and that full metrics never decrease across a selection, a penalty
 or a parity correction. For a UCI decode they also assert that a
 parity-check node is a single leaf, that no path is lost, that the path
 state stays settled during the payload walk, and that the walk takes
-3 + N / 32 cycles.
+4 + N / 32 cycles.

@@ -123,6 +123,6 @@ module hps_scl_inner_chk
 
   a_walk_length :
   assert property (@(posedge clk) disable iff (!checking)
-      walking && pick_done |-> walk_cycles + 1 == 3 + (1 << (int'(n_log2) - LaneLog2)));
+      walking && pick_done |-> walk_cycles + 1 == 4 + (1 << (int'(n_log2) - LaneLog2)));
 
 endmodule
