@@ -617,9 +617,10 @@ module hps_scl_path
 
   // UCI PARITY AND CRC REGISTERS
   // A single bit or a REP node feeds its bit at the selection. A Rate-1 or
-  // SPC node feeds its information bits in the two cycles after its last
-  // selection: they are registered, right-aligned in a 32-bit window, and the
-  // CRC register then moves by info_count steps at once.
+  // SPC node registers its information bits in the cycle after its last
+  // selection and feeds them in the next, where the CRC register moves by
+  // info_count steps at once and the bits, right-aligned in a 32-bit window,
+  // add constant columns. This keeps the transform out of the CRC update.
   localparam logic [LaneNum-1:0][UciCrcW-1:0] FeedShort = uci_crc_feed(1'b0);
   localparam logic [LaneNum-1:0][UciCrcW-1:0] FeedLong = uci_crc_feed(1'b1);
 
