@@ -217,21 +217,42 @@ module hps_scl_result
 
   // The information mask of the next chunk is fetched a cycle ahead.
   logic [LaneNum-1:0] info_word;
+  logic [PickChunkW-1:0] info_next;
+
+  assign info_next = (pick_state == PickRead) ? info_chunk : info_chunk - 1'b1;
 
   always_ff @(posedge clk) begin
-    if (pick_state == PickRead) info_word <= info[info_chunk*LaneNum+:LaneNum];
-    else if (pick_state == PickWalk) info_word <= info[(info_chunk-1'b1)*LaneNum+:LaneNum];
+    if (pick_state == PickRead || pick_state == PickWalk) begin
+      info_word <= info[int'(info_next)*LaneNum+:LaneNum];
+    end
+  end
+
+  // Counts of information lanes up to each lane, by a prefix tree of five
+  // levels, since a chain of 32 additions does not fit the cycle.
+  logic [LaneLog2:0][LaneNum-1:0][RankW:0] upto;
+
+  assign chunk_info = info_word;
+
+  for (genvar lane = 0; lane < LaneNum; lane++) begin : g_upto_lane
+    assign upto[0][lane] = (RankW + 1)'(chunk_info[lane]);
+  end
+
+  for (genvar level = 0; level < LaneLog2; level++) begin : g_upto_level
+    for (genvar lane = 0; lane < LaneNum; lane++) begin : g_lane
+      if (((lane >> level) & 1) == 1) begin : g_add
+        assign upto[level+1][lane] = upto[level][lane]
+                                     + upto[level][((lane>>(level+1))<<(level+1))+(1<<level)-1];
+      end else begin : g_keep
+        assign upto[level+1][lane] = upto[level][lane];
+      end
+    end
   end
 
   always_comb begin
-    logic [RankW:0] count;
-    chunk_info = info_word;
-    count = '0;
     for (int lane = 0; lane < LaneNum; lane++) begin
-      chunk_rank[lane] = count[RankW-1:0];
-      count = count + (RankW + 1)'(chunk_info[lane]);
+      chunk_rank[lane] = (lane == 0) ? '0 : upto[LaneLog2][lane-1][RankW-1:0];
     end
-    chunk_count = count;
+    chunk_count = upto[LaneLog2][LaneNum-1];
   end
 
   logic a_top;
