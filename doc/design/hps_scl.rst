@@ -608,8 +608,16 @@ We settled these points where the contract left them open.
   on the same kill.
 - A decode's half is freed when the decode completes, not when its result is
   latched.
-- N = 32 cannot carry K >= 36 bits, so the smallest code a decode meets is
-  N = 64. The datapath handles n = 5 like any other n.
+- N = 32 cannot carry K >= 36 bits, so the smallest PDCCH code a decode
+  meets is N = 64. The datapath handles n = 5 like any other n, and UCI
+  decodes use it.
+- The UCI parity register is kept by leaf residue rather than as the turning
+  register of TS 38.212, so frozen leaves and Rate-0 nodes of any size leave
+  it alone and a parity-check leaf reads one entry.
+- The UCI payload is walked 32 positions a cycle after the winner is known,
+  which costs 4 + N / 32 cycles. A transform of 1,023 partial sums and a
+  compaction of 1,024 positions in one cycle do not fit the clock, and a
+  payload store per path would cost 8 x 1,023 flops.
 
 Verification
 ------------
