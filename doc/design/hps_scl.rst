@@ -419,6 +419,12 @@ Because the walk reads the node list's information mask and the path state,
 it must finish before the next decode starts, which the lifecycle
 guarantees.
 
+A code block whose whole tree is one node is not decoded yet. This happens
+at N = 32 when K_r is 32 (a Rate-1 root, A 21 with E 32) or 31 (an SPC root,
+A 20 with E 32). The sequencer has no step that hands the channel LLRs to a
+node sink unchanged, so the descent runs past stage 0 and the port checker
+fails on the step range.
+
 A UCI result holds ``kind``, ``uci_pass``, ``uci_metric``, ``uci_bits``, the
 entry, the generation and the cycle count. Its ``failed``, ``metric``,
 ``syndrome`` and ``bits`` are zero. A PDCCH result has its UCI fields zero.
