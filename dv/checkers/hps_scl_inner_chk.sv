@@ -2,33 +2,43 @@ module hps_scl_inner_chk
   import hps_pkg::*;
   import hps_scl_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // Checking starts with the port checker bound beside this one
-    input logic                   checking,
-    input logic                   result_valid,
-    input logic                   result_ready,
+    input logic                                    checking,
+    input logic                                    result_valid,
+    input logic                                    result_ready,
     // LIFECYCLE
-    input logic                   start,
-    input logic                   flush,
-    input logic                   latch,
-    input logic                   complete,
-    input logic    [         1:0] busy,
-    input logic                   pending_valid,
-    input logic                   pending_half,
-    input logic                   active_valid,
-    input logic                   active_held,
-    input logic                   active_half,
-    input logic                   seq_done,
+    input logic                                    start,
+    input logic                                    flush,
+    input logic                                    latch,
+    input logic                                    complete,
+    input logic     [             1:0]             busy,
+    input logic                                    pending_valid,
+    input logic                                    pending_half,
+    input logic                                    active_valid,
+    input logic                                    active_held,
+    input logic                                    active_half,
+    input logic                                    seq_done,
+    // CHANNEL MEMORY
+    input logic                                    spare_half,
+    input logic                                    wr_clear,
+    input logic                                    wr_en,
+    input logic                                    wr_accumulate,
+    input logic     [LlrReadPorts-1:0]             wr_mask,
+    input logic     [LlrReadPorts-1:0][NAddrW-1:0] wr_addr,
+    input logic     [LlrReadPorts-1:0][  LlrW-1:0] wr_data,
+    input llr_row_t                                chan_a,
+    input llr_row_t                                chan_b,
     // DATAPATH
-    input step_t                  step_read,
-    input combine_t               combine,
-    input logic                   sel_valid,
-    input logic    [ListSize-1:0] failed,
-    input logic    [ PmBaseW-1:0] base,
-    input logic                   normalize,
+    input step_t                                   step_read,
+    input combine_t                                combine,
+    input logic                                    sel_valid,
+    input logic     [    ListSize-1:0]             failed,
+    input logic     [     PmBaseW-1:0]             base,
+    input logic                                    normalize,
     // Some live path has metric 0, from the port checker
-    input logic                   least_zero
+    input logic                                    least_zero
 );
 
   // BUFFER HALVES AND LIFECYCLE
@@ -64,6 +74,86 @@ module hps_scl_inner_chk
       start
   ) && &failed && !flush |-> complete);
 
+  // CHANNEL MEMORY
+  // Reference halves follow the write contract of the channel buffer with no
+  // latency: a clear, plain writes, and accumulates in cycle and then port
+  // order, saturating after every addition. Every root read must return the
+  // reference rows, which also shows that the write pipeline has drained.
+  // Positions not written since reset are not compared.
+  localparam int signed LlrLimit = 2 ** (LlrW - 1) - 1;
+
+  logic signed [LlrW-1:0] channel_ref[2][NMax];
+  logic [1:0][NMax-1:0] channel_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      channel_known <= '0;
+    end else if (wr_clear) begin
+      channel_known[spare_half] <= '1;
+      for (int position = 0; position < NMax; position++) channel_ref[spare_half][position] <= '0;
+    end else if (wr_en) begin
+      logic signed [LlrReadPorts-1:0][LlrW-1:0] value;
+      for (int port = 0; port < LlrReadPorts; port++) begin
+        int sum;
+        if (!wr_mask[port]) continue;
+        value[port] = channel_ref[spare_half][wr_addr[port]];
+        for (int earlier = 0; earlier < port; earlier++) begin
+          if (wr_mask[earlier] && wr_addr[earlier] == wr_addr[port]) value[port] = value[earlier];
+        end
+        sum = int'(value[port]) + int'($signed(wr_data[port]));
+        if (!wr_accumulate) value[port] = wr_data[port];
+        else if (sum > LlrLimit) value[port] = LlrW'(LlrLimit);
+        else if (sum < -LlrLimit) value[port] = LlrW'(-LlrLimit);
+        else value[port] = LlrW'(sum);
+        channel_ref[spare_half][wr_addr[port]] <= value[port];
+        if (!wr_accumulate) channel_known[spare_half][wr_addr[port]] <= 1'b1;
+      end
+    end
+  end
+
+  logic root_read;
+  llr_row_t expected_a;
+  llr_row_t expected_b;
+  logic [LaneNum-1:0] known_a;
+  logic [LaneNum-1:0] known_b;
+  logic [LaneNum-1:0] lane_match;
+
+  always_ff @(posedge clk) begin
+    root_read <= step_read.valid && step_read.src == SrcChannel;
+    if (step_read.valid && step_read.src == SrcChannel) begin
+      for (int lane = 0; lane < LaneNum; lane++) begin
+        int position_a;
+        int position_b;
+        position_a = int'(read_row_a(step_read.stage, step_read.row)) * LaneNum + lane;
+        position_b = int'(read_row_b(step_read.stage, step_read.row)) * LaneNum + lane;
+        expected_a[lane] <= channel_ref[active_half][position_a];
+        expected_b[lane] <= channel_ref[active_half][position_b];
+        known_a[lane] <= channel_known[active_half][position_a];
+        known_b[lane] <= channel_known[active_half][position_b];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LaneNum; lane++) begin
+      lane_match[lane] = (!known_a[lane] || chan_a[lane] == expected_a[lane])
+                         && (!known_b[lane] || chan_b[lane] == expected_b[lane]);
+    end
+  end
+
+  a_channel_rows :
+  assert property (@(posedge clk) disable iff (!checking) root_read |-> &lane_match);
+
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!checking) wr_clear |-> !wr_en);
+
+  a_root_row_low :
+  assert property (@(posedge clk) disable iff (!checking)
+      step_read.valid && step_read.src == SrcChannel
+      |-> read_row_a(
+      step_read.stage, step_read.row
+  ) < RowW'(RowNum / 2));
+
   // METRIC NORMALISATION
   logic normalized;
 
@@ -73,7 +163,9 @@ module hps_scl_inner_chk
 
   a_base_between :
   assert property (@(posedge clk) disable iff (!checking)
-      !sel_valid && !start && !normalize |=> $stable(base));
+      !sel_valid && !start && !normalize |=> $stable(
+      base
+  ));
 
   a_normalize_alone :
   assert property (@(posedge clk) disable iff (!checking) normalize |-> !sel_valid);
