@@ -25,8 +25,9 @@ The core is split into these modules.
      - command intake, buffer halves, flush, decode lifecycle, completion
        and early end, cycle count
    * - ``hps_scl_chmem``
-     - channel memory, 2 x 512 x 8 bits in flops, four writes a cycle, and
-       the register of its read port
+     - channel memory, 2 x 1,024 x 8 bits in banked flop arrays, the clear
+       and four plain or accumulate writes a cycle, and the register of its
+       read port
    * - ``hps_scl_nodes``
      - node classifier and node list
    * - ``hps_scl_seq``
@@ -74,7 +75,8 @@ Ports
      - only ``kill`` is used
    * - ``chbuf``
      - ``hps_chbuf_if.core``
-     - ``spare_free`` out, up to four writes a cycle into the spare half
+     - ``spare_free`` out, the clear and up to four plain or accumulate
+       writes a cycle into the spare half
    * - ``cmd``
      - ``hps_dec_cmd_if.sink``
      - decode commands, one for each filled half
@@ -106,10 +108,6 @@ to the other half whenever its own half turns busy and the other one is free.
   with its path state intact. It is latched in the cycle the register is
   released, and the pending decode starts in that cycle.
 
-The channel memory has two rows of 32 LLRs as its read port, for the root
-step, registered in the memory unit, and four write ports with a mask. Ports
-are applied in order, so port 3 wins on a shared address.
-
 The result register holds the command's entry and generation, per path the
 failed flag, the full metric, the syndrome and the 164 decided bits in CRC
 order (bit p is c_p, bits from K up are zero), and the decode cycle count.
@@ -118,6 +116,84 @@ a path comes from its decided bit store (see CRC). The cycle count runs
 from the cycle after the start to the cycle in which the result is complete,
 both included, and does not count time spent waiting for the result register.
 It saturates at 65535.
+
+Channel memory
+--------------
+
+Each half holds 1,024 LLRs of 8 bits as two banks of 512 positions (rows 0 to
+15 and rows 16 to 31 of 32 lanes), so no flop array is over 4,096 bits. The
+root step reads rows r and r + rows(n - 1) of the active half, and both rows
+are registered in the memory unit. Row r always lies in the lower bank. The
+second row lies in the upper bank only when n = 10.
+
+Rate recovery writes the spare half with the contract of ``hps_chbuf_if``:
+
+- ``clear`` sets every position of the half to zero.
+- A plain write (``wr_accumulate`` low) puts ``wr_data[p]`` at
+  ``wr_addr[p]`` for every port p in ``wr_mask``. The PDCCH mode uses only
+  this. If two ports name one position, the higher port wins.
+- An accumulate write adds ``wr_data[p]`` to the position and saturates to
+  -127..+127, in cycle order and then in port order, so a port that names
+  the same position as a lower port of its cycle adds to that port's result.
+
+A write is the map x -> clamp(x + shift, low, high) of the old value x.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - port
+     - shift
+     - low
+     - high
+   * - accumulate of d
+     - d
+     - -127
+     - 127
+   * - plain write of d
+     - 0
+     - d
+     - d
+   * - not in the group
+     - 0
+     - -128
+     - 127
+
+Applying (s1, l1, h1) and then (s2, l2, h2) is again such a map,
+(s1 + s2, clamp(l1 + s2, l2, h2), clamp(h1 + s2, l2, h2)), and it does not
+depend on x. The ports of a cycle that name one position therefore fold into
+one map before the memory is read, and only the highest of them writes. The
+write pipeline has these stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - work
+   * - input
+     - the clear, the ports and the spare half are registered
+   * - fold
+     - address compares between the ports, maps of ports 0 and 1 and of
+       ports 2 and 3 of each group folded, registered
+   * - read
+     - the two folds of each port joined, the four positions read from the
+       spare half, registered
+   * - apply
+     - the map applied to the value read and the result written
+       into the half
+
+A position read in the read stage may be written by the apply stage in the
+same cycle. The apply stage then takes the value that the previous write put
+there, or zero if that write was a clear of the half. No other forwarding is
+needed, because every earlier write has reached the array.
+
+A write or clear that arrives in cycle t is in the array at the end of cycle
+t + 3, and a root read in cycle t + 4 or later returns it. The writer offers
+a command no earlier than the cycle of its last write, the decode starts at
+least one cycle after the command is taken, and its first root read is in
+cycle S + 4. The pipeline has therefore drained at least one cycle before
+the first root read of a decode.
 
 Node list
 ---------
@@ -251,6 +327,31 @@ because every path works on the same node: a step reads stage s + 1 and
 writes stage s, and a combine reads stages below t and writes stage t, so no
 array is written while another path can still need its old contents.
 
+The partial-sum unit also has a read port for the result. ``pick_path``
+names a path, and ``pick_left`` returns, from a register one cycle later,
+the left-child partial sums of every stage of that path read through its own
+pointers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 56
+
+   * - port
+     - width
+     - content
+   * - ``pick_path``
+     - 3 bits
+     - path to read
+   * - ``pick_left``
+     - 1,023 bits
+     - stage s (2^s bits) at bits 2^(s+1) - 2 down to 2^s - 1, valid one
+       cycle after ``pick_path``
+
+At the end of a decode the stages from the last node's stage up to n - 1 hold
+the left siblings along the right spine of the tree, so the path's u bits are
+the polar transforms of these segments followed by the last node's own bits.
+The stages below the last node's stage hold older sums and are not used.
+
 Path state and selection
 ------------------------
 
@@ -327,8 +428,8 @@ result already latched is matched to its entry by the generation bit.
 
 Reset clears the lifecycle, the halves, the spare pointer, every valid flag
 and the path state flags. Memory contents are not reset. A decode writes
-every array row before it reads it, and rate recovery writes every channel
-position below N.
+every array row before it reads it, and rate recovery writes or clears every
+channel position below N.
 
 Memories
 --------
@@ -343,16 +444,22 @@ All storage is in flops. No array is over 4,096 bits.
      - size
      - arrays
    * - channel memory
-     - 2 x 512 x 8 bits
-     - two halves of 4,096 bits
-   * - LLR arrays, stages 1 to 8
-     - 8 x 510 x 8 bits
-     - 64, one per path and stage, at most 2,048 bits
-   * - partial-sum arrays, stages 0 to 8
-     - 8 x 511 bits
-     - 72, at most 256 bits
+     - 2 x 1,024 x 8 bits
+     - four banks of 4,096 bits
+   * - channel write pipeline
+     - 638 bits
+     -
+   * - LLR arrays, stages 1 to 9
+     - 8 x 1,022 x 8 bits
+     - 72, one per path and stage, at most 4,096 bits
+   * - partial-sum arrays, stages 0 to 9
+     - 8 x 1,023 bits
+     - 80, at most 512 bits
+   * - partial sums for the result
+     - 1,023 bits
+     -
    * - pointer rows
-     - 2 x 8 x 9 x 3 bits
+     - 2 x 8 x 10 x 3 bits
      -
    * - decided bit stores
      - 8 x 164 bits
@@ -378,6 +485,41 @@ All storage is in flops. No array is over 4,096 bits.
    * - result register
      - 1,664 bits
      -
+
+The channel memory must stay in flops, because rate recovery makes four
+scattered read-modify-writes a cycle while the root reads 64 LLRs a cycle.
+
+We also keep the LLR arrays in flops, although a macro variant is smaller and
+faster. That variant puts each path's stages into two RAMs of 64 x 256 bits
+through the two-port RAM wrapper, the first half of every stage in one and
+the second half in the other at the same addresses, so that rows r and
+r + rows(s) of a step are read from one address. The registered read of the
+macros takes the place of the read register, so the decode cycles do not
+change. It needs the RAM wrapper and the macro models in the file lists of
+the core's testbenches, and until those are in place the arrays stay in
+flops. The synthesis estimates of ``hps_scl_llr`` at N = 1,024 were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - LLR arrays
+     - cells
+     - area (um^2)
+     - slack (ps)
+   * - flops, 72 arrays (``make synth-hps_scl_llr``)
+     - 293,581
+     - 44,001
+     - 3.7
+   * - 64 macros ``fakeregfile_64x64`` (14,677 um^2) and the crossbar
+     - 26,232
+     - 18,569
+     - 332.4
+
+The worst path of the flop arrays is the selection of a stage-9 row into the
+read register. In the macro variant the stage is part of the RAM address, and
+the worst path is the crossbar select from ``step_cross`` into the operand
+registers.
 
 Decode cycles
 -------------
@@ -499,6 +641,11 @@ We settled these points where the contract left them open.
   on the same kill.
 - A decode's half is freed when the decode completes, not when its result is
   latched.
+- The ports of one cycle that accumulate into one position are folded into
+  a single clamp map before the memory is read, instead of chaining four
+  saturating adders after it. The write then needs one add and one clamp
+  after the read, and the only forwarding is from the write of the cycle
+  before.
 - N = 32 cannot carry K >= 36 bits, so the smallest code a decode meets is
   N = 64. The datapath handles n = 5 like any other n.
 
