@@ -100,7 +100,7 @@ module hps_scl_inner_chk
       channel_known[spare_half] <= '1;
       for (int position = 0; position < NMax; position++) channel_ref[spare_half][position] <= '0;
     end else if (wr_en) begin
-      logic signed [LlrReadPorts-1:0][LlrW-1:0] value;
+      logic signed [LlrW-1:0] value[LlrReadPorts];
       for (int port = 0; port < LlrReadPorts; port++) begin
         int sum;
         if (!wr_mask[port]) continue;
