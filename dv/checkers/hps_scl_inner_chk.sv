@@ -127,8 +127,8 @@ module hps_scl_inner_chk
   logic [LaneNum-1:0] lane_match;
 
   always_ff @(posedge clk) begin
-    root_read <= step_read.valid && step_read.src == SrcChannel;
-    if (step_read.valid && step_read.src == SrcChannel) begin
+    root_read <= step_read.valid && (step_read.src == SrcChannel || step_read.src == SrcRoot);
+    if (step_read.valid && (step_read.src == SrcChannel || step_read.src == SrcRoot)) begin
       for (int lane = 0; lane < LaneNum; lane++) begin
         int position_a;
         int position_b;
@@ -157,7 +157,7 @@ module hps_scl_inner_chk
 
   a_root_row_low :
   assert property (@(posedge clk) disable iff (!checking)
-      step_read.valid && step_read.src == SrcChannel
+      step_read.valid && (step_read.src == SrcChannel || step_read.src == SrcRoot)
       |-> read_row_a(
       step_read.stage, step_read.row
   ) < RowW'(RowNum / 2));
@@ -190,12 +190,16 @@ module hps_scl_inner_chk
       && node_head.info_count == '0);
 
   a_uci_paths_kept :
-  assert property (@(posedge clk) disable iff (!checking)
-      uci && active_valid && !start && !$past(start) && !flush
-      |-> $countones(~failed) >= $past($countones(~failed)));
+  assert property (@(posedge clk) disable iff (!checking) uci && active_valid && !start && !$past(
+      start
+  ) && !flush |-> $countones(
+      ~failed
+  ) >= $past(
+      $countones(~failed)
+  ));
 
   logic walking;
-  int walk_cycles;
+  int   walk_cycles;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || flush) begin

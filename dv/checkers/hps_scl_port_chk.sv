@@ -98,7 +98,8 @@ module hps_scl_port_chk
   // SEQUENCER
   a_step_range :
   assert property (@(posedge clk) disable iff (!checking)
-      step_read.valid |-> step_read.stage < n_log2 && step_read.row < stage_rows(
+      step_read.valid |-> (step_read.stage < n_log2 || step_read.src == SrcRoot && step_read.stage == n_log2)
+      && step_read.row < stage_rows(
       step_read.stage
   ));
 

@@ -262,7 +262,7 @@ module hps_scl_chmem
 
   // READ REGISTER
   always_ff @(posedge clk) begin
-    if (step_read.valid && step_read.src == SrcChannel) begin
+    if (step_read.valid && (step_read.src == SrcChannel || step_read.src == SrcRoot)) begin
       rd_data_a <= half_data_a[rd_half];
       rd_data_b <= half_data_b[rd_half];
     end

@@ -124,7 +124,7 @@ module hps_scl_llr
   always_ff @(posedge clk) begin
     if (step_cross.valid && step_cross.src != SrcBypass) begin
       for (int path = 0; path < ListSize; path++) begin
-        if (step_cross.src == SrcChannel) begin
+        if (step_cross.src == SrcChannel || step_cross.src == SrcRoot) begin
           operand_a[path] <= chan_a;
           operand_b[path] <= chan_b;
         end else begin

@@ -69,8 +69,9 @@ module hps_scl_pe
   // F AND G
   always_comb begin
     for (int lane = 0; lane < LaneNum; lane++) begin
-      result[lane] = step_compute.g ? g_op(lane_a[lane], lane_b[lane], beta[lane]) :
-          f_op(lane_a[lane], lane_b[lane]);
+      if (step_compute.src == SrcRoot) result[lane] = lane_a[lane];
+      else if (step_compute.g) result[lane] = g_op(lane_a[lane], lane_b[lane], beta[lane]);
+      else result[lane] = f_op(lane_a[lane], lane_b[lane]);
     end
   end
 
@@ -122,7 +123,7 @@ module hps_scl_pe
       for (int member = 0; member < GroupLanes; member++) begin
         int lane;
         logic [LlrW-1:0] value;
-        lane = group * GroupLanes + member;
+        lane  = group * GroupLanes + member;
         value = result_q[lane];
         if (in_node_q[lane] && value[LlrW-1]) begin
           negative_group[group] = negative_group[group] + {{(GroupW + 1 - LlrW) {1'b1}}, value};

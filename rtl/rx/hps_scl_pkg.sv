@@ -60,7 +60,8 @@ package hps_scl_pkg;
   typedef enum logic [1:0] {
     SrcArray   = 2'd0,
     SrcChannel = 2'd1,
-    SrcBypass  = 2'd2
+    SrcBypass  = 2'd2,
+    SrcRoot    = 2'd3   // the channel rows passed through, for a node that is the whole tree
   } step_src_e;
 
   typedef enum logic [2:0] {

@@ -79,6 +79,13 @@ module hps_scl_seq
       first_g = 1'b1;
     end
     first_src = (first_stage + StageW'(1) == n_log2) ? SrcChannel : SrcArray;
+
+    // A node of the whole tree (N = 32) takes its LLRs straight from the
+    // channel in one pass-through step at stage n.
+    if (node_head.stage == n_log2) begin
+      first_stage = n_log2;
+      first_src   = SrcRoot;
+    end
   end
 
   // ISSUE ENGINE
