@@ -269,6 +269,11 @@ down to the node's stage. The first node starts with f from the root. The
 final step (every row of a Rate-0 node) has the node's sink, and its output
 cycle is called O below.
 
+A node can be the whole tree only at N = 32 (a Rate-1 or SPC node of a UCI
+block). It has no descent. Its single step at stage n reads channel row 0
+and passes it through the processing elements unchanged (source ``SrcRoot``),
+so the node's first step is also its final step.
+
 - Rate-0. Each row adds its penalty in the penalty stage. The next node
   issues three cycles after the last row, so that the last penalty reaches
   the metrics before any later node offers candidates.
