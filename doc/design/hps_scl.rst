@@ -632,9 +632,9 @@ flops. The synthesis estimates of ``hps_scl_llr`` at N = 1,024 were:
      - area (um^2)
      - slack (ps)
    * - flops, 72 arrays (``make synth-hps_scl_llr``)
-     - 293,581
-     - 44,001
-     - 3.7
+     - 294,439
+     - 44,068
+     - 6.8
    * - 64 macros ``fakeregfile_64x64`` (14,677 um^2) and the crossbar
      - 26,232
      - 18,569
