@@ -350,15 +350,15 @@ lemmas state the following:
 
 The UCI task is a bounded proof only. Its properties (the report, status,
 framing, entry and reuse groups together with the store group and
-``p_uci_alone``) hold for every trace of 20 cycles from reset, with
+``p_uci_alone``) hold for every trace of 18 cycles from reset, with
 both kinds of jobs mixed. That depth reaches the report of an INVALID UCI job
 (cycle 11), the report of a killed job that holds a store entry (cycle 14)
 and the end of the walk of a one-block job (cycle 18), but not the report of
 an OK one, and a two-block job, whose A is at least 360, is out of its
 reach. The ``uci_cover`` task shows that these three are reached
 (``c_uci_invalid``, ``c_uci_release``, ``c_uci_walk``). The ``uci`` task
-took 35 minutes of wall time under a load of about 20, and each further
-cycle of depth takes about half as long again as the one before. The lemmas are
+took 7 minutes of wall time at depth 18 and 35 minutes at depth 20 under a
+load of about 20, so CI runs it at depth 18. The lemmas are
 written for PDCCH jobs and are not carried over, so the UCI states are not
 covered by induction. The unit test checks the rest in simulation, where
 ``hps_srch_formal_chk`` carries the store group and ``p_uci_alone`` as
@@ -386,7 +386,7 @@ induction step of the reuse task fails on ``p_reuse_entry``.
      - induction, depth 1, with the lemmas of the four tasks above assumed
      - proved
    * - ``uci``
-     - bounded, 20 cycles from reset, every property, no lemma
+     - bounded, 18 cycles from reset, every property, no lemma
      - no failure within the depth
    * - ``uci_cover``
      - 20 cycles

@@ -14,7 +14,7 @@ prove: mode prove
 deep: depth 12
 reuse: depth 1
 uci: mode bmc
-uci: depth 20
+uci: depth 18
 covers: mode cover
 cover: depth 24
 uci_cover: depth 20
