@@ -96,6 +96,15 @@ took their place. The later rows were drawn per file.
   stages below 5 take both halves from operand a), and that logic was
   removed from the RTL. m105 was drawn with ``-f 2`` for ``hps_scl_llr`` in
   its place.
+- When the UCI decode direction was added, 51 rows moved to the new lines of
+  their identical text (four of them, m12, m75, m85 and m100, to the one of
+  two identical lines that holds their original place). m70 (channel memory
+  write), m90 (channel source select of the LLR arrays), m120 and m121 (the
+  refusal of a UCI decode push) left the table because their lines are gone.
+- m172 to m212 were drawn with ``-f 1`` from the changed lines of every file
+  the UCI decode direction touched, the largest one or two changed blocks of
+  each file a group of its own. The rows of the decoder core name the
+  ``scl_uci`` line of the core test, which decodes both kinds.
 
 Fault operators
 ---------------
