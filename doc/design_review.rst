@@ -292,19 +292,24 @@ mode.
        written from TS 38.212 alone, A 19 E 64 with a 3 != a 6);
        ``UNIT=model_uci``; ``UNIT=gen_front`` (hps_enc against the model,
        with a recount of every parity-check bit); top test ``uci_coding``;
-       ``UNIT=model_scl_uci`` (the sent path wins at A 19, E 64)
+       ``UNIT=model_scl_uci`` (the sent path wins at A 19, E 64);
+       ``UNIT=scl_uci`` (parity-check leaves in the core, residues shared);
+       top test ``udec_corners`` (A 19, E 64 with a 3 != a 6 decoded)
    * - U2
      - A 12, E 36 (N 32 with repetition, T 8): in bank order f6 and f8 both
        land on y1, one cycle apart at four LLRs a cycle, so an accumulate
        write pipelined over two cycles reads y1 before the first sum is
        written and loses a copy.
      - medium
-     - Positions still in the accumulate pipeline are forwarded or the walk
-       stalls, and same-cycle hits are summed first. The C model fixes the
-       order of the saturating sums (Coding conventions, Rate recovery of a UCI block).
-     - Open: UCI rate recovery is part of the decode direction, which is not
-       built yet. The generate side of the case runs in top test
-       ``uci_coding``.
+     - The channel memory takes four accumulate writes a cycle and adds them
+       in cycle order, then port order, with saturation after every
+       addition, as the C model does (Coding conventions, Rate recovery of a
+       UCI block). Writes of one cycle to one position are folded into one
+       step before the read, and the write of the cycle before is forwarded.
+     - ``make test UNIT=rr`` (A 12, E 36 against the model and a model of the
+       write contract); ``UNIT=scl_uci`` (accumulate writes in bank order,
+       every root read checked against the contract); top test
+       ``udec_corners`` (A 12, E 36 decoded, every channel write replayed)
    * - U3
      - ``cfg ue=2 rnti=0x4e21 nid=301`` on a common search space (n_RNTI 0),
        then a UCI job for UE 2: scrambling with the PDCCH fields uses c_init
@@ -314,8 +319,8 @@ mode.
      - The UE record gains a UCI word (``UE_UCI``) with its own n_RNTI and
        n_ID, committed with the record.
      - top test ``uci_common`` (a common-search-space UE whose UCI fields
-       differ from its PDCCH fields, every symbol and LLR checked);
-       ``make test UNIT=regs``
+       differ from its PDCCH fields, every symbol and LLR checked); top test
+       ``udec_corners`` (the same kind of UE decoded); ``make test UNIT=regs``
    * - U4
      - A channel half of 1,024 x 8 bits in a one-port macro: rate recovery
        needs four scattered read-modify-writes a cycle while the root reads
@@ -324,12 +329,14 @@ mode.
      - medium
      - The channel memory stays as banked flop arrays of at most 4,096 bits
        with four accumulate write ports.
-     - Open: part of the decode direction, not built yet.
+     - Each half is two banks of 4,096 bits in flops (Decoder core note).
+       Rate recovery of an E_r 8,192 block takes 2,074 cycles at N 256 and
+       at N 1,024 (``make test UNIT=rr``, Rate recovery note).
    * - U5
      - The planned n_PC^wm boundary tests (192 and 194) pass an
        implementation that tests for 194 or more; 193 is reachable with
        A 12, E 208.
      - low
      - Test 192 (A 13, E 208) and 193 (A 12, E 208).
-     - top test ``uci_coding``; ``make test UNIT=uci_spec``,
-       ``UNIT=model_uci``, ``UNIT=cons``
+     - top tests ``uci_coding`` and ``udec_corners`` (both decoded);
+       ``make test UNIT=uci_spec``, ``UNIT=model_uci``, ``UNIT=cons``
