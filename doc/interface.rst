@@ -666,6 +666,16 @@ A ``SRCH_PUSH`` whose staged KIND is 1 queues a UCI decode job under the
 same full-queue rule as a PDCCH search push. It takes no payload entry and
 does not wait for a payload copy. The register file checks none of its
 fields, so an INVALID job is queued and reported as INVALID in queue order.
+The checks are made when the search controller takes the job in. A kill
+that reaches the job in that cycle or before it ends the job ABORTED or
+OVERRUN, and a later one finds it INVALID.
+
+A UCI decode job takes one of the search controller's four result-store
+entries when it is taken in and waits there while none is free; jobs behind
+it in the queue wait too. It then needs one free decode-table entry for each
+block, which it never shares with another candidate or job, so a UCI decode
+job never sets TABLE_FULL. The entry is freed after the last beat of its
+report.
 
 UCI payloads
 ~~~~~~~~~~~~
