@@ -100,7 +100,8 @@ took their place. The later rows were drawn per file.
   their identical text (four of them, m12, m75, m85 and m100, to the one of
   two identical lines that holds their original place). m70 (channel memory
   write), m90 (channel source select of the LLR arrays), m120 and m121 (the
-  refusal of a UCI decode push) left the table because their lines are gone.
+  refusal of a UCI decode push) left the table because their lines are gone,
+  and so did m105 when the LLR arrays of the decoder core went to macros.
 - m172 to m212 were drawn with ``-f 1`` from the changed lines of every file
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the

@@ -549,7 +549,8 @@ channel position below N.
 Memories
 --------
 
-All storage is in flops. No array is over 4,096 bits.
+The LLR arrays are in macros behind the two-port RAM wrapper. All other
+storage is in flops, and no flop array is over 4,096 bits.
 
 .. list-table::
    :header-rows: 1
@@ -565,8 +566,8 @@ All storage is in flops. No array is over 4,096 bits.
      - 638 bits
      -
    * - LLR arrays, stages 1 to 9
-     - 8 x 1,022 x 8 bits
-     - 72, one per path and stage, at most 4,096 bits
+     - 8 x 2 x 64 x 256 bits
+     - two RAMs of 64 x 256 bits per path, each four ``fakeregfile_64x64``
    * - partial-sum arrays, stages 0 to 9
      - 8 x 1,023 bits
      - 80, at most 512 bits
@@ -613,15 +614,14 @@ All storage is in flops. No array is over 4,096 bits.
 The channel memory must stay in flops, because rate recovery makes four
 scattered read-modify-writes a cycle while the root reads 64 LLRs a cycle.
 
-We also keep the LLR arrays in flops, although a macro variant is smaller and
-faster. That variant puts each path's stages into two RAMs of 64 x 256 bits
-through the two-port RAM wrapper, the first half of every stage in one and
-the second half in the other at the same addresses, so that rows r and
-r + rows(s) of a step are read from one address. The registered read of the
-macros takes the place of the read register, so the decode cycles do not
-change. It needs the RAM wrapper and the macro models in the file lists of
-the core's testbenches, and until those are in place the arrays stay in
-flops. The synthesis estimates of ``hps_scl_llr`` at N = 1,024 were:
+The LLR arrays went to macros because they are less than half the area of
+flops and far from the clock. Each path keeps its stages in two RAMs of
+64 x 256 bits through the two-port RAM wrapper, the first half of every stage
+in one and the second half in the other at the same addresses, so that rows
+r and r + rows(s) of a step are read from one address. The registered read
+of the macros takes the place of the read register, so the decode cycles do
+not change. A decode writes every row before it reads it, so the RAMs need
+no reset. The synthesis estimates of ``hps_scl_llr`` at N = 1,024 were:
 
 .. list-table::
    :header-rows: 1
@@ -635,15 +635,16 @@ flops. The synthesis estimates of ``hps_scl_llr`` at N = 1,024 were:
      - 294,439
      - 44,068
      - 6.8
-   * - 64 macros ``fakeregfile_64x64`` (14,677 um^2) and the crossbar
+   * - 64 macros ``fakeregfile_64x64`` (14,677 um^2) and the crossbar, used
      - 26,232
      - 18,569
      - 332.4
 
-The worst path of the flop arrays is the selection of a stage-9 row into the
-read register. In the macro variant the stage is part of the RAM address, and
+The worst path of the flop arrays was the selection of a stage-9 row into
+the read register. With the macros the stage is part of the RAM address, and
 the worst path is the crossbar select from ``step_cross`` into the operand
-registers.
+registers. The macro figures were taken before the pass-through step of a
+whole-tree node was added, which changes one select of the crossbar.
 
 Decode cycles
 -------------

@@ -4,6 +4,7 @@ rtl/if/hps_slot_if.sv
 rtl/if/hps_chbuf_if.sv
 rtl/if/hps_dec_cmd_if.sv
 rtl/if/hps_core_result_if.sv
+rtl/common/hps_ram_tp.sv
 rtl/rx/hps_scl_pkg.sv
 rtl/rx/hps_sort.sv
 rtl/rx/hps_scl_chmem.sv

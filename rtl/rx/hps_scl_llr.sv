@@ -20,91 +20,103 @@ module hps_scl_llr
     output llr_row_t [ListSize-1:0] operand_b
 );
 
-  // READ ADDRESS
-  // An array has at most half the rows of the channel.
-  logic [StageW-1:0] source_stage;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  RowW-1:0] row_a;
-  logic [  RowW-1:0] row_b;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign source_stage = step_read.stage + StageW'(1);
-  assign row_a = read_row_a(step_read.stage, step_read.row);
-  assign row_b = read_row_b(step_read.stage, step_read.row);
-
-  // ARRAYS
-  // Stage 0 is never a source, so it is not stored. A source stage of one row
-  // feeds only steps below stage LaneLog2, whose processing elements take both
-  // halves from operand a, so only the stages of several rows give operand b.
+  // ROW MAP
+  // Each path keeps its stages in two RAMs of 64 rows. A stage of several
+  // rows puts its first half in RAM a and its second half in RAM b at the
+  // same addresses, so the two source rows of a step, r and r + rows(s), are
+  // read from one address. A stage of one row is held in RAM a only. Stage 0
+  // is never a source and is not stored.
+  localparam int unsigned Depth = 64;
+  localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned RowsFirst = LaneLog2 + 1;  // first stage of several rows
 
-  llr_row_t [StageNum-1:0][ListSize-1:0] stage_data_a;
-  llr_row_t [StageNum-1:RowsFirst][ListSize-1:0] stage_data_b;
+  function automatic logic [StageNum-1:0][AddrW-1:0] stage_bases();
+    logic [StageNum-1:0][AddrW-1:0] bases;
+    int next;
+    next = 0;
+    bases = '0;
+    for (int stage = StageNum - 1; stage >= 1; stage--) begin
+      bases[stage] = AddrW'(next);
+      next += (stage >= RowsFirst) ? 1 << (stage - RowsFirst) : 1;
+    end
+    return bases;
+  endfunction
 
-  assign stage_data_a[0] = '0;
+  localparam logic [StageNum-1:0][AddrW-1:0] StageBase = stage_bases();
 
-  for (genvar stage = 1; stage < StageNum; stage++) begin : g_stage
-    localparam int unsigned Rows = (stage > LaneLog2) ? (1 << (stage - LaneLog2)) : 1;
-    localparam int unsigned Lanes = (stage >= LaneLog2) ? LaneNum : (1 << stage);
-    localparam int unsigned IndexW = (Rows > 1) ? $clog2(Rows) : 1;
+  // READ ADDRESS
+  // Every row of a source stage s + 1 below rows(s) names its own address.
+  logic [StageW-1:0] source_stage;
+  logic [AddrW-1:0] read_addr;
+  logic read_en;
+  logic read_b_en;
 
-    // One array per path keeps every array within the flop limit of 4,096 bits.
-    for (genvar path = 0; path < ListSize; path++) begin : g_path
-      logic [Lanes-1:0][LlrW-1:0] mem[Rows];
-
-      if (Rows > 1) begin : g_rows
-        logic [IndexW-1:0] write_index;
-        logic [IndexW-1:0] read_index_a;
-        logic [IndexW-1:0] read_index_b;
-
-        assign write_index  = step_write.row[IndexW-1:0];
-        assign read_index_a = row_a[IndexW-1:0];
-        assign read_index_b = row_b[IndexW-1:0];
-
-        always_ff @(posedge clk) begin
-          if (step_write.valid && step_write.stage == StageW'(stage)) begin
-            mem[write_index] <= wr_data[path][Lanes-1:0];
-          end
-        end
-
-        assign stage_data_a[stage][path] = llr_row_t'(mem[read_index_a]);
-        assign stage_data_b[stage][path] = llr_row_t'(mem[read_index_b]);
-      end else begin : g_row
-        always_ff @(posedge clk) begin
-          if (step_write.valid && step_write.stage == StageW'(stage)) begin
-            mem[0] <= wr_data[path][Lanes-1:0];
-          end
-        end
-
-        assign stage_data_a[stage][path] = llr_row_t'(mem[0]);
+  always_comb begin
+    source_stage = step_read.stage + StageW'(1);
+    read_addr = '0;
+    for (int stage = 1; stage < StageNum; stage++) begin
+      if (source_stage == StageW'(stage)) begin
+        read_addr = StageBase[stage] + ((stage >= RowsFirst) ? AddrW'(step_read.row) : '0);
       end
     end
+    read_en = step_read.valid && step_read.src == SrcArray;
+    read_b_en = read_en && source_stage >= StageW'(RowsFirst);
   end
 
-  // READ REGISTER
-  // The channel memory keeps its own read register.
+  // WRITE ADDRESS
+  logic [AddrW-1:0] write_addr;
+  logic write_en;
+  logic write_upper;  // second half of a stage of several rows
+
+  always_comb begin
+    logic [RowW-1:0] half_rows;
+    half_rows = '0;
+    write_addr = '0;
+    write_upper = 1'b0;
+    for (int stage = 1; stage < StageNum; stage++) begin
+      if (step_write.stage == StageW'(stage)) begin
+        if (stage >= RowsFirst) begin
+          half_rows = RowW'(1) << (stage - RowsFirst);
+          write_upper = step_write.row >= half_rows;
+          write_addr = StageBase[stage] + AddrW'(write_upper ? step_write.row - half_rows : step_write.row);
+        end else begin
+          write_addr = StageBase[stage];
+        end
+      end
+    end
+    write_en = step_write.valid && step_write.stage != '0;
+  end
+
+  // ARRAYS
   llr_row_t [ListSize-1:0] read_a;
   llr_row_t [ListSize-1:0] read_b;
 
-  llr_row_t [ListSize-1:0] source_a;
-  llr_row_t [ListSize-1:0] source_b;
+  for (genvar path = 0; path < ListSize; path++) begin : g_path
+    hps_ram_tp #(
+        .Depth(Depth),
+        .Width($bits(llr_row_t))
+    ) u_ram_a (
+        .clk    (clk),
+        .wr_en  (write_en && !write_upper),
+        .wr_addr(write_addr),
+        .wr_data(wr_data[path]),
+        .rd_en  (read_en),
+        .rd_addr(read_addr),
+        .rd_data(read_a[path])
+    );
 
-  always_comb begin
-    source_a = '0;
-    source_b = '0;
-    for (int stage = 1; stage < StageNum; stage++) begin
-      if (source_stage == StageW'(stage)) source_a = stage_data_a[stage];
-    end
-    for (int stage = RowsFirst; stage < StageNum; stage++) begin
-      if (source_stage == StageW'(stage)) source_b = stage_data_b[stage];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_read.valid && step_read.src == SrcArray) begin
-      read_a <= source_a;
-      read_b <= source_b;
-    end
+    hps_ram_tp #(
+        .Depth(Depth),
+        .Width($bits(llr_row_t))
+    ) u_ram_b (
+        .clk    (clk),
+        .wr_en  (write_en && write_upper),
+        .wr_addr(write_addr),
+        .wr_data(wr_data[path]),
+        .rd_en  (read_b_en),
+        .rd_addr(read_addr),
+        .rd_data(read_b[path])
+    );
   end
 
   // PATH CROSSBAR
