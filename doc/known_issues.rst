@@ -29,6 +29,21 @@ Missed targets
   hps_chan with 97.0 ps on that path (``make pnr-table``, Timing note). Only
   a layout of the whole design would settle it.
 
+- Bit-exact model FER of the segmented UCI pair (A 1,013, E 1,728, two
+  blocks of N 1,024, ``make study``): 1.212e-2 (1,212 of 10^5 jobs, 95 percent
+  interval 1.145e-2 to 1.282e-2) at 3.02 dB, where the floating-point model
+  gives 1.007e-2, against 1.1e-2. On the same draws the bit-exact model has
+  about 20 percent more errors than the floating-point one, which is worth
+  about 0.025 dB. No block clipped a metric difference, decoding with single
+  bits and Rate-0 nodes instead of the fast nodes gave the same error count,
+  and a sweep of the LLR scale between 4 and 8 steps per unit showed no
+  trend, so the cause is not found. The parity-check pair (A 19, E 320) meets
+  with 0.979e-2.
+- UCI decode cycles at N = 1,024 (``make cycles``): the standard
+  constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
+  about 2,000, and random information sets, which no UCI code produces, up
+  to 5,290. The requirements set no figure for a UCI decode.
+
 Failing tests
 -------------
 
@@ -58,19 +73,32 @@ settled.
 Features not fully built or checked
 -----------------------------------
 
-- Coverage (``make coverage``) gave 99.8 percent of lines (3,532 of 3,539)
-  and 99.9 percent of branches (1,452 of 1,453) over the CI set, with 17
-  exclusions and every cover point reached, the UCI points included. The
-  holes are one arm of the coded-bit interleaver walk in hps_rm (lines 350
-  to 356, the step that skips two columns at once), which no UCI job of the
-  CI set reaches.
+- COVERAGE_LINE
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
-- ``make fer``, ``make et``, ``make reconfig-long``, ``make gls`` and
-  ``make gls-hps_top`` were not rerun after the operand of hps_scl_llr that
-  no processing element read was removed and the UCI generate chain was
-  added. The decoder core test stays bit-exact to the model and
-  ``make cycles`` gives 798 / 813 / 813 as before.
+- Not rerun on the RTL with the UCI decode direction: ``make fer`` (the PDCCH
+  pairs and the two new UCI pairs), ``make et``, ``make reconfig-long`` (whose
+  load now carries UCI jobs), ``make gls``, ``make gls-hps_top`` and
+  ``make synth`` of the whole design. The decoder core changed, so the FER
+  and decode-time figures of the README predate it. The core test is
+  bit-exact to the model for both kinds and ``make cycles`` gives
+  798 / 813 / 813.
+- Layout at both corners with the equivalence check was redone for hps_rr,
+  hps_regs, hps_cons and hps_srch on their final RTL, and for
+  hps_scl_chmem on its RTL before the last change of its read enable (the
+  pass-through step of a whole-tree node). The other units of the decoder
+  core that changed (hps_scl_llr, hps_scl_ps, hps_scl_pe, hps_scl_seq,
+  hps_scl_nodes, hps_scl_crc, hps_scl_path, hps_scl_result and
+  hps_scl_ctrl) have synthesis estimates that meet on their final RTL
+  (Timing note) but were not laid out again.
+- The UCI task of the formal proof of hps_srch is bounded at 18 cycles from
+  reset (``make formal``). It reaches the report of an INVALID job, the
+  release of a killed job's store entry and the end of a one-block walk, but
+  not an OK report or a two-block job, which only the simulations check. The
+  induction lemmas cover PDCCH jobs only.
+- The proof of m142 (hps_cons) was not rerun after the search port of
+  hps_cons took UCI requests (``make mutant-proofs ID=m142``, about 22
+  minutes alone).
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
   produces, take up to about 1,600 cycles by the decode schedule.
@@ -78,15 +106,14 @@ Features not fully built or checked
 Weaknesses
 ----------
 
-- CRC6 with a list of 8 lets wrong payloads through at A 12 to 19: the list
-  decoder models passed 3 wrong payloads among about 14 passes at A 19,
-  E 64 and a noise sigma of 1.5 (``make test UNIT=model_scl_uci``, noisy
-  case). The UCI decode reports will need a false-pass figure at those
-  sizes.
-- Repeated UCI LLRs are summed in bank order with saturation after every
-  addition (Coding conventions, Rate recovery of a UCI block). Rate recovery
-  in the RTL must add same-cycle copies in the same order, not summed first
-  and saturated once, or a sum that saturates can differ from the model's.
+- CRC6 with a list of 8 lets wrong payloads through at A 12 to 19: at the
+  accuracy point of (A 19, E 320) the bit-exact model passed 142 blocks of
+  10^5 with a wrong payload (1.42e-3, about one failed job in seven), the
+  floating-point model 151 (``make study``). With CRC11 at (A 1,013,
+  E 1,728) it was 4 of 2 x 10^5 blocks. A host must allow for this at A 12
+  to 19.
+- A UCI decode job that waits for a result-store entry, or for decode-table
+  entries for its blocks, holds every search job behind it in its queue.
 
 - False hits: every survivor satisfies the eight unmasked CRC bits, so only
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false

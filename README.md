@@ -4,16 +4,16 @@ A 5G NR PDCCH polar subsystem for a network-test instrument, in hand-written
 SystemVerilog. It generates reference PDCCH (DCI CRC with interleaving, polar
 encoding, rate matching, scrambling, QPSK and calibrated AWGN) and blindly
 decodes received candidates on two CRC-aided SC list decoder cores (L = 8,
-N up to 512). One clock (600 MHz target in ASAP7), one synchronous reset,
-APB4 control and AXI4-Stream data.
+N up to 512 for PDCCH). One clock (600 MHz target in ASAP7), one synchronous
+reset, APB4 control and AXI4-Stream data.
 
-Release 1.0 is the PDCCH block. Since then the block has gained the
-generate direction of uplink control information (UCI) polar coding per
-TS 38.212 (6.3.1), with N up to 1,024, segmentation and the coded-bit
-interleaver. The UCI decode direction is specified in `doc/interface.rst`
-but not built yet, so a UCI decode job is refused at its push. Targets that
-are missed are marked below and listed with their best figures in
-`doc/known_issues.rst`.
+Release 1.0 is the PDCCH block. Since then the block has gained uplink
+control information (UCI) polar coding per TS 38.212 (6.3.1) in both
+directions, with N up to 1,024, segmentation and the coded-bit interleaver:
+UCI generate jobs turn a payload into symbols and loopback LLRs, and UCI
+decode jobs turn LLRs of the receive buffer into a payload on the same two
+cores. Targets that are missed are marked below and listed with their best
+figures in `doc/known_issues.rst`.
 
 ```
              APB4                      slot_strobe
@@ -28,9 +28,9 @@ are missed are marked below and listed with their best figures in
  +---------+  +----------+  +---------+  +--------+  +----------+ |
  | hps_dci |->| hps_enc  |->| hps_rm  |->|hps_chan|  | hps_srch |-+
  +----+----+  +----------+  +---------+  +-+----+-+  +-+------^-+
-      |  +----------+                      |    |      |      |
-      +->| hps_cons |<---------------------)----)------+      | results
-         +----------+          m_axis_sym <+    | loopback    |
+      |  +----------+                      |    |      |      |  UCI result
+      +->| hps_cons |<---------------------)----)------+      |  store in
+         +----------+          m_axis_sym <+    | loopback    |  hps_srch
  s_axis_llr ---------------------------->+------v-----+  +----+-----+
                                           | hps_llrbuf |->| hps_rr   |
                                           +------------+  +--+----+--+
@@ -64,6 +64,13 @@ are missed are marked below and listed with their best figures in
   bit, N up to 1,024 with repetition, puncturing or shortening, the
   triangular coded-bit interleaver, PUCCH scrambling from the UE record's
   own UCI word, QPSK symbols and loopback LLRs from any word of the bank
+- UCI decode jobs: LLRs read from any word of the bank, descrambled,
+  deinterleaved and accumulated with saturation into the channel memory
+  (four writes that add a cycle), both cores at N up to 1,024 with
+  parity-check leaves, per-path parity and CRC registers and the winner's
+  payload recovered by the polar transform, the two blocks of a segmented
+  job on both cores at once, and a result store of four jobs that keeps
+  reports in job order
 
 The ports, registers and packet formats, the UCI mode included, are in `doc/interface.rst`, the
 design in `doc/design.rst` and `doc/design/`, and the verification note in
@@ -82,7 +89,8 @@ make test TEST=ugen SEED=1      # random UCI generate jobs among PDCCH traffic
 make test UNIT=uci_spec         # UCI coding of the model against TS 38.212 and py3gpp
 make elab                       # structural lint by the synthesis tool
 make study                      # decoder study (long)
-make cycles                     # decode cycles of every A at N = 512
+make cycles                     # decode cycles of every A at N = 512, then UCI at N = 1,024
+make test TEST=uloop SEED=1     # UCI generate then decode in loopback
 make et                         # noise-only decode time in the RTL (long)
 make fer                        # RTL FER, 2,000 frames per pair (long)
 make formal                     # formal proofs of hps_slot and hps_srch
@@ -124,6 +132,11 @@ produced it. Missed targets are marked.
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
+| UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | pass (7 top-level lines, both simulators) | `make test` |
+| UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
+| UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
+| bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.979e-2 / 1.212e-2 (the segmented pair missed, see known issues) | `make study` |
+| RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | not run on the final RTL (see known issues) | `make fer` |
 
 The FER, decode-time and study figures were measured with the normalised
 path metrics, before the reset distribution and the decoder core's glue were
