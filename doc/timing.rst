@@ -204,19 +204,19 @@ proved every routed netlist equal to the RTL of its unit.
    :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
    :widths: 13 9 7 9 7 7 7 7 34
 
-   "hps_regs", "37,822", "3.6", "44,796", "181.7", "525.6", "32.1", "20.7", "``req_word`` into ``rdata_q`` (estimate)"
+   "hps_regs", "", "3.3", "45,365", "145.1", "500.9", "29.2", "17.2", "port ``host.begin_slot`` into ``epoch``"
    "hps_slot", "32,613", "1.1", "44,118", "162.9", "506.9", "22.2", "15.0", "``u_gen_queue.rd_ptr`` into ``u_gen_queue.count`` (estimate)"
    "hps_dci", "28,813", "5.2", "37,703", "147.9", "890.7", "20.3", "14.0", "``pick_keep_q`` into ``packed_bits_q`` (estimate)"
-   "hps_cons", "23,813", "13", "29,128", "279.8", "577.8", "36.7", "15.8", "``state`` into ``pc_q`` (estimate)"
+   "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
    "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
    "hps_chan", "19,438", "10.7", "21,363", "97.0", "633.5", "20.5", "13.1", "``u_amp.fine_factor_s5`` into ``u_amp.product_s6`` (estimate)"
    "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
    into ``word_valid_q``"
-   "hps_rr", "5,444", "239", "7,555", "337.7", "648.2", "28.3", "15.9", "``rd1.data_valid``
+   "hps_rr", "15,663", "9.2", "21,932", "278.9", "619.7", "23.2", "15.1", "``rd0.data_valid``
    into ``write_data``"
-   "hps_srch", "90,694", "5.9", "107,724", "171.8", "756.1", "20.8", "14.5", "``u_table.s2_key``
-   into ``u_table.order_count``, the commit decision into the dispatch FIFO"
+   "hps_srch", "108,207", "5.4", "137,170", "166.6", "739.1", "21.2", "14.5", "the commit path
+   of the decode table (estimate)"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
    "hps_scl_path", "150,692", "11", "182,312", "21.9", "147.2", "34.5", "13.9", "``alpha``
@@ -225,8 +225,9 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_scl_pe", "7,949", "1.9", "9,978", "47.9", "232.2", "64.0", "35.5", "by
    the estimate, port to port, ``step_compute`` (split 340) into ``result``
    (split 1,300)"
-   "hps_scl_chmem", "53,842", "6", "60,681", "20.7", "169.1", "87.3", "29.8", "``wr_data``
-   (1,300 by its name) into a row of a channel half"
+   "hps_scl_chmem", "127,972", "0.8", "150,258", "142.3", "", "16.7", "", "``apply_zero``
+   into a row of a channel half (estimate); layout before the last widening
+   of the read enable, worst of both corners given"
    "hps_scl_nodes", "11,166", "7", "12,766", "204.2", "282.8", "25.0", "17.9", "``count``
    to ``head_valid`` (split 400)"
    "hps_scl_seq", "641", "12", "942", "133.0", "210.9", "31.4", "18.8", "``step_output``
@@ -242,8 +243,28 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_scl", "522,770", "4", "by units", "", "", "", "", "by the estimate,
    ``g_pe[2].u_pe.result_q`` into ``g_pe[2].u_pe.one_sum_q``"
 
-The hps_srch figures are from the RTL with the held head of the dispatch order
-(hps_srch note, Dispatch). The other units were taken on the release RTL;
+hps_regs, hps_cons, hps_rr and hps_srch were laid out again on their RTL with
+the UCI decode direction, hps_scl_chmem on its RTL before the pass-through
+step of a whole-tree node widened its read enable. hps_rr takes a
+utilisation of 28 percent, because its pins do not fit the edge of a die at
+40. The other units of the decoder core changed too and were not laid out
+again; their synthesis estimates on the final RTL all meet:
+
+.. csv-table::
+   :header: "unit", "cells, synthesis", "slack, synthesis", "worst path"
+   :widths: 20 15 15 50
+
+   "hps_scl_path", "155,776", "6.4", "the SPC parity path"
+   "hps_scl_llr", "26,232", "332.4", "``step_cross`` into the operand registers; 64 macros, before the pass-through step"
+   "hps_scl_ps", "62,701", "10.3", "``ps_ptr`` into ``beta_q``"
+   "hps_scl_result", "29,966", "6.1", "``latch`` into the result register"
+   "hps_scl_nodes", "26,038", "0.4", "the node queue into ``head``"
+   "hps_scl_crc", "29,552", "5.7", "``table_ready`` to its port"
+   "hps_scl_ctrl", "6,991", "4.7", ""
+   "hps_scl_pe", "7,954", "4.8", "``step_compute`` into ``result``, port to port"
+   "hps_scl_seq", "715", "22.5", "``node_head`` into ``node_pop``"
+
+The rows above that were not laid out again were taken on the release RTL;
 those of the decoder core with the splits above and the normalised path
 metrics, and hps_scl_pe with the lane mask of its row sums registered. The
 layouts of the core's units predate the corner hook, so their corners come

@@ -27,7 +27,8 @@ Everything else runs by hand.
      - ``make lint``
      - CI
    * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
-       dci (hps_dci with hps_cons), regs, slot, scl, sort, chan, llrbuf, srch
+       dci (hps_dci with hps_cons), regs, slot, scl (PDCCH decodes),
+       scl_uci (UCI decodes mixed with PDCCH ones), sort, chan, llrbuf, srch
        (seeds 1, 3, 4), rr and the user test of the whole block
      - ``make test``, ``make test UNIT=NAME``
      - CI
@@ -310,6 +311,15 @@ Results
    * - decode cycles at N = 512, every A from 12 to 140, AL 4 / 8 / 16
      - worst 798 / 813 / 813, against 1,000
      - ``make cycles``
+   * - UCI decode cycles at N = 1,024 by K_r class, standard constructions
+     - worst 829 (K_r 64 to 127), 1,334 (128 to 255), 1,863 (256 to 511),
+       2,080 (512 to 1,023); random information sets up to 5,290 (known
+       issues)
+     - ``make cycles``
+   * - UCI rate recovery of one block
+     - ceil(E_r / 4) + 26 cycles, plus ceil((N - E_r) / 4) when shortened;
+       2,074 for E_r 8,192
+     - ``make test UNIT=rr``
    * - 200 slots at full load, event simulator
      - 15,179,668 cycles, 800 generate and 1,600 search reports all OK, no
        overrun, 79.9 million checks, about 28 minutes
@@ -321,7 +331,9 @@ Results
        hps_rm (known issues)
      - ``make coverage``
    * - formal proofs
-     - 12 tasks proved, none bounded (Formal verification note)
+     - 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles
+       with no failure, and its cover task reaches every UCI cover (Formal
+       verification note)
      - ``make formal``
    * - mutants
      - 131 rows: 121 killed, 8 proven equivalent (m24 on the release RTL
