@@ -218,11 +218,21 @@ Memories
      - 64 x 212 bits
      - two-port wrapper
    * - search queue
-     - 64 x 319 bits
+     - 64 x 356 bits
      - two-port wrapper
+   * - UCI payload memory (in hps_slot)
+     - 8 x 1,728 bits
+     - two-port wrapper, two tiles of 128 x 64 bits
    * - hit RAM
      - 256 records
      - RAM wrapper
-   * - core arrays
+   * - UCI result store (in hps_srch)
+     - 4 entries, 128 x 64 bits of payload and per block verdict, metric and
+       cycles
+     - two-port wrapper for the payload, flops for the rest
+   * - LLR arrays of each core
+     - 8 paths x 2 x 64 x 256 bits
+     - two-port wrapper (register-file macros)
+   * - other core arrays, the channel memory included
      - 4,096 bits or less each
      - flops
