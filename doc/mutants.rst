@@ -102,6 +102,10 @@ took their place. The later rows were drawn per file.
   write), m90 (channel source select of the LLR arrays), m120 and m121 (the
   refusal of a UCI decode push) left the table because their lines are gone,
   and so did m105 when the LLR arrays of the decoder core went to macros.
+  m188 left with its line, a lint sink in ``hps_top`` for the kind bit of
+  the core results, when that bit, which only the testbench read, was
+  removed from the result. m187 left because its fault does not build (``'0``
+  for an enum value).
 - m172 to m212 were drawn with ``-f 1`` from the changed lines of every file
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the

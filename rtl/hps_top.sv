@@ -282,9 +282,4 @@ module hps_top
       .result  (result1.source)
   );
 
-  // The search controller takes the kind of a result from its own decode
-  // table, so the kind bit of the core results is left unread.
-  logic unused_result_kind;
-  assign unused_result_kind = ^{result0.result.kind, result1.result.kind};
-
 endmodule

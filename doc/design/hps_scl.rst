@@ -525,9 +525,11 @@ Because the walk reads the node list's information mask and the path state,
 it must finish before the next decode starts, which the lifecycle
 guarantees.
 
-A UCI result holds ``kind``, ``uci_pass``, ``uci_metric``, ``uci_bits``, the
-entry, the generation and the cycle count. Its ``failed``, ``metric``,
-``syndrome`` and ``bits`` are zero. A PDCCH result has its UCI fields zero.
+A UCI result holds ``uci_pass``, ``uci_metric``, ``uci_bits``, the entry, the
+generation and the cycle count. Its ``failed``, ``metric``, ``syndrome`` and
+``bits`` are zero. A PDCCH result has its UCI fields zero. The result carries
+no kind, because the search controller knows the kind of every entry it
+dispatched.
 Every unit registers the kind at the start, so decodes of the two kinds can
 follow each other back to back.
 

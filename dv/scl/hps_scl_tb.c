@@ -159,18 +159,11 @@ static void fill_llr(tb_case_t *t, int kind, int noise_milli) {
 
 /* RANDOM INFORMATION SETS */
 
-/* Aligned blocks of random kinds, trimmed or filled to exactly K positions.
-   With upper set the lower half stays frozen. */
-static void random_info(hps_m_cons_t *cons, int n, int K, int upper) {
+/* Aligned blocks of random kinds over 2^n positions, trimmed or filled to
+   exactly K. With upper set the lower half stays frozen. */
+static void random_set(uint8_t *info, int n, int K, int upper) {
   int N = 1 << n;
   int start = upper ? N / 2 : 0;
-  memset(cons, 0, sizeof(*cons));
-  cons->n = n;
-  cons->N = N;
-  cons->K = K;
-  cons->E = N;
-  cons->mode = HPS_M_MODE_SHORT;
-
   for (int leaf = start; leaf < N;) {
     int top = leaf == 0 ? n : count_trailing_zeros(leaf);
     if (top > 6) top = 6;
@@ -179,27 +172,40 @@ static void random_info(hps_m_cons_t *cons, int n, int K, int upper) {
     for (int i = 0; i < size; i++) {
       int bit = style == 1 || (style == 2 && i == size - 1) || (style == 3 && i > 0) ||
                 (style == 4 && rng_below(2));
-      cons->info[leaf + i] = (uint8_t)bit;
+      info[leaf + i] = (uint8_t)bit;
     }
     leaf += size;
   }
 
   int ones = 0;
-  for (int i = 0; i < N; i++) ones += cons->info[i];
+  for (int i = 0; i < N; i++) ones += info[i];
   while (ones > K) {
     int i = start + rng_below(N - start);
-    if (cons->info[i]) {
-      cons->info[i] = 0;
+    if (info[i]) {
+      info[i] = 0;
       ones--;
     }
   }
   while (ones < K) {
     int i = start + rng_below(N - start);
-    if (!cons->info[i]) {
-      cons->info[i] = 1;
+    if (!info[i]) {
+      info[i] = 1;
       ones++;
     }
   }
+}
+
+/* A random information set of K positions as random_set draws it. */
+static void random_info(hps_m_cons_t *cons, int n, int K, int upper) {
+  int N = 1 << n;
+  memset(cons, 0, sizeof(*cons));
+  cons->n = n;
+  cons->N = N;
+  cons->K = K;
+  cons->E = N;
+  cons->mode = HPS_M_MODE_SHORT;
+
+  random_set(cons->info, n, K, upper);
   for (int i = 0, j = 0; i < N; i++)
     if (cons->info[i]) cons->info_pos[j++] = (uint16_t)i;
 }
@@ -557,35 +563,7 @@ static int random_uci_info(hps_m_ucons_t *cons, int n, int K, int n_pc, int shar
   cons->mode = HPS_M_MODE_SHORT;
   cons->n_pc = n_pc;
 
-  for (int leaf = start; leaf < N;) {
-    int top = leaf == 0 ? n : count_trailing_zeros(leaf);
-    if (top > 6) top = 6;
-    int size = 1 << rng_below(top + 1);
-    int style = rng_below(5);
-    for (int i = 0; i < size; i++) {
-      int bit = style == 1 || (style == 2 && i == size - 1) || (style == 3 && i > 0) ||
-                (style == 4 && rng_below(2));
-      cons->info[leaf + i] = (uint8_t)bit;
-    }
-    leaf += size;
-  }
-
-  int ones = 0;
-  for (int i = 0; i < N; i++) ones += cons->info[i];
-  while (ones > K) {
-    int i = start + rng_below(N - start);
-    if (cons->info[i]) {
-      cons->info[i] = 0;
-      ones--;
-    }
-  }
-  while (ones < K) {
-    int i = start + rng_below(N - start);
-    if (!cons->info[i]) {
-      cons->info[i] = 1;
-      ones++;
-    }
-  }
+  random_set(cons->info, n, K, upper);
 
   int placed = 0;
   for (int guard = 0; placed < n_pc && guard < 100000; guard++) {

@@ -432,7 +432,7 @@ module hps_tb_mon_rx
       check_uci_result(core, decode, result);
       return;
     end
-    expect_true(result.kind == KindPdcch && !result.uci_pass && result.uci_metric == '0 &&
+    expect_true(!result.uci_pass && result.uci_metric == '0 &&
                     result.uci_bits == '0, "hps_scl",
                 $sformatf("core %0d entry %0d: PDCCH result with UCI fields set", core, decode.entry));
     k = int'(decode.a) + CrcW;
@@ -480,7 +480,7 @@ module hps_tb_mon_rx
                                           core, decode.entry, k, decode.uci.e));
       return;
     end
-    expect_true(result.kind == KindUci && result.failed == '0 && result.metric == '0 &&
+    expect_true(result.failed == '0 && result.metric == '0 &&
                     result.syndrome == '0 && result.bits == '0, "hps_scl",
                 $sformatf("core %0d entry %0d: UCI result with PDCCH fields set", core, decode.entry));
     expect_true(int'(result.uci_pass) == hps_mon_get(0) && int'(result.uci_metric) == hps_mon_get(1) &&

@@ -360,10 +360,10 @@ package hps_pkg;
   // A UCI result gives the winner alone: uci_pass, uci_metric and uci_bits,
   // the winner's K_r information bits in decode order (c_0 at bit 0, zero
   // above K_r); failed, metric, syndrome and bits are PDCCH fields and zero.
+  // The search controller knows the kind of every entry it dispatched.
   typedef struct packed {
     logic [DecIdxW-1:0] entry;
     logic generation;
-    kind_e kind;
     logic [ListSize-1:0] failed;
     logic [ListSize-1:0][PmBaseW-1:0] metric;  // base plus path metric
     logic [ListSize-1:0][CrcW-1:0] syndrome;

@@ -360,7 +360,6 @@ module hps_scl_result
     data.entry = latch_entry;
     data.generation = latch_generation;
     data.cycles = latch_cycles;
-    data.kind = uci ? KindUci : KindPdcch;
     if (uci) begin
       data.uci_pass = winner_pass;
       data.uci_metric = winner_metric;

@@ -118,7 +118,6 @@ module srch_stub_dec
     result = '0;
     result.entry = cmd.entry;
     result.generation = cmd.generation;
-    result.kind = KindUci;
     handle = uci_job_of(cmd);
     block = int'(cmd.uci.block);
     if (handle < 0 || srch_uci_res(handle, block, 0) < 0) begin
