@@ -105,7 +105,8 @@ took their place. The later rows were drawn per file.
   m188 left with its line, a lint sink in ``hps_top`` for the kind bit of
   the core results, when that bit, which only the testbench read, was
   removed from the result. m187 left because its fault does not build (``'0``
-  for an enum value).
+  for an enum value), and m213 was drawn with ``-f 2`` from the same lines of
+  ``hps_cons`` in its place.
 - m172 to m212 were drawn with ``-f 1`` from the changed lines of every file
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the
