@@ -106,7 +106,8 @@ took their place. The later rows were drawn per file.
   the core results, when that bit, which only the testbench read, was
   removed from the result. m187 left because its fault does not build (``'0``
   for an enum value), and m213 was drawn with ``-f 2`` from the same lines of
-  ``hps_cons`` in its place.
+  ``hps_cons`` in its place. m212 (``hps_scl_seq``) left for the same
+  reason, and m214 was drawn with ``-f 3`` from its group in its place.
 - m172 to m212 were drawn with ``-f 1`` from the changed lines of every file
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the
@@ -164,7 +165,10 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
 - The copy is built before the run. A build error is not a kill.
 - A row is killed when its test fails by the rule of the test runner: a
   failed check, a bound assertion or the testbench's watchdog. A run that
-  passes the 300 s wall-clock limit is not a kill either.
+  passes the 600 s wall-clock limit is not a kill either. The limit was
+  300 s until the UCI line of the decoder core test, whose run in the team's
+  simulator passed 300 s on a loaded machine, became the test of the core's
+  rows.
 - The script prints one line per row with the wall time of its run in the
   simulator, the sum of those times, the survivors listed as equivalent,
   the waived survivors and then ``N passed, M failed``. Passed counts killed

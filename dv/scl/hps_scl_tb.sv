@@ -597,7 +597,6 @@ module hps_scl_tb;
     word.entry = DecIdxW'(one.id);
     word.generation = one.generation;
     if (one.uci) begin
-      word.kind = KindUci;
       word.uci_pass = 1'(tb_uci_pass(one.id));
       word.uci_metric = PmBaseW'(tb_uci_metric(one.id));
       for (int position = 0; position < one.k; position++) begin
@@ -605,7 +604,6 @@ module hps_scl_tb;
       end
       word.cycles = CycleW'(tb_uci_cycles(one.id));
     end else begin
-      word.kind = KindPdcch;
       for (int path = 0; path < ListSize; path++) begin
         word.failed[path] = 1'(tb_ref_failed(one.id, path));
         if (word.failed[path]) continue;
