@@ -889,7 +889,8 @@ header carries ``tlast``.
 
 A UCI decode report has no hits. After the header, beat 1 gives 10:0 A,
 24:11 E, 35:25 W, 36 TWO_BLOCKS, 37 PASS0 and 38 PASS1 (the CRC of block 0
-or 1 checked), zero above. When the status is OK, beat 2 gives the path
+or 1 checked), zero above. TWO_BLOCKS follows the segmentation rule whatever
+the status, and PASS0 and PASS1 are zero in a report that is not OK. When the status is OK, beat 2 gives the path
 metric of block 0 in 15:0, its decode cycles in 31:16, and those of block 1
 in 47:32 and 63:48 (zero with one block), and ceil(A / 64) payload beats
 follow: beat 3 + i carries bits 64i + 63 to 64i of the decoded payload, a
