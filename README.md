@@ -125,7 +125,7 @@ produced it. Missed targets are marked.
 | layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit; least setup slack hps_scl_chmem 20.7 ps, least hold slack hps_scl_crc 12.0 ps (WC); the units changed for the UCI mode laid out again on their final RTL | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | +0.7 ps (1,299,413 cells); the tool's second timing of the whole netlist misses by 44 ps on the amplitude multiply of hps_chan (missed, see known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.9% (3,532 of 3,539 lines and 1,452 of 1,453 branches, 17 exclusions with reasons; one arm of hps_rm unreached, see known issues), every cover point of the plan reached | `make coverage` |
-| formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved, none bounded | `make formal` |
+| formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles from reset with no failure (see known issues) | `make formal` |
 | mutants (deliberate test bugs), 131 rows, every RTL file with logic at least two | every row killed or proved equivalent, at most two waived with reasons | 121 killed, 8 proved equivalent (one by eqy on the release encoder, its proof on the UCI encoder not settled; one by Yosys; six by SymbiYosys), 2 waived (m20, m73, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 192,218 checks, about 14 minutes with synthesis | `make gls-hps_top` |
