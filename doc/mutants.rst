@@ -385,6 +385,10 @@ Proofs
      - ``m131.sby``
      - induction, smtbmc with bitwuzla, depth 2, and a cover task
      - 22 s (in a later run, four proofs at a time)
+   * - m180
+     - ``m180.sby``
+     - one-step induction, depth 2
+     - 8 s (run alone)
 
 Run one after another, the proofs took 845 s. ``prove.sh`` now runs four at a
 time (``PROOF_PARALLEL``), so ``make mutants`` adds about the time of the
@@ -440,6 +444,14 @@ when an entry is free and that no UCI push meets eight held entries
 (induction, smtbmc with bitwuzla, depth 2). Its cover task reaches a UCI
 push, so the check is not vacuous.
 
+m180 clears the upper mask of a UCI payload beat in ``hps_srch_rpt`` only
+for ``mask_to`` below zero, not at zero. At zero the mutant takes the
+partial arm, and ``high_mask & ~('1 << 0)`` is zero too. The miter
+``dv/mutants/hps_srch_rpt_miter.sv`` holds the unit and its mutant copy
+with the same inputs and the same, otherwise free, start state. It asserts
+that every register and every output of the two copies match, which is a
+one-step induction (smtbmc with bitwuzla, depth 2).
+
 m72 sets ``write_valid`` of ``hps_scl_crc`` at a reset, flush or start, so
 the mutant writes its order table once, one cycle after, from lane
 registers of the cycle before. ``dv/mutants/m72.sby`` has three tasks.
@@ -482,6 +494,9 @@ early (a walk invariant fails in cycle 21, and without the invariants the
 table is ready with unwritten store bits in cycle 22); and the seq task on
 a sequencer that starts a node with information bits without
 ``table_ready`` (cycle 3).
+The m180 miter fails a bounded check of eight cycles in its first step
+against a copy that clears the mask for ``mask_to`` up to one, and against
+one whose ``mask_to`` steps down by 63 instead of 64 per beat.
 
 Waived rows
 ~~~~~~~~~~~
