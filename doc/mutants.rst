@@ -343,6 +343,11 @@ Killed by checks added for them
   amplitude (set by the job's allocation, cleared by its done), and no job
   may take a tag that still waits. The channel test fails at the first done
   after its first reset.
+- m177 (``hps_srch_enum``) counts the parity-check bits in the rate rule of
+  a UCI job with the 11-bit CRC (A of 20 or more). The search unit test's
+  phase UCI INVALID now holds valid jobs with E_r at K_r and at K_r + 2
+  (A 20 and 21 with E 32 and 34, and a job of two blocks with A 1013 and E
+  1036), which the mutant marks invalid.
 
 Proofs
 ~~~~~~

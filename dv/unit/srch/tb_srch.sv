@@ -1631,13 +1631,24 @@ module tb;
     add_uci_job(522, 1, 40, 400, 1949);
     add_uci_job(522, 1, 12, 20, 100);
     add_uci_job(522, 5, 40, 200, 0);
+    add_uci_job(522, 1, 20, 30, 100);
     // the edges that are still valid
     add_uci_job(522, 1, 12, 22, 200);
     uci_place();
     add_uci_job(522, 1, 40, 392, 1950);
     uci_place();
+
+    // E_r at K_r and K_r + 2 with the 11-bit CRC, which has no parity-check bits
+    add_uci_job(522, 1, 20, 32, 300);
+    uci_place();
+    add_uci_job(522, 1, 21, 32, 400);
+    uci_place();
+    add_uci_job(522, 1, 21, 34, 500);
+    uci_place();
+    add_uci_job(522, 1, 1013, 1036, 600);
+    uci_place();
     wait_reports(PhaseTimeout);
-    for (int job = 1; job < 9; job++) begin
+    for (int job = 1; job < 10; job++) begin
       if (!uci_invalid(recs[job].job)) begin
         $display("ERROR %s: job %0d is valid in the model", phase_name, job);
         errors++;
