@@ -165,10 +165,10 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
 - The copy is built before the run. A build error is not a kill.
 - A row is killed when its test fails by the rule of the test runner: a
   failed check, a bound assertion or the testbench's watchdog. A run that
-  passes the 600 s wall-clock limit is not a kill either. The limit was
-  300 s until the UCI line of the decoder core test, whose run in the team's
-  simulator passed 300 s on a loaded machine, became the test of the core's
-  rows.
+  passes the 900 s wall-clock limit is not a kill either. The limit was
+  300 s until the UCI line of the decoder core test became the test of the
+  core's rows: its unchanged run in the team's simulator took 529 s at a
+  load average of 26.
 - The script prints one line per row with the wall time of its run in the
   simulator, the sum of those times, the survivors listed as equivalent,
   the waived survivors and then ``N passed, M failed``. Passed counts killed

@@ -7,7 +7,7 @@ table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 tests=dv/tests/ci.txt
 work=${BUILD:-build}/mutants
 jobs=${JOBS:-8}
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-900}
 
 if [ -z "${SIM2_RUN:-}" ] || [ -z "${SIM2_BUILD:-}" ]; then
   echo "run.sh: SIM2_RUN and SIM2_BUILD are not set, run it through make mutants" >&2
