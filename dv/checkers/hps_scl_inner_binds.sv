@@ -22,6 +22,7 @@ bind hps_scl hps_scl_inner_chk u_inner_chk (
     .wr_mask      (chbuf.wr_mask),
     .wr_addr      (chbuf.wr_addr),
     .wr_data      (chbuf.wr_data),
+    .in_write     (u_chmem.in_write),
     .chan_a       (chan_a),
     .chan_b       (chan_b),
     .step_read    (step_read),

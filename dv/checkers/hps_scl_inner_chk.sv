@@ -28,6 +28,7 @@ module hps_scl_inner_chk
     input logic     [LlrReadPorts-1:0]             wr_mask,
     input logic     [LlrReadPorts-1:0][NAddrW-1:0] wr_addr,
     input logic     [LlrReadPorts-1:0][  LlrW-1:0] wr_data,
+    input logic                                    in_write,  // input stage of the memory
     input llr_row_t                                chan_a,
     input llr_row_t                                chan_b,
     // DATAPATH
@@ -151,6 +152,9 @@ module hps_scl_inner_chk
 
   a_channel_rows :
   assert property (@(posedge clk) disable iff (!checking) root_read |-> &lane_match);
+
+  a_write_stage :
+  assert property (@(posedge clk) disable iff (!checking) in_write == $past(rst_n && wr_en));
 
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!checking) wr_clear |-> !wr_en);

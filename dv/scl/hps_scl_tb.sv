@@ -1094,6 +1094,50 @@ module hps_scl_tb;
     wait_results();
   endtask
 
+  // Kills that leave the core's jobs alone: one of generate jobs only that
+  // names the active slot in srch_slot, then srch_en and the slot without
+  // valid. The decode must end as the model says.
+  task automatic test_kill_other();
+    case_t victim;
+
+    wait_results();
+    victim = make_case(new_id(), KindRandom, AMax, LlrPerCce * 4);
+    victim.slot = 16'd706;
+    run_case(victim);
+
+    // Generate kill
+    repeat (100) @(negedge clk);
+    check_active(victim.slot);
+    slot_bus.kill.valid = 1'b1;
+    slot_bus.kill.status = StAborted;
+    slot_bus.kill.gen_en = 1'b1;
+    slot_bus.kill.gen_slot = victim.slot;
+    slot_bus.kill.srch_slot = victim.slot;
+    @(negedge clk);
+    slot_bus.kill = '0;
+    check_active(victim.slot);
+
+    // Search enable without valid
+    repeat (50) @(negedge clk);
+    check_active(victim.slot);
+    slot_bus.kill.status = StAborted;
+    slot_bus.kill.srch_en = 1'b1;
+    slot_bus.kill.srch_slot = victim.slot;
+    @(negedge clk);
+    slot_bus.kill = '0;
+    check_active(victim.slot);
+    wait_results();
+  endtask
+
+  // A directed kill is only worth its name while the decode still runs
+  task automatic check_active(input logic [SlotW-1:0] slot);
+`ifndef HPS_GATE_LEVEL
+    if (!u_dut.u_ctrl.active_valid || u_dut.u_ctrl.active_slot != slot) begin
+      fail($sformatf("no active decode of slot %0d at a directed kill", slot));
+    end
+`endif
+  endtask
+
   // PENALTIES PAST THE METRIC RANGE
   // The model's split record names the selection after the long frozen run.
   // Its base must have grown by more than 1,023 since the selection before,
@@ -1746,6 +1790,7 @@ module hps_scl_tb;
     if (test_name == "hold" || run_pdcch) test_hold();
     if (test_name == "flush" || run_pdcch) test_flush();
     if (test_name == "kill_intake" || run_pdcch) test_kill_intake();
+    if (test_name == "kill_other" || run_pdcch) test_kill_other();
     if (test_name == "reset" || run_pdcch) test_reset();
     if (test_name == "metric" || run_pdcch) test_metric(4);
     if (test_name == "uci_random" || run_uci) test_uci_random(uci_count);
