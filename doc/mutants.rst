@@ -343,6 +343,16 @@ Killed by checks added for them
   amplitude (set by the job's allocation, cleared by its done), and no job
   may take a tag that still waits. The channel test fails at the first done
   after its first reset.
+- m195 (``hps_scl_chmem``) resets the valid of the channel memory's input
+  stage to one, so a stale write enters the write pipeline after every
+  reset. The inner checker of the core now asserts that the stage holds a
+  write exactly when the port had one in the cycle before, out of reset
+  (``a_write_stage``). The row runs the ``scl`` line, whose part reset
+  resets the core in mid-decode.
+- m198 (``hps_scl_ctrl``) takes a kill without valid, or one of generate
+  jobs only, as a kill of the core's slot. The core test's part kill_other
+  sends both during a decode of the killed slot and checks that the decode
+  still runs and matches the model. The row runs the ``scl`` line.
 
 Proofs
 ~~~~~~
