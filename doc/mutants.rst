@@ -357,6 +357,16 @@ Killed by checks added for them
   phase UCI INVALID now holds valid jobs with E_r at K_r and at K_r + 2
   (A 20 and 21 with E 32 and 34, and a job of two blocks with A 1013 and E
   1036), which the mutant marks invalid.
+- m195 (``hps_scl_chmem``) resets the valid of the channel memory's input
+  stage to one, so a stale write enters the write pipeline after every
+  reset. The inner checker of the core now asserts that the stage holds a
+  write exactly when the port had one in the cycle before, out of reset
+  (``a_write_stage``). The row runs the ``scl`` line, whose part reset
+  resets the core in mid-decode.
+- m198 (``hps_scl_ctrl``) takes a kill without valid, or one of generate
+  jobs only, as a kill of the core's slot. The core test's part kill_other
+  sends both during a decode of the killed slot and checks that the decode
+  still runs and matches the model. The row runs the ``scl`` line.
 
 Proofs
 ~~~~~~
