@@ -37,6 +37,8 @@ bind hps_scl hps_scl_inner_chk u_inner_chk (
     .uci          (u_result.uci),
     .n_log2       (u_result.n_log2),
     .settled      (settled),
+    .window_load  (u_crc.window_load),
+    .window       (window),
     .pick_begin   (u_result.pick_begin),
     .pick_done    (pick_done)
 );

@@ -47,7 +47,9 @@ module hps_scl_inner_chk
     input logic     [      NLog2W-1:0]             n_log2,
     input logic                                    settled,
     input logic                                    pick_begin,
-    input logic                                    pick_done
+    input logic                                    pick_done,
+    input logic                                    window_load,  // final step read by the CRC unit
+    input window_t                                 window
 );
 
   // BUFFER HALVES AND LIFECYCLE
@@ -155,6 +157,12 @@ module hps_scl_inner_chk
 
   a_write_stage :
   assert property (@(posedge clk) disable iff (!checking) in_write == $past(rst_n && wr_en));
+
+  // NODE WINDOW
+  // The CRC unit loads a node's window in the cycle after the node's final
+  // step is read and holds it until the next one.
+  a_window_hold :
+  assert property (@(posedge clk) disable iff (!checking) !$past(window_load) |-> $stable(window));
 
   a_clear_alone :
   assert property (@(posedge clk) disable iff (!checking) wr_clear |-> !wr_en);
