@@ -5,27 +5,33 @@
 // M72: write_valid is set, not cleared, by a reset, flush or start, so the
 //      mutant writes the order table once in the cycle after one, from the
 //      lane registers of the cycle before. The walk that a start begins then
-//      writes every store bit that the decode uses before table_ready rises.
+//      writes every store bit that a PDCCH decode uses before table_ready
+//      rises. A UCI start makes the table ready at once while the walk still
+//      runs, but its windows have every hit and unmasked flag clear, so the
+//      table is never read in a UCI decode.
 //
 // The outputs must match in every cycle after the first, except the offset
 // of a store bit whose hit flag is clear: hps_scl_path reads window.offset[z]
 // only under window.hit[z] (the store update), so that offset is never used.
 //
 // Environment, as hps_scl drives the unit:
-// - A of a start lies in AMin..AMax. hps_srch_enum dispatches no candidate
-//   of another size (bad_size), and the core's port checker asserts it on
-//   every command.
+// - start_kind is free. hps_scl takes it from the command at a start.
+// - A of a PDCCH start lies in AMin..AMax. hps_srch_enum dispatches no
+//   candidate of another size (bad_size), and the core's port checker
+//   asserts it on every command (a_cmd_size). A of a UCI start is zero, as
+//   the port checker asserts (a_cmd_uci_size).
 // - A window of a node with information bits is loaded only while the table
 //   is ready. hps_scl_seq starts such a node only with table_ready, and a
 //   start, flush or dead decode that clears table_ready also clears the step
 //   that would load the window. The task seq of m72.sby proves this on
 //   hps_scl_seq and hps_scl_crc connected as in hps_scl.
 //
-// Once the table is ready, every store bit that the decode uses has been
-// written by the walk since its start (task walk, hps_scl_crc_walk_check.sv,
-// assumed here), and a write of the design is also a write of the mutant, so
-// those bits are equal in the two tables. The state relation below makes the
-// proof a one-step induction (smtbmc with bitwuzla, depth 2).
+// Once the table of a PDCCH decode is ready, every store bit that the decode
+// uses has been written by the walk since its start (task walk,
+// hps_scl_crc_walk_check.sv, assumed here), and a write of the design is
+// also a write of the mutant, so those bits are equal in the two tables.
+// The state relation below makes the proof a one-step induction (smtbmc
+// with bitwuzla, depth 2).
 module hps_scl_crc_miter
   import hps_pkg::*;
   import hps_rom_pkg::*;
@@ -36,6 +42,7 @@ module hps_scl_crc_miter
     input logic                             start,
     input logic                             flush,
     input logic    [      AW-1:0]           start_a,
+    input kind_e                            start_kind,
     input step_t                            step_read,
     input node_t                            node,
     input store_t  [ListSize-1:0]           store,
@@ -56,7 +63,7 @@ module hps_scl_crc_miter
   logic settling_gate;
 
   hps_scl_crc gold (
-      .clk, .rst_n, .start, .flush, .start_a,
+      .clk, .rst_n, .start, .flush, .start_a, .start_kind,
       .table_ready (table_ready_gold),
       .step_read, .node,
       .window      (window_gold),
@@ -66,7 +73,7 @@ module hps_scl_crc_miter
   );
 
   hps_scl_crc_gate gate (
-      .clk, .rst_n, .start, .flush, .start_a,
+      .clk, .rst_n, .start, .flush, .start_a, .start_kind,
       .table_ready (table_ready_gate),
       .step_read, .node,
       .window      (window_gate),
@@ -82,7 +89,10 @@ module hps_scl_crc_miter
   always_comb if (first) assume (!rst_n);
 
   // ENVIRONMENT
-  always_comb if (start) assume (start_a >= AW'(AMin) && start_a <= AW'(AMax));
+  always_comb begin
+    if (start && start_kind == KindPdcch) assume (start_a >= AW'(AMin) && start_a <= AW'(AMax));
+    if (start && start_kind == KindUci) assume (start_a == '0);
+  end
 
   always_comb begin
     if (step_read.valid && step_read.sink != SinkStore && node.info_count != '0) begin
@@ -93,6 +103,15 @@ module hps_scl_crc_miter
   // The cycle after a reset, flush or start, in which the mutant writes
   logic after_clear = 1'b0;
   always_ff @(posedge clk) after_clear <= !rst_n || flush || start;
+
+  // A window loaded since a UCI start, after which no flag may be set. A load
+  // in the cycle of the start still belongs to the decode before.
+  logic window_load;
+  logic uci_loaded = 1'b0;
+
+  assign window_load = step_read.valid && step_read.sink != SinkStore;
+
+  always_ff @(posedge clk) uci_loaded <= !start && (uci_loaded || window_load);
 
   // USED STORE BITS of a decode of A
   function automatic logic used_bit(input int unsigned z, input logic [AW-1:0] a);
@@ -105,7 +124,8 @@ module hps_scl_crc_miter
   logic same_state;
 
   always_comb begin
-    same_state = gold.a_q == gate.a_q
+    same_state = gold.uci == gate.uci
+              && gold.a_q == gate.a_q
               && gold.offset_q == gate.offset_q
               && gold.crc_const == gate.crc_const
               && gold.walking == gate.walking
@@ -139,7 +159,7 @@ module hps_scl_crc_miter
     end
   end
 
-  // While the table is ready, every used entry is equal
+  // While the table of a PDCCH decode is ready, every used entry is equal
   logic same_table;
 
   always_comb begin
@@ -151,7 +171,8 @@ module hps_scl_crc_miter
 
   // STORE BITS WRITTEN BY THE DESIGN'S WALK
   // Set by a write of the design, cleared with its walk. The task walk
-  // proves that every used store bit is written once the table is ready,
+  // proves that every used store bit is written once the table of a PDCCH
+  // decode is ready,
   // and that is assumed here. A write of the design is a write of the mutant
   // too, so a written store bit is equal in the two tables.
   logic [StoreW-1:0] written;
@@ -172,7 +193,7 @@ module hps_scl_crc_miter
     ready_written = 1'b1;
     same_written = 1'b1;
     for (int z = 0; z < StoreW; z++) begin
-      if (gold.table_ready && used_bit(z, gold.a_q)) ready_written = ready_written && written[z];
+      if (gold.table_ready && !gold.uci && used_bit(z, gold.a_q)) ready_written = ready_written && written[z];
       if (written[z]) same_written = same_written && gold.order_table[z] == gate.order_table[z];
     end
   end
@@ -209,7 +230,8 @@ module hps_scl_crc_miter
       a_state : assert (same_state);
       a_write : assert (same_write);
       a_offset : assert (same_offset);
-      a_table : assert (!gold.table_ready || same_table);
+      a_table : assert (!gold.table_ready || gold.uci || same_table);
+      a_uci_window : assert (!gold.uci || !uci_loaded || (window_gold.hit == '0 && window_gold.unmasked == '0));
       a_written_clear : assert (written_clear);
       a_same_written : assert (same_written);
       a_outputs : assert (same_outputs);

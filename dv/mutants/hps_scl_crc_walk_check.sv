@@ -1,8 +1,15 @@
-// The order walk of hps_scl_crc writes every store bit that a decode of A
-// uses before table_ready rises (m72). A of a start lies in AMin..AMax, as
-// hps_srch_enum dispatches only such sizes and the core's port checker
-// asserts; every other input is free, as is the start state, with the reset
-// asserted in the first cycle.
+// The order walk of hps_scl_crc writes every store bit that a PDCCH decode of
+// A uses before table_ready rises (m72). start_kind is free, as hps_scl
+// takes it from the command at a start. A of a PDCCH start lies in
+// AMin..AMax, as hps_srch_enum dispatches only such sizes and the core's
+// port checker asserts (a_cmd_size), and A of a UCI start is zero
+// (a_cmd_uci_size). Every other input is free, as is the start state, with
+// the reset asserted in the first cycle.
+//
+// A UCI start makes the table ready at once, and the walk that it begins
+// runs on under the ready table. That walk is held to the same timing as
+// any other, but its stores are not claimed, because a UCI decode reads no
+// window flag from the table (task crc).
 //
 // Store bit z of a decode of any A is written by the pattern entry whose
 // value is CrcBase - 1 - z (payload bits, z < A) or z (CRC bits), so the walk
@@ -19,6 +26,7 @@ module hps_scl_crc_walk_check
     input logic                            start,
     input logic                            flush,
     input logic    [       AW-1:0]         start_a,
+    input kind_e                           start_kind,
     input step_t                           step_read,
     input node_t                           node,
     input store_t  [ ListSize-1:0]         store,
@@ -34,7 +42,7 @@ module hps_scl_crc_walk_check
   logic settling;
 
   hps_scl_crc dut (
-      .clk, .rst_n, .start, .flush, .start_a, .table_ready, .step_read, .node, .window,
+      .clk, .rst_n, .start, .flush, .start_a, .start_kind, .table_ready, .step_read, .node, .window,
       .store, .store_change, .syndrome, .settling
   );
 
@@ -55,7 +63,10 @@ module hps_scl_crc_walk_check
   always_comb if (first) assume (!rst_n);
 
   // ENVIRONMENT
-  always_comb if (start) assume (start_a >= AW'(AMin) && start_a <= AW'(AMax));
+  always_comb begin
+    if (start && start_kind == KindPdcch) assume (start_a >= AW'(AMin) && start_a <= AW'(AMax));
+    if (start && start_kind == KindUci) assume (start_a == '0);
+  end
 
   // WALK CYCLE AND LANE OF EVERY STORE BIT
   // The pattern is a permutation of 0..KMaxIl-1. A store bit whose value is
@@ -84,8 +95,9 @@ module hps_scl_crc_walk_check
   // INVARIANTS OF THE WALK
   // A walk runs for WalkCycles counts from the cycle after its start, and
   // each count's lanes are written one cycle later, the last with
-  // write_last. A walk, its writes and a ready table belong to a start with
-  // A in range, and a ready table is not written.
+  // write_last. A PDCCH walk, its writes and a ready table belong to a
+  // start with A in range, and a ready PDCCH table is not written. A UCI
+  // table is ready from the cycle after its start.
   logic walk_bound;
   logic walk_start;
   logic walk_write;
@@ -93,6 +105,7 @@ module hps_scl_crc_walk_check
   logic write_source;
   logic walk_a;
   logic ready_quiet;
+  logic uci_ready;
   logic write_regs;
   logic walk_written;
   logic ready_written;
@@ -103,14 +116,15 @@ module hps_scl_crc_walk_check
   assign walk_last = !dut.write_last
                      || (!dut.walking && dut.write_valid && int'(dut.walk_count) == WalkCycles);
   assign write_source = !dut.write_valid || (dut.walking && dut.walk_count != '0) || dut.write_last;
-  assign walk_a = !(dut.walking || dut.write_valid || dut.write_last || table_ready)
+  assign walk_a = dut.uci || !(dut.walking || dut.write_valid || dut.write_last || table_ready)
                   || (dut.a_q >= AW'(AMin) && dut.a_q <= AW'(AMax)
                       && dut.offset_q == KW'(KMaxIl) - KW'(dut.a_q) - KW'(CrcW));
-  assign ready_quiet = !table_ready || (!dut.walking && !dut.write_valid && !dut.write_last);
+  assign ready_quiet = dut.uci || !table_ready || (!dut.walking && !dut.write_valid && !dut.write_last);
+  assign uci_ready = !dut.uci || table_ready || !(dut.walking || dut.write_valid || dut.write_last);
 
   // While the walk writes, the write registers hold count walk_count - 1,
   // so each used store bit of that count is in its lane, and every used store
-  // bit of an earlier count is written.
+  // bit of an earlier count is written. This holds for a PDCCH walk only.
   always_comb begin
     int count;
     count = int'(dut.walk_count) - 1;
@@ -118,14 +132,14 @@ module hps_scl_crc_walk_check
     walk_written = 1'b1;
     ready_written = 1'b1;
     for (int unsigned z = 0; z < StoreW; z++) begin
-      if (dut.write_valid && used_bit(z, dut.a_q) && int'(PatternEntry[z] / WalkLanes) == count) begin
+      if (!dut.uci && dut.write_valid && used_bit(z, dut.a_q) && int'(PatternEntry[z] / WalkLanes) == count) begin
         write_regs = write_regs && dut.write_keep[PatternEntry[z] % WalkLanes]
                      && dut.write_store[PatternEntry[z] % WalkLanes] == KW'(z);
       end
-      if (dut.write_valid && used_bit(z, dut.a_q) && int'(PatternEntry[z] / WalkLanes) < count) begin
+      if (!dut.uci && dut.write_valid && used_bit(z, dut.a_q) && int'(PatternEntry[z] / WalkLanes) < count) begin
         walk_written = walk_written && written[z];
       end
-      if (table_ready && used_bit(z, dut.a_q)) ready_written = ready_written && written[z];
+      if (!dut.uci && table_ready && used_bit(z, dut.a_q)) ready_written = ready_written && written[z];
     end
   end
 
@@ -138,6 +152,7 @@ module hps_scl_crc_walk_check
       a_write_source : assert (write_source);
       a_walk_a : assert (walk_a);
       a_ready_quiet : assert (ready_quiet);
+      a_uci_ready : assert (uci_ready);
       a_write_regs : assert (write_regs);
       a_walk_written : assert (walk_written);
       a_ready_written : assert (ready_written);

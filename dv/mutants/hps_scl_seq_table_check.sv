@@ -2,8 +2,10 @@
 // information bits only while the order table is ready (m72). hps_scl_seq
 // and hps_scl_crc are connected as hps_scl connects them: both take the same
 // start, the sequencer takes the flush and the dead decode, and the CRC unit
-// the drop, their OR. Every other input is free, as is the start state,
-// with the reset asserted in the first cycle.
+// the drop, their OR. Every other input is free, the kind of a start among
+// them, as is the start state, with the reset asserted in the first cycle.
+// A UCI start makes the table ready at once, so its nodes issue without
+// waiting for the walk.
 module hps_scl_seq_table_check
   import hps_pkg::*;
   import hps_scl_pkg::*;
@@ -15,6 +17,7 @@ module hps_scl_seq_table_check
     input logic                            dead,
     input logic    [   NLog2W-1:0]         start_n_log2,
     input logic    [       AW-1:0]         start_a,
+    input kind_e                           start_kind,
     input node_t                           node_head,
     input logic                            node_valid,
     input logic                            split_done,
@@ -48,7 +51,7 @@ module hps_scl_seq_table_check
   hps_scl_crc u_crc (
       .clk, .rst_n, .start,
       .flush(flush || dead),
-      .start_a, .table_ready, .step_read,
+      .start_a, .start_kind, .table_ready, .step_read,
       .node (node_out),
       .window, .store, .store_change, .syndrome, .settling
   );
