@@ -453,24 +453,34 @@ m72 sets ``write_valid`` of ``hps_scl_crc`` at a reset, flush or start, so
 the mutant writes its order table once, one cycle after, from lane
 registers of the cycle before. ``dv/mutants/m72.sby`` has three tasks.
 
+A UCI start makes the table ready at once while the walk still runs, and
+the unit clears every hit and unmasked flag of a window it loads in a UCI
+decode. We therefore prove the PDCCH claims under a PDCCH start and, for a
+UCI start, that the table is never read. In every task the kind of a start
+is free, because the core takes it from the command. A of a PDCCH start lies
+in 12 to 140, which ``hps_srch_enum`` enforces and the core's port checker
+asserts on every command, and A of a UCI start is zero, which the same
+checker asserts.
+
 - crc: a miter of ``hps_scl_crc`` against the mutant's copy from reset
   (``hps_scl_crc_miter.sv``). Every register but ``write_valid``, the order
-  table and the window offsets must match; the mutant writes exactly in the
-  cycle after a clear; a window offset must match where its hit flag is set,
-  the only place ``hps_scl_path`` reads it; and every store bit that the
-  design's walk has written since the clear (``hps_scl_crc_written.sv``) must
-  match in the two tables. The miter assumes that A of a start lies in 12 to
-  140, which ``hps_srch_enum`` enforces and the core's port checker now
-  asserts on every command, that a window of a node with information bits is
+  table and the window offsets must match. The mutant writes exactly in the
+  cycle after a clear, and a window offset must match where its hit flag is
+  set, the only place ``hps_scl_path`` reads it. In a PDCCH decode every
+  store bit that the design's walk has written since the clear
+  (``hps_scl_crc_written.sv``) must match in the two tables. In a UCI decode
+  every window loaded after the start must have its hit and unmasked flags
+  clear. The miter assumes that a window of a node with information bits is
   loaded only while the table is ready (task seq), and that every store bit
-  the decode uses is written once the table is ready (task walk).
-- walk: on ``hps_scl_crc`` alone (``hps_scl_crc_walk_check.sv``), with A of
-  a start in 12 to 140, every store bit that the decode uses is written
-  before ``table_ready`` rises. Store bit z is written by the pattern entry
-  whose value is 139 - z (payload bits) or z (CRC bits), so the walk writes
-  it in a fixed cycle and lane whatever A is, and the check names, for every
-  cycle of a walk, the store bits already written and those in the write
-  registers.
+  a PDCCH decode uses is written once its table is ready (task walk).
+- walk: on ``hps_scl_crc`` alone (``hps_scl_crc_walk_check.sv``), every
+  store bit that a PDCCH decode uses is written before ``table_ready``
+  rises. Store bit z is written by the pattern entry whose value is 139 - z
+  (payload bits) or z (CRC bits), so the walk writes it in a fixed cycle and
+  lane whatever A is, and the check names, for every cycle of a walk, the
+  store bits already written and those in the write registers. The timing
+  invariants of the walk hold for both kinds, and a UCI table stays ready
+  for as long as its walk runs.
 - seq: ``hps_scl_seq`` and ``hps_scl_crc`` connected as ``hps_scl``
   connects them, all other inputs free (``hps_scl_seq_table_check.sv``): the
   sequencer issues a step of a node with information bits, and the window of

@@ -2,11 +2,12 @@
 # start, so the mutant writes its order table once from stale lane registers.
 # Three tasks make the proof, each by induction with smtbmc and bitwuzla.
 # crc: sequential equivalence from reset by a miter of the CRC unit against
-# the mutant copy (depth 2), assuming the results of the other two tasks.
-# walk: once the table is ready, the walk has written every store bit that a
-# decode of A uses, for every A of 12 to 140 (depth 2). seq: hps_scl_seq and
-# hps_scl_crc, connected as in hps_scl, load the window of a node with
-# information bits only while the table is ready (depth 3).
+# the mutant copy (depth 2), assuming the results of the other two tasks. A
+# UCI decode must load only windows with no flag set, so it reads no table.
+# walk: once the table of a PDCCH decode is ready, the walk has written every
+# store bit that a decode of A uses, for every A of 12 to 140 (depth 2).
+# seq: hps_scl_seq and hps_scl_crc, connected as in hps_scl, load the window
+# of a node with information bits only while the table is ready (depth 3).
 # Run it with dv/mutants/prove.sh m72, or with make mutant-proofs.
 [tasks]
 crc
