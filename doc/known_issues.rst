@@ -55,20 +55,23 @@ argument its row gives (Mutant testing, Results).
 - m20 (hps_chan) captures the loopback LLR pair on every retire. The pair is
   read only by the write of the odd symbol that follows, and no other beat
   retires in between. A proof would need a miter of the whole channel unit.
-- m73 (hps_scl_crc) reloads the CRC window in every cycle without a load and
-  holds it in a load cycle. Its window differs only in the cycle after a
-  node's final step is read, and no unit reads the window before the step's
-  output stage, two cycles later. The decoder core test checks that timing
-  in every cycle (over 10,000 window reads a run), but the argument spans
-  the decoder core, which no proof of ours reaches.
+- m199 (hps_scl_llr) loads the operand registers of the LLR unit also in
+  cycles without a valid step. The processing elements read them only in a
+  valid step that is not a bypass, and every such step follows a load of
+  both copies from the same inputs. A proof needs a miter of the LLR unit
+  with one RAM stand-in shared by the LLR macros of both copies.
 
-Two proofs of the mutant table are too long for the CI run and run alone.
-The proof of m142 (hps_cons) passed in 1,297 s on one core
+Three proofs of the mutant table are too long for the CI run and run alone.
+The proof of m142 (hps_cons) passed in 1,297 s on one core on the RTL before
+the search port of hps_cons took UCI requests and was not rerun
 (``make mutant-proofs ID=m142``). The eqy proof of m24 (hps_enc) passed on
 the release encoder, but the UCI encoder gives it 35,552 partitions and it
 had not ended after 40 minutes (``make mutant-proofs ID=m24``), so m24 is
-proven on the release RTL only and its proof on the current RTL is not
-settled.
+proven on the release RTL only. The proof of m72 (hps_scl_crc) was restated
+for the UCI mode of the CRC unit: its walk and seq tasks pass, and the
+induction of its crc task had not ended after 19 minutes on a loaded
+machine (``make mutant-proofs ID=m72``). The proofs of m24, m72 and m142 are
+therefore not settled on the current RTL.
 
 Features not fully built or checked
 -----------------------------------
@@ -96,9 +99,7 @@ Features not fully built or checked
   release of a killed job's store entry and the end of a one-block walk, but
   not an OK report or a two-block job, which only the simulations check. The
   induction lemmas cover PDCCH jobs only.
-- The proof of m142 (hps_cons) was not rerun after the search port of
-  hps_cons took UCI requests (``make mutant-proofs ID=m142``, about 22
-  minutes alone).
+
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
   produces, take up to about 1,600 cycles by the decode schedule.

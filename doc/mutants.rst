@@ -262,7 +262,7 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 Results
 -------
 
-Of the 131 rows, 121 are killed, eight are proven equivalent and two are waived.
+Of the 166 rows, 154 are killed, 10 are proven equivalent and 2 are waived.
 
 .. list-table::
    :header-rows: 1
@@ -278,8 +278,8 @@ Of the 131 rows, 121 are killed, eight are proven equivalent and two are waived.
      - 0
      - 1 (m20)
    * - cons
-     - 5
-     - 4
+     - 7
+     - 6
      - 1 (m142)
      - 0
    * - dci
@@ -303,15 +303,20 @@ Of the 131 rows, 121 are killed, eight are proven equivalent and two are waived.
      - 2 (m27, m40)
      - 0
    * - rr
-     - 4
-     - 4
+     - 9
+     - 9
      - 0
      - 0
    * - scl
-     - 26
+     - 25
      - 24
      - 1 (m72)
-     - 1 (m73)
+     - 0
+   * - scl_uci
+     - 17
+     - 15
+     - 1 (m205)
+     - 1 (m199)
    * - slot
      - 13
      - 10
@@ -323,9 +328,9 @@ Of the 131 rows, 121 are killed, eight are proven equivalent and two are waived.
      - 0
      - 0
    * - srch
-     - 19
-     - 19
-     - 0
+     - 31
+     - 30
+     - 1 (m180)
      - 0
    * - top_regs
      - 4
@@ -363,6 +368,11 @@ Killed by checks added for them
   write exactly when the port had one in the cycle before, out of reset
   (``a_write_stage``). The row runs the ``scl`` line, whose part reset
   resets the core in mid-decode.
+- m73 (``hps_scl_crc``) loads the CRC window in every cycle without a final
+  step and holds it in a load cycle, which no read of the window sees. It
+  was waived until the inner checker of the core asserted the unit's
+  window timing, a load in the cycle after a final step is read and no
+  change in any other cycle (``a_window_hold``).
 - m198 (``hps_scl_ctrl``) takes a kill without valid, or one of generate
   jobs only, as a kill of the core's slot. The core test's part kill_other
   sends both during a decode of the killed slot and checks that the decode
@@ -371,7 +381,7 @@ Killed by checks added for them
 Proofs
 ~~~~~~
 
-``make mutant-proofs`` (part of ``make mutants``) runs the proofs of every row listed as equivalent but m24 and m142, whose proofs are too long for the mutant run and run alone (below).
+``make mutant-proofs`` (part of ``make mutants``) runs the proofs of every row listed as equivalent but m24, m72 and m142, whose proofs are too long for the mutant run and run alone (below).
 
 .. list-table:: Proofs of ``make mutant-proofs``, wall time with ``PROOF_JOBS=2`` in the run above
    :header-rows: 1
@@ -553,14 +563,16 @@ than our proofs reach.
        no other beat retires in between, because a job has an even number of
        symbols in a row and a beat without a symbol only closes a killed
        job, whose words are never written.
-   * - m73
-     - ``hps_scl_crc``
-     - The mutant loads the CRC window in every cycle without a final step
-       and holds it in a load cycle, so its window differs only in the cycle
-       after a final step is read. The first read of a node's window is two
-       cycles later, at the output stage; the decoder core test checks in
-       every cycle that no read falls in the cycle after a load (over 10,000
-       window reads a run), but the argument spans the whole decoder core.
+   * - m199
+     - ``hps_scl_llr``
+     - The mutant loads the operand registers also in cycles without a valid
+       step. hps_scl_pe reads them only in a valid compute step that is not
+       a bypass (a bypass step lies below a one-row stage and takes both
+       lanes from its own last result), and hps_scl_seq copies the compute
+       step from the cross step in every cycle, so every such read follows a
+       load of both copies from the same array rows, channel rows and
+       crossbar pointers. A proof needs a miter of the LLR unit with one RAM
+       stand-in shared by the 16 LLR macros of each copy.
 
 Maintaining the table
 ---------------------

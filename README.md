@@ -126,7 +126,7 @@ produced it. Missed targets are marked.
 | whole design, synthesis estimate at 600 MHz | no negative slack | +0.7 ps (1,299,413 cells); the tool's second timing of the whole netlist misses by 44 ps on the amplitude multiply of hps_chan (missed, see known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.9% (3,532 of 3,539 lines and 1,452 of 1,453 branches, 17 exclusions with reasons; one arm of hps_rm unreached, see known issues), every cover point of the plan reached | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles from reset with no failure (see known issues) | `make formal` |
-| mutants (deliberate test bugs), 131 rows, every RTL file with logic at least two | every row killed or proved equivalent, at most two waived with reasons | 121 killed, 8 proved equivalent (one by eqy on the release encoder, its proof on the UCI encoder not settled; one by Yosys; six by SymbiYosys), 2 waived (m20, m73, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
+| mutants (deliberate test bugs), 166 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 154 killed, 10 proved equivalent (three long proofs, m24, m72 and m142, not settled on the current RTL), 2 waived (m20, m199, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 192,218 checks, about 14 minutes with synthesis | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
