@@ -138,11 +138,10 @@ produced it. Missed targets are marked.
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.979e-2 / 1.212e-2 (the segmented pair missed, see known issues) | `make study` |
 | RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | not run on the final RTL (see known issues) | `make fer` |
 
-The FER, decode-time and study figures were measured with the normalised
-path metrics, before the reset distribution and the decoder core's glue were
-restructured. That restructuring left decode results and cycle counts
-unchanged: the core's unit test is bit-exact to the model, and `make cycles`
-gives the same figures.
+The PDCCH FER and decode-time figures were measured on the RTL before the
+decoder core took N = 1,024 and the UCI mode, and were not rerun since (see
+known issues). The core's PDCCH line stays bit-exact to the model, which did
+not change for PDCCH, and `make cycles` gives the same figures.
 
 The whole design is far over 40,000 cells, so it is laid out unit by unit
 from one config and constraint file (`make pnr-units`), and hps_scl, about
