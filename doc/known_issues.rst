@@ -76,7 +76,22 @@ therefore not settled on the current RTL.
 Features not fully built or checked
 -----------------------------------
 
-- COVERAGE_LINE
+- Coverage (``make coverage``) gave 99.5 percent of lines (4,269 of 4,289)
+  and 99.4 percent of branches (1,764 of 1,774) over the CI set, with 15
+  exclusions and every cover point reached, the UCI decode points included.
+  The holes are one arm of the coded-bit interleaver walk in hps_rm (lines
+  350 to 356), the function bodies of constant tables in hps_scl_llr (lines
+  33 to 42) and hps_scl_chmem (lines 49 and 50) and two lines of hps_rr
+  (275 and 276) that synthesis evaluates at elaboration, the saturation of
+  the metric base in hps_scl_path (lines 554 and 563, reachable only at
+  N = 1,024 and reached by no test), two arms of hps_scl_result (lines 135
+  and 384), and one arm each of hps_dci (532) and hps_rm (343). The
+  exclusions of the new constant functions were not written.
+- The CI run (``.ci/run``) took 50 minutes 45 seconds on the 8-core machine
+  here, with a little other load, against the 40 minutes the team aims at.
+  The new UCI lines of the decoder core and the top level, the UCI task of
+  the formal proof of hps_srch and the 41 new mutant rows added about 20
+  minutes.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
 - Not rerun on the RTL with the UCI decode direction: ``make fer`` (the PDCCH

@@ -325,10 +325,9 @@ Results
        overrun, 79.9 million checks, about 28 minutes
      - ``make reconfig-long SIMS=event``
    * - line and branch coverage over the CI set
-     - 3,532 of 3,539 lines and 1,452 of 1,453 branches (99.8 and 99.9
-       percent), 17 exclusions with reasons; every cover point below
-       reached. The holes are one arm of the coded-bit interleaver walk in
-       hps_rm (known issues)
+     - 4,269 of 4,289 lines and 1,764 of 1,774 branches (99.5 and 99.4
+       percent), 15 exclusions with reasons; every cover point below
+       reached. The holes are listed in the known issues
      - ``make coverage``
    * - formal proofs
      - 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles

@@ -124,7 +124,7 @@ produced it. Missed targets are marked.
 | 200 slots at full load with a commit every slot, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passed on the release RTL: 15,179,668 cycles, 800 generate and 1,600 search reports, all OK, no overrun, 79.9 million checks | `make reconfig-long SIMS=event` |
 | layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit; least setup slack hps_scl_chmem 20.7 ps, least hold slack hps_scl_crc 12.0 ps (WC); the units changed for the UCI mode laid out again on their final RTL | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | +0.7 ps (1,299,413 cells); the tool's second timing of the whole netlist misses by 44 ps on the amplitude multiply of hps_chan (missed, see known issues) | `make synth` |
-| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.9% (3,532 of 3,539 lines and 1,452 of 1,453 branches, 17 exclusions with reasons; one arm of hps_rm unreached, see known issues), every cover point of the plan reached | `make coverage` |
+| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles from reset with no failure (see known issues) | `make formal` |
 | mutants (deliberate test bugs), 166 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 154 killed, 10 proved equivalent (three long proofs, m24, m72 and m142, not settled on the current RTL), 2 waived (m20, m199, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
