@@ -18,7 +18,7 @@ module hps_ram_tp #(
     output logic [Width-1:0] rd_data
 );
 
-  (* anyseq *) logic [Width-1:0] word;
+  (* anyseq *) wire [Width-1:0] word;
 
   assign rd_data = word;
 

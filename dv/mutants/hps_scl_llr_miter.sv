@@ -117,13 +117,9 @@ module hps_scl_llr_miter
   always_comb begin
     assume (step_ok(step_read));
     if (step_compute.valid) assume (wr_data_gold == wr_data_gate);
-    if (first) begin
-      assume (step_ok(step_cross) && step_ok(step_compute));
-      assume (&same_operands);
-    end else begin
-      a_steps : assert (step_ok(step_cross) && step_ok(step_compute));
-      a_operands : assert (&same_operands);
-    end
+    if (first) assume (step_ok(step_cross) && step_ok(step_compute) && &same_operands);
+    a_steps : assert (step_ok(step_cross) && step_ok(step_compute));
+    a_operands : assert (&same_operands);
     a_ram_a : assert (&same_ram_a);
     a_ram_b : assert (&same_ram_b);
   end

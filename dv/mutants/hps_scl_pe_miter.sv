@@ -70,11 +70,8 @@ module hps_scl_pe_miter
 
   always_comb begin
     assume (step_ok(step_compute));
-    if (first) begin
-      assume (same_state);
-    end else begin
-      a_state : assert (same_state);
-    end
+    if (first) assume (same_state);
+    a_state : assert (same_state);
     if (step_compute.valid) a_result : assert (result_gold == result_gate);
   end
 
