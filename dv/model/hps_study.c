@@ -1893,6 +1893,123 @@ static int uci_study(long final_jobs) {
   return 0;
 }
 
+/* UCI LLR SCALE */
+
+static const double uci_scale_list[] = {4, 6, 8, 10, 12, 16};
+#define UCI_SCALES ((int)(sizeof(uci_scale_list) / sizeof(uci_scale_list[0])))
+
+typedef struct {
+  long jobs;
+  long float_errors;
+  long errors[UCI_SCALES];
+  long exact_only[UCI_SCALES];  /* jobs the floating-point model decodes right */
+  long float_only[UCI_SCALES];
+  long saturated[UCI_SCALES];
+} uci_scale_tally_t;
+
+typedef struct {
+  const uci_code_t *code;
+  double snr;
+  long jobs;
+  uci_scale_tally_t *tally;
+} uci_scale_run_t;
+
+/* One channel draw per job, decoded by the floating-point model and by the
+   bit-exact model at every quantizer scale of the list */
+static void uci_scale_chunk(void *context, long chunk, rng_t *rng) {
+  uci_scale_run_t *run = context;
+  const hps_m_uci_t *sizes = &run->code->sizes;
+  uci_scale_tally_t *tally = &run->tally[chunk];
+  memset(tally, 0, sizeof(*tally));
+  uci_frame_t *frame = malloc(sizeof(*frame));
+  hps_m_chan_t chan;
+  uci_chan_seed(&chan, rng);
+  int centi = (int)lround(run->snr * 100.0);
+  double sigma = sigma_of(centi / 100.0);
+  double scale = 2.0 * HPS_M_SYMBOL_AMPLITUDE / (sigma * sigma);
+  long first = chunk * UCI_CHUNK;
+  long last = first + UCI_CHUNK < run->jobs ? first + UCI_CHUNK : run->jobs;
+
+  for (long i = first; i < last; i++) {
+    uci_payload(run->code, rng, frame->payload);
+    hps_m_encode_uci(frame->payload, sizes->A, sizes->E, 0, sizes->n_rnti, sizes->n_id, &frame->job);
+    hps_m_chan_job(&chan, frame->job.iq, sizes->E, centi, 0, NULL, frame->v);
+    for (int k = 0; k < sizes->E; k++) frame->channel[k] = scale * frame->v[k];
+
+    int float_wrong = 0;
+    for (int block = 0; block < sizes->C; block++) {
+      hps_m_frate_recover_uci(frame->channel, &frame->job, block, frame->fllr);
+      hps_m_fscl_decode_uci(frame->fllr, &sizes->cons, sizes->L, &frame->fresult);
+      float_wrong |= !frame->fresult.pass || !uci_block_right(&frame->job, block, frame->fresult.bits);
+    }
+    tally->float_errors += float_wrong;
+
+    for (int s = 0; s < UCI_SCALES; s++) {
+      uint16_t gain = gain_for(sigma, uci_scale_list[s]);
+      for (int k = 0; k < sizes->E; k++) frame->bank[k] = hps_m_quantize(frame->v[k], gain);
+      int wrong = 0;
+      for (int block = 0; block < sizes->C; block++) {
+        hps_m_uci_rate_recover(frame->bank, &frame->job, block, frame->llr);
+        hps_m_scl_decode_uci(frame->llr, &sizes->cons, sizes->L, &frame->result);
+        wrong |= !frame->result.pass || !uci_block_right(&frame->job, block, frame->result.bits);
+        tally->saturated[s] += frame->result.saturations > 0;
+      }
+      tally->errors[s] += wrong;
+      tally->exact_only[s] += wrong && !float_wrong;
+      tally->float_only[s] += !wrong && float_wrong;
+    }
+    tally->jobs++;
+  }
+  free(frame);
+}
+
+static int uci_scale_study(long jobs) {
+  clock_gettime(CLOCK_MONOTONIC, &study_start);
+  printf("UCI quantizer scale study: %d threads, seed 0x%016llx, L = %d\n", thread_count,
+         (unsigned long long)STUDY_SEED, HPS_M_SCL_LIST);
+  printf("GAIN = round(rms * 65536 / sigma) for the bit-exact model, %ld jobs per pair,\n"
+         "one channel draw per job for every decoder\n\n", jobs);
+
+  uci_code_t *code = malloc(sizeof(uci_code_t));
+  for (int p = 0; p < 2; p++) {
+    const uci_pair_t *pair = &uci_pairs[p];
+    uci_code_setup(code, pair->A, pair->E);
+    uci_describe(code);
+
+    long chunks = (jobs + UCI_CHUNK - 1) / UCI_CHUNK;
+    uci_scale_run_t run = {code, pair->snr, jobs, calloc((size_t)chunks, sizeof(uci_scale_tally_t))};
+    run_pool(uci_scale_chunk, &run, chunks);
+    uci_scale_tally_t total;
+    memset(&total, 0, sizeof(total));
+    for (long c = 0; c < chunks; c++) {
+      const uci_scale_tally_t *part = &run.tally[c];
+      total.jobs += part->jobs;
+      total.float_errors += part->float_errors;
+      for (int s = 0; s < UCI_SCALES; s++) {
+        total.errors[s] += part->errors[s];
+        total.exact_only[s] += part->exact_only[s];
+        total.float_only[s] += part->float_only[s];
+        total.saturated[s] += part->saturated[s];
+      }
+    }
+    free(run.tally);
+
+    printf("  at %.2f dB\n", pair->snr);
+    print_rate("float FER", total.float_errors, total.jobs);
+    for (int s = 0; s < UCI_SCALES; s++) {
+      char name[64];
+      snprintf(name, sizeof name, "bit-exact FER, rms %.0f", uci_scale_list[s]);
+      print_rate(name, total.errors[s], total.jobs);
+      printf("      wrong in the bit-exact model only %ld, in the float model only %ld, "
+             "blocks with a clipped metric difference %ld\n",
+             total.exact_only[s], total.float_only[s], total.saturated[s]);
+    }
+    printf("  [%.0f s]\n", elapsed());
+  }
+  free(code);
+  return 0;
+}
+
 /* UCI QUICK CHECKS */
 
 static void check_uci(void) {
@@ -1949,6 +2066,8 @@ int main(void) {
   int reduced = short_mode && atoi(short_mode);
   const char *uci_mode = getenv("STUDY_UCI");
   if (uci_mode && atoi(uci_mode)) return uci_study(reduced ? 10000 : 100000);
+  const char *scale_mode = getenv("STUDY_UCI_SCALE");
+  if (scale_mode && atoi(scale_mode)) return uci_scale_study(reduced ? 20000 : 100000);
   const char *explore_mode = getenv("STUDY_EXPLORE");
   if (explore_mode && atoi(explore_mode)) {
     long scale = reduced ? 5 : 1;
