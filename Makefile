@@ -82,6 +82,7 @@ $(BUILD)/study/hps_study: $(STUDY_SOURCES) $(wildcard dv/model/*.h)
 study: $(BUILD)/study/hps_study
 	$(BUILD)/study/hps_study | tee $(BUILD)/study/study.log
 	STUDY_UCI=1 $(BUILD)/study/hps_study | tee $(BUILD)/study/study_uci.log
+	STUDY_UCI_SCALE=1 $(BUILD)/study/hps_study | tee $(BUILD)/study/study_uci_scale.log
 
 study-quick: $(BUILD)/study/hps_study
 	STUDY_QUICK=1 $(BUILD)/study/hps_study

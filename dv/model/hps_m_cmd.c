@@ -724,10 +724,15 @@ static void expand_random(const hps_cmd_t *cmd) {
 
 /* FRAME RUNS */
 
-/* GAIN that puts the LLR noise at 4 steps rms for an SNR in 0.01 dB */
-static int gain_for_snr(int centi) {
+/* GAIN that puts the LLR noise at rms steps for an SNR in 0.01 dB. PDCCH
+   frames take 4 steps, where the stop threshold table was set, and UCI jobs
+   10, as in the decoder study. */
+#define PDCCH_NOISE_RMS 4.0
+#define UCI_NOISE_RMS 10.0
+
+static int gain_for_snr(int centi, double rms) {
   double sigma = 8192.0 * pow(10.0, -centi / 2000.0);
-  long gain = lround(4.0 * 65536.0 / sigma);
+  long gain = lround(rms * 65536.0 / sigma);
   return gain < 1 ? 1 : gain > 65535 ? 65535 : (int)gain;
 }
 
@@ -760,7 +765,7 @@ static void frame_setup(const hps_cmd_t *cmd, frame_run_t *run) {
   snprintf(text, sizeof text, "cfg ue=%d rnti=0x%04x nid=%d sizes=%d,%d nrnti=0x%04x", run->ue,
            run->rnti, (int)hps_cmd_int(cmd, "nid", 301), run->a, run->a, run->rnti);
   hps_cmd_push_text(text);
-  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(run->centi));
+  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(run->centi, PDCCH_NOISE_RMS));
   hps_cmd_push_text(text);
   snprintf(text, sizeof text, "commit slot=%d", run->first & 0xFFFF);
   hps_cmd_push_text(text);
@@ -834,7 +839,7 @@ static void expand_ufer(const hps_cmd_t *cmd) {
 
   snprintf(text, sizeof text, "cfg ue=%d rnti=0x4e21 nid=301 sizes=57 uci_rnti=0x4e21 uci_nid=301", ue);
   hps_cmd_push_text(text);
-  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(centi));
+  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(centi, UCI_NOISE_RMS));
   hps_cmd_push_text(text);
   snprintf(text, sizeof text, "commit slot=%d", first & 0xFFFF);
   hps_cmd_push_text(text);
