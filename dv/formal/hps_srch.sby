@@ -3,8 +3,9 @@ reports prove deep
 status prove deep
 framing prove deep
 entries prove deep
-reuse prove
-uci ucijobs
+uci prove deep ucijobs
+reuse prove lists
+uci_reuse prove lists ucijobs
 cover covers
 uci_cover covers ucijobs
 
@@ -12,40 +13,37 @@ uci_cover covers ucijobs
 vcd_sim on
 prove: mode prove
 deep: depth 12
-reuse: depth 1
-uci: mode bmc
-uci: depth 18
+lists: depth 1
 covers: mode cover
 cover: depth 24
 uci_cover: depth 20
 
 [engines]
 deep: smtbmc yices
-reuse: smtbmc bitwuzla
-uci: smtbmc yices
+lists: smtbmc bitwuzla
 covers: smtbmc yices
 
 [script]
 ~ucijobs: read_slang --top hps_srch_formal -f hps_srch_formal.f
-ucijobs: read_slang --top hps_srch_formal -G Uci=1 -f hps_srch_formal.f
+# Four decode entries give both blocks of a two-block UCI job room
+ucijobs: read_slang --top hps_srch_formal -G Uci=1 -G Entries=4 -f hps_srch_formal.f
 prep -top hps_srch_formal
 flatten
 
-# Each of the first four tasks keeps one group of properties and every lemma
-# except the list lemmas, and proves them all
+# The deep tasks prove every lemma except the list lemmas. Each of the first
+# four keeps one group of properties with them
 deep: chformal -assert -remove hps_srch_formal/l_reuse_*
 reports: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_pending hps_srch_formal/p_rpt_fields %u hps_srch_formal/p_rpt_jobs %u %d
 status: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_status hps_srch_formal/p_rpt_token %u %d
 framing: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_length hps_srch_formal/p_rpt_header_last %u hps_srch_formal/p_rpt_held %u hps_srch_formal/p_rpt_reset %u %d
 entries: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/g_entry* %d
+# The UCI task proves every group but the reuse group, with the same lemmas
+uci: chformal -assert -remove hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_*
 
-# The reuse task proves its group and the list lemmas, and assumes the other
-# lemmas, which the four tasks above prove
-reuse: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_* %u %d
-reuse: chformal -assert -assert2assume hps_srch_formal/l_* hps_srch_formal/l_reuse_* %d
-# The UCI task is a bounded run from reset with UCI jobs allowed. It keeps
-# every property and drops the lemmas, which are written for PDCCH jobs
-uci: chformal -assert -remove hps_srch_formal/l_*
+# The two reuse tasks prove their group and the list lemmas, and assume the
+# other lemmas, which the deep tasks of the same kind of jobs prove
+lists: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_* %u %d
+lists: chformal -assert -assert2assume hps_srch_formal/l_* hps_srch_formal/l_reuse_* %d
 
 ~covers: chformal -cover -remove
 covers: chformal -assert -remove

@@ -342,10 +342,9 @@ module hps_srch_formal
     a_result0_cycles : assume (result0_data.cycles == '0);
     a_result1_cycles : assume (result1_data.cycles == '0);
 
-    // UCI jobs only in the UCI task, with at most 63 payload bits so that a
-    // report fits the depth. The winner's bits and metric are only stored.
+    // UCI jobs only in the UCI tasks. The winner's bits and metric are only
+    // stored.
     a_job_kind : assume (Uci || job.desc.kind == KindPdcch);
-    a_job_uci_a : assume (job.desc.a < UciAW'(64));
     a_result0_uci : assume (result0_data.uci_bits == '0 && result0_data.uci_metric == '0);
     a_result1_uci : assume (result1_data.uci_bits == '0 && result1_data.uci_metric == '0);
   end
@@ -454,11 +453,22 @@ module hps_srch_formal
   logic [1:0] rpt_beat_index;
   logic [11:0] rpt_remaining;
 
+  logic rpt_uci;
+  logic rpt_payload;
+  logic [11:0] rpt_uci_left;
+  logic [11:0] head_uci_beats;
+  rpt_udec_t rpt_out_info;
+
   assign rpt_state = u_dut.u_rpt.state;
-  assign rpt_idle = rpt_state == 3'd0 || rpt_state == 3'd7;
-  assign rpt_header = rpt_state == 3'd1;
-  assign rpt_beat = rpt_state == 3'd6;
-  assign rpt_between = rpt_state inside {3'd2, 3'd3, 3'd4, 3'd5};
+  assign rpt_idle = rpt_state == 4'd0 || rpt_state == 4'd7;
+  assign rpt_header = rpt_state == 4'd1;
+  assign rpt_beat = rpt_state == 4'd6;
+  assign rpt_between = rpt_state inside {4'd2, 4'd3, 4'd4, 4'd5};
+  assign rpt_uci = rpt_state >= 4'd8;
+  assign rpt_payload = rpt_state >= 4'd10;
+  assign rpt_uci_left = 12'(u_dut.u_rpt.beats_left);
+  assign head_uci_beats = 12'((u_dut.u_jobs.uci[u_dut.u_jobs.head].a + UciAW'(RptW - 1)) >> 6);
+  assign rpt_out_info = rpt.data;
   assign rpt_out_header = rpt.data;
   assign rpt_total = u_dut.u_rpt.total;
   assign rpt_sent = u_dut.u_rpt.sent;
@@ -467,10 +477,12 @@ module hps_srch_formal
 
   always_comb begin
     if (checking) begin
-      l_rpt_valid : assert (u_dut.u_rpt.out_valid == (rpt_header || rpt_beat));
-      l_rpt_open : assert (open == (rpt_beat || rpt_between));
+      l_rpt_valid :
+      assert (u_dut.u_rpt.out_valid ==
+              (rpt_header || rpt_beat || rpt_state inside {4'd8, 4'd9, 4'd14}));
+      l_rpt_open : assert (open == (rpt_beat || rpt_between || rpt_uci));
       l_rpt_header :
-      assert (!rpt_header ||
+      assert (!(rpt_header && rpt_out_header.kind == KindPdcch) ||
                              (rpt.last == (rpt_out_header.hit_count == '0) &&
                               rpt_out_header.hit_count == rpt_total && rpt_sent == '0));
       l_rpt_between :
@@ -480,6 +492,29 @@ module hps_srch_formal
                            (rpt_sent < rpt_total &&
                             beats_left == rpt_remaining - 12'(rpt_beat_index) &&
                             rpt.last == (rpt_beat_index == 2'd3 && rpt_sent + 1'b1 == rpt_total)));
+
+      // UCI framing
+      l_rpt_uci_header :
+      assert (!(rpt_header && rpt_out_header.kind == KindUci) ||
+              (!rpt.last && rpt_out_header.hit_count == '0 &&
+               u_dut.u_rpt.uci_ok == (rpt_out_header.status == StOk) &&
+               (!u_dut.u_rpt.uci_ok || (rpt_uci_left == head_uci_beats && rpt_uci_left != '0))));
+      l_rpt_uci_flag : assert (u_model.uci_info == (rpt_state == 4'd8 && u_dut.u_rpt.uci_ok));
+      l_rpt_uci_info :
+      assert (rpt_state != 4'd8 ||
+              (rpt.last == !u_dut.u_rpt.uci_ok &&
+               beats_left == (u_dut.u_rpt.uci_ok ? 12'd2 : 12'd1) &&
+               (!u_dut.u_rpt.uci_ok ||
+                (rpt_uci_left == 12'((rpt_out_info.a + UciAW'(RptW - 1)) >> 6) &&
+                 rpt_uci_left != '0))));
+      l_rpt_uci_times :
+      assert (rpt_state != 4'd9 ||
+              (!rpt.last && u_dut.u_rpt.uci_ok && rpt_uci_left != '0 &&
+               beats_left == rpt_uci_left + 12'd1));
+      l_rpt_uci_payload :
+      assert (!rpt_payload ||
+              (u_dut.u_rpt.uci_ok && rpt_uci_left != '0 && beats_left == rpt_uci_left &&
+               (rpt_state != 4'd14 || rpt.last == (rpt_uci_left == 12'd1))));
     end
   end
 
@@ -515,7 +550,10 @@ module hps_srch_formal
                 (position < 32'(held_count)));
       end
       l_jobs_tail : assert (u_dut.u_jobs.tail == u_dut.u_jobs.head + JobIdxW'(held_count));
-      l_jobs_head : assert (rpt_state == 3'd0 || u_dut.u_jobs.occupied[u_dut.u_jobs.head]);
+      l_jobs_head :
+      assert (rpt_state == 4'd0 ||
+              (u_dut.u_jobs.occupied[u_dut.u_jobs.head] &&
+               u_dut.u_jobs.enum_done[u_dut.u_jobs.head]));
       l_watch_pending : assert (u_model.pending[0] == watch_in_flight);
       l_watch_fields :
       assert (!watch_in_flight ||
@@ -527,15 +565,22 @@ module hps_srch_formal
       assert (!watch_in_flight ||
                                (head_status == StOk ?
                                 (watch_status == StOk ||
+                                 (watch_status == StInvalid && head_invalid) ||
                                  (watch_status == StAborted && head_aborted) ||
                                  (watch_status == StOverrun && head_overrun)) :
                                 watch_status == head_status));
+      l_watch_invalid :
+      assert (!(watch_in_flight && head_invalid) ||
+              (u_dut.u_jobs.kind[watch_index] == KindUci &&
+               (watch_status != StOk ||
+                (u_dut.u_enum.state inside {3'd2, 3'd3} && u_dut.u_enum.job == watch_index))));
       l_header_fields :
       assert (!rpt_header ||
                                 (rpt_out_header.seq == u_dut.u_jobs.seq[u_dut.u_jobs.head] &&
                                  rpt_out_header.slot == u_dut.u_jobs.slot[u_dut.u_jobs.head] &&
                                  rpt_out_header.ue == u_dut.u_jobs.ue[u_dut.u_jobs.head] &&
                                  rpt_out_header.epoch == u_dut.u_jobs.epoch[u_dut.u_jobs.head] &&
+                                 rpt_out_header.kind == u_dut.u_jobs.kind[u_dut.u_jobs.head] &&
                                  rpt_out_header.is_search));
       l_header_token :
       assert (!rpt_header || rpt_out_header.status == StOk ||
@@ -543,7 +588,8 @@ module hps_srch_formal
       l_header_status :
       assert (!(rpt_header && checked) ||
                                 (head_status == StOk ?
-                                 (rpt_out_header.status == StOk ||
+                                 ((rpt_out_header.status == StOk && !head_invalid) ||
+                                  (rpt_out_header.status == StInvalid && head_invalid) ||
                                   (rpt_out_header.status == StAborted && head_aborted) ||
                                   (rpt_out_header.status == StOverrun && head_overrun)) :
                                  rpt_out_header.status == head_status));
@@ -621,6 +667,9 @@ module hps_srch_formal
                               u_dut.u_walk.slot == u_dut.u_table.key[walk_entry].slot &&
                               (walk_port ? result1_valid && result1_data.entry == walk_entry :
                                            result0_valid && result0_data.entry == walk_entry)));
+      l_walk_kind :
+      assert (walk_state == 4'd0 || walk_state == 4'd1 || walk_state == 4'd9 ||
+              (u_dut.u_table.key[walk_entry].kind == KindUci) == (walk_state >= 4'd10));
       l_head :
       assert (!u_dut.u_table.head_live ||
               (u_dut.ent_state[u_dut.u_table.head_entry] == EntPending &&
@@ -703,6 +752,8 @@ module hps_srch_formal
   localparam logic [3:0] WalkList = 4'd7;
   localparam logic [3:0] WalkNext = 4'd8;
   localparam logic [3:0] WalkRelease = 4'd9;
+  localparam logic [3:0] WalkUciWord = 4'd10;
+  localparam logic [3:0] WalkUciDone = 4'd11;
 
   logic [Nodes-1:0] member;
   logic [Nodes-1:0][EntIdxW-1:0] member_entry;
@@ -732,7 +783,8 @@ module hps_srch_formal
   assign cursor_node = u_dut.u_walk.node;
   assign cursor_job = cursor_node[NodeW-1:OrdinalW];
   assign walk_active = !(walk_step == WalkIdle || walk_step == WalkBegin);
-  assign walk_on_member = walk_step >= WalkEval && walk_step <= WalkList;
+  assign walk_on_member = walk_step >= WalkEval && walk_step <= WalkList ||
+      walk_step == WalkUciWord || walk_step == WalkUciDone;
   assign walk_past_member = walk_step == WalkNext || walk_step == WalkRelease;
 
   always_comb begin
@@ -759,7 +811,7 @@ module hps_srch_formal
       .commit_entry (commit_entry),
       .commit_node  (commit_node),
       .freed        (freed_now),
-      .walk_list    (walk_step == WalkList),
+      .walk_list    (walk_step == WalkList || walk_step == WalkUciDone),
       .walk_entry   (u_dut.u_walk.entry),
       .walk_node    (cursor_node),
       .member       (member),
@@ -788,6 +840,7 @@ module hps_srch_formal
 
   // Lookup pipeline, oldest stage last
   logic enum_run;
+  logic enum_busy;
   logic cand_any;
   logic look_any;
   logic s1_any;
@@ -798,7 +851,8 @@ module hps_srch_formal
   logic [JobIdxW-1:0] s1_job;
   logic [JobIdxW-1:0] s2_job;
 
-  assign enum_run = u_dut.u_enum.state == 1'b1;
+  assign enum_run = u_dut.u_enum.state == 3'd1;
+  assign enum_busy = u_dut.u_enum.state != 3'd0;
   assign cand_any = u_dut.u_enum.cand_valid || u_dut.u_enum.cand_end;
   assign look_any = u_dut.u_enum.look_valid || u_dut.u_enum.look_end;
   assign s1_any   = u_dut.u_table.s1_valid || u_dut.u_table.s1_end;
@@ -841,7 +895,7 @@ module hps_srch_formal
   always_comb begin
     if (checking) begin
       l_reuse_run :
-      assert (!enum_run || (enum_open && u_dut.u_enum.job_slot == u_dut.u_jobs.slot[enum_job]));
+      assert (!enum_busy || (enum_open && u_dut.u_enum.job_slot == u_dut.u_jobs.slot[enum_job]));
       l_reuse_cand :
       assert (!cand_any || (cand_open &&
           (!u_dut.u_enum.cand_valid || u_dut.u_enum.cand_key.slot == u_dut.u_jobs.slot[cand_job])));
@@ -881,27 +935,32 @@ module hps_srch_formal
               (ord_floor[cand_job] == '0 && !(look_any && look_job == cand_job) &&
                !(s1_any && s1_job == cand_job) && !(s2_any && s2_job == cand_job)));
       l_reuse_start :
-      assert (!(enum_run && u_dut.u_enum.first_pending) ||
+      assert (!(enum_busy && u_dut.u_enum.first_pending) ||
               (ord_floor[enum_job] == '0 && !(cand_any && cand_job == enum_job) &&
                !(look_any && look_job == enum_job) && !(s1_any && s1_job == enum_job) &&
                !(s2_any && s2_job == enum_job)));
       l_reuse_running :
-      assert (!(enum_run && !u_dut.u_enum.first_pending) ||
+      assert (!(enum_busy && !u_dut.u_enum.first_pending) ||
               (u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_end && cand_job == enum_job));
 
-      // The end marker travels with the last lookup of its job
-      l_reuse_end_s2 :
+      // The end marker travels with the last lookup of its job. These lemmas
+      // do not use the list model and are proved with the other groups.
+      l_end_open :
+      assert ((!enum_busy || enum_open) && (!u_dut.u_enum.cand_end || cand_open) &&
+              (!u_dut.u_enum.look_end || look_open) && (!u_dut.u_table.s1_end || s1_open) &&
+              (!u_dut.u_table.s2_end || s2_open));
+      l_end_s2 :
       assert (!u_dut.u_table.s2_end ||
               !((s1_any && s1_job == s2_job) || (look_any && look_job == s2_job) ||
-                (cand_any && cand_job == s2_job) || (enum_run && enum_job == s2_job)));
-      l_reuse_end_s1 :
+                (cand_any && cand_job == s2_job) || (enum_busy && enum_job == s2_job)));
+      l_end_s1 :
       assert (!u_dut.u_table.s1_end ||
               !((look_any && look_job == s1_job) || (cand_any && cand_job == s1_job) ||
-                (enum_run && enum_job == s1_job)));
-      l_reuse_end_look :
+                (enum_busy && enum_job == s1_job)));
+      l_end_look :
       assert (!u_dut.u_enum.look_end ||
-              !((cand_any && cand_job == look_job) || (enum_run && enum_job == look_job)));
-      l_reuse_end_cand : assert (!u_dut.u_enum.cand_end || !(enum_run && enum_job == cand_job));
+              !((cand_any && cand_job == look_job) || (enum_busy && enum_job == look_job)));
+      l_end_cand : assert (!u_dut.u_enum.cand_end || !(enum_busy && enum_job == cand_job));
     end
   end
 
@@ -945,6 +1004,18 @@ module hps_srch_formal
                !(u_dut.u_enum.job_count[0] != '0 && u_dut.u_enum.job_count[1] != '0 &&
                  enum_second)));
       l_reuse_budget : assert (budget < Ordinals);
+      l_reuse_uci_issue :
+      assert ((!(u_dut.u_enum.state inside {3'd2, 3'd3, 3'd4}) ||
+               (u_dut.u_enum.first_pending && !u_dut.u_enum.uci_block)) &&
+              (!(u_dut.u_enum.state == 3'd5) ||
+               (u_dut.u_enum.first_pending ? !u_dut.u_enum.uci_block :
+                (u_dut.u_enum.uci_block && u_dut.u_enum.uci_blk.two_blocks &&
+                 u_dut.u_enum.cand_valid && u_dut.u_enum.cand_uci &&
+                 u_dut.u_enum.cand_first))));
+      l_reuse_uci_cand :
+      assert (!(u_dut.u_enum.cand_valid && u_dut.u_enum.cand_uci) ||
+              (!u_dut.u_enum.cand_repeat &&
+               (u_dut.u_enum.cand_first || u_dut.u_enum.ord_next <= OrdinalW'(1))));
       l_reuse_budget_new :
       assert (!(enum_run && u_dut.u_enum.first_pending) || run_left < Ordinals);
       l_reuse_ordinals :
@@ -1050,6 +1121,9 @@ module hps_srch_formal
                 (records != '0 && member[cursor_link] &&
                  member_entry[cursor_link] == EntIdxW'(entry) &&
                  rank[cursor_link] == first_rank[entry]));
+        l_reuse_uci_list :
+        assert (!(state != EntFree && u_dut.u_table.key[entry].kind == KindUci) ||
+                (next_rank[entry] == CountW'(1) && head_node == tail_node));
         l_reuse_walk_last :
         assert (!(state == EntWalking && walk_step == WalkRelease) || records == '0);
         l_reuse_ends :
@@ -1078,7 +1152,8 @@ module hps_srch_formal
       l_reuse_walk_ord :
       assert (!walk_active || {1'b0, cursor_node[OrdinalW-1:0]} < ord_floor[cursor_job]);
       l_reuse_link_last :
-      assert (!(walk_active && walk_step != WalkEval && cursor_node == u_dut.u_walk.tail) ||
+      assert (!(walk_active && walk_step != WalkEval && cursor_node == u_dut.u_walk.tail &&
+                u_dut.u_table.key[u_dut.u_walk.entry].kind == KindPdcch) ||
               !(u_dut.u_walk.link_pending || u_dut.u_walk.link_capture || u_dut.u_walk.link_have));
       l_reuse_link_one :
       assert (!(walk_reading && cursor_node != u_dut.u_walk.tail) ||
@@ -1238,6 +1313,71 @@ module hps_srch_formal
     end
   end
 
+  // LEMMAS ON UCI JOBS
+  // An OK UCI job has passed the descriptor rules and holds a store entry by
+  // the time its end marker has passed the commit stage, and every used store
+  // entry is named by the held job that took it.
+  logic [2:0] enum_state;
+  logic enum_uci;
+
+  assign enum_state = u_dut.u_enum.state;
+  assign enum_uci = enum_state inside {3'd2, 3'd3, 3'd4, 3'd5};
+
+  always_comb begin
+    if (checking) begin
+      l_uci_enum :
+      assert (!enum_uci ||
+              (u_dut.u_jobs.occupied[enum_job] && !u_dut.u_jobs.enum_done[enum_job] &&
+               u_dut.u_jobs.kind[enum_job] == KindUci &&
+               u_dut.u_enum.job_slot == u_dut.u_jobs.slot[enum_job] &&
+               u_dut.u_enum.live == (u_dut.u_jobs.status[enum_job] == StOk) &&
+               u_dut.u_jobs.store_held[enum_job] == (enum_state == 3'd5)));
+      l_enum_kind : assert (enum_state != 3'd1 || u_dut.u_jobs.kind[enum_job] == KindPdcch);
+      l_uci_checked :
+      assert (!(enum_state inside {3'd4, 3'd5} && u_dut.u_enum.live) ||
+              (u_dut.u_jobs.uci[enum_job].a >= UciAW'(UciAMin) &&
+               u_dut.u_jobs.uci[enum_job].a <= UciAW'(UciAMax)));
+    end
+  end
+
+  for (genvar job = 0; job < Jobs; job++) begin : l_uci_job
+    logic uci_ok;
+
+    assign uci_ok = u_dut.u_jobs.occupied[job] && u_dut.u_jobs.kind[job] == KindUci &&
+        u_dut.u_jobs.status[job] == StOk;
+
+    always_comb begin
+      if (checking) begin
+        l_uci_done :
+        assert (!(uci_ok && u_dut.u_jobs.enum_done[job]) || u_dut.u_jobs.store_held[job]);
+        l_uci_size :
+        assert (!(uci_ok && u_dut.u_jobs.store_held[job]) ||
+                (u_dut.u_jobs.uci[job].a >= UciAW'(UciAMin) &&
+                 u_dut.u_jobs.uci[job].a <= UciAW'(UciAMax)));
+        l_uci_store :
+        assert (!(u_dut.u_jobs.occupied[job] && u_dut.u_jobs.store_held[job]) ||
+                (store_used[u_dut.u_jobs.uci[job].store] &&
+                 store_owner[u_dut.u_jobs.uci[job].store] == JobIdxW'(job)));
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < UciStoreEntries; entry++) begin : l_uci_owner
+    logic [JobIdxW-1:0] owner;
+
+    assign owner = store_owner[entry];
+
+    always_comb begin
+      if (checking) begin
+        l_uci_owner :
+        assert (!store_used[entry] ||
+                (u_dut.u_jobs.occupied[owner] && u_dut.u_jobs.store_held[owner] &&
+                 u_dut.u_jobs.kind[owner] == KindUci &&
+                 u_dut.u_jobs.uci[owner].store == UciStoreIdxW'(entry)));
+      end
+    end
+  end
+
   // PDCCH ONLY
   // Without UCI jobs none of their states can be reached.
   always_comb begin
@@ -1286,6 +1426,7 @@ module hps_srch_formal
       c_uci_invalid :
       cover (Uci && header && header_fields.kind == KindUci && header_fields.status == StInvalid);
       c_uci_release : cover (Uci && store_release);
+      c_uci_two : cover (Uci && u_dut.u_enum.state == 3'd5 && u_dut.u_enum.uci_block);
     end
   end
 
