@@ -199,9 +199,11 @@ Search controller
 
 ``hps_srch_formal`` instantiates hps_srch with 2 jobs, 2 decode entries, 2 hit
 records and a candidate ordinal of 2 bits, so a job has at most four consumer
-records and the link and hit-list memories have 8 words. Kills, jobs,
-construction, decode commands, core results, thresholds and the report stream
-are free within these rules:
+records and the link and hit-list memories have 8 words. The three UCI tasks
+use 4 decode entries, because a job of two blocks waits until two entries are
+free with room for both in the dispatch order, which 2 entries never give.
+Kills, jobs, construction, decode commands, core results, thresholds and the
+report stream are free within these rules:
 
 - a job is held until it is taken and changes only its status, from OK to
   ABORTED or OVERRUN;
@@ -221,10 +223,11 @@ are free within these rules:
   syndromes in bits 23 and 0, and the epoch in bit 0. Inside the unit these
   values are carried or compared for equality, so two values of each are
   enough for keys, slots and RNTIs to match or differ;
-- jobs are PDCCH jobs, except in the two UCI tasks. There a job may be of either
-  kind, with any E, W and UE record and A below 64, so that its report fits
-  the depth. The winner's bits and metric of a UCI result are held at zero,
-  because they are only stored and sent.
+- jobs are PDCCH jobs, except in the three UCI tasks. There a job may be of
+  either kind, with any A, E, W and UE record, so one and two blocks, INVALID
+  jobs and reports of up to 27 payload beats are all covered. The winner's
+  bits and metric of a UCI result are held at zero, because they are only
+  stored and sent.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -292,6 +295,33 @@ harness carries lemmas (``l_*``) that make them inductive:
   no run from reset reaches such a state;
 - the registered free search names a free entry or the one allocated at
   the last edge;
+- the end marker of a job travels behind its last lookup and names a job
+  that is held and not fully enumerated, and the job under enumeration is
+  such a job too (``l_end_*``). Report assembly serves only a job whose end
+  marker has passed;
+- report assembly of a UCI job against the framing model: no ``last`` on
+  the header, beat 1 last exactly when the report is not OK, and the beats
+  left of the model equal the payload beats left of the assembly, plus one
+  while beat 2 is offered. The assembly counts them down from ceil(A / 64),
+  and they never reach zero before the last beat (``l_rpt_uci_*``). The assembly's OK flag for a UCI report
+  equals an OK header;
+- the followed job is INVALID only when the model marks it as breaking a
+  descriptor rule, and a job the model marks so is a UCI job that is either
+  not OK or still in the size or check cycle of the enumerator
+  (``l_watch_invalid``). The header carries the kind of the head job;
+- the enumerator in a UCI state holds a UCI job that is held and not fully
+  enumerated, with that job's slot. Its ``live`` flag equals an OK status,
+  and the job holds a store entry exactly in the issue state. In the PDCCH
+  state the job is a PDCCH job. An OK UCI job that is fully enumerated
+  holds a store entry, and one that holds an entry has A from 12 to 1,706
+  (``l_uci_enum``, ``l_enum_kind``, ``l_uci_checked``, ``l_uci_done``,
+  ``l_uci_size``);
+- the store model against the job table: a held job that holds an entry
+  names an entry that is used and owned by it, and every used entry is
+  owned by a held UCI job that holds an entry and names it
+  (``l_uci_store``, ``l_uci_owner``);
+- the walk is in its UCI states exactly when its entry has a UCI key
+  (``l_walk_kind``);
 - with PDCCH jobs only, the enumerator, the walk and report assembly stay in
   their PDCCH states, every live key, held job and stage carries KIND 0, the
   store is empty, and the model holds no UCI framing or INVALID expectation
@@ -304,9 +334,11 @@ Verification); the others are not.
 
 The reuse group is a full proof by induction of depth 1 (Bitwuzla). Its task
 takes the lemmas above as assumptions. This is sound because each of the four
-other tasks proves all of them on the same harness, and none of those tasks
-assumes anything of the reuse task. A pass of the reuse task therefore counts
-only together with passes of the other four, as ``make formal`` requires.
+other PDCCH tasks proves all of them on the same harness, and none of those
+tasks assumes anything of the reuse task. A pass of the reuse task therefore
+counts only together with passes of the other four, as ``make formal``
+requires. The same holds for ``uci_reuse``, whose assumptions the ``uci``
+task proves.
 
 The reuse task proves its own lemmas (``l_reuse_*``) together with the group.
 They rest on a list model, ``hps_srch_formal_lists``, which follows the
@@ -346,23 +378,33 @@ lemmas state the following:
 - a job makes at most three lookups, counted from the state of the
   enumeration, so its ordinals and counters never wrap. These lemmas
   (``l_reuse_shape``, ``l_reuse_budget``, ``l_reuse_budget_new`` and
-  ``l_reuse_ordinals``) depend on the job rules of the harness.
+  ``l_reuse_ordinals``) depend on the job rules of the harness;
+- a UCI job issues block 0 as its first lookup and block 1 only behind it,
+  and an entry with a UCI key has exactly one record, so its head is its
+  tail (``l_reuse_uci_*``). The list model counts a UCI record as walked in
+  the cycle in which the walk writes its verdict.
 
-The UCI task is a bounded proof only. Its properties (the report, status,
-framing, entry and reuse groups together with the store group and
-``p_uci_alone``) hold for every trace of 18 cycles from reset, with
-both kinds of jobs mixed. That depth reaches the report of an INVALID UCI job
-(cycle 11), the report of a killed job that holds a store entry (cycle 14)
-and the end of the walk of a one-block job (cycle 18), but not the report of
-an OK one, and a two-block job, whose A is at least 360, is out of its
-reach. The ``uci_cover`` task shows that these three are reached
-(``c_uci_invalid``, ``c_uci_release``, ``c_uci_walk``). The ``uci`` task
-took 7 minutes of wall time at depth 18 and 35 minutes at depth 20 under a
-load of about 20, so CI runs it at depth 18. The lemmas are
-written for PDCCH jobs and are not carried over, so the UCI states are not
-covered by induction. The unit test checks the rest in simulation, where
-``hps_srch_formal_chk`` carries the store group and ``p_uci_alone`` as
-concurrent SVA at the full sizes.
+With UCI jobs the same lemmas make every group inductive. The ``uci`` task
+proves the report, status, framing, entry and store groups and
+``p_uci_alone`` together with all lemmas except the list lemmas by
+k-induction of depth 12 (Yices), and ``uci_reuse`` proves the reuse group
+and the list lemmas by induction of depth 1 (Bitwuzla). Both take PDCCH and
+UCI jobs mixed, so they also cover every PDCCH trace of the harness, and the
+PDCCH tasks stay for their ``l_pdcch_*`` lemmas. The ``uci_cover`` task
+shows that the UCI states are reached: block 1 of a two-block job issued
+(``c_uci_two``, cycle 7), the report of an INVALID job (``c_uci_invalid``,
+cycle 11), a store entry freed by the report of a killed job
+(``c_uci_release``, cycle 14) and the end of the walk of a block
+(``c_uci_walk``, cycle 18). The unit test checks the payload words, which
+the proof does not read, and ``hps_srch_formal_chk`` carries the store group
+and ``p_uci_alone`` as concurrent SVA at the full sizes.
+
+A copy of the RTL whose report assembly sets ``last`` when two payload beats
+are left instead of one passes the base case of the ``uci`` task, because
+the first payload beat of an OK UCI report comes more than 20 cycles after
+reset, and fails its induction step on ``p_rpt_length`` and
+``l_rpt_uci_payload``. A bounded run of 18 cycles from reset cannot reach
+that beat.
 
 When a job is taken in, its index is neither occupied in the ring nor held
 by the walk. By these lemmas no lookup, marked record, list head or tail,
@@ -386,10 +428,13 @@ induction step of the reuse task fails on ``p_reuse_entry``.
      - induction, depth 1, with the lemmas of the four tasks above assumed
      - proved
    * - ``uci``
-     - bounded, 18 cycles from reset, every property, no lemma
-     - no failure within the depth
+     - k-induction, depth 12, PDCCH and UCI jobs, 4 entries
+     - proved
+   * - ``uci_reuse``
+     - induction, depth 1, with the lemmas of ``uci`` assumed
+     - proved
    * - ``uci_cover``
-     - 20 cycles
+     - 20 cycles, 4 entries
      - every UCI cover reached
    * - ``cover``
      - 24 cycles
@@ -410,10 +455,13 @@ task fails or ends undecided. With ``FORMAL_JOBS=3`` on a shared 8-core
 machine the whole target took 5 minutes of wall time under a load of about
 8, and 10 to 11 minutes under a load of 15 to 20, with 10 to 11 minutes of
 processor time. The longest task is ``gen4`` of hps_slot (about 7 minutes
-of processor time), and the reuse proof took 1.5 to 4 minutes. The bounded
-UCI task of hps_srch, added later, takes about 35 minutes on its own and
-sets the length of the whole target. A single
-task runs as shown below.
+of processor time), and the reuse proof took 1.5 to 4 minutes. Run alone
+under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
+(``uci``), 2 minutes (``uci_reuse``) and 1 minute (``uci_cover``) of
+processor time, and 2.5, 3.5 and 2 minutes of wall time. All nine tasks of
+hps_srch took 8 minutes of wall time and 10 minutes of processor time, with
+two solvers at a time under the same load. A single task runs as shown
+below.
 
 .. code-block:: none
 
