@@ -16,7 +16,7 @@ deep: depth 12
 lists: depth 1
 covers: mode cover
 cover: depth 24
-uci_cover: depth 20
+uci_cover: depth 32
 
 [engines]
 deep: smtbmc yices

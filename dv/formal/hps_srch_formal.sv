@@ -1427,6 +1427,7 @@ module hps_srch_formal
       cover (Uci && header && header_fields.kind == KindUci && header_fields.status == StInvalid);
       c_uci_release : cover (Uci && store_release);
       c_uci_two : cover (Uci && u_dut.u_enum.state == 3'd5 && u_dut.u_enum.uci_block);
+      c_uci_ok : cover (Uci && rpt.valid && rpt.ready && rpt.last && rpt_state == 4'd14);
     end
   end
 
