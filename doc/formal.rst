@@ -303,8 +303,8 @@ harness carries lemmas (``l_*``) that make them inductive:
   the header, beat 1 last exactly when the report is not OK, and the beats
   left of the model equal the payload beats left of the assembly, plus one
   while beat 2 is offered. The assembly counts them down from ceil(A / 64),
-  and they never reach zero before the last beat (``l_rpt_uci_*``). The assembly's OK flag for a UCI report
-  equals an OK header;
+  and they never reach zero before the last beat (``l_rpt_uci_*``). The
+  assembly's OK flag for a UCI report equals an OK header;
 - the followed job is INVALID only when the model marks it as breaking a
   descriptor rule, and a job the model marks so is a UCI job that is either
   not OK or still in the size or check cycle of the enumerator
@@ -394,17 +394,17 @@ PDCCH tasks stay for their ``l_pdcch_*`` lemmas. The ``uci_cover`` task
 shows that the UCI states are reached: block 1 of a two-block job issued
 (``c_uci_two``, cycle 7), the report of an INVALID job (``c_uci_invalid``,
 cycle 11), a store entry freed by the report of a killed job
-(``c_uci_release``, cycle 14) and the end of the walk of a block
-(``c_uci_walk``, cycle 18). The unit test checks the payload words, which
+(``c_uci_release``, cycle 14), the end of the walk of a block
+(``c_uci_walk``, cycle 18) and the last payload beat of an OK report
+(``c_uci_ok``, cycle 31). The unit test checks the payload words, which
 the proof does not read, and ``hps_srch_formal_chk`` carries the store group
 and ``p_uci_alone`` as concurrent SVA at the full sizes.
 
 A copy of the RTL whose report assembly sets ``last`` when two payload beats
-are left instead of one passes the base case of the ``uci`` task, because
-the first payload beat of an OK UCI report comes more than 20 cycles after
-reset, and fails its induction step on ``p_rpt_length`` and
-``l_rpt_uci_payload``. A bounded run of 18 cycles from reset cannot reach
-that beat.
+are left instead of one passes the base case of the ``uci`` task, whose 12
+cycles from reset reach no payload beat, and fails its induction step on
+``p_rpt_length`` and ``l_rpt_uci_payload``. A bounded run of 18 cycles from
+reset cannot reach that beat either.
 
 When a job is taken in, its index is neither occupied in the ring nor held
 by the walk. By these lemmas no lookup, marked record, list head or tail,
@@ -434,7 +434,7 @@ induction step of the reuse task fails on ``p_reuse_entry``.
      - induction, depth 1, with the lemmas of ``uci`` assumed
      - proved
    * - ``uci_cover``
-     - 20 cycles, 4 entries
+     - 32 cycles, 4 entries
      - every UCI cover reached
    * - ``cover``
      - 24 cycles
@@ -457,11 +457,11 @@ machine the whole target took 5 minutes of wall time under a load of about
 processor time. The longest task is ``gen4`` of hps_slot (about 7 minutes
 of processor time), and the reuse proof took 1.5 to 4 minutes. Run alone
 under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
-(``uci``), 2 minutes (``uci_reuse``) and 1 minute (``uci_cover``) of
+(``uci``), 2 minutes (``uci_reuse``) and 2 minutes (``uci_cover``) of
 processor time, and 2.5, 3.5 and 2 minutes of wall time. All nine tasks of
-hps_srch took 8 minutes of wall time and 10 minutes of processor time, with
-two solvers at a time under the same load. A single task runs as shown
-below.
+hps_srch took 9.5 minutes of wall time and 12 minutes of processor time,
+with two solvers at a time under a load of about 16. A single task runs as
+shown below.
 
 .. code-block:: none
 
