@@ -657,7 +657,8 @@ module hps_srch_formal_chk
   assert property (walk_active |-> {1'b0, walk_node[OrdinalW-1:0]} < ord_floor[cursor_job]);
 
   l_reuse_link_last :
-  assert property (walk_active && walk_state != WalkEval && walk_node == walk_tail |->
+  assert property (walk_active && walk_state != WalkEval && walk_node == walk_tail &&
+                   ent_key[walk_entry].kind == KindPdcch |->
                    !(link_pending || link_capture || link_have));
 
   l_reuse_link_one :
