@@ -31,7 +31,11 @@
 // hps_scl_crc_walk_check.sv, assumed here), and a write of the design is
 // also a write of the mutant, so those bits are equal in the two tables.
 // The state relation below makes the proof a one-step induction (smtbmc
-// with bitwuzla, depth 2).
+// with bitwuzla, depth 1). Every check holds in the first cycle too, where
+// both copies hold the same state, so the checks are not gated by that
+// cycle. Ungated, the induction hypothesis equates the registers of the two
+// copies outright, so the solver can merge them. Gated, the induction had
+// not ended after 19 minutes.
 module hps_scl_crc_miter
   import hps_pkg::*;
   import hps_rom_pkg::*;
@@ -223,19 +227,18 @@ module hps_scl_crc_miter
     end
   end
 
+  always_comb if (first) assume (same_start);
+
+  // CHECKS
   always_comb begin
-    if (first) begin
-      assume (same_start);
-    end else begin
-      a_state : assert (same_state);
-      a_write : assert (same_write);
-      a_offset : assert (same_offset);
-      a_table : assert (!gold.table_ready || gold.uci || same_table);
-      a_uci_window : assert (!gold.uci || !uci_loaded || (window_gold.hit == '0 && window_gold.unmasked == '0));
-      a_written_clear : assert (written_clear);
-      a_same_written : assert (same_written);
-      a_outputs : assert (same_outputs);
-    end
+    a_state : assert (same_state);
+    a_write : assert (same_write);
+    a_offset : assert (same_offset);
+    a_table : assert (!gold.table_ready || gold.uci || same_table);
+    a_uci_window : assert (!gold.uci || !uci_loaded || (window_gold.hit == '0 && window_gold.unmasked == '0));
+    a_written_clear : assert (written_clear);
+    a_same_written : assert (same_written);
+    a_outputs : assert (same_outputs);
   end
 
 endmodule

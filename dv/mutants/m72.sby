@@ -2,7 +2,7 @@
 # start, so the mutant writes its order table once from stale lane registers.
 # Three tasks make the proof, each by induction with smtbmc and bitwuzla.
 # crc: sequential equivalence from reset by a miter of the CRC unit against
-# the mutant copy (depth 2), assuming the results of the other two tasks. A
+# the mutant copy (depth 1), assuming the results of the other two tasks. A
 # UCI decode must load only windows with no flag set, so it reads no table.
 # walk: once the table of a PDCCH decode is ready, the walk has written every
 # store bit that a decode of A uses, for every A of 12 to 140 (depth 2).
@@ -16,7 +16,7 @@ seq
 
 [options]
 mode prove
-crc: depth 2
+crc: depth 1
 walk: depth 2
 seq: depth 3
 
