@@ -18,7 +18,7 @@ work=${BUILD:-build}/mutants
 proof_jobs=${PROOF_JOBS:-2}
 proof_parallel=${PROOF_PARALLEL:-4}
 # Proofs too long for the mutant run; each runs when named
-long_proofs=${LONG_PROOFS:-m24 m72 m142}
+long_proofs=${LONG_PROOFS:-}
 
 rows=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' -v only="$only" '
   only == "" && $9 ~ /^equivalent/ { print; next }
