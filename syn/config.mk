@@ -42,6 +42,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 ifeq ($(DESIGN_NAME),hps_rr)
 export CORE_UTILIZATION ?= 28
 endif
+# hps_scl_ctrl takes the decode command in and passes it on, 4,553 pins around
+# about 7,000 cells.
+ifeq ($(DESIGN_NAME),hps_scl_ctrl)
+export CORE_UTILIZATION ?= 34
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY ?= 0.60
