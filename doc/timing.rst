@@ -193,10 +193,8 @@ No path from the dispatch order of hps_srch (``u_srch.u_table.order_read``)
 is among these or the 200 worst endpoints; its take depends on flops only.
 
 Units, ``make synth-UNIT`` and ``make pnr PNR_TOP=UNIT`` (corners by
-``make pnr-table``). The units that the UCI mode changed (hps_regs, hps_slot,
-hps_dci, hps_cons, hps_enc, hps_rm, hps_chan) and hps_scl_llr, whose dead
-operand was removed, were laid out again on their final RTL, and their
-worst path is given from the estimate. Setup slack was worst at the slow corner in every
+``make pnr-table``). A worst path marked "estimate" is taken from the
+synthesis estimate. Setup slack was worst at the slow corner in every
 layout. Every layout routed with no violation left, and ``make pnr-eq``
 proved every routed netlist equal to the RTL of its unit.
 
@@ -219,57 +217,48 @@ proved every routed netlist equal to the RTL of its unit.
    of the decode table (estimate)"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
-   "hps_scl_path", "150,692", "11", "182,312", "21.9", "147.2", "34.5", "13.9", "``alpha``
-   into ``parity_least``"
-   "hps_scl_llr", "162,803", "220", "192,179", "152.3", "267.2", "41.7", "21.7", "``step_write`` into a row of the stage 8 array (estimate)"
-   "hps_scl_pe", "7,949", "1.9", "9,978", "47.9", "232.2", "64.0", "35.5", "by
-   the estimate, port to port, ``step_compute`` (split 340) into ``result``
-   (split 1,300)"
-   "hps_scl_chmem", "127,972", "0.8", "150,258", "142.3", "", "16.7", "", "``apply_zero``
-   into a row of a channel half (estimate); layout before the last widening
-   of the read enable, worst of both corners given"
-   "hps_scl_nodes", "11,166", "7", "12,766", "204.2", "282.8", "25.0", "17.9", "``count``
-   to ``head_valid`` (split 400)"
-   "hps_scl_seq", "641", "12", "942", "133.0", "210.9", "31.4", "18.8", "``step_output``
+   "hps_scl_path", "155,776", "6.4", "190,813", "12.7", "133.8", "28.4", "16.4", "``step_output``
+   (split 280) into ``parity_least``"
+   "hps_scl_llr", "26,038", "116.0", "52,062", "76.7", "202.8", "40.4", "4.2", "``wr_data``
+   (split 1,300) into the write data of a macro"
+   "hps_scl_pe", "7,954", "4.8", "9,858", "34.1", "226.7", "77.0", "35.2", "port
+   to port, ``step_compute`` (split 340) into ``result`` (split 1,300)"
+   "hps_scl_chmem", "127,972", "0.8", "151,054", "119.6", "289.5", "31.8", "18.7", "``step_read``
+   (split 350) into ``rd_data_b``"
+   "hps_scl_nodes", "26,038", "0.4", "31,344", "184.3", "273.5", "20.6", "14.4", "``queue``
+   into ``head`` (split 350)"
+   "hps_scl_seq", "715", "22.5", "1,042", "136.8", "214.0", "44.2", "21.5", "``step_sum``
    to its port (split 280)"
-   "hps_scl_crc", "29,540", "11", "35,201", "121.9", "285.8", "12.0", "12.5", "``walk_count``
-   into ``kept_count``"
-   "hps_scl_ctrl", "2,281", "3", "4,016", "124.8", "268.0", "31.1", "21.1", "port
+   "hps_scl_crc", "29,552", "5.7", "35,238", "193.3", "274.0", "13.1", "11.7", "``table_ready``
+   to its port (split 350)"
+   "hps_scl_ctrl", "6,991", "4.7", "12,373", "111.9", "256.4", "20.3", "12.8", "port
    to port, ``store_change`` into ``start``, both split"
-   "hps_scl_ps", "29,193", "9", "34,011", "345.9", "816.4", "75.0", "31.6", "``ps_ptr``
-   into ``beta_q``"
-   "hps_scl_result", "14,367", "15", "19,564", "333.1", "497.0", "27.0", "17.1", "``base``
-   into ``result``"
-   "hps_scl", "522,770", "4", "by units", "", "", "", "", "by the estimate,
-   ``g_pe[2].u_pe.result_q`` into ``g_pe[2].u_pe.one_sum_q``"
+   "hps_scl_ps", "62,701", "10.3", "74,277", "245.6", "752.8", "71.2", "23.0", "port
+   ``ps_ptr`` into ``beta_q``"
+   "hps_scl_result", "30,130", "4.1", "40,395", "25.0", "422.8", "32.0", "19.2", "port
+   ``metric`` into ``winner``"
+   "hps_scl", "532,609", "23.7", "by units", "", "", "", "", "by the estimate,
+   ``g_pe[1].u_pe.result_q`` into ``u_path.parity_least``"
 
-hps_regs, hps_cons, hps_rr and hps_srch were laid out again on their RTL with
-the UCI decode direction, hps_scl_chmem on its RTL before the pass-through
-step of a whole-tree node widened its read enable. hps_rr takes a
-utilisation of 28 percent, because its pins do not fit the edge of a die at
-40. The other units of the decoder core changed too and were not laid out
-again; their synthesis estimates on the final RTL all meet:
+The units that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons,
+hps_enc, hps_rm, hps_chan) were laid out again on their final RTL, and
+hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
+hps_sort on their RTL with the UCI decode direction. The rows of hps_llrbuf
+and hps_sort were taken on the release RTL, that of hps_sort with the splits
+above and the normalised path metrics. hps_rr takes a utilisation of 28
+percent and hps_scl_ctrl one of 34, because their pins (the decode command in
+and out) do not fit the edge of a die at 40. The layout of hps_sort predates
+the corner hook, so its corners come from ``make pnr-corners``, and
+``make pnr-table`` checks that they agree with the worst slack of its final
+report.
 
-.. csv-table::
-   :header: "unit", "cells, synthesis", "slack, synthesis", "worst path"
-   :widths: 20 15 15 50
-
-   "hps_scl_path", "155,776", "6.4", "the SPC parity path"
-   "hps_scl_llr", "26,232", "332.4", "``step_cross`` into the operand registers; 64 macros, before the pass-through step"
-   "hps_scl_ps", "62,701", "10.3", "``ps_ptr`` into ``beta_q``"
-   "hps_scl_result", "29,966", "6.1", "``latch`` into the result register"
-   "hps_scl_nodes", "26,038", "0.4", "the node queue into ``head``"
-   "hps_scl_crc", "29,552", "5.7", "``table_ready`` to its port"
-   "hps_scl_ctrl", "6,991", "4.7", ""
-   "hps_scl_pe", "7,954", "4.8", "``step_compute`` into ``result``, port to port"
-   "hps_scl_seq", "715", "22.5", "``node_head`` into ``node_pop``"
-
-The rows above that were not laid out again were taken on the release RTL;
-those of the decoder core with the splits above and the normalised path
-metrics, and hps_scl_pe with the lane mask of its row sums registered. The
-layouts of the core's units predate the corner hook, so their corners come
-from ``make pnr-corners``; each corner report agrees with the worst slack of
-its layout's final report, which ``make pnr-table`` checks.
+hps_scl_llr keeps each path's two stage arrays, 64 rows of 256 bits, in four
+fakeregfile_64x64 macros each, 64 macros in all. They take 14,981 um2 of a
+48,021 um2 die beside 5,494 um2 of cells. The flow's macro placer puts them
+with the common halo of 2 um, and they need no setting of their own. The
+worst setup path runs from the write data of the processing elements (split
+1,300) into the data pins of a macro, and so does the worst hold path, with
+4.2 ps at BC, the least hold slack of all the layouts.
 
 Not run
 -------
