@@ -29,16 +29,6 @@ Missed targets
   hps_chan with 97.0 ps on that path (``make pnr-table``, Timing note). Only
   a layout of the whole design would settle it.
 
-- Bit-exact model FER of the segmented UCI pair (A 1,013, E 1,728, two
-  blocks of N 1,024, ``make study``): 1.212e-2 (1,212 of 10^5 jobs, 95 percent
-  interval 1.145e-2 to 1.282e-2) at 3.02 dB, where the floating-point model
-  gives 1.007e-2, against 1.1e-2. On the same draws the bit-exact model has
-  about 20 percent more errors than the floating-point one, which is worth
-  about 0.025 dB. No block clipped a metric difference, decoding with single
-  bits and Rate-0 nodes instead of the fast nodes gave the same error count,
-  and a sweep of the LLR scale between 4 and 8 steps per unit showed no
-  trend, so the cause is not found. The parity-check pair (A 19, E 320) meets
-  with 0.979e-2.
 - UCI decode cycles at N = 1,024 (``make cycles``): the standard
   constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
   about 2,000, and random information sets, which no UCI code produces, up
@@ -47,31 +37,14 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails. Two rows of the mutant table (deliberate test
-bugs, ``make mutants``) are waived, the most the mutant rule allows. Each
-survives with no test that kills it and no proof, and is equivalent by the
-argument its row gives (Mutant testing, Results).
-
-- m20 (hps_chan) captures the loopback LLR pair on every retire. The pair is
-  read only by the write of the odd symbol that follows, and no other beat
-  retires in between. A proof would need a miter of the whole channel unit.
-- m199 (hps_scl_llr) loads the operand registers of the LLR unit also in
-  cycles without a valid step. The processing elements read them only in a
-  valid step that is not a bypass, and every such step follows a load of
-  both copies from the same inputs. A proof needs a miter of the LLR unit
-  with one RAM stand-in shared by the LLR macros of both copies.
-
-Three proofs of the mutant table are too long for the CI run and run alone.
-The proof of m142 (hps_cons) passed in 1,297 s on one core on the RTL before
-the search port of hps_cons took UCI requests and was not rerun
-(``make mutant-proofs ID=m142``). The eqy proof of m24 (hps_enc) passed on
-the release encoder, but the UCI encoder gives it 35,552 partitions and it
-had not ended after 40 minutes (``make mutant-proofs ID=m24``), so m24 is
-proven on the release RTL only. The proof of m72 (hps_scl_crc) was restated
-for the UCI mode of the CRC unit: its walk and seq tasks pass, and the
-induction of its crc task had not ended after 19 minutes on a loaded
-machine (``make mutant-proofs ID=m72``). The proofs of m24, m72 and m142 are
-therefore not settled on the current RTL.
+No test of the CI set fails, and no row of the mutant table (deliberate
+test bugs, ``make mutants``) is waived. Every row that survives its test is
+proved equivalent by the tool proof named in its row, and ``make mutants``
+runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
+argument outside the tool: the three tasks of m199 and m216 are chained by
+hand (each task's result is an assumption of the next), and m20 assumes
+that a beat without a symbol is the last of its job, which the rate-matching
+checker asserts in simulation only.
 
 Features not fully built or checked
 -----------------------------------
@@ -101,19 +74,10 @@ Features not fully built or checked
   and decode-time figures of the README predate it. The core test is
   bit-exact to the model for both kinds and ``make cycles`` gives
   798 / 813 / 813.
-- Layout at both corners with the equivalence check was redone for hps_rr,
-  hps_regs, hps_cons and hps_srch on their final RTL, and for
-  hps_scl_chmem on its RTL before the last change of its read enable (the
-  pass-through step of a whole-tree node). The other units of the decoder
-  core that changed (hps_scl_llr, hps_scl_ps, hps_scl_pe, hps_scl_seq,
-  hps_scl_nodes, hps_scl_crc, hps_scl_path, hps_scl_result and
-  hps_scl_ctrl) have synthesis estimates that meet on their final RTL
-  (Timing note) but were not laid out again.
-- The UCI task of the formal proof of hps_srch is bounded at 18 cycles from
-  reset (``make formal``). It reaches the report of an INVALID job, the
-  release of a killed job's store entry and the end of a one-block walk, but
-  not an OK report or a two-block job, which only the simulations check. The
-  induction lemmas cover PDCCH jobs only.
+- The formal proof of hps_srch covers UCI jobs of one and two blocks and
+  the result store by induction, at 2 jobs and 4 decode entries (tasks
+  ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
+  and verdict values, which only the unit test checks.
 
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
@@ -121,6 +85,14 @@ Features not fully built or checked
 
 Weaknesses
 ----------
+
+- The UCI accuracy figures hold at a quantizer step of a tenth of the noise
+  rms (``GAIN`` = round(10 x 65536 / sigma)). At the PDCCH step of a quarter,
+  the bit-exact model of the segmented pair (A 1,013, E 1,728) gives
+  1.13e-2 to 1.21e-2 at 3.02 dB against 1.1e-2, because the quantizer noise
+  costs about 0.02 dB on its steep curve (``make study``, the quantizer
+  scale run). A host that decodes UCI jobs from its own LLRs must quantize
+  them as finely.
 
 - CRC6 with a list of 8 lets wrong payloads through at A 12 to 19: at the
   accuracy point of (A 19, E 320) the bit-exact model passed 142 blocks of
