@@ -687,8 +687,9 @@ The channel is that of the PDCCH study with one change: the noise comes from
 the model of the channel unit (``hps_m_chan_job``), so the SNR moves in
 0.01 dB steps and the noise has the fixed-point shape the RTL produces. Its
 generator state is drawn from the study's stream for every block of 50 jobs.
-The LLRs are placed at W = 0 with GAIN = round(4 x 65536 / sigma), and c_init
-comes from UCI_RNTI 0x4E21 and UCI_NID 301. A job is wrong when a block fails
+The LLRs are placed at W = 0 with GAIN = round(10 x 65536 / sigma), a finer
+step than the PDCCH study's (below), and c_init comes from UCI_RNTI 0x4E21
+and UCI_NID 301. A job is wrong when a block fails
 its CRC or the payload without the filler bit differs from the one sent.
 
 The SNR point is found as for the PDCCH pairs, from the floating-point
@@ -708,14 +709,14 @@ jobs there on the same channel draws. Intervals are 95% Clopper-Pearson.
      - -6.68 dB
      - 1.035e-2 (1,035), 0.973e-2 to 1.100e-2
      - 0.950e-2 (950), 0.891e-2 to 1.012e-2
-     - 0.979e-2 (979), 0.919e-2 to 1.042e-2
+     - 0.945e-2 (945), 0.886e-2 to 1.007e-2
      - met
    * - A 1,013, E 1,728
      - 3.02 dB
      - 0.993e-2 (993), 0.933e-2 to 1.056e-2
      - 1.007e-2 (1,007), 0.946e-2 to 1.071e-2
-     - 1.212e-2 (1,212), 1.145e-2 to 1.282e-2
-     - missed
+     - 1.030e-2 (1,030), 0.968e-2 to 1.095e-2
+     - met
 
 .. list-table:: Blocks whose CRC passed with a wrong payload, same runs
    :header-rows: 1
@@ -727,48 +728,65 @@ jobs there on the same channel draws. Intervals are 95% Clopper-Pearson.
    * - A 19, E 320 (CRC6)
      - 10^5
      - 151 (1.51e-3), 1.28e-3 to 1.77e-3
-     - 142 (1.42e-3), 1.20e-3 to 1.67e-3
+     - 143 (1.43e-3), 1.21e-3 to 1.68e-3
    * - A 1,013, E 1,728 (CRC11)
      - 2 x 10^5
      - 4 (2.0e-5), 0.5e-5 to 5.1e-5
-     - 4 (2.0e-5), 0.5e-5 to 5.1e-5
+     - 2 (1.0e-5), 0.1e-5 to 3.6e-5
 
-.. list-table:: Bit-exact UCI FER against the noise rms in LLR units, 20,000 jobs per entry
+The quantizer step was chosen by ``STUDY_UCI_SCALE=1`` (the last run of
+``make study``), which decodes 10^5 jobs per pair at the SNR above with the
+floating-point model and with the bit-exact model at six steps, all from one
+channel draw per job. Its own draws give the float FER in the first column.
+
+.. list-table:: Bit-exact UCI FER against the noise rms in LLR units, 10^5 jobs on shared draws
    :header-rows: 1
 
-   * - rms
-     - 3
+   * - pair
+     - float
      - 4
-     - 5
      - 6
      - 8
+     - 10
+     - 12
+     - 16
    * - A 19, E 320, -6.68 dB
-     - 0.975e-2
-     - 1.045e-2
-     - 1.055e-2
-     - 1.005e-2
-     - 0.990e-2
+     - 1.006e-2
+     - 1.043e-2
+     - 1.016e-2
+     - 1.018e-2
+     - 1.020e-2
+     - 1.038e-2
+     - 1.199e-2
    * - A 1,013, E 1,728, 3.02 dB
-     - 1.265e-2
-     - 0.995e-2
-     - 1.100e-2
+     - 0.954e-2
+     - 1.134e-2
+     - 1.012e-2
      - 0.990e-2
-     - 0.995e-2
+     - 0.991e-2
+     - 0.993e-2
+     - 1.071e-2
 
-- The bit-exact model misses the model target at the segmented pair. On the
-  same draws it has 20% more job errors than the floating-point model, which
-  at the slope there (3 to 4 decades per dB) is about 0.025 dB. No block of
-  the run clipped a metric difference.
-- Each entry of the rms table has draws of its own and a spread of about 7%
-  at 20,000 jobs. Between 4 and 8 LLR steps it shows no trend, so these runs
-  give no reason to change GAIN.
+- At 4 steps, the PDCCH study's scale, the segmented pair has 310 jobs
+  wrong in the bit-exact model only and 130 in the float model only. The
+  quantizer adds noise of 1/12 of a step squared, about 0.02 dB at 4 steps,
+  and the curve falls 3 to 4 decades per dB there, so that alone explains
+  the excess. At 10 steps the counts are 103 and 66. Above 12 steps the
+  6-bit bank clips at 31 and errors rise again.
+- Every extra error of the bit-exact model is a correct path dropped from
+  the list, at the same leaves where the float model loses it, and no block
+  clipped a metric difference. A trial copy of the bit-exact model with
+  16-bit LLRs, not kept, decided every job of a 5 x 10^4 run as the model
+  does, so the decoder's own widths cost nothing here.
+- Scales checked on draws of their own, as in an earlier version of this
+  study, spread by about 7 % at 20,000 jobs and hide a 15 % effect.
 - With CRC6 about one failed job in seven passes its CRC with a wrong
   payload, which a host must allow for at A 12 to 19. With CRC11 it is 4 in
   2 x 10^5 blocks.
 
 ``make fer`` repeats both pairs on the RTL with fer_uci_a19_e320 and
 fer_uci_a1013_e1728: 2,000 loopback generate jobs with random payloads
-(``ugen`` with ``snr_db`` at the SNR above and GAIN as above, written by the
+(``ugen`` with ``snr_db`` at the SNR above and GAIN at 10 steps as above, written by the
 ``ufer`` directive of the command text), each decoded by ``udec`` in the next
 slot, 8 jobs a slot at A 19 and 4 at A 1,013. The target takes every command
 and decode report from the log and counts a job as right when its status is
@@ -781,7 +799,8 @@ Running the study
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
 number of threads). The PDCCH part took 29 minutes on two threads of a
-shared 8-core machine, and the UCI part 17 minutes on four threads.
+shared 8-core machine, the UCI part 16 minutes and the quantizer scale run
+15 minutes, each on three threads.
 ``STUDY_SHORT=1`` runs the same steps on a tenth of the frames or less,
 ``STUDY_EXPLORE=1`` the search for other stop rules. ``make study-quick``
 (CI) runs the same program with ``STUDY_QUICK=1`` in about a minute and
