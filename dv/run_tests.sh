@@ -4,10 +4,13 @@
 #   py NAME SCRIPT [ARGS...]
 #   make NAME TARGET
 #   unit|top NAME SEED TOP DUT FILELIST [C SOURCES...] [+PLUSARGS...]
-# Python, unit and top lines run JOBS at a time, a line marked "after: NAME"
-# once every earlier line called NAME has ended. Make lines start their own
-# jobs, so they run one at a time after all the others. Results print in list
-# order. A path under build/ci/ in a line is taken to $BUILD/ci/.
+# Every build and run holds slots of one pool of JOBS slots while it runs. The
+# make lines start early and take further slots of the same pool through the
+# make jobserver, so formal tasks, mutant rows and proofs share the cores with
+# the simulations. The two simulators of a line run as separate jobs. A line
+# marked "after: NAME" starts once every earlier line called NAME has ended.
+# Results print in list order with the seconds each run took. A path under
+# build/ci/ in a line is taken to $BUILD/ci/.
 set -uo pipefail
 list=${1:-dv/tests/ci.txt}
 only=${2:-}
@@ -29,6 +32,36 @@ rm -rf "$results"
 mkdir -p "$results"
 [ -z "$only" ] && rm -f "$coverage"/*.dat
 
+# SLOT POOL
+# A slot is one byte in a fifo. A job reads its slots before it starts and
+# writes them back when it ends; make and the proof tools read the same fifo
+# as jobserver clients.
+pool=$build/slots.$$
+rm -f "$pool"
+mkfifo "$pool"
+exec 9<>"$pool"
+trap 'rm -f "$pool"' EXIT
+take() {
+  local count=${1:-1} slot
+  for ((; count > 0; count--)); do
+    read -r -n 1 -u 9 slot
+  done
+}
+give() {
+  printf "%${1:-1}s" "" | tr ' ' + >&9
+}
+give "$jobs"
+
+# The make lines keep the caller's flags and variables but not its -j
+makeflags=$(sed -E 's/(^| )(-j[0-9]*|--jobserver-(auth|fds)=[^ ]*)//g' <<<"${MAKEFLAGS:-}")
+jobserver="-j$jobs --jobserver-auth=fifo:$PWD/$pool"
+[[ $pool == /* ]] && jobserver="-j$jobs --jobserver-auth=fifo:$pool"
+if [[ $makeflags == *' -- '* ]]; then
+  makeflags="${makeflags%% -- *} $jobserver -- ${makeflags#* -- }"
+else
+  makeflags="$makeflags $jobserver"
+fi
+
 # VERDICT
 # A log passes when the run exited 0, printed a pass line and printed no
 # failure. A make line reports the failures of its own runs (a killed mutant
@@ -46,26 +79,26 @@ verdict() {
 }
 
 record() {
-  local label=$1 ok=$2 reason=$3
+  local label=$1 ok=$2 reason=$3 seconds=$4
   if [ -n "$reason" ]; then
     if [ "$ok" = yes ]; then
-      echo "XPASS $label (listed as known: $reason)"
+      echo "XPASS $label ($seconds s, listed as known: $reason)"
     else
-      echo "KNOWN $label: $reason"
+      echo "KNOWN $label ($seconds s): $reason"
     fi
   elif [ "$ok" = yes ]; then
-    echo "ok    $label"
+    echo "ok    $label ($seconds s)"
   else
-    echo "FAIL  $label (log: $build/logs/$label.log)"
+    echo "FAIL  $label ($seconds s, log: $build/logs/$label.log)"
   fi
 }
 
 # VERILATOR BUILDS
-# Every unit and top binary is built in the background, several at a time, the
-# top first and the units in list order, and a run waits for the file "built"
-# that holds the status of its build. The binaries count lines, branches and
-# cover properties. Sources under dv/ get no line counters, which would only
-# slow the runs, but keep their cover properties.
+# Lines with the same top, file list and C sources share one binary, named
+# after the first of them (the top-level tests' is "top"). The binaries count
+# lines, branches and cover properties. Sources under dv/ get no line
+# counters, which would only slow the runs, but keep their cover properties.
+# The file "built" holds the status of the build.
 # C sources are compiled as C here, because the simulator would compile them as C++
 build_one() {
   local name=$1 top=$2 filelist=$3
@@ -84,41 +117,29 @@ build_one() {
       *) objects+=("$PWD/$object") ;;
     esac
   done
-  verilator --binary --assert --timing -Wno-fatal -j 2 -O1 --x-assign unique --x-initial unique \
+  verilator --binary --assert --timing -Wno-fatal -j "$build_slots" -O1 --x-assign unique --x-initial unique \
     "${options[@]}" \
     -CFLAGS -O1 -Mdir "$dir" -o "tb_$name" --top-module "$top" -f "$filelist" "${objects[@]}" -LDFLAGS -lm \
     >>"$log" 2>&1
   echo $? >"$dir/built"
 }
-export -f build_one
-export build counters plain
+build_slots=$((jobs > 1 ? 2 : 1))
 
-builds=$(grep -Ev '^\s*(#|$)' "$list" | sed 's/#.*//' | while read -r kind name seed top dut filelist sources; do
-  [ -n "$only" ] && [ "$name" != "$only" ] && continue
-  case $kind in
-    unit) echo "$name $top $filelist ${sources%%+*}" ;;
-    top) echo "top $top $filelist ${sources%%+*}" ;;
-  esac
-done | sed "s/ *$//" | awk '!seen[$1]++ { if ($1 == "top") print; else rest = rest $0 "\n" } END { printf "%s", rest }')
-builder=""
-if [ "$sims" != event ] && [ -n "$builds" ]; then
-  printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' >"$build/testbench.vlt"
-  for name in $(cut -d ' ' -f 1 <<<"$builds"); do
-    rm -f "$build/vl_$name$plain/built"
-  done
-  xargs -P "$((jobs / 2 > 0 ? jobs / 2 : 1))" -L 1 bash -c 'build_one "$@"' _ <<<"$builds" &
-  builder=$!
-fi
-
-# ONE LINE
-# Writes the line's result lines to its file in the results folder, which
-# appears only once the line has ended
-run_line() {
-  local index=$1 line=${2//build\/ci\//$build/}
-  local kind name seed top dut filelist sources reason="" label log code ok extra plusargs binary
+# ONE RUN
+# Runs one simulator of a line (half v or e), both one after the other (s),
+# or a Python or make line (x), and writes a result file per simulator, which
+# appears only once that run has ended
+run_half() {
+  local index=$1 half=$2 line=${lines[$1]//build\/ci\//$build/}
+  local kind name seed top dut filelist sources reason="" label log code ok extra plusargs binary start
   [[ $line == *"# known:"* ]] && reason=${line#*# known: }
   read -r kind name seed top dut filelist sources <<<"${line%%#*}"
-  {
+  extra=""
+  [[ $sources == *+* ]] && extra="+${sources#*+}"
+  sources=${sources%%+*}
+  start=$SECONDS
+
+  if [ "$half" = x ]; then
     case $kind in
       py)
         label="py_$name"
@@ -131,117 +152,213 @@ run_line() {
         label="make_$name"
         log="$build/logs/$label.log"
         # For a make line the third field is the target
-        make -s "$seed" >"$log" 2>&1
+        MAKEFLAGS=$makeflags make -s "$seed" >"$log" 2>&1
         code=$?
         ;;
-      unit | top)
-        label="${kind}_${name}_s${seed}"
-        log="$build/logs/$label.log"
-        extra=""
-        [[ $sources == *+* ]] && extra="+${sources#*+}"
-        sources=${sources%%+*}
-        plusargs="+seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra"
-        [ "$counters" = 0 ] || plusargs="$plusargs +verilator+coverage+file+$coverage/$label.dat"
-        [ "$kind" = top ] && plusargs="$plusargs +test=$name"
-        binary=$name
-        [ "$kind" = top ] && binary=top
-        if [ "$sims" != event ]; then
-          rm -f "$coverage/$label.dat"
-          while [ ! -e "$build/vl_$binary$plain/built" ] && kill -0 "$builder" 2>/dev/null; do
-            sleep 2
-          done
-          if [ "$(cat "$build/vl_$binary$plain/built" 2>/dev/null)" = 0 ]; then
-            timeout "${TIMEOUT:-900}" "$build/vl_$binary$plain/tb_$binary" $plusargs >"$log" 2>&1
-            code=$?
-          else
-            cp "$build/logs/build_$binary$plain.log" "$log" 2>/dev/null
-            code=1
-          fi
-          if verdict "$code" "$log"; then ok=yes; else ok=no; fi
-          record "$label" "$ok" "$reason"
-        fi
-        if [ "$sims" != verilator ]; then
-          # Same test in the team's simulator from a random start state
-          label="${kind}_${name}_s${seed}_sim2"
-          log="$build/logs/$label.log"
-          plusargs="+seed=$seed $extra"
-          [ "$kind" = top ] && plusargs="$plusargs +test=$name"
-          FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut PLUSARGS=$plusargs \
-            timeout "${TIMEOUT:-900}" bash -c "eval \"\$SIM2_RUN\"" >"$log" 2>&1
-          code=$?
-          if verdict "$code" "$log"; then ok=yes; else ok=no; fi
-          record "$label" "$ok" "$reason"
-        fi
-        kind=done
-        ;;
       *)
-        echo "FAIL  unknown kind $kind in $list"
-        kind=done
+        echo "FAIL  unknown kind $kind in $list" >"$results/$index.x"
+        return
         ;;
     esac
-    if [ "$kind" != done ]; then
-      if verdict "$code" "$log" "$kind"; then ok=yes; else ok=no; fi
-      record "$label" "$ok" "$reason"
+    if verdict "$code" "$log" "$kind"; then ok=yes; else ok=no; fi
+    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
+    mv "$results/$index.part" "$results/$index.x"
+    return
+  fi
+
+  if [ "$half" != e ]; then
+    label="${kind}_${name}_s${seed}"
+    log="$build/logs/$label.log"
+    plusargs="+seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra"
+    [ "$counters" = 0 ] || plusargs="$plusargs +verilator+coverage+file+$coverage/$label.dat"
+    [ "$kind" = top ] && plusargs="$plusargs +test=$name"
+    binary=${binaries[$index]}
+    rm -f "$coverage/$label.dat"
+    if [ "$(cat "$build/vl_$binary$plain/built" 2>/dev/null)" = 0 ]; then
+      timeout "${TIMEOUT:-900}" "$build/vl_$binary$plain/tb_$binary" $plusargs >"$log" 2>&1
+      code=$?
+    else
+      cp "$build/logs/build_$binary$plain.log" "$log" 2>/dev/null
+      code=1
     fi
-  } >"$results/$index.part"
-  mv "$results/$index.part" "$results/$index"
+    if verdict "$code" "$log"; then ok=yes; else ok=no; fi
+    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
+    mv "$results/$index.part" "$results/$index.v"
+    start=$SECONDS
+  fi
+
+  if [ "$half" != v ]; then
+    # Same test in the team's simulator from a random start state
+    label="${kind}_${name}_s${seed}_sim2"
+    log="$build/logs/$label.log"
+    plusargs="+seed=$seed $extra"
+    [ "$kind" = top ] && plusargs="$plusargs +test=$name"
+    FILES="-f $filelist $sources" TOP=$top SEED=$seed DUT=$dut PLUSARGS=$plusargs \
+      timeout "${TIMEOUT:-900}" bash -c "eval \"\$SIM2_RUN\"" >"$log" 2>&1
+    code=$?
+    if verdict "$code" "$log"; then ok=yes; else ok=no; fi
+    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
+    mv "$results/$index.part" "$results/$index.e"
+  fi
+}
+
+# LINES
+# For each selected line: the result files it leaves (outputs), the jobs it
+# runs (halves), the Verilator binary it needs and the line it waits for
+declare -a lines=() names=() kinds=() outputs=() halves=() binaries=() after=()
+declare -A build_of=()
+declare -a builds=()
+while read -r line; do
+  case $line in '' | '#'*) continue ;; esac
+  read -r kind name seed top dut filelist sources <<<"${line%%#*}"
+  [ -n "$only" ] && [ "$name" != "$only" ] && name=""
+  index=${#lines[@]}
+  lines+=("$line")
+  kinds+=("$kind")
+  names+=("$name")
+  outputs+=("")
+  halves+=("")
+  binaries+=("")
+  after+=("")
+  [ -z "$name" ] && continue
+  [[ $line =~ \#\ *after:\ *([A-Za-z0-9_]+) ]] && after[index]=${BASH_REMATCH[1]}
+  case $kind in
+    unit | top)
+      [ "$sims" != event ] && outputs[index]="v"
+      [ "$sims" != verilator ] && outputs[index]="${outputs[index]} e"
+      outputs[index]=${outputs[index]# }
+      halves[index]=${outputs[index]}
+      # Both simulators of a line that writes a file under build/ci/ write the
+      # same file, so they run one after the other
+      [[ $line == *build/ci/* ]] && [ "$sims" = both ] && halves[index]=s
+      if [ "$sims" != event ]; then
+        key="$top $filelist ${sources%%+*}"
+        key=${key% }
+        if [ -z "${build_of[$key]:-}" ]; then
+          binary=$name
+          [ "$kind" = top ] && binary=top
+          build_of[$key]=$binary
+          builds[index]="$binary $top $filelist ${sources%%+*}"
+        fi
+        binaries[index]=${build_of[$key]}
+      fi
+      ;;
+    *)
+      outputs[index]=x
+      halves[index]=x
+      ;;
+  esac
+done <"$list"
+
+# A line has ended once every result file it leaves is there
+ended() {
+  local index=$1 output
+  for output in ${outputs[$1]}; do
+    [ -e "$results/$index.$output" ] || return 1
+  done
 }
 
 # Prints the results of the lines that have ended, in list order
 printed=0
 flush() {
+  local output
   while [ "$printed" -lt "${#lines[@]}" ]; do
     if [ -n "${names[$printed]}" ]; then
-      [ -e "$results/$printed" ] || return 0
-      cat "$results/$printed"
+      ended "$printed" || return 0
+      for output in ${outputs[$printed]}; do
+        cat "$results/$printed.$output"
+      done
     fi
     printed=$((printed + 1))
   done
 }
 
-# RUNS
-declare -a lines=() names=() kinds=()
-while read -r line; do
-  case $line in '' | '#'*) continue ;; esac
-  read -r kind name _ <<<"${line%%#*}"
-  [ -n "$only" ] && [ "$name" != "$only" ] && name=""
-  lines+=("$line")
-  kinds+=("$kind")
-  names+=("$name")
-done <"$list"
-
-for index in "${!lines[@]}"; do
-  [ -z "${names[$index]}" ] || [ "${kinds[$index]}" = make ] && continue
-  if [[ ${lines[$index]} =~ \#\ *after:\ *([A-Za-z0-9_]+) ]]; then
-    for ((earlier = 0; earlier < index; earlier++)); do
-      [ "${names[$earlier]}" = "${BASH_REMATCH[1]}" ] || continue
-      while [ ! -e "$results/$earlier" ]; do
-        wait -n || [ -n "$(jobs -pr)" ] || break
-      done
-    done
+# A job may start once its binary is built and the line it waits for has ended
+ready() {
+  local index=${1%% *} half=${1#* } earlier
+  [ "$half" = b ] && return 0
+  if [ "$half" = v ] || [ "$half" = s ]; then
+    [ -e "$build/vl_${binaries[$index]}$plain/built" ] || return 1
   fi
-  while [ "$(jobs -pr | grep -cvx "${builder:-none}")" -ge "$jobs" ]; do
-    wait -n
-    flush
+  [ -z "${after[$index]}" ] && return 0
+  for ((earlier = 0; earlier < index; earlier++)); do
+    [ "${names[$earlier]}" = "${after[$index]}" ] || continue
+    ended "$earlier" || return 1
   done
-  run_line "$index" "${lines[$index]}" &
+}
+
+# JOBS
+# The build of the top-level testbench comes first, then the make lines, which
+# hold the longest runs, then the other lines in list order, each behind the
+# build of its binary. A build (b) holds two slots.
+queue=()
+for index in "${!builds[@]}"; do
+  [ "${kinds[$index]}" = top ] && queue+=("$index b")
+done
+for index in "${!lines[@]}"; do
+  [ "${kinds[$index]}" = make ] && [ -n "${halves[$index]}" ] && queue+=("$index x")
+done
+for index in "${!lines[@]}"; do
+  [ "${kinds[$index]}" = make ] && continue
+  [ -n "${builds[$index]:-}" ] && [ "${kinds[$index]}" != top ] && queue+=("$index b")
+  for half in ${halves[$index]}; do
+    queue+=("$index $half")
+  done
+done
+
+if [ "${#builds[@]}" -gt 0 ]; then
+  printf '%s\n' '`verilator_config' 'coverage_off -file "dv/*"' >"$build/testbench.vlt"
+  for entry in "${builds[@]}"; do
+    rm -f "$build/vl_${entry%% *}$plain/built"
+  done
+fi
+
+# A job that is not ready hands its slot back for two seconds
+while [ "${#queue[@]}" -gt 0 ]; do
+  take
+  chosen=-1
+  for position in "${!queue[@]}"; do
+    if ready "${queue[$position]}"; then
+      chosen=$position
+      break
+    fi
+  done
+  if [ "$chosen" -lt 0 ]; then
+    give
+    flush
+    sleep 2
+    continue
+  fi
+  job=${queue[$chosen]}
+  unset "queue[$chosen]"
+  queue=("${queue[@]}")
+  if [ "${job#* }" = b ]; then
+    take $((build_slots - 1))
+    {
+      build_one ${builds[${job%% *}]}
+      give "$build_slots"
+    } &
+  else
+    {
+      run_half $job
+      give
+    } &
+  fi
   flush
 done
 while [ -n "$(jobs -pr)" ]; do
   wait -n
   flush
 done
-
-for index in "${!lines[@]}"; do
-  [ -n "${names[$index]}" ] && [ "${kinds[$index]}" = make ] && run_line "$index" "${lines[$index]}"
-  flush
-done
+flush
 
 # SUMMARY
-# A line that left no result file counts as failed
+# A run that left no result file counts as failed
 summary=$(for index in "${!lines[@]}"; do
   [ -z "${names[$index]}" ] && continue
-  cat "$results/$index" 2>/dev/null || echo "FAIL  ${names[$index]} (no result)"
+  for output in ${outputs[$index]}; do
+    cat "$results/$index.$output" 2>/dev/null || echo "FAIL  ${names[$index]} (no result)"
+  done
 done)
 passed=$(grep -Ec '^(ok|XPASS) ' <<<"$summary")
 failed=$(grep -Ec '^FAIL ' <<<"$summary")
