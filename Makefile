@@ -92,14 +92,12 @@ cycles:
 
 # MUTANTS
 # Every row of the mutant table of deliberate test bugs, or the row named by
-# ID, then the equivalence proofs of the rows listed as equivalent (of the row
-# ID only, if it has one). The run fails if a row or a proof fails.
+# ID, and the equivalence proofs of the rows listed as equivalent (of the row
+# ID only, if it has one), which start once those rows have run. The run
+# fails if a row or a proof fails.
 ID ?=
 mutants:
-	status=0; dv/mutants/run.sh $(ID) || status=1; \
-	if [ -z "$(ID)" ] || awk -F '\t' '$$1 == "$(ID)" && $$9 ~ /^equivalent/ { found = 1 } END { exit !found }' \
-	  dv/mutants/table.tsv; then dv/mutants/prove.sh $(ID) || status=1; fi; \
-	exit $$status
+	dv/mutants/run.sh --proofs $(ID)
 
 # The equivalence proofs alone: every row listed as equivalent, or the row ID
 mutant-proofs:
@@ -122,9 +120,12 @@ FORMAL_SETS := hps_slot hps_srch
 
 FORMAL_JOBS ?= $(shell nproc)
 
-# The summary counts the tasks of both proof files by their closing line
+# The summary counts the tasks of both proof files by their closing line.
+# Under a jobserver (the CI list) the tasks take their slots from it instead.
+FORMAL_J = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
+
 formal:
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_SETS)); \
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) $(FORMAL_J) $(addprefix formal-,$(FORMAL_SETS)); \
 	  status=$$?; logs="$(addprefix $(BUILD)/formal/,$(addsuffix .log,$(FORMAL_SETS)))"; \
 	  passed=$$(cat $$logs | grep -c 'DONE (PASS'); \
 	  failed=$$(cat $$logs | grep 'DONE (' | grep -vc 'DONE (PASS'); \

@@ -106,6 +106,15 @@ prove_one() {
 
 # The proofs are independent, so PROOF_PARALLEL of them run at once, each
 # with PROOF_JOBS solver jobs, and their lines are printed in table order.
+# Under a make jobserver each proof holds one of its slots, and the solvers
+# take their further jobs from it instead of PROOF_JOBS.
+pool=$(grep -oE -- '--jobserver-auth=fifo:[^ ]+' <<<"${MAKEFLAGS:-}" | tail -n 1)
+pool=${pool#*fifo:}
+if [ -n "$pool" ] && [ -p "$pool" ]; then
+  exec 9<>"$pool"
+else
+  pool=""
+fi
 ids=()
 while IFS=$'\t' read -r id unit class file line old new test listed; do
   ids+=("$id")
@@ -113,7 +122,15 @@ while IFS=$'\t' read -r id unit class file line old new test listed; do
   while [ "$(jobs -rp | wc -l)" -ge "$proof_parallel" ]; do
     wait -n
   done
-  prove_one "$id" "$file" "$line" "$old" "$new" "${listed:-}" >"$work/proof_$id.line" 2>&1 &
+  if [ -n "$pool" ]; then
+    read -r -n 1 -u 9 slot
+    {
+      prove_one "$id" "$file" "$line" "$old" "$new" "${listed:-}" >"$work/proof_$id.line" 2>&1
+      printf %s "$slot" >&9
+    } &
+  else
+    prove_one "$id" "$file" "$line" "$old" "$new" "${listed:-}" >"$work/proof_$id.line" 2>&1 &
+  fi
 done <<<"$rows"
 wait
 

@@ -2,6 +2,10 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
+# With --proofs the equivalence proofs of the rows listed as equivalent run
+# as well, once those rows have run
+proofs=0
+[ "${1:-}" = --proofs ] && proofs=1 && shift
 only=${1:-}
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 tests=dv/tests/ci.txt
@@ -15,6 +19,33 @@ if [ -z "${SIM2_RUN:-}" ] || [ -z "${SIM2_BUILD:-}" ]; then
 fi
 mkdir -p "$work"
 export work limit tests
+
+# SLOTS
+# Each run holds one slot of the make jobserver of the caller, or of a pool of
+# JOBS slots of its own. The slot of this script goes back to the pool while
+# it waits and is taken again at the end.
+take() {
+  local slot
+  read -r -n 1 -u 9 slot
+}
+give() {
+  printf + >&9
+}
+pool=$(grep -oE -- '--jobserver-auth=fifo:[^ ]+' <<<"${MAKEFLAGS:-}" | tail -n 1)
+pool=${pool#*fifo:}
+if [ -n "$pool" ] && [ -p "$pool" ]; then
+  exec 9<>"$pool"
+  give
+  trap take EXIT
+else
+  pool=$(cd "$work" && pwd)/slots.$$
+  rm -f "$pool"
+  mkfifo "$pool"
+  exec 9<>"$pool"
+  trap 'rm -f "$pool"' EXIT
+  printf "%${jobs}s" "" | tr ' ' + >&9
+  export MAKEFLAGS="${MAKEFLAGS:-} -j$jobs --jobserver-auth=fifo:$pool"
+fi
 
 # VERDICT
 # The same rule as the test runner: exit 0, a pass line and no failure line.
@@ -103,16 +134,62 @@ if [ -z "$rows" ]; then
 fi
 
 # Every test first runs once on an unchanged copy, because a row of a test
-# that already fails proves nothing.
-{
-  cut -f 8 <<<"$rows" | sort -u | while read -r test; do
-    printf '%s\0%s\0' "$work/base_$test" "$test"
-    printf '\0\0\0\0'
+# that already fails proves nothing. Rows listed as equivalent start first, so
+# that their proofs can start early. The other runs follow the order of their
+# tests in the CI list, which puts the longest first, and each test's
+# unchanged copy comes ahead of its rows.
+position() {
+  local pattern="^unit\s+$1\s"
+  [[ $1 == top_* ]] && pattern="^top\s+${1#top_}\s"
+  grep -n -m 1 -E "$pattern" "$tests" | cut -d : -f 1 | grep . || echo 0
+}
+declare -A positions=()
+for test in $(cut -f 8 <<<"$rows" | sort -u); do
+  positions[$test]=$(printf '%05d' "$(position "$test")")
+done
+runs=$({
+  for test in "${!positions[@]}"; do
+    printf '1 %s 0\t%s\t%s\n' "${positions[$test]}" "$work/base_$test" "$test"
   done
-  while IFS=$'\t' read -r id unit class file line old new test rest; do
-    printf '%s\0' "$work/$id" "$test" "$file" "$line" "$old" "$new"
+  while IFS=$'\t' read -r id unit class file line old new test listed; do
+    group=1
+    [[ ${listed:-} == equivalent* ]] && group=0
+    printf '%s %s 1\t%s\t%s\t%s\t%s\t%s\t%s\n' "$group" "${positions[$test]}" "$work/$id" "$test" "$file" \
+      "$line" "$old" "$new"
   done <<<"$rows"
-} | xargs -0 -n 6 -P "$jobs" bash -c 'run_copy "$@"' _
+} | sort -s -t $'\t' -k 1,1)
+cut -f 2 <<<"$runs" | xargs rm -rf
+rm -f "$work/rows_ended" "$work/proofs.log" "$work/proofs.status"
+
+# PROOFS
+# prove.sh writes its copies to the folders of the rows listed as equivalent,
+# so it starts only once those rows have ended
+prover=""
+if [ "$proofs" = 1 ] && { [ -z "$only" ] || [[ $(cut -f 9 <<<"$rows") == equivalent* ]]; }; then
+  {
+    for id in $(awk -F '\t' '$9 ~ /^equivalent/ { print $1 }' <<<"$rows"); do
+      while [ ! -e "$work/$id/result" ] && [ ! -e "$work/rows_ended" ]; do
+        sleep 5
+      done
+    done
+    dv/mutants/prove.sh $only >"$work/proofs.log" 2>&1
+    echo $? >"$work/proofs.status"
+  } </dev/null &
+  prover=$!
+fi
+
+# RUNS
+runners=()
+while IFS=$'\t' read -r key dir test file line old new; do
+  take
+  {
+    run_copy "$dir" "$test" "$file" "$line" "$old" "$new"
+    give
+  } </dev/null &
+  runners+=($!)
+done <<<"$runs"
+wait "${runners[@]}"
+touch "$work/rows_ended"
 
 # REPORT
 # Passed counts killed rows, failed counts survivors and rows that could not
@@ -185,4 +262,11 @@ echo "simulator time: $((time_rows / 1000)) s in the rows, $((time_base / 1000))
 echo "survivors listed as equivalent: $accepted (proofs: make mutant-proofs)"
 echo "survivors waived: $waived${waived_ids:+ (${waived_ids# })}"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+status=0
+[ "$failed" -eq 0 ] || status=1
+if [ -n "$prover" ]; then
+  wait "$prover"
+  cat "$work/proofs.log"
+  [ "$(cat "$work/proofs.status" 2>/dev/null)" = 0 ] || status=1
+fi
+exit "$status"
