@@ -289,8 +289,8 @@ ready() {
 
 # JOBS
 # The build of the top-level testbench comes first, then the make lines, which
-# hold the longest runs, then the other lines in list order, each behind the
-# build of its binary. A build (b) holds two slots.
+# hold the longest runs, then the other builds and then the other lines, both
+# in list order. A build (b) holds two slots.
 queue=()
 for index in "${!builds[@]}"; do
   [ "${kinds[$index]}" = top ] && queue+=("$index b")
@@ -298,9 +298,11 @@ done
 for index in "${!lines[@]}"; do
   [ "${kinds[$index]}" = make ] && [ -n "${halves[$index]}" ] && queue+=("$index x")
 done
+for index in "${!builds[@]}"; do
+  [ "${kinds[$index]}" != top ] && queue+=("$index b")
+done
 for index in "${!lines[@]}"; do
   [ "${kinds[$index]}" = make ] && continue
-  [ -n "${builds[$index]:-}" ] && [ "${kinds[$index]}" != top ] && queue+=("$index b")
   for half in ${halves[$index]}; do
     queue+=("$index $half")
   done
