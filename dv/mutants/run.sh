@@ -23,7 +23,8 @@ export work limit tests
 # SLOTS
 # Each run holds one slot of the make jobserver of the caller, or of a pool of
 # JOBS slots of its own. The slot of this script goes back to the pool while
-# it waits and is taken again at the end.
+# it waits and is taken again at the end. That read gives up after ten
+# minutes, so that an interrupted run cannot hang on a pool nobody fills.
 take() {
   local slot
   read -r -n 1 -u 9 slot
@@ -36,7 +37,7 @@ pool=${pool#*fifo:}
 if [ -n "$pool" ] && [ -p "$pool" ]; then
   exec 9<>"$pool"
   give
-  trap take EXIT
+  trap 'read -r -t 600 -n 1 -u 9 slot' EXIT
 else
   pool=$(cd "$work" && pwd)/slots.$$
   rm -f "$pool"
