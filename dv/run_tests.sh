@@ -29,7 +29,7 @@ results=$build/results/$(basename "$list" .txt)
 coverage=$build/coverage/$(basename "$list" .txt)
 mkdir -p "$build/logs" "$coverage"
 rm -rf "$results"
-mkdir -p "$results"
+mkdir -p "$results/sim2"
 [ -z "$only" ] && rm -f "$coverage"/*.dat
 
 # SLOT POOL
@@ -51,6 +51,13 @@ give() {
   printf "%${1:-1}s" "" | tr ' ' + >&9
 }
 give "$jobs"
+
+# A full run of the CI list in both simulators hands its event simulator
+# results to the mutant run, which then need not run the unchanged copies again
+if [ "$list" = dv/tests/ci.txt ] && [ -z "$only" ] && [ "$sims" != verilator ] &&
+  [ "${TIMEOUT:-900}" = "${MUTANT_TIMEOUT:-900}" ]; then
+  export CI_RESULTS=$(cd "$results/sim2" && pwd) CI_RUNNER=$$
+fi
 
 # The make lines keep the caller's flags and variables but not its -j
 makeflags=$(sed -E 's/(^| )(-j[0-9]*|--jobserver-(auth|fds)=[^ ]*)//g' <<<"${MAKEFLAGS:-}")
@@ -198,6 +205,8 @@ run_half() {
     code=$?
     if verdict "$code" "$log"; then ok=yes; else ok=no; fi
     record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
+    cp "$results/$index.part" "$results/sim2/$label.part"
+    mv "$results/sim2/$label.part" "$results/sim2/$label"
     mv "$results/$index.part" "$results/$index.e"
   fi
 }

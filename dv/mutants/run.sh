@@ -23,8 +23,9 @@ export work limit tests
 # SLOTS
 # Each run holds one slot of the make jobserver of the caller, or of a pool of
 # JOBS slots of its own. The slot of this script goes back to the pool while
-# it waits and is taken again at the end. That read gives up after ten
-# minutes, so that an interrupted run cannot hang on a pool nobody fills.
+# it waits and is taken again at the end, unless the run was interrupted.
+# That read gives up after ten minutes, so that the run cannot hang on a pool
+# nobody fills.
 take() {
   local slot
   read -r -n 1 -u 9 slot
@@ -38,6 +39,7 @@ if [ -n "$pool" ] && [ -p "$pool" ]; then
   exec 9<>"$pool"
   give
   trap 'read -r -t 600 -n 1 -u 9 slot' EXIT
+  trap 'trap - EXIT; exit 1' INT TERM
 else
   pool=$(cd "$work" && pwd)/slots.$$
   rm -f "$pool"
@@ -127,6 +129,32 @@ run_copy() {
 }
 export -f run_copy verdict
 
+# UNCHANGED COPY FROM THE CI RUN
+# Under a full CI run (CI_RESULTS) the result of the test's line in the event
+# simulator stands for the run of an unchanged copy, which would be the same
+# run: same sources, seed, plusargs and start state. Gives up when the CI
+# runner ends without that result.
+reuse_base() {
+  local dir=$1 test=$2 kind name seed rest label file pattern="^unit\s+$2\s"
+  [[ $test == top_* ]] && pattern="^top\s+${test#top_}\s"
+  read -r kind name seed rest < <(grep -E -m 1 "$pattern" "$tests")
+  [ -n "${name:-}" ] || return 1
+  label="${kind}_${name}_s${seed}_sim2"
+  file=$CI_RESULTS/$label
+  while [ ! -e "$file" ]; do
+    kill -0 "$CI_RUNNER" 2>/dev/null || return 1
+    sleep 5
+  done
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  grep -oE '\([0-9]+ s' "$file" | tr -dc 0-9 | sed 's/$/000/' >"$dir/milliseconds"
+  if grep -Eq '^(ok|XPASS) ' "$file"; then
+    echo "passed" >"$dir/result"
+  else
+    echo "failed ($label in the CI run: $(head -n 1 "$file"))" >"$dir/result"
+  fi
+}
+
 # ROWS AND BASELINES
 rows=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' -v only="$only" 'only == "" || $1 == only')
 if [ -z "$rows" ]; then
@@ -182,6 +210,17 @@ fi
 # RUNS
 runners=()
 while IFS=$'\t' read -r key dir test file line old new; do
+  if [ -z "$file" ] && [ -n "${CI_RESULTS:-}" ] && [ -d "$CI_RESULTS" ]; then
+    {
+      reuse_base "$dir" "$test" || {
+        take
+        run_copy "$dir" "$test"
+        give
+      }
+    } </dev/null &
+    runners+=($!)
+    continue
+  fi
   take
   {
     run_copy "$dir" "$test" "$file" "$line" "$old" "$new"
