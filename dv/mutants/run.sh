@@ -127,7 +127,6 @@ run_copy() {
       "$dir/test.log" | cut -c 1-120))" >"$dir/result"
   fi
 }
-export -f run_copy verdict
 
 # UNCHANGED COPY FROM THE CI RUN
 # Under a full CI run (CI_RESULTS) the result of the test's line in the event
