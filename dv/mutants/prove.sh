@@ -2,10 +2,8 @@
 # Runs the equivalence proofs of the mutant table: every row whose result
 # column says equivalent, or the row named by the argument. A row's proof is
 # dv/mutants/ID.sby (SymbiYosys), dv/mutants/ID.eqy (eqy) or dv/mutants/ID.ys
-# (a Yosys equivalence script), run from the repository root. A row named in
-# LONG_PROOFS runs only when it is the argument, and the summary counts it as
-# not run. The script applies the row's change itself: the mutant's
-# file goes to build/mutants/ID/FILE, and a copy with its module renamed to
+# (a Yosys equivalence script), run from the repository root. The script
+# applies the row's change itself: the mutant's file goes to build/mutants/ID/FILE, and a copy with its module renamed to
 # NAME_gate to build/mutants/ID/gate.sv, so that a miter holds both copies.
 # Prints one line per proof and a summary, and fails if any proof fails or
 # if an equivalent row has no proof file.
@@ -17,8 +15,6 @@ table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 work=${BUILD:-build}/mutants
 proof_jobs=${PROOF_JOBS:-2}
 proof_parallel=${PROOF_PARALLEL:-4}
-# Proofs too long for the mutant run; each runs when named
-long_proofs=${LONG_PROOFS:-}
 
 rows=$(grep -Ev '^(#|id\s)' "$table" | awk -F '\t' -v only="$only" '
   only == "" && $9 ~ /^equivalent/ { print; next }
@@ -62,14 +58,10 @@ mkdir -p "$work"
 work_abs=$(cd "$work" && pwd)
 
 # ONE PROOF
-# Prints one line that starts with the row, then proved, FAILED or not run
+# Prints one line that starts with the row, then proved, FAILED or not listed
 prove_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 listed=$6
   local log=$work/proof_$id.log start=$SECONDS status result
-  if [ -z "$only" ] && [[ " $long_proofs " == *" $id "* ]]; then
-    echo "$id: not run, a long proof that runs alone (make mutant-proofs ID=$id)"
-    return
-  fi
   if [ -n "$only" ] && [[ $listed != equivalent* ]]; then
     echo "$id: not listed as equivalent, no proof to run"
     return
@@ -136,7 +128,6 @@ wait
 
 proved=0
 failed=0
-skipped=0
 for id in "${ids[@]}"; do
   if [ ! -s "$work/proof_$id.line" ]; then
     echo "$id: FAILED, the proof printed no result"
@@ -146,11 +137,10 @@ for id in "${ids[@]}"; do
   cat "$work/proof_$id.line"
   case $(head -n 1 "$work/proof_$id.line") in
     "$id: proved"*) proved=$((proved + 1)) ;;
-    "$id: not run"*) skipped=$((skipped + 1)) ;;
     "$id: not listed"*) ;;
     *) failed=$((failed + 1)) ;;
   esac
 done
 
-echo "proofs: $proved proved, $failed failed, $skipped long proofs not run"
+echo "proofs: $proved proved, $failed failed"
 [ "$failed" -eq 0 ]
