@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 131 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 168 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -112,6 +112,14 @@ took their place. The later rows were drawn per file.
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the
   ``scl_uci`` line of the core test, which decodes both kinds.
+- m215 and m216 bring back the two rows that had survived when their lines
+  left the table, m02 and m74 of ``hps_scl_llr``, each with its original
+  fault on the line that now does the same job. m215 sets the read address
+  offset of a source stage of one row to all ones, as m02 set its read row,
+  and m216 loads operand b of such a stage as zero, as m74 did. No row was
+  redrawn and no fault was rewritten. Only the result texts of the rows
+  that survive changed, from an argument or a waiver to the proof that now
+  settles them.
 
 Fault operators
 ---------------
@@ -150,14 +158,18 @@ The first draw also had operators that bump a constant, swap the arms of
 Running the mutants
 -------------------
 
-``make mutants`` runs every row and then the equivalence proofs (below);
-``make mutants ID=m07`` runs one row, and its proof if it has one.
+``make mutants`` runs every row and the equivalence proofs (below), which
+start once the rows listed as equivalent have run; ``make mutants ID=m07``
+runs one row, and its proof if it has one.
 ``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>``,
 applies the change and runs the row's test from ``dv/tests/ci.txt`` in the
 team's simulator with the test's seed and plusargs, from a random start state
 of the unit, ``JOBS`` rows at a time (eight by default). A test named
 ``top_NAME`` is the top-level line NAME of the list. Every test first runs
 once on an unchanged copy, and its rows cannot run unless it passes there.
+In the CI run the result of the unchanged copy is the CI set's own run of
+that line in the same simulator, with the same sources, seed, plusargs and
+start state, and the mutant run waits for it.
 
 - The old text must occur exactly once on the row's line, or the row cannot
   run. The script then prints where the text is now, and a line that has
@@ -183,7 +195,8 @@ once on an unchanged copy, and its rows cannot run unless it passes there.
 
 ``make mutant-proofs`` (``dv/mutants/prove.sh``) runs the proof of every row
 listed as equivalent, or of the row ``ID``: ``dv/mutants/ID.sby`` with
-SymbiYosys or ``dv/mutants/ID.eqy`` with eqy, from the repository root. The
+SymbiYosys, ``dv/mutants/ID.ys`` with Yosys or ``dv/mutants/ID.eqy`` with
+eqy, from the repository root. The
 script applies the row's change itself, writing the mutant's file to
 ``build/mutants/ID/`` and a copy with its module renamed to ``NAME_gate``
 to ``build/mutants/ID/gate.sv`` for the miters. A row listed as equivalent
@@ -262,7 +275,7 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 Results
 -------
 
-Of the 166 rows, 154 are killed, 10 are proven equivalent and 2 are waived.
+Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -275,8 +288,8 @@ Of the 166 rows, 154 are killed, 10 are proven equivalent and 2 are waived.
    * - chan
      - 15
      - 14
-     - 0
      - 1 (m20)
+     - 0
    * - cons
      - 7
      - 6
@@ -313,10 +326,10 @@ Of the 166 rows, 154 are killed, 10 are proven equivalent and 2 are waived.
      - 1 (m72)
      - 0
    * - scl_uci
-     - 17
-     - 15
-     - 1 (m205)
-     - 1 (m199)
+     - 19
+     - 16
+     - 3 (m199, m205, m216)
+     - 0
    * - slot
      - 13
      - 10
@@ -381,9 +394,10 @@ Killed by checks added for them
 Proofs
 ~~~~~~
 
-``make mutant-proofs`` (part of ``make mutants``) runs the proofs of every row listed as equivalent but m24, m72 and m142, whose proofs are too long for the mutant run and run alone (below).
+``make mutant-proofs`` (part of ``make mutants``) runs the proof of every row
+listed as equivalent.
 
-.. list-table:: Proofs of ``make mutant-proofs``, wall time with ``PROOF_JOBS=2`` in the run above
+.. list-table:: Proofs of ``make mutant-proofs``, wall time with ``PROOF_JOBS=2`` in the CI run
    :header-rows: 1
    :widths: 8 22 50 12
 
@@ -391,58 +405,75 @@ Proofs
      - proof
      - engine and depth
      - wall time
+   * - m20
+     - ``m20.sby``
+     - one task, induction, smtbmc with bitwuzla
+     - @m20
    * - m24
-     - ``m24.eqy``
-     - eqy, strategy sat, every partition
-     - 388 s on the release encoder; over 40 minutes on the UCI encoder
+     - ``m24.ys``
+     - Yosys, one SAT proof of the next-state miter, no unrolling
+     - @m24
    * - m27
      - ``m27.sby``
      - one task, induction, smtbmc with bitwuzla, depth 2
-     - 16 s
+     - @m27
    * - m40
      - ``m40.sby``
      - tasks bank and decode, induction, depth 2
-     - 17 s
+     - @m40
    * - m48
      - ``m48.sby``
      - tasks gen and srch, one-step induction, depth 2
-     - 62 s
+     - @m48
    * - m72
      - ``m72.sby``
-     - tasks crc and walk (depth 2) and seq (depth 3), induction
-     - 288 s
+     - tasks crc (depth 1), walk (depth 2) and seq (depth 3), induction
+     - @m72
    * - m80
      - ``m80.sby``
      - tasks gen and srch, one-step induction, depth 2
-     - 74 s
+     - @m80
    * - m131
      - ``m131.sby``
      - induction, smtbmc with bitwuzla, depth 2, and a cover task
-     - 22 s (in a later run, four proofs at a time)
+     - @m131
+   * - m142
+     - ``m142.ys``
+     - Yosys, one SAT proof of the next-state miter, no unrolling
+     - @m142
    * - m180
      - ``m180.sby``
      - one-step induction, depth 2
-     - 8 s (run alone)
+     - @m180
+   * - m199
+     - ``m199.sby``
+     - tasks llr and pe (depth 1) and seq (depth 3), induction
+     - @m199
+   * - m205
+     - ``m205.ys``
+     - Yosys equivalence of ``hps_scl_pe``
+     - @m205
+   * - m216
+     - ``m216.sby``
+     - the tasks of m199 on the m216 copy
+     - @m216
 
-Run one after another, the proofs took 845 s. ``prove.sh`` now runs four at a
-time (``PROOF_PARALLEL``), so ``make mutants`` adds about the time of the
-longest, m24.
-
-m142 turns the clamp of n to n_max in ``hps_cons`` from > into >=, which
-sets an n equal to n_max to the value it already holds. Yosys proves the two
-copies equal with ``dv/mutants/m142.ys``. Its equiv_simple proves every
-output and register of ``hps_cons_ports``, a wrapper like that of the
-encoder, and equiv_status -assert fails the run on any cell left unproven.
-It took 1,297 s of wall time on one core, so ``make mutants`` leaves it out
-and it runs alone with ``make mutant-proofs ID=m142``.
-
-m24 widens a cast by one bit in ``hps_enc``; the four bits kept of 1 << s
-are the same, and eqy proves every partition of ``hps_enc_ports``, a wrapper
-that opens the encoder's interfaces into flat ports. With the UCI encoder the
-wrapper has 35,552 partitions, and the proof ran for over 40 minutes without
-ending before we stopped it, so ``make mutants`` leaves it out and it runs
-alone with ``make mutant-proofs ID=m24``. It passed on the release encoder
-and has not been rerun to its end on the UCI encoder.
+m24 widens a cast by one bit in ``hps_enc``, and the bits kept of 1 << s
+are the same. m142 turns the clamp of n to n_max in ``hps_cons`` from > into
+>=, which sets an n equal to n_max to the value it already holds. Both
+faults are combinational, so one script form proves both
+(``m24.ys``, ``m142.ys``). Yosys reads the unit and its mutant copy flat,
+each inside a wrapper that opens its interfaces into flat ports
+(``hps_enc_ports.sv``, ``hps_cons_ports.sv``), and reads every x of the
+source as 0 in both copies before any optimization. Every register becomes
+a free input for its value and an output for its next value, and the script
+stops if a register, memory or latch is left. One SAT call then shows every
+output and every next value equal from any common state, which gives equal
+behaviour from reset. Each takes under a minute on one core. Earlier
+versions, an eqy proof of m24 and an equiv_simple proof of m142, ran over
+40 minutes and 21 minutes on the UCI units and were kept out of the mutant
+run. The encoder's wrapper then left the UCI block fields undriven, so the
+m24 proof of that time did not cover the UCI mode; it drives them now.
 
 m48 and m80 change reset values of the job queue ``hps_slot_queue``. Each has
 a miter (``dv/mutants/hps_slot_queue_miter.sv``): the queue and the mutant's
@@ -500,7 +531,9 @@ asserts on every command, and A of a UCI start is zero, which the same
 checker asserts.
 
 - crc: a miter of ``hps_scl_crc`` against the mutant's copy from reset
-  (``hps_scl_crc_miter.sv``). Every register but ``write_valid``, the order
+  (``hps_scl_crc_miter.sv``). Its checks hold from the first cycle, where
+  both copies start in the same state, so the induction hypothesis equates
+  the registers of the two copies and the task closes in one step. Every register but ``write_valid``, the order
   table and the window offsets must match. The mutant writes exactly in the
   cycle after a clear, and a window offset must match where its hit flag is
   set, the only place ``hps_scl_path`` reads it. In a PDCCH decode every
@@ -523,6 +556,38 @@ checker asserts.
   sequencer issues a step of a node with information bits, and the window of
   such a node is loaded, only while the table is ready.
 
+m199 loads the operand registers of ``hps_scl_llr`` also in cycles without
+a valid step and in bypass steps, and m216 (m74 of old) loads operand b of a
+source stage of one row as zero. One harness proves both, in three tasks,
+each by induction with bitwuzla:
+
+- llr: a miter of ``hps_scl_llr`` against the mutant's copy, whose 16 RAMs
+  are replaced by free read data tied to the matching RAM of the other copy
+  (``hps_ram_tp_free.sv``), with the RAM ports of the copies asserted equal.
+  The operands of the copies match wherever a step reads them
+  (``hps_scl_llr_miter.sv``).
+- pe: two copies of ``hps_scl_pe`` whose operands match only where the step
+  reads them give equal results and registered outputs
+  (``hps_scl_pe_miter.sv``). Operand a is read only in a valid step that is
+  not a bypass, and operand b only in such a step of stage 5 or above.
+- seq: ``hps_scl_seq`` with free inputs issues its steps and runs its step
+  pipeline as the other two tasks assume: each stage copies the one before,
+  with valid cleared on reset, flush or a dead decode, every step has a
+  stage of 10 or less, and a bypass step a stage below 5
+  (``hps_scl_seq_step_check.sv``). It assumes only N of 32 to 1,024 and
+  nodes aligned to their own size, as the node list gives them.
+
+The tasks chain by hand, not in the tool: the operands of a cycle come from
+registers, so they depend on write data of earlier cycles only, and the
+results of llr and pe combine by induction over the cycles.
+
+m20 captures the loopback LLR pair of ``hps_chan`` on every retire. The
+miter ``hps_chan_miter.sv`` holds the unit and its mutant copy from any
+common state, with free stand-ins for the noise source and the amplitude
+unit tied between the copies (``hps_chan_free.sv``), and asserts equal
+outputs and registers. It assumes that a beat without a symbol is the last
+of its job, which ``hps_rm_chk`` asserts in simulation (``a_closing_is_last``).
+
 The miters were shown able to fail. The m48 miter without its begin
 assumption and the m80 miter against a copy whose read stage drops the
 epoch do not prove, and a bounded check of eight cycles fails them in
@@ -541,38 +606,20 @@ a sequencer that starts a node with information bits without
 The m180 miter fails a bounded check of eight cycles in its first step
 against a copy that clears the mask for ``mask_to`` up to one, and against
 one whose ``mask_to`` steps down by 63 instead of 64 per beat.
+m24 and m142 fail against copies with ``(ChunkIdxW + 1)'(2) <<`` and
+``n_pick >= n_limit - 1``, with the counterexample printed (for m142 a PDCCH
+job with e_log 8 and k8_log 13). For m199 and m216, an LLR copy that zeroes
+operand b at stage 5 fails the llr task, a processing element that reads
+operand b at stage 4 fails the pe task, and a sequencer that issues a bypass
+after a stage-6 step fails the seq task. The m20 miter fails against a copy
+that captures the pair at odd symbols, and without its assumption on the
+symbol stream.
 
 Waived rows
 ~~~~~~~~~~~
 
-Two rows survive with neither a killing test nor a proof. Each is equivalent
-by an argument, given in its result column, that spans more of the design
-than our proofs reach.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 18 72
-
-   * - row
-     - file
-     - reason
-   * - m20
-     - ``hps_chan``
-     - The mutant captures the first LLR pair on every retire. The pair is
-       read only by the loopback write of the odd symbol that follows, and
-       no other beat retires in between, because a job has an even number of
-       symbols in a row and a beat without a symbol only closes a killed
-       job, whose words are never written.
-   * - m199
-     - ``hps_scl_llr``
-     - The mutant loads the operand registers also in cycles without a valid
-       step. hps_scl_pe reads them only in a valid compute step that is not
-       a bypass (a bypass step lies below a one-row stage and takes both
-       lanes from its own last result), and hps_scl_seq copies the compute
-       step from the cross step in every cycle, so every such read follows a
-       load of both copies from the same array rows, channel rows and
-       crossbar pointers. A proof needs a miter of the LLR unit with one RAM
-       stand-in shared by the 16 LLR macros of each copy.
+No row is waived. m20 and m199, waived before on an argument, are proved
+equivalent by the miters above.
 
 Maintaining the table
 ---------------------

@@ -122,11 +122,11 @@ produced it. Missed targets are marked.
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | 200 slots at full load with a commit every slot, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passed on the release RTL: 15,179,668 cycles, 800 generate and 1,600 search reports, all OK, no overrun, 79.9 million checks | `make reconfig-long SIMS=event` |
-| layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit; least setup slack hps_scl_chmem 20.7 ps, least hold slack hps_scl_crc 12.0 ps (WC); the units changed for the UCI mode laid out again on their final RTL | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
+| layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL; least setup slack hps_scl_path 12.7 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | +0.7 ps (1,299,413 cells); the tool's second timing of the whole netlist misses by 44 ps on the amplitude multiply of hps_chan (missed, see known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
-| formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles from reset with no failure (see known issues) | `make formal` |
-| mutants (deliberate test bugs), 166 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 154 killed, 10 proved equivalent (three long proofs, m24, m72 and m142, not settled on the current RTL), 2 waived (m20, m199, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
+| formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries | `make formal` |
+| mutants (deliberate test bugs), 168 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 155 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 192,218 checks, about 14 minutes with synthesis | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
@@ -135,7 +135,7 @@ produced it. Missed targets are marked.
 | UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | pass (7 top-level lines, both simulators) | `make test` |
 | UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
 | UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
-| bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.979e-2 / 1.212e-2 (the segmented pair missed, see known issues) | `make study` |
+| bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.945e-2 / 1.030e-2, LLRs quantized at 10 steps of noise rms (see known issues) | `make study` |
 | RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | not run on the final RTL (see known issues) | `make fer` |
 
 The PDCCH FER and decode-time figures were measured on the RTL before the
@@ -145,7 +145,7 @@ not change for PDCCH, and `make cycles` gives the same figures.
 
 The whole design is far over 40,000 cells, so it is laid out unit by unit
 from one config and constraint file (`make pnr-units`), and hps_scl, about
-523,000 cells, by its own units (hps_sort, hps_scl_path, hps_scl_llr,
+533,000 cells, by its own units (hps_sort, hps_scl_path, hps_scl_llr,
 hps_scl_pe, hps_scl_chmem, hps_scl_nodes, hps_scl_seq, hps_scl_crc,
 hps_scl_ctrl, hps_scl_ps, hps_scl_result). Signals between the core's units
 leave a register or have one split of the period in the constraints, listed
