@@ -82,8 +82,13 @@ Everything else runs by hand.
      - ``make synth``, ``make pnr PNR_TOP=UNIT``, ``make pnr-table``
      - by hand
 
-``make test`` runs ``JOBS`` lines at a time (the number of cores by default)
-and prints the results in list order. ``SIMS=verilator`` or ``SIMS=event``
+``make test`` runs every build and run from one pool of ``JOBS`` slots (the
+number of cores by default) and prints the results in list order, each with
+the seconds its run took. The list puts the longest lines first. The make
+lines start once the top-level testbench is built and take further slots
+from the same pool through the make jobserver, so the formal tasks, mutant
+rows and proofs run beside the simulations. The two simulators of a line run
+as separate jobs. ``SIMS=verilator`` or ``SIMS=event``
 runs one simulator, ``PLUSARGS`` adds plusargs and ``TIMEOUT`` (900 s) bounds
 a run. A run passes when it exits 0, prints a pass line and prints no
 failure; any failed check, bound assertion or watchdog fails it.
@@ -330,14 +335,12 @@ Results
        reached. The holes are listed in the known issues
      - ``make coverage``
    * - formal proofs
-     - 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles
-       with no failure, and its cover task reaches every UCI cover (Formal
-       verification note)
+     - every task proved, the UCI jobs and the result store of hps_srch by
+       induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 131 rows: 121 killed, 8 proven equivalent (m24 on the release RTL
-       only), 2 waived (m20, m73);
-       Mutant testing note
+     - 168 rows: 155 killed, 13 proven equivalent by proofs that the run
+       runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs
      - every case passes (table below)
