@@ -448,7 +448,8 @@ Running
 -------
 
 ``make formal`` runs both SymbiYosys files from ``dv/formal``, which share
-the make job slots (``FORMAL_JOBS``, by default the number of cores), and
+the make job slots (``FORMAL_JOBS``, by default the number of cores, or in
+the CI set the slots of the test runner's pool), and
 leaves the work folders in ``build/formal`` (``hps_slot_TASK`` and
 ``hps_srch_TASK``, each with its log and any trace). The target fails when a
 task fails or ends undecided. With ``FORMAL_JOBS=3`` on a shared 8-core
