@@ -331,7 +331,10 @@ mode.
        with four accumulate write ports.
      - Each half is two banks of 4,096 bits in flops (Decoder core note).
        Rate recovery of an E_r 8,192 block takes 2,074 cycles at N 256 and
-       at N 1,024 (``make test UNIT=rr``, Rate recovery note).
+       at N 1,024 (``make test UNIT=rr``, Rate recovery note). The channel
+       memory meets 600 MHz after layout at both corners with 119.6 ps of
+       setup slack, its routed netlist equal to the RTL (``make pnr
+       PNR_TOP=hps_scl_chmem``, Timing note).
    * - U5
      - The planned n_PC^wm boundary tests (192 and 194) pass an
        implementation that tests for 194 or more; 193 is reachable with
