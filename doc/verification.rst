@@ -320,9 +320,10 @@ Results
      - ceil(E_r / 4) + 26 cycles, plus ceil((N - E_r) / 4) when shortened;
        2,074 for E_r 8,192
      - ``make test UNIT=rr``
-   * - 200 slots at full load, event simulator
-     - 15,179,668 cycles, 800 generate and 1,600 search reports all OK, no
-       overrun, 79.9 million checks, about 28 minutes
+   * - 200 slots at full load with UCI jobs beside it, event simulator
+     - 15,221,930 cycles; 1,000 generate (200 UCI), 1,600 search and 400 UCI
+       decode reports, all OK, no overrun, 81.3 million checks; 73 minutes
+       on a loaded machine
      - ``make reconfig-long SIMS=event``
    * - line and branch coverage over the CI set
      - 4,269 of 4,289 lines and 1,764 of 1,774 branches (99.5 and 99.4
