@@ -316,6 +316,13 @@ Results
        2,080 (512 to 1,023); random information sets up to 5,290 (known
        issues)
      - ``make cycles``
+   * - noise-only mean decode time over the longest decode of the same
+       code, (A 57, AL 4) / (A 39, AL 16), 512 and 501 noise-only decodes
+       among signal ones
+     - 0.936 / 0.920 with the reset table, against 0.45 (missed, known
+       issues); 0.343 / 0.385 with the table set 3 dB above the accuracy
+       point, measured at that point
+     - ``make et``
    * - UCI rate recovery of one block
      - ceil(E_r / 4) + 26 cycles, plus ceil((N - E_r) / 4) when shortened;
        2,074 for E_r 8,192
