@@ -9,8 +9,10 @@ rtl/if/hps_rpt_if.sv
 rtl/if/hps_stop_if.sv
 rtl/ctl/hps_srch_pkg.sv
 dv/gls/hps_gls_ram_sp.sv
+dv/gls/hps_gls_ram_tp.sv
 dv/gls/fakeram7_2048x39.sv
 dv/gls/fakeram7_256x256.sv
+dv/gls/fakeregfile_128x64.sv
 dv/gls/hps_srch.sv
 dv/checkers/hps_srch_port_chk.sv
 dv/checkers/hps_srch_port_binds.sv

@@ -29,6 +29,7 @@ dv/gls/hps_gls_ram_tp.sv
 dv/gls/fakeram7_2048x39.sv
 dv/gls/fakeram7_256x256.sv
 dv/gls/fakeregfile_64x64.sv
+dv/gls/fakeregfile_128x64.sv
 dv/gls/hps_regs.sv
 dv/gls/hps_slot.sv
 dv/gls/hps_dci.sv
