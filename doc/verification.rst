@@ -316,6 +316,12 @@ Results
        2,080 (512 to 1,023); random information sets up to 5,290 (known
        issues)
      - ``make cycles``
+   * - RTL FER at the accuracy point of each pair, loopback through the
+       channel unit, every report checked against the model
+     - PDCCH (A 57, AL 4) 19 of 2,016 and (A 39, AL 16) 20 of 2,000; UCI
+       (A 19, E 320) 22 of 2,000 and (A 1,013, E 1,728) 24 of 2,000; each
+       below the limit of 1.5e-2
+     - ``make fer``
    * - noise-only mean decode time over the longest decode of the same
        code, (A 57, AL 4) / (A 39, AL 16), 512 and 501 noise-only decodes
        among signal ones
@@ -348,15 +354,13 @@ Results
        Mutant testing note
      - ``make mutants``
    * - gate-level runs
-     - every case passes (table below)
+     - hps_sort, hps_regs, hps_llrbuf, hps_slot and hps_srch pass;
+       hps_scl_units and hps_top fail (table below)
      - ``make gls``, ``make gls-hps_top``
 
-The CI set, coverage, ``make cycles`` and the mutant run were run on the
-present RTL. ``make reconfig-long`` and the gate-level runs were run on the
-release RTL, before the unread operand b of the one-row stages of
-hps_scl_llr was removed, and not again since; the core's unit test stayed
-bit-exact to the model and the routed netlist of hps_scl_llr was proven
-equal to the new RTL (``make pnr PNR_TOP=hps_scl_llr``).
+The CI set, coverage, ``make cycles``, the mutant run, ``make fer``,
+``make et``, ``make reconfig-long`` and the gate-level runs were run on the
+present RTL.
 
 Simulation speed of the whole block with the full testbench, for reconfig
 (184,199 cycles): 37 s in Verilator on one thread, about 5,000 cycles a
@@ -392,40 +396,47 @@ signals a netlist does not have).
      - simulation (s)
      - result
    * - hps_sort
-     - hps_sort (6,356)
-     - 6
-     - 2
+     - hps_sort (6,698)
+     - 7
+     - 3
      - pass, 15,926 checks
    * - hps_regs
-     - hps_regs (28,580)
-     - 23
-     - 3
-     - pass, 475,633 checks
+     - hps_regs (38,121)
+     - 43
+     - 4
+     - pass, 558,643 checks
    * - hps_llrbuf
      - hps_llrbuf (28,434)
-     - 33
-     - 5
+     - 37
+     - 4
      - pass, 16,443 words and 89,448 reads
    * - hps_slot
-     - hps_slot (31,351), hps_regs in RTL
-     - 24
-     - 6
-     - pass, 591,980 checks
+     - hps_slot (32,637), hps_regs in RTL
+     - 32
+     - 8
+     - pass, 818,343 checks
    * - hps_srch
-     - hps_srch (90,703)
-     - 59
-     - 23
-     - pass, 15 phases, 132 reports
+     - hps_srch (107,787)
+     - 89
+     - 18
+     - pass, 24 phases, 192 reports
    * - hps_scl_units
-     - hps_scl_ctrl and hps_scl_path (153,205)
-     - 141
-     - 83
-     - pass, 287 decodes
+     - hps_scl_ctrl and hps_scl_path (162,767)
+     - 232
+     - 5
+     - fail, the first decode ends at cycle 91 where the model ends at 424,
+       and the checker of hps_sort fails in the same decode
    * - hps_top
-     - all eleven units (1,277,989 with both cores)
-     - 602
-     - 218
-     - pass, loopback in 30,995 cycles with 192,218 checks
+     - all eleven units (1,417,315 with both cores)
+     - 1,414
+     - 14
+     - fail, the result valid of core 0 turns unknown at the end of the
+       first decode (cycle 4,334), then the report stream
+
+The hps_top simulation was run again by hand on the netlists of its make
+run, after the 128 x 64 register file model was added to its file list and
+the clear and accumulate ports to the adapter of hps_scl; without them it
+stops at elaboration.
 
 A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed its case at
 the first read of the register after reset, with unknown read data.

@@ -127,8 +127,8 @@ produced it. Missed targets are marked.
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles from reset with no failure (see known issues) | `make formal` |
 | mutants (deliberate test bugs), 166 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 154 killed, 10 proved equivalent (three long proofs, m24, m72 and m142, not settled on the current RTL), 2 waived (m20, m199, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
-| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | all pass | `make gls` |
-| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes, 30,995 cycles, 192,218 checks, about 14 minutes with synthesis | `make gls-hps_top` |
+| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 5 of 6 pass; the core test fails from its first decode, which ends at cycle 91 where the model ends at 424 (missed) | `make gls` |
+| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | fails: the result valid of core 0 turns unknown at the end of the first decode (cycle 4,334) and the report stream follows (missed); 1,417,315 cells with both cores, synthesis 24 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
@@ -136,12 +136,12 @@ produced it. Missed targets are marked.
 | UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
 | UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.979e-2 / 1.212e-2 (the segmented pair missed, see known issues) | `make study` |
-| RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | not run on the final RTL (see known issues) | `make fer` |
+| RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | 1.10e-2 (22 of 2,000) / 1.20e-2 (24 of 2,000), every decode report checked against the model | `make fer` |
 
-The PDCCH FER and decode-time figures were measured on the RTL before the
-decoder core took N = 1,024 and the UCI mode, and were not rerun since (see
-known issues). The core's PDCCH line stays bit-exact to the model, which did
-not change for PDCCH, and `make cycles` gives the same figures.
+The FER, decode-time, 200-slot and gate-level figures were measured on the
+RTL with the UCI decode direction. The PDCCH FER and decode-time figures
+came out as on the release RTL, with the same error counts and ratios.
+The whole-design synthesis figure predates the UCI decode direction.
 
 The whole design is far over 40,000 cells, so it is laid out unit by unit
 from one config and constraint file (`make pnr-units`), and hps_scl, about
