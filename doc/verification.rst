@@ -434,9 +434,9 @@ signals a netlist does not have).
        first decode (cycle 4,334), then the report stream
 
 The hps_top simulation was run again by hand on the netlists of its make
-run, after the 128 x 64 register file model was added to its file list and
-the clear and accumulate ports to the adapter of hps_scl; without them it
-stops at elaboration.
+run, after the 128 x 64 register file model was added to its file list
+(without it the run stops at elaboration) and the clear and accumulate
+ports were connected in the adapter of hps_scl.
 
 A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed its case at
 the first read of the register after reset, with unknown read data.
