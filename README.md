@@ -123,7 +123,7 @@ produced it. Missed targets are marked.
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | 200 slots at full load with a commit every slot and UCI jobs beside the load, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passes: 15,221,930 cycles, 1,000 generate (200 of them UCI), 1,600 search and 400 UCI decode reports, all OK, no overrun, 81.3 million checks | `make reconfig-long SIMS=event` |
 | layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit; least setup slack hps_scl_chmem 20.7 ps, least hold slack hps_scl_crc 12.0 ps (WC); the units changed for the UCI mode laid out again on their final RTL | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
-| whole design, synthesis estimate at 600 MHz | no negative slack | +0.7 ps (1,299,413 cells); the tool's second timing of the whole netlist misses by 44 ps on the amplitude multiply of hps_chan (missed, see known issues) | `make synth` |
+| whole design, synthesis estimate at 600 MHz | no negative slack | -2.0 ps (1,449,847 cells) on the angle generator of the noise source of hps_chan (missed); the tool's second timing of the whole netlist misses by 121 ps on `u_chan.pipe_tag` into `u_chan.product_i_s15` (missed) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | 12 tasks proved; the UCI task of hps_srch is bounded at 18 cycles from reset with no failure (see known issues) | `make formal` |
 | mutants (deliberate test bugs), 166 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 154 killed, 10 proved equivalent (three long proofs, m24, m72 and m142, not settled on the current RTL), 2 waived (m20, m199, see known issues) | `make mutants` (proofs: `make mutant-proofs`) |
@@ -138,10 +138,10 @@ produced it. Missed targets are marked.
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.979e-2 / 1.212e-2 (the segmented pair missed, see known issues) | `make study` |
 | RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | 1.10e-2 (22 of 2,000) / 1.20e-2 (24 of 2,000), every decode report checked against the model | `make fer` |
 
-The FER, decode-time, 200-slot and gate-level figures were measured on the
-RTL with the UCI decode direction. The PDCCH FER and decode-time figures
-came out as on the release RTL, with the same error counts and ratios.
-The whole-design synthesis figure predates the UCI decode direction.
+The FER, decode-time, 200-slot, gate-level and whole-design synthesis
+figures were measured on the RTL with the UCI decode direction. The PDCCH
+FER and decode-time figures came out as on the release RTL, with the same
+error counts and ratios.
 
 The whole design is far over 40,000 cells, so it is laid out unit by unit
 from one config and constraint file (`make pnr-units`), and hps_scl, about
