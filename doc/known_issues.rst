@@ -17,17 +17,18 @@ Missed targets
   below 0.903 without passing the FER target. A table set 3 dB above the
   accuracy point meets the target at that operating point (0.343 and 0.385
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
-- Timing of the whole design by the synthesis tool's second timing of the
-  whole netlist (estimated wires, ideal clocks): the clock is missed by
-  44 ps on the amplitude multiply of hps_chan (``u_chan.u_amp.fine_factor_s5``
-  into ``u_chan.u_amp.product_s6``), with 1,299,413 cells (``make synth``).
-  Two attempts were made: the dispatch path of hps_srch that missed by 97 ps
-  was registered, after which the noise multiply of hps_chan led with
-  -118 ps and then the amplitude multiply with -44 ps. The estimate of the
-  same run meets with 0.7 ps, and every unit meets after layout at both
+- Timing of the whole design by synthesis (``make synth``, 1,449,847 cells,
+  on the RTL with the UCI decode direction): the estimate misses by 2.0 ps
+  on the angle generator of the noise source of hps_chan, and the tool's
+  second timing of the whole netlist (estimated wires, ideal clocks) by
+  121 ps on a multiply of hps_chan (``u_chan.pipe_tag`` into
+  ``u_chan.product_i_s15``). Before the decoder core took the UCI mode the
+  two figures were +0.7 ps and -44 ps, after two attempts that moved the
+  worst path from hps_srch to hps_chan. hps_chan did not change with the
+  UCI decode direction, and every unit meets after its own layout at both
   corners with no router violation and a routed netlist equal to its RTL,
-  hps_chan with 97.0 ps on that path (``make pnr-table``, Timing note). Only
-  a layout of the whole design would settle it.
+  hps_chan with 97.0 ps (``make pnr-table``, Timing note). Only a layout of
+  the whole design would settle it.
 
 - UCI decode cycles at N = 1,024 (``make cycles``): the standard
   constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
@@ -67,13 +68,6 @@ Features not fully built or checked
   minutes.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
-- Not rerun on the RTL with the UCI decode direction: ``make fer`` (the PDCCH
-  pairs and the two new UCI pairs), ``make et``, ``make reconfig-long`` (whose
-  load now carries UCI jobs), ``make gls``, ``make gls-hps_top`` and
-  ``make synth`` of the whole design. The decoder core changed, so the FER
-  and decode-time figures of the README predate it. The core test is
-  bit-exact to the model for both kinds and ``make cycles`` gives
-  798 / 813 / 813.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words

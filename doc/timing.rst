@@ -164,7 +164,8 @@ Synthesis trades spare time for area until its estimate just meets the
 clock, so a synthesis slack near zero says little about the margin; the
 layout figures are the ones that count.
 
-Whole design, ``make synth`` (1,299,413 cells):
+Whole design, ``make synth`` (1,449,847 cells, on the RTL with the UCI decode
+direction):
 
 .. list-table::
    :header-rows: 1
@@ -174,20 +175,25 @@ Whole design, ``make synth`` (1,299,413 cells):
      - slack (ps)
      - worst path
    * - estimate of the layout
-     - +0.7
-     - in the decoder core, ``g_pe[3].u_pe.result_q`` into
-       ``g_pe[3].u_pe.zero_sum_q``
+     - -2.0 (missed)
+     - ``u_chan.u_noise.u_angle_gen.state`` into
+       ``u_chan.u_noise.angle_sum_s0``, the angle generator of the noise
+       source of hps_chan
    * - timing of the whole netlist (estimated wires, ideal clocks; the tool
        times it because hps_scl is built once for both cores)
-     - -44 (missed)
-     - ``u_chan.u_amp.fine_factor_s5`` into ``u_chan.u_amp.product_s6``,
-       the amplitude multiply of hps_chan
+     - -121 (missed)
+     - ``u_chan.pipe_tag`` into ``u_chan.product_i_s15``, a multiply of
+       hps_chan
    * - ideal clocks and wires by fan-out, before any repair
        (``endpoints.txt``)
-     - -476.2
-     - ``u_srch.u_table.s2_key`` into ``u_srch.u_table.changed``, the
-       commit decision of the decode table into the writes of its 128
-       entries (199 of the 200 worst endpoints)
+     - -1,437.1
+     - ``u_scl1.u_seq.step_compute`` into the write address of the LLR
+       macros of ``u_scl1.u_llr``, one address for the 64 macros of a core
+
+The misses sit in hps_chan, which did not change with the UCI decode
+direction and meets with 97.0 ps after its own layout. The unrepaired path
+into the LLR macros is a fan-out that repair buffers; hps_scl_llr meets with
+76.7 ps after layout.
 
 No path from the dispatch order of hps_srch (``u_srch.u_table.order_read``)
 is among these or the 200 worst endpoints; its take depends on flops only.
