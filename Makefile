@@ -7,7 +7,7 @@ SEED ?= 1
 SIMS ?= both
 PLUSARGS ?=
 # seconds allowed for one simulator run
-TIMEOUT ?= 900
+TIMEOUT ?= 1800
 # 1 or 0: Verilator binaries with or without coverage counters
 COVERAGE ?= 1
 VENV := $(BUILD)/venv

@@ -89,8 +89,10 @@ lines start once the top-level testbench is built and take further slots
 from the same pool through the make jobserver, so the formal tasks, mutant
 rows and proofs run beside the simulations. The two simulators of a line run
 as separate jobs. ``SIMS=verilator`` or ``SIMS=event``
-runs one simulator, ``PLUSARGS`` adds plusargs and ``TIMEOUT`` (900 s) bounds
-a run. A run passes when it exits 0, prints a pass line and prints no
+runs one simulator, ``PLUSARGS`` adds plusargs and ``TIMEOUT`` (1,800 s)
+bounds a run. The longest runs of the set, reconfig and uloop in Verilator
+with coverage counters, take about 550 to 580 s on a lightly loaded machine
+and passed 900 s under a load of 20, which was the bound before. A run passes when it exits 0, prints a pass line and prints no
 failure; any failed check, bound assertion or watchdog fails it.
 
 Testbenches
