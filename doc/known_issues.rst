@@ -50,6 +50,18 @@ checker asserts in simulation only.
 Features not fully built or checked
 -----------------------------------
 
+- ``make gls-hps_top`` fails. The channel memory of the decoder core
+  passes the old word through the clamp of its accumulate path on a plain
+  write too, with both bounds at the new value. The result is the new value
+  for any old word, but in a four-state run an unknown old word stays
+  unknown. Its flops are not reset and load unknown data in the first
+  cycles, the PDCCH fill uses plain writes only, and the unknowns reach the
+  result valid of core 0 at the end of the first decode (cycle 4,334). A
+  plain write that bypasses the clamp would remove it, at the price of a
+  new layout and equivalence check of hps_scl_chmem. The ``hps_scl_units``
+  case of ``make gls`` runs the memory as RTL and starts it from random
+  contents.
+
 - Coverage (``make coverage``) gave 99.5 percent of lines (4,269 of 4,289)
   and 99.4 percent of branches (1,764 of 1,774) over the CI set, with 15
   exclusions and every cover point reached, the UCI decode points included.

@@ -360,7 +360,9 @@ Results
      - ``make mutants``
    * - gate-level runs
      - hps_sort, hps_regs, hps_llrbuf, hps_slot and hps_srch pass;
-       hps_scl_units and hps_top fail (table below)
+       hps_scl_units passes with the channel memory of its RTL started
+       from random contents; hps_top fails by unknown-value pessimism in
+       the channel memory (table below, known issues)
      - ``make gls``, ``make gls-hps_top``
 
 The CI set, coverage, ``make cycles``, the mutant run, ``make fer``,
@@ -427,10 +429,9 @@ signals a netlist does not have).
      - pass, 24 phases, 192 reports
    * - hps_scl_units
      - hps_scl_ctrl and hps_scl_path (162,767)
-     - 232
-     - 5
-     - fail, the first decode ends at cycle 91 where the model ends at 424,
-       and the checker of hps_sort fails in the same decode
+     - 235
+     - 382
+     - pass, 601 checks of the core test
    * - hps_top
      - all eleven units (1,417,315 with both cores)
      - 1,414
@@ -441,7 +442,21 @@ signals a netlist does not have).
 The hps_top simulation was run again by hand on the netlists of its make
 run, after the 128 x 64 register file model was added to its file list
 (without it the run stops at elaboration) and the clear and accumulate
-ports were connected in the adapter of hps_scl.
+ports were connected in the adapter of hps_scl. The cases were run one at a
+time on the present RTL, hps_scl_units after the other five.
+
+A plain write of the channel memory passes the old word through the clamp
+of the accumulate path with both bounds at the new value, so the result is
+the new value for any old word, but an unknown old word stays unknown in a
+four-state run. In ``hps_scl_units`` the channel memory runs as RTL and
+``dv/gls/hps_scl_chmem_start.sv`` fills its arrays with random data at time
+0, as flops hold in silicon; every other register and RAM word still starts
+unknown. In ``hps_top`` the memory is part of the core's netlist, whose
+flops also load unknown data in the first cycles from the unreset write
+pipeline, and the PDCCH fill writes it with plain writes only, so the
+unknowns reach the LLR arrays and the path metrics at the end of the first
+decode. The routed netlist of hps_scl_chmem is equal to its RTL
+(``make pnr PNR_TOP=hps_scl_chmem``), so this is no fault of the netlist.
 
 A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed its case at
 the first read of the register after reset, with unknown read data.

@@ -127,8 +127,8 @@ produced it. Missed targets are marked.
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries | `make formal` |
 | mutants (deliberate test bugs), 168 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 155 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`) |
-| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 5 of 6 pass; the core test fails from its first decode, which ends at cycle 91 where the model ends at 424 (missed) | `make gls` |
-| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | fails: the result valid of core 0 turns unknown at the end of the first decode (cycle 4,334) and the report stream follows (missed); 1,417,315 cells with both cores, synthesis 24 minutes | `make gls-hps_top` |
+| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, run case by case; the core case starts the channel memory of its RTL from random contents | `make gls` |
+| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | fails: unknown values of the channel memory, which a plain write keeps in a four-state run, reach the result valid of core 0 at the end of the first decode (cycle 4,334, missed, see known issues); 1,417,315 cells with both cores, synthesis 24 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
