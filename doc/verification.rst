@@ -326,8 +326,9 @@ Results
    * - RTL FER at the accuracy point of each pair, loopback through the
        channel unit, every report checked against the model
      - PDCCH (A 57, AL 4) 19 of 2,016 and (A 39, AL 16) 20 of 2,000; UCI
-       (A 19, E 320) 22 of 2,000 and (A 1,013, E 1,728) 24 of 2,000; each
-       below the limit of 1.5e-2
+       (A 19, E 320) 22 of 2,000 with LLRs at 10 steps of noise rms, and
+       22 of 2,000 at 4 steps too, and (A 1,013, E 1,728) 24 of 2,000 at
+       4 steps, not yet rerun at 10; each below the limit of 1.5e-2
      - ``make fer``
    * - noise-only mean decode time over the longest decode of the same
        code, (A 57, AL 4) / (A 39, AL 16), 512 and 501 noise-only decodes

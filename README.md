@@ -136,7 +136,7 @@ produced it. Missed targets are marked.
 | UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
 | UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.945e-2 / 1.030e-2, LLRs quantized at 10 steps of noise rms (see known issues) | `make study` |
-| RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | 1.10e-2 (22 of 2,000) / 1.20e-2 (24 of 2,000), every decode report checked against the model | `make fer` |
+| RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | 1.10e-2 (22 of 2,000) with LLRs at 10 steps of noise rms / 1.20e-2 (24 of 2,000) at 4 steps, the step used before, not yet rerun at 10; every decode report checked against the model | `make fer` |
 
 The FER, decode-time, 200-slot, gate-level and whole-design synthesis
 figures were measured on the RTL with the UCI decode direction. The PDCCH
