@@ -82,11 +82,13 @@ Features not fully built or checked
   N = 1,024 and reached by no test), two arms of hps_scl_result (lines 135
   and 384), and one arm each of hps_dci (532) and hps_rm (343). The
   exclusions of the new constant functions were not written.
-- The CI run (``.ci/run``) took 50 minutes 45 seconds on the 8-core machine
-  here, with a little other load, against the 40 minutes the team aims at.
-  The new UCI lines of the decoder core and the top level, the UCI task of
-  the formal proof of hps_srch and the 41 new mutant rows added about 20
-  minutes.
+- The CI run (``.ci/run``) took 46 minutes 16 seconds on the 8-core machine
+  here (313 minutes of processor time, with a little other load in its first
+  half), against the 40 minutes the team aims at. The test runner now keeps
+  every core busy from one pool of job slots, so the run is bound by
+  processor time; the event simulator's runs take more than one core each.
+  The thirteen proofs of the mutant table, three of them new to the run,
+  took 931 s of wall time in all, beside the rows.
   Verilator counts no arm whose body is a bare ``return``, so the seven such
   places in the exclusion list are unmeasured rather than shown reached.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and

@@ -408,55 +408,55 @@ listed as equivalent.
    * - m20
      - ``m20.sby``
      - one task, induction, smtbmc with bitwuzla
-     - @m20
+     - 11 s
    * - m24
      - ``m24.ys``
      - Yosys, one SAT proof of the next-state miter, no unrolling
-     - @m24
+     - 20 s
    * - m27
      - ``m27.sby``
      - one task, induction, smtbmc with bitwuzla, depth 2
-     - @m27
+     - 28 s
    * - m40
      - ``m40.sby``
      - tasks bank and decode, induction, depth 2
-     - @m40
+     - 31 s
    * - m48
      - ``m48.sby``
      - tasks gen and srch, one-step induction, depth 2
-     - @m48
+     - 126 s
    * - m72
      - ``m72.sby``
      - tasks crc (depth 1), walk (depth 2) and seq (depth 3), induction
-     - @m72
+     - 257 s
    * - m80
      - ``m80.sby``
      - tasks gen and srch, one-step induction, depth 2
-     - @m80
+     - 128 s
    * - m131
      - ``m131.sby``
      - induction, smtbmc with bitwuzla, depth 2, and a cover task
-     - @m131
+     - 38 s
    * - m142
      - ``m142.ys``
      - Yosys, one SAT proof of the next-state miter, no unrolling
-     - @m142
+     - 40 s
    * - m180
      - ``m180.sby``
      - one-step induction, depth 2
-     - @m180
+     - 5 s
    * - m199
      - ``m199.sby``
      - tasks llr and pe (depth 1) and seq (depth 3), induction
-     - @m199
+     - 106 s
    * - m205
      - ``m205.ys``
      - Yosys equivalence of ``hps_scl_pe``
-     - @m205
+     - 15 s
    * - m216
      - ``m216.sby``
      - the tasks of m199 on the m216 copy
-     - @m216
+     - 126 s
 
 m24 widens a cast by one bit in ``hps_enc``, and the bits kept of 1 << s
 are the same. m142 turns the clamp of n to n_max in ``hps_cons`` from > into
