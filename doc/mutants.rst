@@ -167,9 +167,13 @@ team's simulator with the test's seed and plusargs, from a random start state
 of the unit, ``JOBS`` rows at a time (eight by default). A test named
 ``top_NAME`` is the top-level line NAME of the list. Every test first runs
 once on an unchanged copy, and its rows cannot run unless it passes there.
-In the CI run the result of the unchanged copy is the CI set's own run of
-that line in the same simulator, with the same sources, seed, plusargs and
-start state, and the mutant run waits for it.
+When ``make test`` runs the whole CI list in both simulators with
+``TIMEOUT`` equal to ``MUTANT_TIMEOUT``, the result of the unchanged copy is
+the list's own run of that line in the same simulator, with the same
+sources, seed, plusargs and start state, and the mutant run waits for it.
+CI keeps ``TIMEOUT`` at 1,800 s and ``MUTANT_TIMEOUT`` at 900 s, so the
+mutant run of CI runs its unchanged copies itself (501 s of simulator time
+in the final run).
 
 - The old text must occur exactly once on the row's line, or the row cannot
   run. The script then prints where the text is now, and a line that has
