@@ -138,7 +138,15 @@
 #define HPS_GEN_W7_NOISE_OFF              (1u << 16)
 #define HPS_GEN_W7_LOOPBACK               (1u << 17)
 #define HPS_GEN_W7_SYM_OUT                (1u << 18)
+#define HPS_GEN_W7_KIND_SHIFT             30u
+#define HPS_GEN_W7_KIND_MASK              0xC0000000u
 #define HPS_GEN_W7_KIND_UCI               (1u << 31)
+#define HPS_GEN_W7_KIND_PBCH              (1u << 30)
+
+/* KIND values, GEN_DESC7[31:30], SRCH_DESC0[31:30] and report header 62:61; 3 is refused */
+#define HPS_KIND_PDCCH                    0u
+#define HPS_KIND_PBCH                     1u
+#define HPS_KIND_UCI                      2u
 
 /* GENERATE DESCRIPTOR, UCI FORM: the payload is staged in UCI_PAYLOAD, a_0 at bit A - 1 */
 #define HPS_UGEN_W5_SLOT_SHIFT            0u
@@ -152,6 +160,29 @@
 #define HPS_UGEN_W6_LLR_WORD_SHIFT        19u
 #define HPS_UGEN_W6_LLR_WORD_MASK         0x3FF80000u
 
+/* GENERATE DESCRIPTOR, PBCH FORM: the MIB in word 0, a_0 at bit 23 */
+#define HPS_BGEN_W0_MIB_SHIFT             0u
+#define HPS_BGEN_W0_MIB_MASK              0x00FFFFFFu
+#define HPS_BGEN_W5_SLOT_SHIFT            0u
+#define HPS_BGEN_W5_SLOT_MASK             0x0000FFFFu
+#define HPS_BGEN_W5_SFN4_SHIFT            16u
+#define HPS_BGEN_W5_SFN4_MASK             0x000F0000u
+#define HPS_BGEN_W5_HRF                   (1u << 20)
+#define HPS_BGEN_W5_SSB_SHIFT             21u
+#define HPS_BGEN_W5_SSB_MASK              0x07E00000u
+#define HPS_BGEN_W5_KSSB                  (1u << 27)
+#define HPS_BGEN_W5_LMAX_SHIFT            28u
+#define HPS_BGEN_W5_LMAX_MASK             0x30000000u
+#define HPS_BGEN_W6_CELL_SHIFT            0u
+#define HPS_BGEN_W6_CELL_MASK             0x000003FFu
+#define HPS_BGEN_W6_LLR_WORD_SHIFT        19u
+#define HPS_BGEN_W6_LLR_WORD_MASK         0x3FF80000u
+
+/* L_max codes of the PBCH forms */
+#define HPS_LMAX_4                        0u
+#define HPS_LMAX_8                        1u
+#define HPS_LMAX_64                       2u
+
 /* SEARCH DESCRIPTOR: start i of AL code c in byte (i mod 4) of word 2 + 2c + i / 4 */
 #define HPS_SRCH_W0_SLOT_SHIFT            0u
 #define HPS_SRCH_W0_SLOT_MASK             0x0000FFFFu
@@ -163,7 +194,10 @@
 #define HPS_SRCH_CCE_SHIFT(start)         (8u * ((start) % 4u))
 #define HPS_SRCH_CCE_MASK                 0x0000007Fu
 #define HPS_SRCH_STARTS_PER_AL            8u
+#define HPS_SRCH_W0_KIND_SHIFT            30u
+#define HPS_SRCH_W0_KIND_MASK             0xC0000000u
 #define HPS_SRCH_W0_KIND_UCI              (1u << 31)
+#define HPS_SRCH_W0_KIND_PBCH             (1u << 30)
 
 /* SEARCH DESCRIPTOR, UCI DECODE FORM */
 #define HPS_UDEC_W1_A_SHIFT               0u
@@ -173,8 +207,21 @@
 #define HPS_UDEC_W2_LLR_WORD_SHIFT        0u
 #define HPS_UDEC_W2_LLR_WORD_MASK         0x000007FFu
 
+/* SEARCH DESCRIPTOR, PBCH DECODE FORM */
+#define HPS_BDEC_W1_CELL_SHIFT            0u
+#define HPS_BDEC_W1_CELL_MASK             0x000003FFu
+#define HPS_BDEC_W1_LMAX_SHIFT            12u
+#define HPS_BDEC_W1_LMAX_MASK             0x00003000u
+#define HPS_BDEC_W1_MASK_SHIFT            16u
+#define HPS_BDEC_W1_MASK_MASK             0x00FF0000u
+#define HPS_BDEC_W2_LLR_WORD_SHIFT        0u
+#define HPS_BDEC_W2_LLR_WORD_MASK         0x000007FFu
+
 /* REPORT HEADER, beat 0 */
-#define HPS_RPT_KIND_UCI                  (1ull << 61)
+#define HPS_RPT_KIND_SHIFT                61u
+#define HPS_RPT_KIND_MASK                 0x6000000000000000ull
+#define HPS_RPT_KIND_UCI                  (1ull << 62)
+#define HPS_RPT_KIND_PBCH                 (1ull << 61)
 
 /* UCI GENERATE REPORT, beat 1 */
 #define HPS_RPT_UGEN_SYMBOLS_SHIFT        0u
@@ -196,6 +243,8 @@
 #define HPS_RPT_UDEC_TWO_BLOCKS           (1ull << 36)
 #define HPS_RPT_UDEC_PASS0                (1ull << 37)
 #define HPS_RPT_UDEC_PASS1                (1ull << 38)
+#define HPS_RPT_UDEC_MISSING0             (1ull << 39)
+#define HPS_RPT_UDEC_MISSING1             (1ull << 40)
 #define HPS_RPT_UDEC_METRIC0_SHIFT        0u
 #define HPS_RPT_UDEC_METRIC0_MASK         0x000000000000FFFFull
 #define HPS_RPT_UDEC_CYCLES0_SHIFT        16u
@@ -204,5 +253,39 @@
 #define HPS_RPT_UDEC_METRIC1_MASK         0x0000FFFF00000000ull
 #define HPS_RPT_UDEC_CYCLES1_SHIFT        48u
 #define HPS_RPT_UDEC_CYCLES1_MASK         0xFFFF000000000000ull
+
+/* PBCH GENERATE REPORT, beat 1 */
+#define HPS_RPT_BGEN_SYMBOLS_SHIFT        0u
+#define HPS_RPT_BGEN_SYMBOLS_MASK         0x000000000000FFFFull
+#define HPS_RPT_BGEN_CELL_SHIFT           16u
+#define HPS_RPT_BGEN_CELL_MASK            0x0000000003FF0000ull
+#define HPS_RPT_BGEN_LMAX_SHIFT           26u
+#define HPS_RPT_BGEN_LMAX_MASK            0x000000000C000000ull
+#define HPS_RPT_BGEN_SSB_SHIFT            28u
+#define HPS_RPT_BGEN_SSB_MASK             0x00000003F0000000ull
+#define HPS_RPT_BGEN_LLR_WORD_SHIFT       34u
+#define HPS_RPT_BGEN_LLR_WORD_MASK        0x00001FFC00000000ull
+
+/* PBCH DECODE REPORT, beat 1, then beat 2 when OK */
+#define HPS_RPT_BDEC_CELL_SHIFT           0u
+#define HPS_RPT_BDEC_CELL_MASK            0x00000000000003FFull
+#define HPS_RPT_BDEC_LMAX_SHIFT           10u
+#define HPS_RPT_BDEC_LMAX_MASK            0x0000000000000C00ull
+#define HPS_RPT_BDEC_MASK_SHIFT           12u
+#define HPS_RPT_BDEC_MASK_MASK            0x00000000000FF000ull
+#define HPS_RPT_BDEC_LLR_WORD_SHIFT       20u
+#define HPS_RPT_BDEC_LLR_WORD_MASK        0x000000007FF00000ull
+#define HPS_RPT_BDEC_PASS                 (1ull << 31)
+#define HPS_RPT_BDEC_NU_SHIFT             32u
+#define HPS_RPT_BDEC_NU_MASK              0x0000000700000000ull
+#define HPS_RPT_BDEC_PASSED_SHIFT         35u
+#define HPS_RPT_BDEC_PASSED_MASK          0x0000007800000000ull
+#define HPS_RPT_BDEC_MISSING              (1ull << 39)
+#define HPS_RPT_BDEC_METRIC_SHIFT         0u
+#define HPS_RPT_BDEC_METRIC_MASK          0x000000000000FFFFull
+#define HPS_RPT_BDEC_CYCLES_SHIFT         16u
+#define HPS_RPT_BDEC_CYCLES_MASK          0x00000000FFFF0000ull
+#define HPS_RPT_BDEC_PAYLOAD_SHIFT        32u
+#define HPS_RPT_BDEC_PAYLOAD_MASK         0xFFFFFFFF00000000ull
 
 #endif

@@ -73,7 +73,7 @@
 #define HEADER_SEARCH_BIT 3
 #define HEADER_TABLE_FULL_BIT 49
 #define HEADER_HITS_DROPPED_BIT 50
-#define HEADER_KIND_BIT 61
+#define HEADER_KIND_BIT 62 /* UCI code 2 of the two-bit KIND at 62:61 */
 #define FLAG_TABLE_FULL 0
 #define FLAG_HITS_DROPPED 1
 #define FLAG_COUNTERS 2

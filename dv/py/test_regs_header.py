@@ -86,13 +86,24 @@ def type_width(path, kind, params):
     if kind == "logic":
         return 1
     text = path.read_text()
-    match = re.search(r"typedef enum logic(?:\s*\[(\d+):0\])?\s*\{[^{}]*\}\s*" + kind + r"\s*;", text)
+    match = re.search(r"typedef enum logic(?:\s*\[([^:\]]+):0\])?\s*\{[^{}]*\}\s*" + kind + r"\s*;", text)
     if match:
-        return int(match.group(1)) + 1 if match.group(1) else 1
+        if not match.group(1):
+            return 1
+        return eval(match.group(1), {"__builtins__": {}}, dict(params)) + 1
     fields = read_struct(path, kind, params)
     if fields is None:
         return None
     return sum(width for _, width in fields.values())
+
+
+def enum_values(path, name):
+    """Values of the members of an enum of the package, by member name."""
+    match = re.search(r"typedef enum logic[^{]*\{([^{}]*)\}\s*" + name + r"\s*;", path.read_text())
+    if not match:
+        return {}
+    return {member: int(value) for member, value in
+            re.findall(r"(\w+)\s*=\s*\d+'d(\d+)", match.group(1))}
 
 
 def read_struct(path, name, params):
@@ -315,6 +326,19 @@ def main():
         ("HPS_UDEC_W1_A_MASK", "HPS_UDEC_W1_A_SHIFT", c.p("UciAW")),
         ("HPS_UDEC_W1_E_MASK", "HPS_UDEC_W1_E_SHIFT", c.p("UciEW")),
         ("HPS_UDEC_W2_LLR_WORD_MASK", "HPS_UDEC_W2_LLR_WORD_SHIFT", c.p("WordAddrW")),
+        ("HPS_GEN_W7_KIND_MASK", "HPS_GEN_W7_KIND_SHIFT", c.p("KindW")),
+        ("HPS_SRCH_W0_KIND_MASK", "HPS_SRCH_W0_KIND_SHIFT", c.p("KindW")),
+        ("HPS_BGEN_W0_MIB_MASK", "HPS_BGEN_W0_MIB_SHIFT", c.p("PbchMibW")),
+        ("HPS_BGEN_W5_SLOT_MASK", "HPS_BGEN_W5_SLOT_SHIFT", c.p("SlotW")),
+        ("HPS_BGEN_W5_SFN4_MASK", "HPS_BGEN_W5_SFN4_SHIFT", c.p("PbchSfn4W")),
+        ("HPS_BGEN_W5_SSB_MASK", "HPS_BGEN_W5_SSB_SHIFT", c.p("PbchSsbW")),
+        ("HPS_BGEN_W5_LMAX_MASK", "HPS_BGEN_W5_LMAX_SHIFT", 2),
+        ("HPS_BGEN_W6_CELL_MASK", "HPS_BGEN_W6_CELL_SHIFT", c.p("PbchCellW")),
+        ("HPS_BGEN_W6_LLR_WORD_MASK", "HPS_BGEN_W6_LLR_WORD_SHIFT", c.p("WordAddrW")),
+        ("HPS_BDEC_W1_CELL_MASK", "HPS_BDEC_W1_CELL_SHIFT", c.p("PbchCellW")),
+        ("HPS_BDEC_W1_LMAX_MASK", "HPS_BDEC_W1_LMAX_SHIFT", 2),
+        ("HPS_BDEC_W1_MASK_MASK", "HPS_BDEC_W1_MASK_SHIFT", c.p("PbchNuNum")),
+        ("HPS_BDEC_W2_LLR_WORD_MASK", "HPS_BDEC_W2_LLR_WORD_SHIFT", c.p("WordAddrW")),
     ]
     for mask_name, shift_name, width in fields:
         mask = c.h(mask_name)
@@ -339,7 +363,25 @@ def main():
         ("rpt_udec_blocks_t", "cycles0", "HPS_RPT_UDEC_CYCLES0_MASK", "HPS_RPT_UDEC_CYCLES0_SHIFT"),
         ("rpt_udec_blocks_t", "metric1", "HPS_RPT_UDEC_METRIC1_MASK", "HPS_RPT_UDEC_METRIC1_SHIFT"),
         ("rpt_udec_blocks_t", "cycles1", "HPS_RPT_UDEC_CYCLES1_MASK", "HPS_RPT_UDEC_CYCLES1_SHIFT"),
-        ("rpt_header_t", "kind", "HPS_RPT_KIND_UCI", None),
+        ("rpt_udec_t", "missing0", "HPS_RPT_UDEC_MISSING0", None),
+        ("rpt_udec_t", "missing1", "HPS_RPT_UDEC_MISSING1", None),
+        ("rpt_bgen_t", "symbols", "HPS_RPT_BGEN_SYMBOLS_MASK", "HPS_RPT_BGEN_SYMBOLS_SHIFT"),
+        ("rpt_bgen_t", "cell_id", "HPS_RPT_BGEN_CELL_MASK", "HPS_RPT_BGEN_CELL_SHIFT"),
+        ("rpt_bgen_t", "lmax", "HPS_RPT_BGEN_LMAX_MASK", "HPS_RPT_BGEN_LMAX_SHIFT"),
+        ("rpt_bgen_t", "ssb", "HPS_RPT_BGEN_SSB_MASK", "HPS_RPT_BGEN_SSB_SHIFT"),
+        ("rpt_bgen_t", "llr_word", "HPS_RPT_BGEN_LLR_WORD_MASK", "HPS_RPT_BGEN_LLR_WORD_SHIFT"),
+        ("rpt_bdec_t", "cell_id", "HPS_RPT_BDEC_CELL_MASK", "HPS_RPT_BDEC_CELL_SHIFT"),
+        ("rpt_bdec_t", "lmax", "HPS_RPT_BDEC_LMAX_MASK", "HPS_RPT_BDEC_LMAX_SHIFT"),
+        ("rpt_bdec_t", "mask", "HPS_RPT_BDEC_MASK_MASK", "HPS_RPT_BDEC_MASK_SHIFT"),
+        ("rpt_bdec_t", "llr_word", "HPS_RPT_BDEC_LLR_WORD_MASK", "HPS_RPT_BDEC_LLR_WORD_SHIFT"),
+        ("rpt_bdec_t", "pass", "HPS_RPT_BDEC_PASS", None),
+        ("rpt_bdec_t", "nu", "HPS_RPT_BDEC_NU_MASK", "HPS_RPT_BDEC_NU_SHIFT"),
+        ("rpt_bdec_t", "passed", "HPS_RPT_BDEC_PASSED_MASK", "HPS_RPT_BDEC_PASSED_SHIFT"),
+        ("rpt_bdec_t", "missing", "HPS_RPT_BDEC_MISSING", None),
+        ("rpt_bdec_result_t", "metric", "HPS_RPT_BDEC_METRIC_MASK", "HPS_RPT_BDEC_METRIC_SHIFT"),
+        ("rpt_bdec_result_t", "cycles", "HPS_RPT_BDEC_CYCLES_MASK", "HPS_RPT_BDEC_CYCLES_SHIFT"),
+        ("rpt_bdec_result_t", "payload", "HPS_RPT_BDEC_PAYLOAD_MASK", "HPS_RPT_BDEC_PAYLOAD_SHIFT"),
+        ("rpt_header_t", "kind", "HPS_RPT_KIND_MASK", "HPS_RPT_KIND_SHIFT"),
     ]
     structs = {}
     for struct, field, mask_name, shift_name in report_fields:
@@ -363,8 +405,23 @@ def main():
                  "HPS_SLOT_LOAD_ARM", "HPS_COMMIT_ARMED", "HPS_UE_CTRL_VALID",
                  "HPS_GEN_W7_NOISE_OFF", "HPS_GEN_W7_LOOPBACK", "HPS_GEN_W7_SYM_OUT"]:
         c.check(f"{name} is one bit", bit_count(c.h(name)) == 1)
-    c.equal("HPS_GEN_W7_KIND_UCI", c.h("HPS_GEN_W7_KIND_UCI"), 1 << c.p("DescKindBit"))
-    c.equal("HPS_SRCH_W0_KIND_UCI", c.h("HPS_SRCH_W0_KIND_UCI"), 1 << c.p("DescKindBit"))
+    # KIND codes: PDCCH 0, PBCH 1, UCI 2, at DescKindLsb of both descriptors
+    for word in ["HPS_GEN_W7", "HPS_SRCH_W0"]:
+        c.equal(f"{word}_KIND_SHIFT", c.h(f"{word}_KIND_SHIFT"), c.p("DescKindLsb"))
+        c.equal(f"{word}_KIND_MASK", c.h(f"{word}_KIND_MASK"),
+                ((1 << c.p("KindW")) - 1) << c.p("DescKindLsb"))
+        c.equal(f"{word}_KIND_UCI", c.h(f"{word}_KIND_UCI"), c.h("HPS_KIND_UCI") << c.p("DescKindLsb"))
+        c.equal(f"{word}_KIND_PBCH", c.h(f"{word}_KIND_PBCH"),
+                c.h("HPS_KIND_PBCH") << c.p("DescKindLsb"))
+    kinds = enum_values(PACKAGE, "kind_e")
+    for name, member in [("PDCCH", "KindPdcch"), ("PBCH", "KindPbch"), ("UCI", "KindUci")]:
+        c.equal(f"HPS_KIND_{name}", c.h(f"HPS_KIND_{name}"), kinds.get(member))
+    lmax = enum_values(PACKAGE, "lmax_e")
+    for name in ["4", "8", "64"]:
+        c.equal(f"HPS_LMAX_{name}", c.h(f"HPS_LMAX_{name}"), lmax.get(f"Lmax{name}"))
+    c.equal("HPS_RPT_KIND_UCI", c.h("HPS_RPT_KIND_UCI"), c.h("HPS_KIND_UCI") << c.h("HPS_RPT_KIND_SHIFT"))
+    c.equal("HPS_RPT_KIND_PBCH", c.h("HPS_RPT_KIND_PBCH"),
+            c.h("HPS_KIND_PBCH") << c.h("HPS_RPT_KIND_SHIFT"))
 
     # Fields of one register never overlap
     registers = {
@@ -381,8 +438,12 @@ def main():
         "GEN word 6": ["HPS_GEN_W6_RNTI_MASK", "HPS_GEN_W6_UE_MASK", "HPS_GEN_W6_AL_MASK",
                        "HPS_GEN_W6_CCE_MASK"],
         "GEN word 7": ["HPS_GEN_W7_SNR_MASK", "HPS_GEN_W7_NOISE_OFF", "HPS_GEN_W7_LOOPBACK",
-                       "HPS_GEN_W7_SYM_OUT", "HPS_GEN_W7_KIND_UCI"],
-        "SRCH word 0": ["HPS_SRCH_W0_SLOT_MASK", "HPS_SRCH_W0_UE_MASK", "HPS_SRCH_W0_KIND_UCI"],
+                       "HPS_GEN_W7_SYM_OUT", "HPS_GEN_W7_KIND_MASK"],
+        "SRCH word 0": ["HPS_SRCH_W0_SLOT_MASK", "HPS_SRCH_W0_UE_MASK", "HPS_SRCH_W0_KIND_MASK"],
+        "PBCH GEN word 5": ["HPS_BGEN_W5_SLOT_MASK", "HPS_BGEN_W5_SFN4_MASK", "HPS_BGEN_W5_HRF",
+                            "HPS_BGEN_W5_SSB_MASK", "HPS_BGEN_W5_KSSB", "HPS_BGEN_W5_LMAX_MASK"],
+        "PBCH GEN word 6": ["HPS_BGEN_W6_CELL_MASK", "HPS_BGEN_W6_LLR_WORD_MASK"],
+        "PBCH decode word 1": ["HPS_BDEC_W1_CELL_MASK", "HPS_BDEC_W1_LMAX_MASK", "HPS_BDEC_W1_MASK_MASK"],
         "UE_UCI": ["HPS_UE_UCI_RNTI_MASK", "HPS_UE_UCI_NID_MASK"],
         "UCI GEN word 5": ["HPS_UGEN_W5_SLOT_MASK", "HPS_UGEN_W5_A_MASK"],
         "UCI GEN word 6": ["HPS_UGEN_W6_E_MASK", "HPS_UGEN_W6_UE_MASK", "HPS_UGEN_W6_LLR_WORD_MASK"],

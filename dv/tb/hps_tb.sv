@@ -365,7 +365,7 @@ module hps_tb;
         ((hps_cmd_get("llr", 0) & 'h7FF) << 19);
     flags = (has_key("snr_db") ? 0 : 1) | ((hps_cmd_get("loop", 1) & 1) << 1) |
         ((hps_cmd_get("sym", 1) & 1) << 2);
-    words[7] = (hps_cmd_snr("snr_db", 0) & 'hFFFF) | (flags << 16) | (1 << DescKindBit);
+    words[7] = (hps_cmd_snr("snr_db", 0) & 'hFFFF) | (flags << 16) | (int'(KindUci) << DescKindLsb);
     for (int w = 5; w < GenDescWords; w++) apb_write(int'(RegGenDesc) + 4 * w, words[w]);
     repeat (hps_cmd_get("count", 1)) apb_write(int'(RegGenPush), 0);
   endtask
@@ -373,7 +373,7 @@ module hps_tb;
   task automatic do_udec();
     apb_write(int'(RegSrchDesc),
               (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("ue", 0) & 7) << 16) |
-              (1 << DescKindBit));
+              (int'(KindUci) << DescKindLsb));
     apb_write(int'(RegSrchDesc) + 4,
               (hps_cmd_get("a", 0) & 'h7FF) | ((hps_cmd_get("e", 0) & 'h3FFF) << 16));
     apb_write(int'(RegSrchDesc) + 8, hps_cmd_get("llr", 0) & 'h7FF);

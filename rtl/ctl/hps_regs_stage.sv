@@ -89,7 +89,7 @@ module hps_regs_stage
   // The UCI form leaves the PDCCH fields zero, and the PDCCH form the UCI ones
   always_comb begin
     gen_desc = '0;
-    gen_desc.kind = kind_e'(gen_words[7][DescKindBit]);
+    gen_desc.kind = kind_e'(gen_words[7][DescKindLsb+:KindW]);
     gen_desc.slot = gen_words[5][15:0];
     gen_desc.ue = gen_words[6][18:16];
     if (gen_desc.kind == KindUci) begin
@@ -112,7 +112,7 @@ module hps_regs_stage
   // SEARCH DESCRIPTOR
   always_comb begin
     srch_desc = '0;
-    srch_desc.kind = kind_e'(srch_words[0][DescKindBit]);
+    srch_desc.kind = kind_e'(srch_words[0][DescKindLsb+:KindW]);
     srch_desc.slot = srch_words[0][15:0];
     srch_desc.ue = srch_words[0][18:16];
     if (srch_desc.kind == KindUci) begin

@@ -74,6 +74,24 @@ package hps_pkg;
   localparam int unsigned UciStoreIdxW = 2;
   localparam int unsigned UciRptPayloadBeats = 27;  // 64-bit payload beats for A = 1,706
 
+  // PBCH CODING
+  // A PBCH code is the PDCCH code of A 32 at AL 8.
+  localparam int unsigned PbchA = 32;
+  localparam int unsigned PbchK = PbchA + CrcW;  // 56
+  localparam int unsigned PbchE = 864;
+  localparam int unsigned PbchAlCode = 3;  // AL 8 geometry
+  localparam int unsigned PbchWords = PbchE / 4;  // 216 bank words
+  localparam int unsigned PbchMibW = 24;
+  localparam int unsigned PbchSfn4W = 4;
+  localparam int unsigned PbchSsbW = 6;
+  localparam int unsigned PbchCellW = 10;
+  localparam int unsigned PbchCellMax = 1007;
+  localparam int unsigned PbchNuNum = 8;
+  localparam int unsigned PbchNuW = 3;
+  localparam int unsigned PbchHypCountW = 4;  // hypotheses that passed, 0..8
+  localparam int unsigned PbchM4 = 29;  // payload Gold bits per v, L_max 4 or 8
+  localparam int unsigned PbchM64 = 26;  // the same for L_max 64
+
   // LLR BUFFER
   localparam int unsigned BankNum = 2;
   localparam int unsigned BankLlrs = 8192;
@@ -161,8 +179,9 @@ package hps_pkg;
   localparam logic [ApbAddrW-1:0] UeSizes = 12'h010;
   localparam logic [ApbAddrW-1:0] UeUci = 12'h014;
 
-  // Descriptor KIND bit, GEN_DESC7[31] and SRCH_DESC0[31]
-  localparam int unsigned DescKindBit = 31;
+  // Descriptor KIND field, GEN_DESC7[31:30] and SRCH_DESC0[31:30]
+  localparam int unsigned DescKindLsb = 30;
+  localparam int unsigned KindW = 2;
 
   // IRQ_STATUS bits
   localparam int unsigned IrqPushFull = 0;
@@ -212,14 +231,43 @@ package hps_pkg;
     logic [NidW-1:0] uci_nid;
   } ue_cfg_t;
 
-  typedef enum logic {
-    KindPdcch = 1'b0,
-    KindUci   = 1'b1
+  // Coding mode. UCI keeps bit 31 of the descriptors, so PBCH takes code 1.
+  typedef enum logic [KindW-1:0] {
+    KindPdcch    = 2'd0,
+    KindPbch     = 2'd1,
+    KindUci      = 2'd2,
+    KindReserved = 2'd3
   } kind_e;
+
+  // PBCH FIELDS
+  // L_max as a code: 0 for 4, 1 for 8, 2 for 64
+  typedef enum logic [1:0] {
+    Lmax4        = 2'd0,
+    Lmax8        = 2'd1,
+    Lmax64       = 2'd2,
+    LmaxReserved = 2'd3
+  } lmax_e;
+
+  typedef struct packed {
+    logic [PbchMibW-1:0] mib;  // a_0 at bit 23
+    logic [PbchSfn4W-1:0] sfn4;  // the SFN's four LSBs
+    logic hrf;  // half-frame bit
+    logic [PbchSsbW-1:0] ssb;  // SSB index
+    logic kssb;  // MSB of k_SSB
+    lmax_e lmax;
+    logic [PbchCellW-1:0] cell_id;  // N_ID^cell
+  } pbch_gen_t;
+
+  typedef struct packed {
+    lmax_e lmax;
+    logic [PbchNuNum-1:0] mask;  // nu hypotheses to try
+    logic [PbchCellW-1:0] cell_id;
+  } pbch_dec_t;
 
   // DESCRIPTORS
   // A UCI job keeps its payload in the payload RAM entry bound at the push and
-  // uses a, e and llr_word; rnti, al, cce and payload are PDCCH fields.
+  // uses a, e and llr_word; rnti, al, cce and payload are PDCCH fields. A
+  // PBCH job uses llr_word and pbch and names no UE.
   typedef struct packed {
     logic [AMax-1:0] payload;  // a_0 is bit A-1
     logic [SlotW-1:0] slot;
@@ -232,6 +280,7 @@ package hps_pkg;
     logic [UciEW-1:0] e;  // UCI only
     logic [WordAddrW-1:0] llr_word;  // UCI only, first bank word W
     logic [UciPayloadIdxW-1:0] pay_entry;  // UCI only
+    pbch_gen_t pbch;  // PBCH only
     logic signed [SnrW-1:0] snr;
     logic noise_off;
     logic loopback;
@@ -239,7 +288,7 @@ package hps_pkg;
   } gen_desc_t;
 
   // A UCI decode job uses slot, ue, kind, a, e and llr_word; count and cce
-  // are PDCCH fields.
+  // are PDCCH fields. A PBCH decode job uses slot, kind, llr_word and pbch.
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [UeW-1:0] ue;
@@ -247,6 +296,7 @@ package hps_pkg;
     logic [UciAW-1:0] a;
     logic [UciEW-1:0] e;
     logic [WordAddrW-1:0] llr_word;
+    pbch_dec_t pbch;  // PBCH only
     logic [AlNum-1:0][CandCountW-1:0] count;
     logic [AlNum-1:0][CandPerAl-1:0][CceW-1:0] cce;
   } srch_desc_t;
@@ -394,7 +444,7 @@ package hps_pkg;
 
   // REPORT HEADER, beat 0 of every report
   typedef struct packed {
-    logic [1:0] reserved;
+    logic reserved;
     kind_e kind;
     logic [HitCountW-1:0] hit_count;
     rpt_flags_t flags;
@@ -428,7 +478,9 @@ package hps_pkg;
 
   // UCI DECODE REPORT, beats 1 and 2
   typedef struct packed {
-    logic [24:0] reserved;
+    logic [22:0] reserved;
+    logic missing1;  // a word of block 1 was not valid
+    logic missing0;
     logic pass1;
     logic pass0;
     logic two_blocks;
@@ -443,6 +495,35 @@ package hps_pkg;
     logic [CycleW-1:0] cycles0;
     logic [PmBaseW-1:0] metric0;
   } rpt_udec_blocks_t;
+
+  // PBCH GENERATE REPORT, beat 1
+  typedef struct packed {
+    logic [18:0] reserved;
+    logic [WordAddrW-1:0] llr_word;
+    logic [PbchSsbW-1:0] ssb;
+    lmax_e lmax;
+    logic [PbchCellW-1:0] cell_id;
+    logic [15:0] symbols;
+  } rpt_bgen_t;
+
+  // PBCH DECODE REPORT, beats 1 and 2
+  typedef struct packed {
+    logic [23:0] reserved;
+    logic missing;  // a word of the range was not valid
+    logic [PbchHypCountW-1:0] passed;  // hypotheses that passed
+    logic [PbchNuW-1:0] nu;  // the winner's
+    logic pass;
+    logic [WordAddrW-1:0] llr_word;
+    logic [PbchNuNum-1:0] mask;
+    lmax_e lmax;
+    logic [PbchCellW-1:0] cell_id;
+  } rpt_bdec_t;
+
+  typedef struct packed {
+    logic [PbchA-1:0] payload;  // payload order, a_0 at bit 31
+    logic [CycleW-1:0] cycles;
+    logic [PmBaseW-1:0] metric;
+  } rpt_bdec_result_t;
 
   // SEARCH HIT, first of four beats
   typedef struct packed {
@@ -494,6 +575,11 @@ package hps_pkg;
         + (blk.long_crc ? UciKW'(UciCrcLongW) : UciKW'(UciCrcShortW));
     blk.e = blk.two_blocks ? e >> 1 : e;
     return blk;
+  endfunction
+
+  // Payload scrambling bits per v, by L_max
+  function automatic logic [4:0] pbch_m_of(input lmax_e lmax);
+    return lmax == Lmax64 ? 5'(PbchM64) : 5'(PbchM4);
   endfunction
 
   // Signed distance of slot a after slot b, modulo 2^16
