@@ -110,8 +110,13 @@ Reset
 and its loaded flag, the epoch counter, both configuration banks and the
 shadow bank, staging registers, counters, sticky status, the decode table,
 the hit memory pointers, both cores, the LLR valid bits and the stream
-framing state. RAM contents are not reset, and the valid bits and queue
-pointers make that invisible.
+framing state. RAM contents are not reset. The queue pointers make stale
+descriptors invisible, and a word of the LLR banks whose valid bit is clear
+reads as four zero LLRs. Zero LLRs can never pass a PDCCH check, because the
+24 leading ones of its CRC make the all-zero word no codeword, but the CRCs
+of UCI and PBCH start from zero and would pass them. A UCI block or PBCH
+decode that reads any word whose valid bit is clear therefore fails with an
+LLRs-missing flag in its report (see UCI jobs and PBCH jobs).
 
 The port is registered once at the top and then once more for each unit, so
 the units see the reset two cycles after the port. In the cycle numbers
@@ -523,9 +528,13 @@ Generate descriptor
        28:22 CCE (first CCE)
    * - 7
      - 15:0 SNR in 0.01 dB (signed, clamped to -20.00 to +80.00 dB), 16
-       NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT, 31 KIND (0 PDCCH, 1 UCI)
+       NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT, 31:30 KIND (0 PDCCH, 1 PBCH,
+       2 UCI)
 
-This table is the PDCCH form (KIND 0). The UCI form is given under UCI jobs.
+This table is the PDCCH form (KIND 0). The UCI and PBCH forms are given
+under UCI jobs and PBCH jobs. A ``GEN_PUSH`` or ``SRCH_PUSH`` whose staged
+KIND is 3 completes with ``pslverr``, queues nothing and sets
+``IRQ_STATUS.ADDR_ERROR``.
 
 A generate job is INVALID when its UE is not valid in the job's epoch, A is
 outside 12 to 140, the AL code is above 4, K = A + 24 exceeds E = 108 AL, or
@@ -548,8 +557,9 @@ Search descriptor
      - CCE starts of AL code c: start i is in bits 8(i mod 4)+6..8(i mod 4) of
        word 2 + 2c + i div 4
 
-Word 0 bit 31 is KIND (0 PDCCH, 1 UCI). This table is the PDCCH form; the
-UCI decode form is given under UCI jobs.
+Word 0 bits 31:30 are KIND (0 PDCCH, 1 PBCH, 2 UCI). This table is the
+PDCCH form; the UCI and PBCH decode forms are given under UCI jobs and PBCH
+jobs.
 
 A search job is INVALID when its UE is not valid in the job's epoch.
 
@@ -631,7 +641,7 @@ Generate descriptor, UCI form
      - 13:0 E, 18:16 UE, 29:19 W (start word of the loopback LLRs)
    * - 7
      - 15:0 SNR, 16 NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT as in the PDCCH form,
-       31 KIND = 1
+       31:30 KIND = 2
 
 The payload is not in the descriptor. It is staged in ``UCI_PAYLOAD0`` to
 ``UCI_PAYLOAD53`` as a 1,728-bit little-endian number whose low A bits are
@@ -652,7 +662,7 @@ Search descriptor, UCI decode form
    * - word
      - fields
    * - 0
-     - 15:0 SLOT, 18:16 UE, 31 KIND = 1
+     - 15:0 SLOT, 18:16 UE, 31:30 KIND = 2
    * - 1
      - 10:0 A, 29:16 E
    * - 2
@@ -662,7 +672,7 @@ Search descriptor, UCI decode form
 
 A UCI decode job is INVALID under the same rules as a UCI generate job. Its
 LLRs are read from the bank of its search window, LLRs 4W to 4W + E - 1.
-A ``SRCH_PUSH`` whose staged KIND is 1 queues a UCI decode job under the
+A ``SRCH_PUSH`` whose staged KIND is 2 queues a UCI decode job under the
 same full-queue rule as a PDCCH search push. It takes no payload entry and
 does not wait for a payload copy. The register file checks none of its
 fields, so an INVALID job is queued and reported as INVALID in queue order.
@@ -713,6 +723,139 @@ token passes. A reset frees every entry.
      - the jobs end without reports (see Reset) and every entry is free
        after the reset
 
+PBCH jobs
+---------
+
+A PBCH job codes the broadcast channel as TS 38.212, 7.1 and TS 38.211,
+7.3.3.1 describe it: a PBCH generate job turns a MIB and its timing bits
+into the 432 QPSK symbols of one SS/PBCH block and, in loopback, 864 LLRs,
+and a PBCH decode job turns 864 LLRs of the receive buffer back into the MIB
+and timing bits, trying the SSB index hypotheses its mask names. Both use the
+same queues, slots, epochs, abort, overrun, late and report-order rules as
+the other kinds. A PBCH job names no UE, reads no UE record, and its validity
+depends on no configuration. It takes the epoch of its slot like any job.
+
+The code is that of a PDCCH candidate of A 32 at AL 8: K = 56, E = 864,
+N = 512 with repetition, CRC interleaving as for PDCCH, and the AL 8
+repetition geometry in rate recovery. What differs is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - item
+     - rule
+   * - payload
+     - 32 bits in payload order: the 24 MIB bits as given (MIB bits 1 to 6
+       are the six MSBs of the SFN and are sent as they are), then the SFN's
+       4th, 3rd, 2nd and 1st LSB from SFN4, the half-frame bit, and three
+       bits that are the SSB index's 6th, 5th and 4th bits when L_max is 64,
+       and otherwise the MSB of k_SSB followed by two zero bits
+   * - payload interleaving
+     - the pattern G of TS 38.212, Table 7.1.1-1, with the SFN bits placed
+       from G(0) up in payload order, the half-frame bit at G(10), the last
+       three bits at G(11) to G(13) and every other bit from G(14) up
+   * - payload scrambling
+     - bit i of the interleaved payload is XORed with c(j + vM), where c is
+       the Gold sequence of TS 38.211, 5.2.1 (from index 1,600 of its
+       registers) with c_init = N_ID^cell, v = 2 x (SFN 3rd LSB) + (SFN 2nd
+       LSB), and M = 29 for L_max 4 or 8 and 26 for L_max 64. The half-frame
+       bit, the SFN's 2nd and 3rd LSB and, for L_max 64, the three SSB index
+       bits are not scrambled and do not advance j
+   * - CRC
+     - CRC24C over the 32 scrambled bits, zero initial register, no leading
+       ones and no RNTI mask
+   * - channel scrambling
+     - coded bit i (0 to 863) is XORed with c(i + 864 nu), c_init =
+       N_ID^cell, where nu is the two LSBs of the SSB index for L_max 4 and
+       its three LSBs for L_max 8 and 64
+   * - LLRs
+     - coded bit i is LLR 4W + i of the bank, so a job covers the 216 words
+       W to W + 215
+   * - decode hypotheses
+     - one decode per nu named in the mask, in nu order; a hypothesis passes
+       when its best path that has not failed has a zero syndrome (the
+       PDCCH check with the leading ones removed and RNTI 0); the passing
+       hypothesis with the least full metric wins, the lower nu on a tie
+
+The decoded payload of the winner is descrambled with the v its own
+unscrambled SFN bits give and de-interleaved, so the report carries the
+payload in payload order. A PBCH decode never reads the generate side: two
+decode jobs of one window on one W with different cells decode
+independently.
+
+Generate descriptor, PBCH form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0
+     - 23:0 MIB (a_0 at bit 23), bits above ignored
+   * - 1 to 4
+     - ignored
+   * - 5
+     - 15:0 SLOT, 19:16 SFN4 (the SFN's four LSBs), 20 HRF (half-frame
+       bit), 26:21 SSB (SSB index), 27 KSSB (MSB of k_SSB), 29:28 LMAX
+       (0 for L_max 4, 1 for 8, 2 for 64)
+   * - 6
+     - 9:0 CELL (N_ID^cell), 29:19 W (start word of the loopback LLRs)
+   * - 7
+     - 15:0 SNR, 16 NOISE_OFF, 17 LOOPBACK, 18 SYM_OUT as in the PDCCH form,
+       31:30 KIND = 1
+
+A PBCH generate job is INVALID when CELL exceeds 1,007, LMAX is 3, SSB is
+not below L_max, KSSB is set with L_max 64, or 4W + 864 exceeds 8,192. The
+slot sequencer makes these checks at dispatch, where it checks the UE of the
+other kinds, and a PBCH job reads no UE record there.
+
+Search descriptor, PBCH decode form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0
+     - 15:0 SLOT, 31:30 KIND = 1
+   * - 1
+     - 9:0 CELL, 13:12 LMAX, 23:16 MASK (bit nu set for each hypothesis to
+       try)
+   * - 2
+     - 10:0 W (start word of the job's LLRs in the search bank)
+   * - 3 to 11
+     - ignored
+
+A PBCH decode job is INVALID when CELL exceeds 1,007, LMAX is 3, MASK is
+zero or names a nu of 4 or more with L_max 4, or 4W + 864 exceeds 8,192. The
+search controller makes the checks when it takes the job in, as for UCI
+decode jobs.
+
+The decode direction is not yet built: a ``SRCH_PUSH`` whose staged KIND is
+1 completes with ``pslverr``, queues nothing and sets
+``IRQ_STATUS.ADDR_ERROR``. The decode form, its report and its rules below
+are the specification it will be built to.
+
+Each hypothesis takes one decode-table entry, never shared with another
+candidate or job and never found by a lookup. A hypothesis that finds no
+free entry is skipped with every later one of the job, and TABLE_FULL is
+set, as for PDCCH candidates. Abort and overrun act on PBCH entries as on
+the others.
+
+Missing LLRs
+~~~~~~~~~~~~
+
+Rate recovery ANDs the valid bits of every word it reads for a PBCH
+hypothesis or a UCI block. A hypothesis or block with any word not valid
+never passes, whatever its decode gives, and sets the LLRs-missing flag of
+its report. This covers a range cleared by an aborted or overrun loopback
+job, a range that nothing wrote in the generate window of the bank, and a
+range read after a reset. PDCCH candidates keep their rule and read such
+words as zero LLRs.
+
 Commands
 --------
 
@@ -742,6 +885,13 @@ listed.
        in the UCI form, then ``GEN_PUSH``; the defaults are those of ``gen``
    * - ``udec slot=S ue=U a=A e=E llr=W``
      - ``SRCH_DESC0`` to ``SRCH_DESC2`` in the UCI form, then ``SRCH_PUSH``
+   * - ``bgen slot=S pci=P lmax=L ssb=I llr=W [mib=0xH] [sfn4=F] [hrf=H] [kssb=K] [snr_db=X] [loop=0|1] [sym=0|1]``
+     - ``GEN_DESC0``, ``GEN_DESC5`` to ``GEN_DESC7`` in the PBCH form, then
+       ``GEN_PUSH``; L in {4, 8, 64}; mib, sfn4, hrf and kssb default to 0,
+       the others as for ``gen``
+   * - ``bdec slot=S pci=P lmax=L ssb=M llr=W``
+     - ``SRCH_DESC0`` to ``SRCH_DESC2`` in the PBCH form, then
+       ``SRCH_PUSH``; M is the hypothesis mask
    * - ``abort slot=S``
      - ``ABORT`` with slot S
 
@@ -753,8 +903,15 @@ then, for a generate job, ``rnti= al= cce= size= symbols=``, and for each hit
 of a search job, ``hit rnti= al= cce= size= payload= metric= cycles=``.
 A UCI generate report prints ``kind=uci a= e= llr= symbols=`` after the
 header fields, and a UCI decode report prints ``kind=uci a= e= llr=
-blocks=`` and, when OK, ``pass0= metric0= cycles0=``, with two blocks
-``pass1= metric1= cycles1=``, and ``payload=0xH``.
+blocks=`` and, when OK, ``pass0= metric0= cycles0= missing0=``, with two
+blocks ``pass1= metric1= cycles1= missing1=``, and ``payload=0xH``. A PBCH
+generate report prints ``kind=pbch pci= lmax= ssb= llr= symbols=``, and a
+PBCH decode report ``kind=pbch pci= lmax= mask= llr=`` and, when OK,
+``pass= nu= passed= missing= metric= cycles= payload=0xH`` (the 32 payload
+bits, a_0 at bit 31).
+
+In ``bgen`` the SFN sent is 16 times MIB bits 1 to 6 plus SFN4, so
+``mib=0x1a2b3c sfn4=10`` sends SFN 13 x 16 + 10 = 218.
 
 Receive LLR stream
 ------------------
@@ -871,9 +1028,9 @@ Beat 0 is the header.
      - TRUNCATED: the symbol packet was cut
    * - 60:52
      - number of hits that follow
-   * - 61
-     - KIND: 0 PDCCH, 1 UCI
-   * - 63:62, 31
+   * - 62:61
+     - KIND: 0 PDCCH, 1 PBCH, 2 UCI
+   * - 63, 31
      - zero
 
 A generate report has one more beat: bits 15:0 the number of symbols produced,
@@ -898,6 +1055,27 @@ little-endian number whose low A bits are the payload in the staging form
 (a_0 is bit A - 1, the filler bit removed), zero above A. The payload of a
 block whose CRC failed is that of its best path. A report that is not OK
 ends at beat 1.
+
+Beat 1 bits 39 and 40 are MISSING0 and MISSING1: a word of block 0 or 1 was
+not valid when rate recovery read it (see Missing LLRs). Such a block has
+PASS clear whatever its decode gave, and its metric, cycles and payload bits
+are those of the decode of the LLRs as read. Both are zero in a report that
+is not OK.
+
+A PBCH generate report has one more beat: bits 15:0 the number of symbols
+produced, 25:16 CELL, 27:26 LMAX, 33:28 SSB, 44:34 W, and zero above, with
+``tlast``.
+
+A PBCH decode report has no hits. Beat 1 gives 9:0 CELL, 11:10 LMAX, 19:12
+MASK, 30:20 W, 31 PASS (a hypothesis passed), 34:32 NU (the winner's nu),
+38:35 PASSED (the number of hypotheses that passed), 39 MISSING (a word of
+the range was not valid, so no hypothesis passed), and zero above. A report
+that is not OK ends at beat 1 with PASS, NU, PASSED and MISSING zero. An OK
+report has beat 2: 15:0 the winner's full path metric, 31:16 its decode
+cycles, and 63:32 the 32 payload bits in payload order (a_0 at bit 63, the
+SFN's four LSBs at 39:36, the half-frame bit at 35, the last three bits at
+34:32). With PASS clear beat 2 is zero. Hypotheses skipped for a full
+decode table count as not passed.
 
 The search controller has two shared stores. Its decode table holds 128
 distinct candidates (a candidate is an AL, a CCE, a size A and a c_init) from
@@ -955,8 +1133,10 @@ Status
    * - LATE
      - the job was pushed after its window had closed and did not run
    * - INVALID
-     - the descriptor was rejected before the job ran (UE check at dispatch,
-       field checks in the first stage of the generate chain)
+     - the descriptor was rejected before the job ran (UE check and PBCH
+       generate checks at dispatch, other generate field checks in the first
+       stage of the generate chain, UCI and PBCH decode checks when the
+       search controller takes the job in)
 
 A job keeps the first status other than OK that it receives, so a kill in
 the same cycle as the descriptor check wins over INVALID. An ``ABORT`` access
@@ -966,7 +1146,8 @@ jobs) up to that cycle can still carry OK. A report that is not OK carries no
 hits and no flags other than TRUNCATED, and a generate report gives the
 number of symbols produced before the job ended. An aborted or overrun
 loopback job clears the valid bits of its CCE range in the bank it wrote,
-so a later search of that candidate reads zero LLRs there. A job that will
+so a later search of that candidate reads zero LLRs there, and a later UCI
+or PBCH decode of that range fails with its LLRs-missing flag. A job that will
 not run still passes through its pipeline and reports behind every earlier job
 of its queue. A search report whose header beat has been offered on the
 report stream keeps its status, and its hits stay in the hit memory until its
@@ -1017,6 +1198,17 @@ When requests meet
    * - loopback and stream writes to one bank
      - loopback first, the stream beat waits a cycle; on one word the later
        write holds
+   * - loopback writes of two generate jobs of one slot to one word (any
+       kinds, a PBCH range included)
+     - the job later in the queue writes later and holds; an abort or
+       overrun clear of either job's range clears the word whoever wrote it
+   * - PBCH decode job and other search jobs of one window
+     - its hypotheses take entries of their own, are never shared and are
+       never found by another job's lookup; its report leaves in queue
+       order among PDCCH and UCI reports
+   * - PBCH decode hypothesis and a full decode table
+     - the hypothesis and the later ones of the job are skipped and
+       TABLE_FULL is set; the report is OK and counts them as not passed
    * - both cores finishing together
      - both results are held in their result registers; the search controller
        walks core 0 first
