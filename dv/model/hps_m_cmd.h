@@ -33,7 +33,9 @@ typedef enum {
   HPS_CMD_EXPECT = 12,
   HPS_CMD_RANDOM = 13,
   HPS_CMD_UGEN = 14,
-  HPS_CMD_UDEC = 15
+  HPS_CMD_UDEC = 15,
+  HPS_CMD_BGEN = 16,
+  HPS_CMD_BDEC = 17
 } hps_cmd_kind_t;
 
 typedef struct {

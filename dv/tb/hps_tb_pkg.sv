@@ -18,6 +18,8 @@ package hps_tb_pkg;
   localparam int CmdExpect = 12;
   localparam int CmdUgen = 14;
   localparam int CmdUdec = 15;
+  localparam int CmdBgen = 16;
+  localparam int CmdBdec = 17;
 
   // COMMAND TEXT
   import "DPI-C" function int hps_cmd_open(input string path, input int seed);
