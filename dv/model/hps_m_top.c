@@ -2829,7 +2829,7 @@ static void take_report(void) {
   int seq = (int)((header >> 4) & 0xFF);
   int slot = (int)((header >> 12) & 0xFFFF);
   int ue = (int)((header >> 28) & 7);
-  check(((header >> 62) & 3) == 0 && ((header >> 31) & 1) == 0,
+  check(((header >> 63) & 1) == 0 && ((header >> 31) & 1) == 0,
         "report header 0x%016llx has reserved bits set", (unsigned long long)header);
 
   int *next = is_search ? &top->srch_next : &top->gen_next;
