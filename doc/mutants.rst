@@ -167,13 +167,11 @@ team's simulator with the test's seed and plusargs, from a random start state
 of the unit, ``JOBS`` rows at a time (eight by default). A test named
 ``top_NAME`` is the top-level line NAME of the list. Every test first runs
 once on an unchanged copy, and its rows cannot run unless it passes there.
-When ``make test`` runs the whole CI list in both simulators with
-``TIMEOUT`` equal to ``MUTANT_TIMEOUT``, the result of the unchanged copy is
-the list's own run of that line in the same simulator, with the same
-sources, seed, plusargs and start state, and the mutant run waits for it.
-CI keeps ``TIMEOUT`` at 1,800 s and ``MUTANT_TIMEOUT`` at 900 s, so the
-mutant run of CI runs its unchanged copies itself (501 s of simulator time
-in the final run).
+When ``make test`` runs the whole CI list in both simulators, the result of
+the unchanged copy is the list's own run of that line in the same simulator,
+with the same sources, seed, plusargs, start state and wall-clock limit
+(``TIMEOUT``, which the mutant run uses too), and the mutant run waits for
+it.
 
 - The old text must occur exactly once on the row's line, or the row cannot
   run. The script then prints where the text is now, and a line that has
@@ -181,10 +179,7 @@ in the final run).
 - The copy is built before the run. A build error is not a kill.
 - A row is killed when its test fails by the rule of the test runner: a
   failed check, a bound assertion or the testbench's watchdog. A run that
-  passes the 900 s wall-clock limit is not a kill either. The limit was
-  300 s until the UCI line of the decoder core test became the test of the
-  core's rows: its unchanged run in the team's simulator took 529 s at a
-  load average of 26.
+  passes the wall-clock limit (``TIMEOUT``, 1,800 s) is not a kill either.
 - The script prints one line per row with the wall time of its run in the
   simulator, the sum of those times, the survivors listed as equivalent,
   the waived survivors and then ``N passed, M failed``. Passed counts killed
@@ -209,7 +204,7 @@ line per proof and ``proofs: N proved, M failed``.
 
 The run of the final table below was made on a shared 8-core machine that
 other jobs kept at a load average of 25 to 45, four rows at a time
-(``JOBS=4``) and with ``MUTANT_TIMEOUT=900``, because at that load the
+(``JOBS=4``) and with a wall-clock limit of 900 s, because at that load the
 slowest rows come close to the limit of 300 s that CI keeps. The rows took
 3,651 s of simulator time and the unchanged copies 468 s. A killed row ends
 at its first failure, so a row can be shorter than its unchanged copy. The

@@ -54,8 +54,7 @@ give "$jobs"
 
 # A full run of the CI list in both simulators hands its event simulator
 # results to the mutant run, which then need not run the unchanged copies again
-if [ "$list" = dv/tests/ci.txt ] && [ -z "$only" ] && [ "$sims" != verilator ] &&
-  [ "${TIMEOUT:-900}" = "${MUTANT_TIMEOUT:-900}" ]; then
+if [ "$list" = dv/tests/ci.txt ] && [ -z "$only" ] && [ "$sims" != verilator ]; then
   export CI_RESULTS=$(cd "$results/sim2" && pwd) CI_RUNNER=$$
 fi
 

@@ -11,7 +11,7 @@ table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 tests=dv/tests/ci.txt
 work=${BUILD:-build}/mutants
 jobs=${JOBS:-8}
-limit=${MUTANT_TIMEOUT:-900}
+limit=${TIMEOUT:-1800}
 
 if [ -z "${SIM2_RUN:-}" ] || [ -z "${SIM2_BUILD:-}" ]; then
   echo "run.sh: SIM2_RUN and SIM2_BUILD are not set, run it through make mutants" >&2
@@ -147,6 +147,7 @@ reuse_base() {
   rm -rf "$dir"
   mkdir -p "$dir"
   grep -oE '\([0-9]+ s' "$file" | tr -dc 0-9 | sed 's/$/000/' >"$dir/milliseconds"
+  : >"$dir/reused"
   if grep -Eq '^(ok|XPASS) ' "$file"; then
     echo "passed" >"$dir/result"
   else
@@ -293,11 +294,16 @@ fi
 
 # Simulator time of the runs, without the builds
 time_base=0
+bases=0
+reused=0
 for test in $(cut -f 8 <<<"$rows" | sort -u); do
   milliseconds=$(cat "$work/base_$test/milliseconds" 2>/dev/null || echo 0)
   time_base=$((time_base + milliseconds))
+  bases=$((bases + 1))
+  [ -e "$work/base_$test/reused" ] && reused=$((reused + 1))
 done
 echo "simulator time: $((time_rows / 1000)) s in the rows, $((time_base / 1000)) s in the unchanged copies"
+echo "unchanged copies: $reused of $bases taken from the runs of the test list"
 echo "survivors listed as equivalent: $accepted (proofs: make mutant-proofs)"
 echo "survivors waived: $waived${waived_ids:+ (${waived_ids# })}"
 echo "$passed passed, $failed failed"
