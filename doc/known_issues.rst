@@ -50,15 +50,6 @@ checker asserts in simulation only.
 Features not fully built or checked
 -----------------------------------
 
-- The PDCCH part of ``make study`` was not rerun to its end on the present
-  models. A rerun reached the per-cell FER table of AL 16 and was stopped
-  for lack of time, so the PDCCH accuracy figures of the README come from
-  the study of the release models. The per-cell table that the rerun did
-  reach was not compared with the release run. On the present models
-  ``make cycles`` gives 798 / 813 / 813 as before, the core test is
-  bit-exact to the model, and ``make fer`` gives the same RTL error counts
-  as on the release RTL.
-
 - ``make gls-hps_top`` fails. The channel memory of the decoder core
   passes the old word through the clamp of its accumulate path on a plain
   write too, with both bounds at the new value. The result is the new value

@@ -116,7 +116,7 @@ produced it. Missed targets are marked.
 |---|---|---|---|
 | decode cycles, N = 512, every A from 12 to 140 at AL 4 / 8 / 16 (worst) | 1,000 | 798 / 813 / 813 | `make cycles` |
 | 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,037 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
-| bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2, from the study of the release models; its rerun on the present models was stopped before these pairs (see known issues) | `make study` |
+| bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 on the present models, whose PDCCH study output is the release models' line for line | `make study` |
 | RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 2,000), every report and hit checked against the model | `make fer` |
 | noise-only mean decode time, RTL, reset table, at the accuracy point | 45% | 93.6% / 92.0% (missed) | `make et` |
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
