@@ -565,3 +565,181 @@ int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int blo
   for (int n = 0; n < N; n++) llr[hps_m_subblock_index(n, N)] = (int8_t)y[n];
   return 0;
 }
+
+/* PBCH PAYLOAD */
+
+#define BCH_SFN_BITS 10
+#define BCH_HRF_SLOT 10
+#define BCH_LAST_SLOT 11
+#define BCH_OTHER_SLOT 14
+#define BCH_SFN_3RD_SLOT 7   /* SFN bits go to G(0) up, so the 3rd LSB lands at G(7) */
+#define BCH_SFN_2ND_SLOT 8
+#define BCH_MIB_BITS 24
+
+/* TS 38.212 Table 7.1.1-1 */
+static const uint8_t bch_pattern[HPS_M_BCH_A] = {
+  16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
+  9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31
+};
+
+static unsigned word_bit(uint32_t word, int position) {
+  return (word >> (HPS_M_BCH_A - 1 - position)) & 1u;
+}
+
+static uint32_t bit_word(unsigned bit, int position) {
+  return (uint32_t)(bit & 1u) << (HPS_M_BCH_A - 1 - position);
+}
+
+/* interleaved position of payload bit i */
+static int bch_destination(int i) {
+  if (i >= 1 && i <= 6) return bch_pattern[i - 1];
+  if (i >= BCH_MIB_BITS && i < BCH_MIB_BITS + 4) return bch_pattern[6 + i - BCH_MIB_BITS];
+  if (i == BCH_MIB_BITS + 4) return bch_pattern[BCH_HRF_SLOT];
+  if (i > BCH_MIB_BITS + 4) return bch_pattern[BCH_LAST_SLOT + i - BCH_MIB_BITS - 5];
+  int other = i == 0 ? 0 : i - 6;
+  return bch_pattern[BCH_OTHER_SLOT + other];
+}
+
+int hps_m_bch_check(const hps_m_bch_t *job, int W) {
+  if (job->cell < 0 || job->cell > HPS_M_BCH_CELL_MAX) return HPS_M_BCH_BAD_CELL;
+  if (job->lmax != 4 && job->lmax != 8 && job->lmax != 64) return HPS_M_BCH_BAD_LMAX;
+  if (job->ssb < 0 || job->ssb >= job->lmax) return HPS_M_BCH_BAD_SSB;
+  if (job->kssb && job->lmax == 64) return HPS_M_BCH_BAD_KSSB;
+  if (W < 0 || 4 * W + HPS_M_BCH_E > HPS_M_BANK_LLRS) return HPS_M_BCH_BAD_W;
+  return HPS_M_BCH_VALID;
+}
+
+int hps_m_bch_dec_check(int cell, int lmax, int mask, int W) {
+  if (cell < 0 || cell > HPS_M_BCH_CELL_MAX) return HPS_M_BCH_BAD_CELL;
+  if (lmax != 4 && lmax != 8 && lmax != 64) return HPS_M_BCH_BAD_LMAX;
+  int allowed = lmax == 4 ? 0x0F : 0xFF;
+  if ((mask & 0xFF) == 0 || (mask & ~allowed)) return HPS_M_BCH_BAD_MASK;
+  if (W < 0 || 4 * W + HPS_M_BCH_E > HPS_M_BANK_LLRS) return HPS_M_BCH_BAD_W;
+  return HPS_M_BCH_VALID;
+}
+
+uint32_t hps_m_bch_payload(const hps_m_bch_t *job) {
+  uint32_t last = job->lmax == 64 ? (uint32_t)(job->ssb >> 3) & 7u : (uint32_t)(job->kssb & 1) << 2;
+  return (job->mib & 0xFFFFFFu) << 8 | ((uint32_t)job->sfn4 & 15u) << 4 |
+         ((uint32_t)job->hrf & 1u) << 3 | last;
+}
+
+uint32_t hps_m_bch_interleave(uint32_t payload, int lmax) {
+  (void)lmax;
+  uint32_t interleaved = 0;
+  for (int i = 0; i < HPS_M_BCH_A; i++) interleaved |= bit_word(word_bit(payload, i), bch_destination(i));
+  return interleaved;
+}
+
+uint32_t hps_m_bch_deinterleave(uint32_t interleaved, int lmax) {
+  (void)lmax;
+  uint32_t payload = 0;
+  for (int i = 0; i < HPS_M_BCH_A; i++) payload |= bit_word(word_bit(interleaved, bch_destination(i)), i);
+  return payload;
+}
+
+/* PBCH SCRAMBLING AND CRC */
+
+void hps_m_gold_at(uint32_t c_init, int start, int length, uint8_t *c) {
+  uint32_t x1 = 1;
+  uint32_t x2 = c_init & GOLD_MASK;
+  int first = HPS_M_GOLD_ADVANCE + start;
+  for (int step = 0; step < first + length; step++) {
+    if (step >= first) c[step - first] = (uint8_t)((x1 ^ x2) & 1u);
+    uint32_t new1 = (x1 ^ (x1 >> 3)) & 1u;
+    uint32_t new2 = (x2 ^ (x2 >> 1) ^ (x2 >> 2) ^ (x2 >> 3)) & 1u;
+    x1 = (x1 >> 1) | (new1 << 30);
+    x2 = (x2 >> 1) | (new2 << 30);
+  }
+}
+
+uint32_t hps_m_bch_mask(uint32_t interleaved, int cell, int lmax) {
+  int M = lmax == 64 ? HPS_M_BCH_M_LONG : HPS_M_BCH_M_SHORT;
+  int v = 2 * (int)word_bit(interleaved, bch_pattern[BCH_SFN_3RD_SLOT]) +
+          (int)word_bit(interleaved, bch_pattern[BCH_SFN_2ND_SLOT]);
+  uint8_t c[HPS_M_BCH_A];
+  hps_m_gold_at((uint32_t)cell, v * M, M, c);
+
+  uint32_t mask = 0;
+  int j = 0;
+  for (int position = 0; position < HPS_M_BCH_A; position++) {
+    int kept = position == bch_pattern[BCH_HRF_SLOT] || position == bch_pattern[BCH_SFN_3RD_SLOT] ||
+               position == bch_pattern[BCH_SFN_2ND_SLOT];
+    for (int k = 0; k < 3 && lmax == 64; k++) kept |= position == bch_pattern[BCH_LAST_SLOT + k];
+    if (!kept) mask |= bit_word(c[j++], position);
+  }
+  return mask;
+}
+
+uint32_t hps_m_bch_unscramble(uint32_t scrambled, int cell, int lmax) {
+  return hps_m_bch_deinterleave(scrambled ^ hps_m_bch_mask(scrambled, cell, lmax), lmax);
+}
+
+/* zero initial register and no leading ones, unlike the DCI CRC */
+uint32_t hps_m_bch_crc(uint32_t scrambled) {
+  uint32_t reg = 0;
+  for (int i = 0; i < HPS_M_BCH_A; i++) reg = crc24c_step(reg, word_bit(scrambled, i));
+  return reg;
+}
+
+void hps_m_bch_cprime(const hps_m_bch_t *job, uint8_t cprime[HPS_M_BCH_K]) {
+  uint32_t interleaved = hps_m_bch_interleave(hps_m_bch_payload(job), job->lmax);
+  uint32_t scrambled = interleaved ^ hps_m_bch_mask(interleaved, job->cell, job->lmax);
+  uint32_t parity = hps_m_bch_crc(scrambled);
+  uint8_t c[HPS_M_BCH_K];
+  for (int i = 0; i < HPS_M_BCH_A; i++) c[i] = (uint8_t)word_bit(scrambled, i);
+  for (int i = 0; i < HPS_M_CRC_LEN; i++) c[HPS_M_BCH_A + i] = (uint8_t)((parity >> (23 - i)) & 1u);
+  hps_m_crc_interleave(c, HPS_M_BCH_K, cprime);
+}
+
+int hps_m_bch_nu(int ssb, int lmax) {
+  return lmax == 4 ? ssb & 3 : ssb & 7;
+}
+
+/* PBCH JOB */
+
+int hps_m_encode_bch(const hps_m_bch_t *job, hps_m_bch_code_t *out) {
+  memset(out, 0, sizeof(*out));
+  int status = hps_m_bch_check(job, 0);
+  if (status != HPS_M_BCH_VALID) return status;
+  if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &out->cons) != 0) return -1;
+
+  out->nu = hps_m_bch_nu(job->ssb, job->lmax);
+  out->payload = hps_m_bch_payload(job);
+  out->interleaved = hps_m_bch_interleave(out->payload, job->lmax);
+  out->mask = hps_m_bch_mask(out->interleaved, job->cell, job->lmax);
+  out->scrambled = out->interleaved ^ out->mask;
+  uint32_t parity = hps_m_bch_crc(out->scrambled);
+  for (int i = 0; i < HPS_M_BCH_A; i++) out->c[i] = (uint8_t)word_bit(out->scrambled, i);
+  for (int i = 0; i < HPS_M_CRC_LEN; i++) out->c[HPS_M_BCH_A + i] = (uint8_t)((parity >> (23 - i)) & 1u);
+  hps_m_crc_interleave(out->c, HPS_M_BCH_K, out->c_il);
+
+  hps_m_polar_encode(out->c_il, &out->cons, out->d);
+  hps_m_rate_match(out->d, &out->cons, HPS_M_BCH_E, out->e);
+  uint8_t gold[HPS_M_BCH_E];
+  hps_m_gold_at((uint32_t)job->cell, HPS_M_BCH_E * out->nu, HPS_M_BCH_E, gold);
+  for (int k = 0; k < HPS_M_BCH_E; k++) out->f[k] = (out->e[k] ^ gold[k]) & 1u;
+  hps_m_qpsk(out->f, HPS_M_BCH_E, out->iq);
+  return HPS_M_BCH_VALID;
+}
+
+/* PBCH RATE RECOVERY */
+
+/* The AL 8 geometry of PDCCH: copy j of position n is LLR 4W + n + 512 j, and
+   the copies are added before one saturation. */
+int hps_m_bch_rate_recover(const int8_t *bank, int W, int cell, int nu, const hps_m_cons_t *cons,
+                           int8_t *llr) {
+  if (W < 0 || 4 * W + HPS_M_BCH_E > HPS_M_BANK_LLRS || nu < 0 || nu >= HPS_M_BCH_NU_COUNT) return -1;
+  if (cons->K != HPS_M_BCH_K || cons->E != HPS_M_BCH_E || cons->mode != HPS_M_MODE_REP) return -1;
+
+  uint8_t gold[HPS_M_BCH_E];
+  hps_m_gold_at((uint32_t)cell, HPS_M_BCH_E * nu, HPS_M_BCH_E, gold);
+  const int8_t *window = bank + 4 * W;
+  int N = cons->N;
+  for (int n = 0; n < N; n++) {
+    int y = 0;
+    for (int k = n; k < HPS_M_BCH_E; k += N) y += gold[k] ? -window[k] : window[k];
+    llr[hps_m_subblock_index(n, N)] = (int8_t)saturate_llr(y);
+  }
+  return 0;
+}

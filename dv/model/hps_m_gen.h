@@ -176,6 +176,73 @@ int hps_m_encode_uci(const uint8_t *payload, int A, int E, int W, uint16_t n_rnt
 int hps_m_uci_rate_recover(const int8_t *bank, const hps_m_uci_t *sizes, int block,
                            int8_t *llr);
 
+/* PBCH CODING, TS 38.212 7.1 AND TS 38.211 7.3.3.1 */
+#define HPS_M_BCH_A 32
+#define HPS_M_BCH_K (HPS_M_BCH_A + HPS_M_CRC_LEN)
+#define HPS_M_BCH_E 864
+#define HPS_M_BCH_AL 8             /* the rate recovery geometry of a PDCCH candidate */
+#define HPS_M_BCH_WORDS (HPS_M_BCH_E / 4)
+#define HPS_M_BCH_CELL_MAX 1007
+#define HPS_M_BCH_NU_COUNT 8
+#define HPS_M_BCH_M_SHORT 29       /* payload Gold bits per v, L_max 4 or 8 */
+#define HPS_M_BCH_M_LONG 26        /* the same for L_max 64 */
+
+/* results of the PBCH checks, in the order the rules are checked */
+enum {
+  HPS_M_BCH_VALID = 0,
+  HPS_M_BCH_BAD_CELL = 1,  /* N_ID^cell above 1,007 */
+  HPS_M_BCH_BAD_LMAX = 2,  /* L_max not 4, 8 or 64 */
+  HPS_M_BCH_BAD_SSB = 3,   /* generate: SSB index not below L_max */
+  HPS_M_BCH_BAD_KSSB = 4,  /* generate: kssb set with L_max 64 */
+  HPS_M_BCH_BAD_MASK = 5,  /* decode: empty mask, or a nu that L_max does not have */
+  HPS_M_BCH_BAD_W = 6      /* 4W + 864 above the bank */
+};
+
+typedef struct {
+  uint32_t mib;   /* 24 bits, a_0 at bit 23 */
+  int sfn4;       /* the SFN's four LSBs */
+  int hrf;
+  int ssb;        /* SSB index */
+  int kssb;       /* MSB of k_SSB */
+  int lmax;       /* 4, 8 or 64 */
+  int cell;       /* N_ID^cell */
+} hps_m_bch_t;
+
+typedef struct {
+  int32_t nu;
+  uint32_t payload;                  /* a_0 at bit 31, as every word below */
+  uint32_t interleaved;
+  uint32_t mask;
+  uint32_t scrambled;
+  hps_m_cons_t cons;
+  uint8_t c[HPS_M_BCH_K];            /* scrambled payload then CRC */
+  uint8_t c_il[HPS_M_BCH_K];         /* after CRC interleaving */
+  uint8_t d[HPS_M_N_MAX];            /* codeword */
+  uint8_t e[HPS_M_BCH_E];            /* rate matched */
+  uint8_t f[HPS_M_BCH_E];            /* scrambled */
+  int16_t iq[HPS_M_BCH_E];           /* I of symbol i at 2i, Q at 2i + 1 */
+} hps_m_bch_code_t;
+
+/* c(start) to c(start + length - 1) of the Gold sequence, counted from index 1,600 */
+void hps_m_gold_at(uint32_t c_init, int start, int length, uint8_t *c);
+int hps_m_bch_check(const hps_m_bch_t *job, int W);
+int hps_m_bch_dec_check(int cell, int lmax, int mask, int W);
+uint32_t hps_m_bch_payload(const hps_m_bch_t *job);
+uint32_t hps_m_bch_interleave(uint32_t payload, int lmax);
+uint32_t hps_m_bch_deinterleave(uint32_t interleaved, int lmax);
+/* v is read from the unscrambled SFN positions of its argument, so a scrambled
+   word gives the same mask */
+uint32_t hps_m_bch_mask(uint32_t interleaved, int cell, int lmax);
+uint32_t hps_m_bch_crc(uint32_t scrambled);
+void hps_m_bch_cprime(const hps_m_bch_t *job, uint8_t cprime[HPS_M_BCH_K]);
+int hps_m_bch_nu(int ssb, int lmax);
+int hps_m_encode_bch(const hps_m_bch_t *job, hps_m_bch_code_t *out);
+/* payload in payload order from the 32 decoded bits before the CRC */
+uint32_t hps_m_bch_unscramble(uint32_t scrambled, int cell, int lmax);
+/* the 864 LLRs from bank word W into the N = 512 decoder LLRs for hypothesis nu */
+int hps_m_bch_rate_recover(const int8_t *bank, int W, int cell, int nu, const hps_m_cons_t *cons,
+                           int8_t *llr);
+
 #ifdef __cplusplus
 }
 #endif

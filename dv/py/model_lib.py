@@ -772,3 +772,135 @@ def uci_rate_recover(bank, job, block):
     if status != 0:
         raise ValueError("hps_m_uci_rate_recover refused its arguments")
     return llr[: job.cons.N].astype(int)
+
+
+# PBCH CODING
+
+BCH_A = 32
+BCH_K = BCH_A + CRC_LEN
+BCH_E = 864
+BCH_CELL_MAX = 1007
+(BCH_VALID, BCH_BAD_CELL, BCH_BAD_LMAX, BCH_BAD_SSB, BCH_BAD_KSSB, BCH_BAD_MASK,
+ BCH_BAD_W) = range(7)
+
+
+class BchJob(ctypes.Structure):
+    _fields_ = [
+        ("mib", ctypes.c_uint32),
+        ("sfn4", ctypes.c_int),
+        ("hrf", ctypes.c_int),
+        ("ssb", ctypes.c_int),
+        ("kssb", ctypes.c_int),
+        ("lmax", ctypes.c_int),
+        ("cell", ctypes.c_int),
+    ]
+
+
+class BchCode(ctypes.Structure):
+    _fields_ = [
+        ("nu", ctypes.c_int32),
+        ("payload", ctypes.c_uint32),
+        ("interleaved", ctypes.c_uint32),
+        ("mask", ctypes.c_uint32),
+        ("scrambled", ctypes.c_uint32),
+        ("cons", Cons),
+        ("c", ctypes.c_uint8 * BCH_K),
+        ("c_il", ctypes.c_uint8 * BCH_K),
+        ("d", ctypes.c_uint8 * N_MAX),
+        ("e", ctypes.c_uint8 * BCH_E),
+        ("f", ctypes.c_uint8 * BCH_E),
+        ("iq", ctypes.c_int16 * BCH_E),
+    ]
+
+    def bits(self, name, length):
+        return np.array(getattr(self, name)[:length], dtype=int)
+
+
+_PROTOTYPES.update({
+    "hps_m_gold_at": (None, [ctypes.c_uint32, ctypes.c_int, ctypes.c_int, _U8P]),
+    "hps_m_bch_check": (ctypes.c_int, [ctypes.POINTER(BchJob), ctypes.c_int]),
+    "hps_m_bch_dec_check": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int]),
+    "hps_m_bch_payload": (ctypes.c_uint32, [ctypes.POINTER(BchJob)]),
+    "hps_m_bch_interleave": (ctypes.c_uint32, [ctypes.c_uint32, ctypes.c_int]),
+    "hps_m_bch_deinterleave": (ctypes.c_uint32, [ctypes.c_uint32, ctypes.c_int]),
+    "hps_m_bch_mask": (ctypes.c_uint32, [ctypes.c_uint32, ctypes.c_int, ctypes.c_int]),
+    "hps_m_bch_crc": (ctypes.c_uint32, [ctypes.c_uint32]),
+    "hps_m_bch_cprime": (None, [ctypes.POINTER(BchJob), _U8P]),
+    "hps_m_bch_nu": (ctypes.c_int, [ctypes.c_int, ctypes.c_int]),
+    "hps_m_encode_bch": (ctypes.c_int, [ctypes.POINTER(BchJob), ctypes.POINTER(BchCode)]),
+    "hps_m_bch_unscramble": (ctypes.c_uint32, [ctypes.c_uint32, ctypes.c_int, ctypes.c_int]),
+    "hps_m_bch_rate_recover": (
+        ctypes.c_int,
+        [_I8P, ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.POINTER(Cons), _I8P],
+    ),
+})
+
+
+def bch_job(mib=0, sfn4=0, hrf=0, ssb=0, kssb=0, lmax=8, cell=0):
+    return BchJob(mib, sfn4, hrf, ssb, kssb, lmax, cell)
+
+
+def gold_at(seed, start, length):
+    c = np.zeros(length, np.uint8)
+    load().hps_m_gold_at(seed, start, length, _ptr(c, ctypes.c_uint8))
+    return c.astype(int)
+
+
+def bch_check(job, W):
+    return int(load().hps_m_bch_check(ctypes.byref(job), W))
+
+
+def bch_dec_check(cell, lmax, mask, W):
+    return int(load().hps_m_bch_dec_check(cell, lmax, mask, W))
+
+
+def bch_payload(job):
+    return int(load().hps_m_bch_payload(ctypes.byref(job)))
+
+
+def bch_interleave(payload, lmax):
+    return int(load().hps_m_bch_interleave(payload, lmax))
+
+
+def bch_deinterleave(interleaved, lmax):
+    return int(load().hps_m_bch_deinterleave(interleaved, lmax))
+
+
+def bch_mask(interleaved, cell, lmax):
+    return int(load().hps_m_bch_mask(interleaved, cell, lmax))
+
+
+def bch_crc(scrambled):
+    return int(load().hps_m_bch_crc(scrambled))
+
+
+def bch_cprime(job):
+    cprime = np.zeros(BCH_K, np.uint8)
+    load().hps_m_bch_cprime(ctypes.byref(job), _ptr(cprime, ctypes.c_uint8))
+    return cprime.astype(int)
+
+
+def bch_nu(ssb, lmax):
+    return int(load().hps_m_bch_nu(ssb, lmax))
+
+
+def encode_bch(job):
+    result = BchCode()
+    status = load().hps_m_encode_bch(ctypes.byref(job), ctypes.byref(result))
+    return status, result
+
+
+def bch_unscramble(scrambled, cell, lmax):
+    return int(load().hps_m_bch_unscramble(scrambled, cell, lmax))
+
+
+def bch_rate_recover(bank, W, cell, nu, construction):
+    bank = np.ascontiguousarray(bank, dtype=np.int8)
+    if bank.size != BANK_LLRS:
+        raise ValueError("a bank holds 8192 LLRs")
+    llr = np.zeros(N_MAX, np.int8)
+    status = load().hps_m_bch_rate_recover(_ptr(bank, ctypes.c_int8), W, cell, nu, ctypes.byref(construction),
+                                           _ptr(llr, ctypes.c_int8))
+    if status != 0:
+        raise ValueError("hps_m_bch_rate_recover refused its arguments")
+    return llr[: construction.N].astype(int)
