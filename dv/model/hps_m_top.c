@@ -63,7 +63,11 @@
 #define BANK_WORDS 2048
 #define CCE_COUNT 75
 #define LLRS_PER_CCE 108
-#define KIND_BIT 31
+#define KIND_SHIFT 30 /* two-bit KIND at 31:30 of the descriptor words */
+#define KIND_PDCCH 0
+#define KIND_PBCH 1
+#define KIND_UCI 2
+#define KIND_RESERVED 3
 #define UCI_PAYLOAD_REGS 54
 #define UCI_ENTRIES 8
 #define UCI_COPY_CYCLES 27 /* 64-bit payload words copied after a UCI push */
@@ -73,7 +77,7 @@
 #define HEADER_SEARCH_BIT 3
 #define HEADER_TABLE_FULL_BIT 49
 #define HEADER_HITS_DROPPED_BIT 50
-#define HEADER_KIND_BIT 62 /* UCI code 2 of the two-bit KIND at 62:61 */
+#define HEADER_KIND_SHIFT 61 /* two-bit KIND at 62:61 */
 #define FLAG_TABLE_FULL 0
 #define FLAG_HITS_DROPPED 1
 #define FLAG_COUNTERS 2
@@ -96,9 +100,9 @@ static const uint32_t ue_masks[UE_WORDS] = {0x03FF00F1u, 0x0000FFFFu, 0xFFFFFFFF
                                             0x0000FFFFu, 0x03FFFFFFu};
 /* fields of both descriptor forms */
 static const uint32_t gen_masks[GEN_WORDS] = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
-                                              0xFFFFFFFFu, 0xFFFFFFFFu, 0x07FFFFFFu,
-                                              0x3FFFFFFFu, 0x8007FFFFu};
-static const uint32_t srch_masks[SRCH_WORDS] = {0x8007FFFFu, 0x3FFFFFFFu, 0x7F7F7FFFu,
+                                              0xFFFFFFFFu, 0xFFFFFFFFu, 0x3FFFFFFFu,
+                                              0x3FFFFFFFu, 0xC007FFFFu};
+static const uint32_t srch_masks[SRCH_WORDS] = {0xC007FFFFu, 0x3FFFFFFFu, 0x7F7F7FFFu,
                                                 0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu,
                                                 0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu,
                                                 0x7F7F7F7Fu, 0x7F7F7F7Fu, 0x7F7F7F7Fu};
@@ -407,6 +411,35 @@ enum {
   COVER_UDEC_STORE_FULL,
   COVER_UDEC_WITH_PDCCH,
   COVER_UDEC_LOOPBACK,
+  COVER_UDEC_MISSING,
+  COVER_KIND_RESERVED,
+  COVER_PBCH_OK,
+  COVER_PBCH_ABORTED,
+  COVER_PBCH_OVERRUN,
+  COVER_PBCH_LATE,
+  COVER_PBCH_INVALID,
+  COVER_PBCH_LMAX4,
+  COVER_PBCH_LMAX8,
+  COVER_PBCH_LMAX64,
+  COVER_PBCH_V0,
+  COVER_PBCH_V1,
+  COVER_PBCH_V2,
+  COVER_PBCH_V3,
+  COVER_PBCH_HRF0,
+  COVER_PBCH_HRF1,
+  COVER_PBCH_KSSB,
+  COVER_PBCH_SSB63,
+  COVER_PBCH_CELL0,
+  COVER_PBCH_CELL1007,
+  COVER_PBCH_INVALID_CELL,
+  COVER_PBCH_INVALID_LMAX,
+  COVER_PBCH_INVALID_SSB,
+  COVER_PBCH_INVALID_KSSB,
+  COVER_PBCH_INVALID_W,
+  COVER_PBCH_BANK_END,
+  COVER_PBCH_LOOP_ABORTED,
+  COVER_PBCH_LOOP_OVERRUN,
+  COVER_PBCH_DEC_REFUSED,
   COVER_POINTS
 };
 
@@ -490,6 +523,35 @@ static const char *const cover_names[COVER_POINTS] = {
     "udec_store_full",
     "udec_with_pdcch",
     "udec_loopback_found",
+    "udec_missing",
+    "kind_reserved_refused",
+    "pbch_gen_ok",
+    "pbch_gen_aborted",
+    "pbch_gen_overrun",
+    "pbch_gen_late",
+    "pbch_gen_invalid",
+    "pbch_lmax4",
+    "pbch_lmax8",
+    "pbch_lmax64",
+    "pbch_v0",
+    "pbch_v1",
+    "pbch_v2",
+    "pbch_v3",
+    "pbch_hrf0",
+    "pbch_hrf1",
+    "pbch_kssb",
+    "pbch_ssb63",
+    "pbch_cell0",
+    "pbch_cell1007",
+    "pbch_invalid_cell",
+    "pbch_invalid_lmax",
+    "pbch_invalid_ssb",
+    "pbch_invalid_kssb",
+    "pbch_invalid_w",
+    "pbch_bank_end",
+    "pbch_loop_aborted",
+    "pbch_loop_overrun",
+    "pbch_dec_refused",
 };
 
 static long long cover_count[COVER_POINTS];
@@ -652,7 +714,8 @@ static int gen_snr(const job_t *job) { return (int16_t)(job->desc[7] & 0xFFFFu);
 static int gen_noise_off(const job_t *job) { return (int)((job->desc[7] >> 16) & 1u); }
 static int gen_loop(const job_t *job) { return (int)((job->desc[7] >> 17) & 1u); }
 static int gen_sym(const job_t *job) { return (int)((job->desc[7] >> 18) & 1u); }
-static int gen_uci(const job_t *job) { return !job->is_search && job->kind; }
+static int gen_uci(const job_t *job) { return !job->is_search && job->kind == KIND_UCI; }
+static int gen_bch(const job_t *job) { return !job->is_search && job->kind == KIND_PBCH; }
 
 /* UCI FORM */
 static int uci_a(const job_t *job) { return (int)((job->desc[5] >> 16) & 0x7FFu); }
@@ -694,7 +757,7 @@ static int uci_descriptor_ok(const job_t *job) {
 }
 
 /* UCI DECODE FORM */
-static int udec(const job_t *job) { return job->is_search && job->kind; }
+static int udec(const job_t *job) { return job->is_search && job->kind == KIND_UCI; }
 static int udec_a(const job_t *job) { return (int)(job->desc[1] & 0x7FFu); }
 static int udec_e(const job_t *job) { return (int)((job->desc[1] >> 16) & 0x3FFFu); }
 static int udec_w(const job_t *job) { return (int)(job->desc[2] & 0x7FFu); }
@@ -710,11 +773,38 @@ static int udec_blocks(const job_t *job) {
   return uci_shape(udec_a(job), udec_e(job), udec_w(job), &shape) == 0 ? shape.C : 0;
 }
 
-/* LLRs, symbols and loopback words of a generate job of either kind */
+/* PBCH FORM */
+static const int lmax_of_code[4] = {4, 8, 64, 0};
+static int bch_lmax_code(const job_t *job) { return (int)((job->desc[5] >> 28) & 3u); }
+static int bch_w(const job_t *job) { return (int)((job->desc[6] >> 19) & 0x7FFu); }
+
+static hps_m_bch_t bch_fields(const job_t *job) {
+  hps_m_bch_t fields;
+  fields.mib = job->desc[0] & 0xFFFFFFu;
+  fields.sfn4 = (int)((job->desc[5] >> 16) & 0xFu);
+  fields.hrf = (int)((job->desc[5] >> 20) & 1u);
+  fields.ssb = (int)((job->desc[5] >> 21) & 0x3Fu);
+  fields.kssb = (int)((job->desc[5] >> 27) & 1u);
+  fields.lmax = lmax_of_code[bch_lmax_code(job)];
+  fields.cell = (int)(job->desc[6] & 0x3FFu);
+  return fields;
+}
+
+/* HPS_M_BCH_VALID, or the first INVALID rule the descriptor breaks */
+static int bch_rule(const job_t *job) {
+  hps_m_bch_t fields = bch_fields(job);
+  return hps_m_bch_check(&fields, bch_w(job));
+}
+
+/* LLRs, symbols and loopback words of a generate job of any kind */
 static int gen_e(const job_t *job) {
+  if (gen_bch(job)) return HPS_M_BCH_E;
   return gen_uci(job) ? uci_e(job) : LLRS_PER_CCE << (gen_al_code(job) & 7);
 }
-static int gen_first_word(const job_t *job) { return gen_uci(job) ? uci_w(job) : 27 * gen_cce(job); }
+static int gen_first_word(const job_t *job) {
+  if (gen_bch(job)) return bch_w(job);
+  return gen_uci(job) ? uci_w(job) : 27 * gen_cce(job);
+}
 static int gen_words(const job_t *job) { return (gen_e(job) + 3) / 4; }
 
 static int pdcch_descriptor_ok(const job_t *job) {
@@ -728,6 +818,7 @@ static int pdcch_descriptor_ok(const job_t *job) {
 }
 
 static int gen_descriptor_ok(const job_t *job) {
+  if (gen_bch(job)) return bch_rule(job) == HPS_M_BCH_VALID;
   return gen_uci(job) ? uci_descriptor_ok(job) : pdcch_descriptor_ok(job);
 }
 
@@ -906,6 +997,7 @@ static int epoch_choices(const job_t *job, int *epochs) {
 /* Status if nothing kills the job, for one epoch */
 static int base_status(const job_t *job, int epoch) {
   if (job->late) return HPS_TOP_LATE;
+  if (gen_bch(job)) return gen_descriptor_ok(job) ? HPS_TOP_OK : HPS_TOP_INVALID;
   ue_t ue = ue_of_epoch(epoch, job->ue);
   if (!ue.valid) return HPS_TOP_INVALID;
   if (!job->is_search && !gen_descriptor_ok(job)) return HPS_TOP_INVALID;
@@ -1085,12 +1177,25 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   int low = 0;
   int high = queued_jobs(is_search, &low);
   const char *name = is_search ? "search" : "generate";
-  int kind = (int)(((is_search ? top->srch_desc[0] : top->gen_desc[7]) >> KIND_BIT) & 1u);
+  int kind = (int)(((is_search ? top->srch_desc[0] : top->gen_desc[7]) >> KIND_SHIFT) & 3u);
+
+  /* KIND 3, and the PBCH decode form until it is built, are refused whatever
+     the queue holds. Whether a full queue also sets PUSH_FULL is not stated. */
+  if (kind == KIND_RESERVED || (is_search && kind == KIND_PBCH)) {
+    check(pslverr, "%s push of KIND %d completed without pslverr", name, kind);
+    if (!pslverr) return 0;
+    cover_count[kind == KIND_RESERVED ? COVER_KIND_RESERVED : COVER_PBCH_DEC_REFUSED]++;
+    irq_set(IRQ_ADDR_ERROR, cycle, 0);
+    if (low >= HPS_TOP_QUEUE_DEPTH || high >= HPS_TOP_QUEUE_DEPTH) irq_set(IRQ_PUSH_FULL, cycle, 1);
+    return 0;
+  }
+
   int must_fail = low >= HPS_TOP_QUEUE_DEPTH;
   int may_pass = high < HPS_TOP_QUEUE_DEPTH;
   unsigned sure = 0;
   unsigned recent = 0;
-  if (kind && !is_search) {
+  int uci_push = kind == KIND_UCI && !is_search;
+  if (uci_push) {
     check_copy_wait(REG_GEN_PUSH, cycle);
     pay_free_sets(cycle - 1, &sure, &recent);
     if (!sure && !recent) must_fail = 1;
@@ -1098,11 +1203,11 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   }
   if (must_fail)
     check(pslverr, "%s%s push (%d queued, free payload entries 0x%02x) completed without pslverr",
-          kind ? "UCI " : "", name, low, sure | recent);
+          uci_push ? "UCI " : "", name, low, sure | recent);
   else if (may_pass)
-    check(!pslverr, "%s%s push with %d queued got pslverr", kind ? "UCI " : "", name, high);
+    check(!pslverr, "%s%s push with %d queued got pslverr", uci_push ? "UCI " : "", name, high);
   if (pslverr) {
-    if (kind && !is_search && !sure && low < HPS_TOP_QUEUE_DEPTH)
+    if (uci_push && !sure && low < HPS_TOP_QUEUE_DEPTH)
       cover_count[COVER_UCI_NO_ENTRY]++;
     else
       cover_count[is_search ? COVER_PUSH_FULL_SEARCH : COVER_PUSH_FULL_GEN]++;
@@ -1132,7 +1237,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   } else {
     memcpy(job->desc, top->gen_desc, sizeof top->gen_desc);
     job->slot = (int)(job->desc[5] & 0xFFFFu);
-    job->ue = (int)((job->desc[6] >> 16) & 7u);
+    job->ue = kind == KIND_PBCH ? 0 : (int)((job->desc[6] >> 16) & 7u);
     job->seq = top->gen_seq;
     top->gen_seq = (top->gen_seq + 1) & 0xFF;
     job->kind = kind;
@@ -1647,6 +1752,16 @@ static const void *gen_coded(job_t *job, int epoch) {
   free(job->coded);
   job->coded = NULL;
   job->coded_epoch = epoch;
+  if (gen_bch(job)) {
+    hps_m_bch_code_t *code = (hps_m_bch_code_t *)calloc(1, sizeof(hps_m_bch_code_t));
+    hps_m_bch_t fields = bch_fields(job);
+    int valid = gen_descriptor_ok(job);
+    job->coded_status = valid ? hps_m_encode_bch(&fields, code) : -1;
+    check(!valid || job->coded_status == 0, "model: PBCH job of gen seq %d is valid but cannot be coded",
+          job->seq);
+    job->coded = code;
+    return job->coded_status == 0 ? job->coded : NULL;
+  }
   ue_t ue = ue_of_epoch(epoch, job->ue);
   if (gen_uci(job)) {
     hps_m_uci_t *uci = (hps_m_uci_t *)calloc(1, sizeof(hps_m_uci_t));
@@ -1690,6 +1805,7 @@ static const void *gen_coded(job_t *job, int epoch) {
 static const int16_t *gen_iq(job_t *job, int epoch) {
   const void *coded = gen_coded(job, epoch);
   if (!coded) return NULL;
+  if (gen_bch(job)) return ((const hps_m_bch_code_t *)coded)->iq;
   return gen_uci(job) ? ((const hps_m_uci_t *)coded)->iq : ((const hps_m_dci_t *)coded)->iq;
 }
 
@@ -2362,6 +2478,7 @@ typedef struct {
   int blocks;
   int unsure;
   int pass[2];
+  int missing[2];
   int metric[2];
   int cycles[2];
   uint32_t payload[HPS_M_UCI_PAYLOAD_WORDS];
@@ -2371,6 +2488,16 @@ typedef struct {
   int mode;
   int N;
 } udec_expect_t;
+
+/* 1 when a word of first_word..last_word of the slot's bank has its valid bit
+   clear: never written in the generate window, or cleared by a kill */
+static int words_missing(int slot, int first_word, int last_word) {
+  image_t *image = image_of(slot);
+  if (!image) return 0;
+  for (int w = first_word; w <= last_word && w < BANK_WORDS; w++)
+    if (w >= 0 && image->state[w] == WORD_EMPTY) return 1;
+  return 0;
+}
 
 /* Bank of a slot as its search window reads it; 1 when a word of
    first_word..last_word has contents the model cannot tell */
@@ -2434,7 +2561,10 @@ static int udec_expect(const job_t *job, int epoch, udec_expect_t *out) {
       status = -1;
       break;
     }
-    out->pass[r] = result->pass;
+    /* the block reads the words holding its LLRs 4W + r E_r to 4W + (r + 1) E_r - 1 */
+    int first_llr = 4 * W + r * uci->E_r;
+    out->missing[r] = words_missing(job->slot, first_llr / 4, (first_llr + uci->E_r - 1) / 4);
+    out->pass[r] = result->pass && !out->missing[r];
     out->metric[r] = result->metric;
     out->cycles[r] = result->cycles;
     memcpy(bits + r * part, result->bits, (size_t)part);
@@ -2503,6 +2633,7 @@ static void cover_udec(const job_t *job, const udec_expect_t *expect) {
     cover_count[expect->pass[r] ? COVER_UDEC_BLOCK_PASS : COVER_UDEC_BLOCK_FAIL]++;
   if (expect->blocks == 2 && expect->pass[0] != expect->pass[1])
     cover_count[COVER_UDEC_PASS_AND_FAIL]++;
+  if (expect->missing[0] || expect->missing[1]) cover_count[COVER_UDEC_MISSING]++;
   if (expect->filler) cover_count[COVER_UDEC_FILLER]++;
   if (expect->n_pc_wm) cover_count[COVER_UDEC_PARITY_WM]++;
   if (expect->mode >= HPS_M_MODE_REP && expect->mode <= HPS_M_MODE_SHORT)
@@ -2512,7 +2643,7 @@ static void cover_udec(const job_t *job, const udec_expect_t *expect) {
   if (4 * udec_w(job) + E == BANK_LLRS) cover_count[COVER_UDEC_BANK_END]++;
   for (int i = 0; i < top->job_count; i++) {
     const job_t *other = &top->jobs[i];
-    if (other->is_search && !other->kind && other->slot == job->slot && other->checked &&
+    if (other->is_search && other->kind == KIND_PDCCH && other->slot == job->slot && other->checked &&
         other->status == HPS_TOP_OK) {
       cover_count[COVER_UDEC_WITH_PDCCH]++;
       break;
@@ -2536,11 +2667,11 @@ static void judge_udec(job_t *job, int epoch, int status, const long long *beats
         status_name(status), count, wanted);
   uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
   check((int)(beat & 0x7FF) == A && (int)((beat >> 11) & 0x3FFF) == E &&
-            (int)((beat >> 25) & 0x7FF) == W && (beat >> 39) == 0,
+            (int)((beat >> 25) & 0x7FF) == W && (beat >> 41) == 0,
         "udec seq %d: beat 1 0x%016llx does not echo A %d E %d W %d", job->seq,
         (unsigned long long)beat, A, E, W);
   if (status != HPS_TOP_OK) {
-    check(((beat >> 37) & 3) == 0, "udec seq %d: %s report with PASS bits set", job->seq,
+    check(((beat >> 37) & 0xF) == 0, "udec seq %d: %s report with PASS or MISSING bits set", job->seq,
           status_name(status));
     return;
   }
@@ -2562,6 +2693,11 @@ static void judge_udec(job_t *job, int epoch, int status, const long long *beats
   check(pass0 == expect.pass[0] && pass1 == expect.pass[1],
         "udec seq %d of slot %d: PASS0 %d PASS1 %d, model %d %d", job->seq, job->slot, pass0,
         pass1, expect.pass[0], expect.pass[1]);
+  int missing0 = (int)((beat >> 39) & 1);
+  int missing1 = (int)((beat >> 40) & 1);
+  check(missing0 == expect.missing[0] && missing1 == expect.missing[1],
+        "udec seq %d of slot %d: MISSING0 %d MISSING1 %d, model %d %d", job->seq, job->slot,
+        missing0, missing1, expect.missing[0], expect.missing[1]);
   uint64_t blocks = count > 2 ? (uint64_t)beats[2] : 0;
   int metric[2] = {(int)(blocks & 0xFFFF), (int)((blocks >> 32) & 0xFFFF)};
   int cycles[2] = {(int)((blocks >> 16) & 0xFFFF), (int)((blocks >> 48) & 0xFFFF)};
@@ -2652,6 +2788,29 @@ static void cover_uci(job_t *job, int epoch, int status, int flags) {
   if (gen_loop(job) && 4 * uci_w(job) + uci_e(job) == BANK_LLRS) cover_count[COVER_UCI_BANK_END]++;
 }
 
+/* What a PBCH generate report covered. The field outcomes count for jobs that
+   ran, the rules for INVALID reports by the first rule broken. */
+static void cover_bch(const job_t *job, int status) {
+  if (status >= HPS_TOP_OK && status <= HPS_TOP_INVALID) cover_count[COVER_PBCH_OK + status]++;
+  if (gen_loop(job) && status == HPS_TOP_ABORTED) cover_count[COVER_PBCH_LOOP_ABORTED]++;
+  if (gen_loop(job) && status == HPS_TOP_OVERRUN) cover_count[COVER_PBCH_LOOP_OVERRUN]++;
+  int rule = bch_rule(job);
+  if (status == HPS_TOP_INVALID && rule >= HPS_M_BCH_BAD_CELL && rule <= HPS_M_BCH_BAD_KSSB)
+    cover_count[COVER_PBCH_INVALID_CELL + rule - HPS_M_BCH_BAD_CELL]++;
+  if (status == HPS_TOP_INVALID && rule == HPS_M_BCH_BAD_W) cover_count[COVER_PBCH_INVALID_W]++;
+  if (status != HPS_TOP_OK || rule != HPS_M_BCH_VALID) return;
+
+  hps_m_bch_t fields = bch_fields(job);
+  cover_count[COVER_PBCH_LMAX4 + bch_lmax_code(job)]++;
+  cover_count[COVER_PBCH_V0 + 2 * ((fields.sfn4 >> 2) & 1) + ((fields.sfn4 >> 1) & 1)]++;
+  cover_count[fields.hrf ? COVER_PBCH_HRF1 : COVER_PBCH_HRF0]++;
+  if (fields.kssb) cover_count[COVER_PBCH_KSSB]++;
+  if (fields.lmax == 64 && fields.ssb == 63) cover_count[COVER_PBCH_SSB63]++;
+  if (fields.cell == 0) cover_count[COVER_PBCH_CELL0]++;
+  if (fields.cell == HPS_M_BCH_CELL_MAX) cover_count[COVER_PBCH_CELL1007]++;
+  if (gen_loop(job) && 4 * bch_w(job) + HPS_M_BCH_E == BANK_LLRS) cover_count[COVER_PBCH_BANK_END]++;
+}
+
 /* REPORT TEXT, as the commands print a report */
 static void append(char *text, size_t size, const char *format, ...) {
   size_t used = strlen(text);
@@ -2670,9 +2829,14 @@ static void report_text(const long long *beats, int count) {
   snprintf(text, size, "report slot=%d ue=%d status=%s seq=%d epoch=%d",
            (int)((header >> 12) & 0xFFFF), (int)((header >> 28) & 7), status_name((int)(header & 7)),
            (int)((header >> 4) & 0xFF), (int)((header >> 32) & 0xFFFF));
+  int kind = (int)((header >> HEADER_KIND_SHIFT) & 3);
   if (!((header >> HEADER_SEARCH_BIT) & 1)) {
     uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
-    if ((header >> HEADER_KIND_BIT) & 1)
+    if (kind == KIND_PBCH)
+      append(text, size, " kind=pbch pci=%d lmax=%d ssb=%d llr=%d symbols=%d", (int)((beat >> 16) & 0x3FF),
+             lmax_of_code[(beat >> 26) & 3], (int)((beat >> 28) & 0x3F), (int)((beat >> 34) & 0x7FF),
+             (int)(beat & 0xFFFF));
+    else if (kind == KIND_UCI)
       append(text, size, " kind=uci a=%d e=%d llr=%d symbols=%d", (int)((beat >> 16) & 0x7FF),
              (int)((beat >> 27) & 0x3FFF), (int)((beat >> 41) & 0x7FF), (int)(beat & 0xFFFF));
     else
@@ -2681,7 +2845,19 @@ static void report_text(const long long *beats, int count) {
              (int)((beat >> 32) & 0xFF), (int)(beat & 0xFFFF));
     return;
   }
-  if ((header >> HEADER_KIND_BIT) & 1) {
+  if (kind == KIND_PBCH) {
+    uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
+    append(text, size, " kind=pbch pci=%d lmax=%d mask=0x%02x llr=%d", (int)(beat & 0x3FF),
+           lmax_of_code[(beat >> 10) & 3], (int)((beat >> 12) & 0xFF), (int)((beat >> 20) & 0x7FF));
+    if ((header & 7) != HPS_TOP_OK || count < 3) return;
+    uint64_t result = (uint64_t)beats[2];
+    append(text, size, " pass=%d nu=%d passed=%d missing=%d metric=%d cycles=%d payload=0x%08x",
+           (int)((beat >> 31) & 1), (int)((beat >> 32) & 7), (int)((beat >> 35) & 0xF),
+           (int)((beat >> 39) & 1), (int)(result & 0xFFFF), (int)((result >> 16) & 0xFFFF),
+           (unsigned)(result >> 32));
+    return;
+  }
+  if (kind == KIND_UCI) {
     uint64_t beat = count > 1 ? (uint64_t)beats[1] : 0;
     int a = (int)(beat & 0x7FF);
     int two = (int)((beat >> 36) & 1);
@@ -2690,8 +2866,9 @@ static void report_text(const long long *beats, int count) {
     if ((header & 7) != HPS_TOP_OK || count < 3) return;
     uint64_t blocks = (uint64_t)beats[2];
     for (int r = 0; r <= two; r++)
-      append(text, size, " pass%d=%d metric%d=%d cycles%d=%d", r, (int)((beat >> (37 + r)) & 1), r,
-             (int)((blocks >> (32 * r)) & 0xFFFF), r, (int)((blocks >> (32 * r + 16)) & 0xFFFF));
+      append(text, size, " pass%d=%d metric%d=%d cycles%d=%d missing%d=%d", r, (int)((beat >> (37 + r)) & 1),
+             r, (int)((blocks >> (32 * r)) & 0xFFFF), r, (int)((blocks >> (32 * r + 16)) & 0xFFFF), r,
+             (int)((beat >> (39 + r)) & 1));
     append(text, size, " payload=0x");
     for (int nibble = (a + 3) / 4 - 1; nibble >= 0; nibble--) {
       uint32_t word = udec_payload_word(beats, count, nibble / 8);
@@ -2744,9 +2921,8 @@ static void judge(job_t *job) {
   if ((flags >> 3) & 1 && status == HPS_TOP_ABORTED) cover_count[COVER_TRUNCATED_ABORTED]++;
   if ((flags >> 3) & 1 && status == HPS_TOP_OVERRUN) cover_count[COVER_TRUNCATED_OVERRUN]++;
 
-  check((int)((header >> HEADER_KIND_BIT) & 1) == job->kind,
-        "%s seq %d: header KIND %d for a %s job", kind, job->seq,
-        (int)((header >> HEADER_KIND_BIT) & 1), job->kind ? "UCI" : "PDCCH");
+  check((int)((header >> HEADER_KIND_SHIFT) & 3) == job->kind, "%s seq %d: header KIND %d for a job of KIND %d",
+        kind, job->seq, (int)((header >> HEADER_KIND_SHIFT) & 3), job->kind);
   if (udec(job)) {
     judge_udec(job, epoch, status, beats, count);
     return;
@@ -2759,7 +2935,15 @@ static void judge(job_t *job) {
     check(count == 2, "gen seq %d: report of %d beats, expected 2", job->seq, count);
     check(hit_count == 0 && (flags & 7) == 0, "gen seq %d: search fields set in the header",
           job->seq);
-    if (gen_uci(job))
+    if (gen_bch(job))
+      check((int)((beat >> 16) & 0x3FF) == bch_fields(job).cell &&
+                (int)((beat >> 26) & 3) == bch_lmax_code(job) &&
+                (int)((beat >> 28) & 0x3F) == bch_fields(job).ssb &&
+                (int)((beat >> 34) & 0x7FF) == bch_w(job) && (beat >> 45) == 0,
+            "gen seq %d: PBCH report beat 0x%016llx does not echo CELL %d LMAX %d SSB %d W %d", job->seq,
+            (unsigned long long)beat, bch_fields(job).cell, bch_lmax_code(job), bch_fields(job).ssb,
+            bch_w(job));
+    else if (gen_uci(job))
       check((int)((beat >> 16) & 0x7FF) == uci_a(job) &&
                 (int)((beat >> 27) & 0x3FFF) == uci_e(job) &&
                 (int)((beat >> 41) & 0x7FF) == uci_w(job) && (beat >> 52) == 0,
@@ -2777,6 +2961,7 @@ static void judge(job_t *job) {
             job->seq);
       cover_uci(job, epoch, status, flags);
     }
+    if (gen_bch(job)) cover_bch(job, status);
     if (status == HPS_TOP_OK) {
       check(symbols == full, "gen seq %d: %d symbols, expected %d", job->seq, symbols, full);
       check(!(flags & 8), "gen seq %d: TRUNCATED on an OK job", job->seq);
@@ -2829,7 +3014,7 @@ static void take_report(void) {
   int seq = (int)((header >> 4) & 0xFF);
   int slot = (int)((header >> 12) & 0xFFFF);
   int ue = (int)((header >> 28) & 7);
-  check(((header >> 62) & 3) == 0 && ((header >> 31) & 1) == 0,
+  check(((header >> 63) & 1) == 0 && ((header >> 31) & 1) == 0,
         "report header 0x%016llx has reserved bits set", (unsigned long long)header);
 
   int *next = is_search ? &top->srch_next : &top->gen_next;
@@ -3269,7 +3454,7 @@ int hps_top_both_finish(long long cycle, int slot, int code0, int cce0, int a0, 
   int shared = 0;
   for (int i = 0; i < top->job_count; i++) {
     const job_t *job = &top->jobs[i];
-    if (!job->is_search || job->kind || job->slot != slot || job->late) continue;
+    if (!job->is_search || job->kind != KIND_PDCCH || job->slot != slot || job->late) continue;
     if (job_consumes(job, code0, cce0, a0, (uint32_t)c_init0) &&
         job_consumes(job, code1, cce1, a1, (uint32_t)c_init1))
       shared++;
@@ -3408,4 +3593,31 @@ int hps_mon_udecode(int k, int e, int crc_len) {
   free(result);
   free(cons);
   return status;
+}
+
+/* PBCH UNIT CHECKS */
+
+/* The PBCH generate job gen seq: mon_out[0..1] c' (bit k of c' at bit k mod
+   32 of word k / 32), [32..47] the codeword, [64..90] the scrambled coded
+   bits, and at [96..100] the payload, interleaved, mask and scrambled words
+   (a_0 at bit 31) and nu. The result is 0, or -1 for no such job or an
+   INVALID descriptor. */
+int hps_mon_bch(int seq) {
+  memset(mon_out, 0, sizeof mon_out);
+  job_t *job = NULL;
+  for (int i = 0; i < top->job_count && !job; i++)
+    if (gen_bch(&top->jobs[i]) && top->jobs[i].seq == seq && !top->jobs[i].reported)
+      job = &top->jobs[i];
+  if (!job) return -1;
+  const hps_m_bch_code_t *code = (const hps_m_bch_code_t *)gen_coded(job, job_epoch(job));
+  if (!code) return -1;
+  for (int k = 0; k < HPS_M_BCH_K; k++) out_bit(0, k, code->c_il[k]);
+  for (int p = 0; p < code->cons.N; p++) out_bit(32, p, code->d[p]);
+  for (int j = 0; j < HPS_M_BCH_E; j++) out_bit(64, j, code->f[j]);
+  mon_out[96] = code->payload;
+  mon_out[97] = code->interleaved;
+  mon_out[98] = code->mask;
+  mon_out[99] = code->scrambled;
+  mon_out[100] = (uint32_t)code->nu;
+  return 0;
 }

@@ -96,6 +96,7 @@ int hps_mon_ucons(int k, int e);
 int hps_mon_uci(int seq, int epoch, int block);
 int hps_mon_udec(int slot, int llr_start, int e_r, int block, int c_init);
 int hps_mon_udecode(int k, int e, int crc_len);
+int hps_mon_bch(int seq);
 
 #ifdef __cplusplus
 }

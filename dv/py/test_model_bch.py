@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import ctypes
 import functools
 import pathlib
 import sys
@@ -331,6 +332,263 @@ def check_decoded(job, code):
     return ok
 
 
+# TOP MODEL
+# The model's event functions are driven as the testbench drives them, with
+# symbols and report beats built here from py3gpp and the report tables, so
+# that a model that predicts them wrongly counts errors.
+
+TOP_FUNCTIONS = {
+    "hps_top_init": (None, [ctypes.c_int]),
+    "hps_top_apb": (ctypes.c_int, [ctypes.c_longlong, ctypes.c_longlong, ctypes.c_int, ctypes.c_int,
+                                   ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int]),
+    "hps_top_strobe": (None, [ctypes.c_longlong]),
+    "hps_top_dispatch": (None, [ctypes.c_int, ctypes.c_int, ctypes.c_longlong]),
+    "hps_top_unit_report": (None, [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_longlong]),
+    "hps_top_chan_beat": (None, [ctypes.c_int, ctypes.c_int, ctypes.c_longlong]),
+    "hps_top_sym_beat": (ctypes.c_int, [ctypes.c_longlong, ctypes.c_int, ctypes.c_int, ctypes.c_int]),
+    "hps_top_rpt_beat": (ctypes.c_int, [ctypes.c_longlong, ctypes.c_longlong, ctypes.c_int]),
+    "hps_top_clear_range": (ctypes.c_int, [ctypes.c_int, ctypes.c_int]),
+    "hps_top_report_text": (ctypes.c_char_p, []),
+    "hps_top_errors": (ctypes.c_int, []),
+    "hps_top_message": (ctypes.c_char_p, []),
+    "hps_top_outstanding": (ctypes.c_int, []),
+    "hps_top_cover_points": (ctypes.c_int, []),
+    "hps_top_cover_name": (ctypes.c_char_p, [ctypes.c_int]),
+    "hps_top_cover_count": (ctypes.c_longlong, [ctypes.c_int]),
+    "hps_mon_bank_word": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, ctypes.c_int]),
+    "hps_mon_bch": (ctypes.c_int, [ctypes.c_int]),
+    "hps_mon_get": (ctypes.c_int, [ctypes.c_int]),
+}
+REG_SLOT_LOAD = 0x014
+REG_ABORT = 0x020
+REG_IRQ_STATUS = 0x008
+REG_GEN_DESC = 0x100
+REG_GEN_PUSH = 0x120
+REG_SRCH_DESC = 0x140
+REG_SRCH_PUSH = 0x170
+IRQ_ADDR_ERROR = 0x10
+LMAX_CODES = {4: 0, 8: 1, 64: 2}
+STATUS_OK, STATUS_ABORTED, STATUS_INVALID = 0, 1, 4
+
+
+class TopModel:
+    def __init__(self):
+        self.library = model.load()
+        for name, (result, arguments) in TOP_FUNCTIONS.items():
+            function = getattr(self.library, name)
+            function.restype = result
+            function.argtypes = arguments
+        self.library.hps_top_init(1)
+        self.cycle = 10
+        self.gen_seq = 0
+        self.slot = 100
+        self.write(REG_SLOT_LOAD, 0x80000000 | self.slot)
+        self.cycle += 10
+        self.library.hps_top_strobe(self.cycle)
+        self.cycle += 10
+
+    def tick(self, cycles=1):
+        self.cycle += cycles
+        return self.cycle
+
+    def write(self, addr, data, pslverr=0):
+        end = self.tick(2)
+        return self.library.hps_top_apb(end - 1, end, 1, addr, signed(data & 0xFFFFFFFF), 0xF, pslverr, 0)
+
+    def read(self, addr, value):
+        end = self.tick(2)
+        return self.library.hps_top_apb(end - 1, end, 0, addr, 0, 0, 0, value)
+
+    def errors(self):
+        return self.library.hps_top_errors()
+
+    def message(self):
+        return (self.library.hps_top_message() or b"").decode()
+
+    def cover(self):
+        return {self.library.hps_top_cover_name(i).decode(): self.library.hps_top_cover_count(i)
+                for i in range(self.library.hps_top_cover_points())}
+
+
+def descriptor(job, W, loop, kind=1, snr=None, sym=1):
+    words = [0] * 8
+    words[0] = job.mib & 0xFFFFFF
+    words[5] = (100 | (job.sfn4 & 15) << 16 | (job.hrf & 1) << 20 | (job.ssb & 63) << 21 | (job.kssb & 1) << 27
+                | LMAX_CODES.get(job.lmax, 3) << 28)
+    words[6] = (job.cell & 0x3FF) | (W & 0x7FF) << 19
+    flags = (1 if snr is None else 0) | (loop & 1) << 1 | (sym & 1) << 2
+    words[7] = ((snr or 0) & 0xFFFF) | flags << 16 | kind << 30
+    return words
+
+
+def signed(value):
+    return value - (1 << 32) if value >= 1 << 31 else value
+
+
+def top_push(top, words, pslverr=0):
+    for index in (0, 5, 6, 7):
+        top.write(REG_GEN_DESC + 4 * index, signed(words[index]))
+    return top.write(REG_GEN_PUSH, 0, pslverr)
+
+
+def top_report(top, seq, status, job, W, symbols):
+    header = status | seq << 4 | top.slot << 12 | 1 << 61
+    beat = symbols | (job.cell & 0x3FF) << 16 | LMAX_CODES.get(job.lmax, 3) << 26 | (job.ssb & 63) << 28 | W << 34
+    top.library.hps_top_rpt_beat(top.tick(), header, 0)
+    top.library.hps_top_rpt_beat(top.tick(), beat, 1)
+    return top.library.hps_top_report_text().decode()
+
+
+def top_run_job(top, job, W, loop, corrupt=None):
+    """One PBCH generate job through the model with py3gpp's symbols."""
+    seq = top.gen_seq
+    top.gen_seq += 1
+    errors = top.errors()
+    top_push(top, descriptor(job, W, loop))
+    top.library.hps_top_dispatch(0, seq, top.tick(5))
+    nu = model.bch_nu(job.ssb, job.lmax)
+    mib = np.array([(job.mib >> (23 - i)) & 1 for i in range(24)], dtype=int)
+    if job.lmax == 64 and job.ssb >= 8 or job.kssb:
+        e = model.encode_bch(job)[1].bits("e", model.BCH_E)
+    else:
+        e = guarded(py3gpp.nrBCH, mib, job.sfn4, job.hrf, job.lmax, 0, job.cell).astype(int)
+    symbols = guarded(py3gpp.nrPBCH, job.cell, nu, e)
+    check(top.library.hps_mon_bch(seq) == 0, f"hps_mon_bch of gen seq {seq}")
+    for i, symbol in enumerate(symbols):
+        top.library.hps_top_chan_beat(seq, i, top.tick())
+        value_i = int(round(symbol.real * np.sqrt(2))) * SYMBOL_AMPLITUDE
+        value_q = int(round(symbol.imag * np.sqrt(2))) * SYMBOL_AMPLITUDE
+        if corrupt == i:
+            value_q = -value_q
+        tdata = (value_q & 0xFFFF) << 16 | (value_i & 0xFFFF)
+        top.library.hps_top_sym_beat(top.tick(), signed(tdata), seq, int(i == len(symbols) - 1))
+    top.library.hps_top_unit_report(0, seq, STATUS_OK, top.tick())
+    text = top_report(top, seq, STATUS_OK, job, W, len(symbols))
+    return top.errors() - errors, text, e, nu
+
+
+def check_top_model():
+    top = TopModel()
+    jobs = [model.bch_job(mib=0x1A2B3C, sfn4=10, hrf=1, ssb=5, lmax=8, cell=301),
+            model.bch_job(mib=0xFFFFFF, sfn4=6, hrf=0, ssb=63, lmax=64, cell=1007),
+            model.bch_job(mib=0x000001, sfn4=3, hrf=1, ssb=2, kssb=1, lmax=4, cell=0)]
+    for job, W in zip(jobs, (1024, 1832, 0)):
+        errors, text, e, nu = top_run_job(top, job, W, loop=1)
+        check(errors == 0, f"top model errors on PBCH job {describe(job)} W {W}: {top.message()}")
+        expected = f"kind=pbch pci={job.cell} lmax={job.lmax} ssb={job.ssb} llr={W} symbols=432"
+        check(expected in text, f"report text '{text}' lacks '{expected}'")
+        # loopback LLRs of a clean job at the reset gain are +31 for a 0 and -31 for a 1
+        f = e ^ guarded(py3gpp.nrPBCHPRBS, job.cell, nu, model.BCH_E).astype(int)
+        words = [top.library.hps_mon_bank_word(0, word, top.slot) for word in range(W, W + 216)]
+        llrs = np.array([[(word >> (6 * j)) & 0x3F for j in range(4)] for word in words]).ravel()
+        llrs = np.where(llrs >= 32, llrs - 64, llrs)
+        same(llrs, np.where(f == 1, -31, 31), f"loopback LLRs of {describe(job)} at W {W}")
+
+    # a wrong symbol and a wrong report beat are seen
+    job = model.bch_job(mib=0x00F00F, sfn4=1, hrf=0, ssb=1, lmax=8, cell=17)
+    errors, _, _, _ = top_run_job(top, job, 500, loop=0, corrupt=100)
+    check(errors > 0, "top model takes a PBCH symbol with a flipped Q")
+
+    # INVALID at dispatch, no UE read, one rule each
+    invalid = [(model.bch_job(cell=1008, lmax=8), 0), (model.bch_job(lmax=0), 0),
+               (model.bch_job(lmax=4, ssb=4), 0), (model.bch_job(lmax=64, kssb=1), 0),
+               (model.bch_job(lmax=8), 1833)]
+    for job, W in invalid:
+        seq = top.gen_seq
+        top.gen_seq += 1
+        errors = top.errors()
+        top_push(top, descriptor(job, W, loop=1))
+        top.library.hps_top_dispatch(0, seq, top.tick(5))
+        top.library.hps_top_unit_report(0, seq, STATUS_INVALID, top.tick())
+        top_report(top, seq, STATUS_INVALID, job, W, 0)
+        check(top.errors() == errors, f"top model on INVALID PBCH job {describe(job)} W {W}: {top.message()}")
+
+    # a job reported OK although INVALID is an error
+    seq = top.gen_seq
+    top.gen_seq += 1
+    errors = top.errors()
+    job = model.bch_job(cell=1008, lmax=8)
+    top_push(top, descriptor(job, 0, loop=0, sym=0))
+    top.library.hps_top_dispatch(0, seq, top.tick(5))
+    top.library.hps_top_unit_report(0, seq, STATUS_OK, top.tick())
+    top_report(top, seq, STATUS_OK, job, 0, 432)
+    check(top.errors() > errors, "top model takes an OK report of a PBCH job with cell 1,008")
+
+    # an aborted loopback job leaves its words to be cleared
+    seq = top.gen_seq
+    top.gen_seq += 1
+    errors = top.errors()
+    job = model.bch_job(mib=0x123456, sfn4=4, lmax=8, ssb=7, cell=5)
+    top_push(top, descriptor(job, 600, loop=1))
+    top.write(REG_ABORT, top.slot)
+    top.library.hps_top_dispatch(0, seq, top.tick(5))
+    top.library.hps_top_unit_report(0, seq, STATUS_ABORTED, top.tick())
+    check(top.library.hps_top_clear_range(600, 815) == 1, "clear of the aborted PBCH job's words")
+    top_report(top, seq, STATUS_ABORTED, job, 600, 0)
+    check(top.errors() == errors, f"top model on an aborted PBCH loopback job: {top.message()}")
+
+    # KIND 3 generate pushes and PBCH decode pushes are refused
+    errors = top.errors()
+    top_push(top, descriptor(model.bch_job(), 0, loop=0, kind=3), pslverr=1)
+    top.write(REG_SRCH_DESC, 100 | 1 << 30)
+    top.write(REG_SRCH_PUSH, 0, pslverr=1)
+    check(top.errors() == errors, f"refused pushes: {top.message()}")
+    top.read(REG_IRQ_STATUS, IRQ_ADDR_ERROR)
+    check(top.errors() == errors, f"IRQ_STATUS after the refused pushes: {top.message()}")
+    top.write(REG_SRCH_PUSH, 0, pslverr=0)
+    check(top.errors() > errors, "top model takes a PBCH decode push without pslverr")
+    check(top.library.hps_top_outstanding() == 0, "jobs left without a report")
+
+    cover = top.cover()
+    for name in ("pbch_gen_ok", "pbch_gen_aborted", "pbch_gen_invalid", "pbch_lmax4", "pbch_lmax8",
+                 "pbch_lmax64", "pbch_kssb", "pbch_ssb63", "pbch_cell0", "pbch_cell1007", "pbch_invalid_cell",
+                 "pbch_invalid_lmax", "pbch_invalid_ssb", "pbch_invalid_kssb", "pbch_invalid_w",
+                 "pbch_bank_end", "pbch_loop_aborted", "pbch_dec_refused", "kind_reserved_refused"):
+        check(cover.get(name, 0) > 0, f"cover point {name} not counted by the top model")
+
+
+def drain(top):
+    messages = []
+    while True:
+        message = top.message()
+        if not message:
+            return messages
+        messages.append(message)
+
+
+def check_missing_rule():
+    """A UCI decode of words nothing wrote in the slot: MISSING0 set and PASS0
+    clear is taken, MISSING0 clear is not."""
+    A, E, W = 20, 64, 300
+    for missing in (1, 0):
+        top = TopModel()
+        top.write(0x400, 1)
+        top.write(0x01C, 101)
+        top.library.hps_top_strobe(top.tick(10))
+        top.write(REG_SRCH_DESC, 101 | 2 << 30)
+        top.write(REG_SRCH_DESC + 4, A | E << 16)
+        top.write(REG_SRCH_DESC + 8, W)
+        top.write(REG_SRCH_PUSH, 0)
+        top.library.hps_top_strobe(top.tick(10))
+        top.library.hps_top_dispatch(1, 0, top.tick(5))
+        top.library.hps_top_unit_report(1, 0, STATUS_OK, top.tick(50))
+        header = 1 << 3 | 101 << 12 | 1 << 32 | 2 << 61
+        beats = [header, A | E << 11 | W << 25 | missing << 39, 0, 0]
+        for index, beat in enumerate(beats):
+            top.library.hps_top_rpt_beat(top.tick(), beat, int(index == len(beats) - 1))
+        text = top.library.hps_top_report_text().decode()
+        messages = drain(top)
+        flagged = [message for message in messages if "MISSING" in message]
+        if missing:
+            check(not flagged and "missing0=1" in text,
+                  f"UCI decode of unwritten words with MISSING0 set: {flagged}, text '{text}'")
+            check(top.cover().get("udec_missing", 0) == 1, "cover point udec_missing not counted")
+        else:
+            check(len(flagged) == 1, f"UCI decode of unwritten words with MISSING0 clear gave {flagged}")
+        check(not [message for message in messages if "PASS0" in message],
+              f"PASS0 of the decode of unwritten words: {messages}")
+
+
 def main():
     check_gold()
     check_nu()
@@ -375,10 +633,13 @@ def main():
         check(v_seen[lmax] == {0, 1, 2, 3}, f"L_max {lmax}: v seen {sorted(v_seen[lmax])}")
         check(nu_seen[lmax] == set(range(4 if lmax == 4 else 8)), f"L_max {lmax}: nu seen {sorted(nu_seen[lmax])}")
     check({0, 1007} <= cells, "cells 0 and 1,007 drawn")
+    check_top_model()
+    check_missing_rule()
 
     print(f"jobs against nrBCH and nrPBCH with the last three payload bits zero: {len(jobs)}")
     print(f"jobs with nonzero last bits against the TS 38.212 reference and their cleared twin: {len(last)}")
     print(f"clean-channel decodes in nrBCHDecode at L_max 8: {len(decoded)}")
+    print("top model: PBCH generate jobs, INVALID rules, an abort and refused pushes driven through its events")
     for lmax in LMAX_VALUES:
         print(f"  L_max {lmax:2d}: v {sorted(v_seen[lmax])}, nu {sorted(nu_seen[lmax])}")
     print(f"{passed} passed, {failed} failed")
