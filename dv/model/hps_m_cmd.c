@@ -29,6 +29,9 @@ static const cmd_spec_t specs[] = {
     {"search", HPS_CMD_SEARCH, " slot ue al1 al2 al4 al8 al16 count ", " slot ue "},
     {"ugen", HPS_CMD_UGEN, " slot ue a e llr uci snr_db loop sym count ", " slot ue a e llr uci "},
     {"udec", HPS_CMD_UDEC, " slot ue a e llr count ", " slot ue a e llr "},
+    {"bgen", HPS_CMD_BGEN, " slot pci lmax ssb llr mib sfn4 hrf kssb snr_db loop sym count ",
+     " slot pci lmax ssb llr "},
+    {"bdec", HPS_CMD_BDEC, " slot pci lmax ssb llr count ", " slot pci lmax ssb llr "},
     {"abort", HPS_CMD_ABORT, " slot busy udec pair ", " slot "},
     {"slot_load", HPS_CMD_SLOT_LOAD, " slot arm ", " slot "},
     {"strobe", HPS_CMD_STROBE, " count every after on lead measure ", ""},
@@ -41,7 +44,8 @@ static const cmd_spec_t specs[] = {
     {"expect", HPS_CMD_EXPECT,
      " decodes table_full hits_dropped both_finish budget after_reset hits uci_found ", ""},
     {"random", HPS_CMD_RANDOM,
-     " slots first ues gen search period commit abort load measure uci uci_e uci_snr uci_db udec ",
+     " slots first ues gen search period commit abort load measure uci uci_e uci_snr uci_db udec "
+     "pbch pbch_snr pbch_bad ",
      " slots first "},
     {"fer", CMD_FER, " slots first ue rnti nid a al snr_db ", " slots first a al snr_db "},
     {"ufer", CMD_UFER, " slots first ue a e jobs snr_db ", " slots first a e snr_db "},
@@ -509,6 +513,70 @@ static void emit_udec(int slot, int index, int ues, int max_e, const uci_job_t *
   hps_cmd_push_text(text);
 }
 
+/* PBCH JOBS */
+
+#define BCH_WORDS 216
+
+/* One PBCH generate job of the slot with random fields. A loopback job takes
+   words clear of the slot's CCEs and earlier loopback words, as a UCI job
+   does. A job drawn bad breaks one INVALID rule. */
+static void emit_bch(int slot, int snr_percent, int bad_percent, int load, uint8_t *words_used,
+                     int *cce_used) {
+  static const int lmax_values[3] = {4, 8, 64};
+  char text[HPS_CMD_TEXT_LEN];
+  int lmax = lmax_values[draw_below(3)];
+  int cell = draw_below(8) == 0 ? 1007 * draw_below(2) : draw_below(1008);
+  int ssb = draw_below(8) == 0 ? lmax - 1 : draw_below(lmax);
+  int kssb = lmax == 64 ? 0 : draw_below(2);
+  int bad = draw_below(100) < bad_percent;
+  if (bad) {
+    switch (draw_below(3)) {
+      case 0:
+        cell = 1008 + draw_below(16);
+        break;
+      case 1:
+        lmax = lmax == 64 ? 4 : lmax;
+        ssb = lmax + draw_below(64 - lmax);
+        break;
+      default:
+        lmax = 64;
+        kssb = 1;
+        ssb = draw_below(64);
+        break;
+    }
+  }
+
+  int loop = draw_below(4) != 0 && !load && !bad;
+  int w = -1;
+  for (int attempt = 0; loop && attempt < 20 && w < 0; attempt++) {
+    int start = draw_below(2048 - BCH_WORDS + 1);
+    int clash = 0;
+    for (int x = start; x < start + BCH_WORDS; x++)
+      clash |= words_used[x] || (x / 27 < 75 && cce_used[x / 27]);
+    if (!clash) w = start;
+  }
+  if (w < 0) {
+    loop = 0;
+    w = draw_below(2048 - BCH_WORDS + 1);
+  }
+  if (loop) {
+    for (int x = w; x < w + BCH_WORDS; x++) words_used[x] = 1;
+    for (int c = w / 27; c <= (w + BCH_WORDS - 1) / 27 && c < 75; c++) cce_used[c] = 1;
+  }
+
+  int noisy = draw_below(100) < snr_percent;
+  int sym = noisy || draw_below(2);
+  int length = snprintf(text, sizeof text,
+                        "bgen slot=%d pci=%d lmax=%d ssb=%d llr=%d mib=0x%06x sfn4=%d hrf=%d kssb=%d "
+                        "loop=%d sym=%d",
+                        slot, cell, lmax, ssb, w, (unsigned)(draw() & 0xFFFFFFu), draw_below(16),
+                        draw_below(2), kssb, loop, sym);
+  if (noisy)
+    snprintf(text + length, sizeof text - (size_t)length, " snr_db=%d.%02d", draw_below(10),
+             draw_below(100));
+  hps_cmd_push_text(text);
+}
+
 static int fits(int a, int al) { return a + 24 <= 108 * al; }
 
 /* Both sizes fit AL 1 and differ, so every candidate of a load decodes twice */
@@ -578,6 +646,9 @@ static void expand_random(const hps_cmd_t *cmd) {
   int uci_snr = (int)hps_cmd_int(cmd, "uci_snr", 0);
   int udecs = (int)hps_cmd_int(cmd, "udec", 0);
   int uci_db = (int)hps_cmd_int(cmd, "uci_db", 2);
+  int bchs = (int)hps_cmd_int(cmd, "pbch", 0);
+  int bch_snr = (int)hps_cmd_int(cmd, "pbch_snr", 0);
+  int bch_bad = (int)hps_cmd_int(cmd, "pbch_bad", 0);
   if (ues < 1) ues = 1;
   if (ues > 8) ues = 8;
 
@@ -661,6 +732,7 @@ static void expand_random(const hps_cmd_t *cmd) {
     for (int x = 0; x < ucis_later && uci_count < 16; x++)
       uci_jobs[uci_count++] =
           emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, uci_db, load, words_used, used);
+    for (int x = 0; x < bchs; x++) emit_bch(slot, bch_snr, bch_bad, load, words_used, used);
 
     if (load) emit_load(slot, load, ue, ues);
 
