@@ -1015,7 +1015,7 @@ Beat 0 is the header.
    * - 27:12
      - slot
    * - 30:28
-     - UE
+     - UE, zero for a PBCH job
    * - 47:32
      - epoch of the job
    * - 48

@@ -589,6 +589,73 @@ def check_missing_rule():
               f"PASS0 of the decode of unwritten words: {messages}")
 
 
+# COMMAND TEXT
+
+HPS_CMD_END, HPS_CMD_ERROR, HPS_CMD_BGEN, HPS_CMD_BDEC = 0, -1, 16, 17
+
+
+def script_commands(text, seed, refused=False):
+    library = model.load()
+    library.hps_cmd_open.argtypes = [ctypes.c_char_p, ctypes.c_int]
+    library.hps_cmd_text.restype = ctypes.c_char_p
+    library.hps_cmd_error.restype = ctypes.c_char_p
+    library.hps_cmd_get.argtypes = [ctypes.c_char_p, ctypes.c_int]
+    path = model.BUILD_DIR / f"bch_script.{seed}.txt"
+    path.write_text(text)
+    check(library.hps_cmd_open(str(path).encode(), seed) == 0, f"open of {path}")
+    commands = []
+    while True:
+        kind = library.hps_cmd_next()
+        if kind == HPS_CMD_END:
+            break
+        if kind == HPS_CMD_ERROR:
+            check(refused, f"command error: {library.hps_cmd_error().decode()}")
+            path.unlink()
+            return None
+
+        fields = {}
+        if kind in (HPS_CMD_BGEN, HPS_CMD_BDEC):
+            for key in ("slot", "pci", "lmax", "ssb", "llr", "mib", "sfn4", "hrf", "kssb", "loop", "sym"):
+                fields[key] = library.hps_cmd_get(key.encode(), -1)
+        commands.append((kind, library.hps_cmd_text().decode(), fields))
+    path.unlink()
+    check(not refused, f"'{text.strip()}' is not refused")
+    return commands
+
+
+def check_commands():
+    examples = script_commands(
+        "bgen slot=1200 pci=301 lmax=8 ssb=5 mib=0x1a2b3c sfn4=10 hrf=1 kssb=0 llr=1024 snr_db=1.50 loop=1 sym=0\n"
+        "bdec slot=1200 pci=301 lmax=8 ssb=0xff llr=1024\n", 1)
+    check([kind for kind, _, _ in examples] == [HPS_CMD_BGEN, HPS_CMD_BDEC], "the bgen and bdec examples parse")
+    if len(examples) == 2:
+        check(examples[0][2]["mib"] == 0x1A2B3C and examples[0][2]["sfn4"] == 10 and examples[1][2]["ssb"] == 0xFF,
+              f"fields of the examples: {examples[0][2]} {examples[1][2]}")
+    for bad in ("bgen slot=1 pci=1 lmax=8 ssb=0\n", "bdec slot=1 pci=1 lmax=8 ssb=1 llr=0 mib=1\n"):
+        script_commands(bad, 1, refused=True)
+
+    # random traffic: valid fields unless drawn bad, loopback ranges apart
+    commands = script_commands("random slots=6 first=40 ues=2 gen=2 search=1 uci=1 pbch=4 pbch_bad=20 pbch_snr=30\n", 7)
+    jobs = [fields for kind, _, fields in commands if kind == HPS_CMD_BGEN]
+    check(len(jobs) == 24, f"{len(jobs)} bgen jobs in 6 slots of 4")
+    bad = 0
+    for fields in jobs:
+        job = model.bch_job(mib=fields["mib"], sfn4=fields["sfn4"], hrf=fields["hrf"], ssb=fields["ssb"],
+                            kssb=fields["kssb"], lmax=fields["lmax"], cell=fields["pci"])
+        rule = model.bch_check(job, fields["llr"])
+        bad += rule != model.BCH_VALID
+        check(rule == model.BCH_VALID or not fields["loop"], f"bad random job with loopback: {fields}")
+        check(0 <= fields["sfn4"] < 16 and 0 <= fields["mib"] < 1 << 24 and 0 <= fields["ssb"] < 64,
+              f"random job fields in their widths: {fields}")
+    check(0 < bad < len(jobs), f"{bad} of {len(jobs)} random jobs INVALID")
+    for slot in {fields["slot"] for fields in jobs}:
+        used = np.zeros(2048, dtype=int)
+        for fields in jobs:
+            if fields["slot"] == slot and fields["loop"]:
+                used[fields["llr"]:fields["llr"] + 216] += 1
+        check(used.max() <= 1, f"loopback PBCH jobs of slot {slot} overlap")
+
+
 def main():
     check_gold()
     check_nu()
@@ -635,6 +702,7 @@ def main():
     check({0, 1007} <= cells, "cells 0 and 1,007 drawn")
     check_top_model()
     check_missing_rule()
+    check_commands()
 
     print(f"jobs against nrBCH and nrPBCH with the last three payload bits zero: {len(jobs)}")
     print(f"jobs with nonzero last bits against the TS 38.212 reference and their cleared twin: {len(last)}")
