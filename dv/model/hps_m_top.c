@@ -98,7 +98,7 @@
 
 static const uint32_t ue_masks[UE_WORDS] = {0x03FF00F1u, 0x0000FFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
                                             0x0000FFFFu, 0x03FFFFFFu};
-/* fields of both descriptor forms */
+/* fields of every descriptor form */
 static const uint32_t gen_masks[GEN_WORDS] = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu,
                                               0xFFFFFFFFu, 0xFFFFFFFFu, 0x3FFFFFFFu,
                                               0x3FFFFFFFu, 0xC007FFFFu};
