@@ -91,6 +91,14 @@ package hps_pkg;
   localparam int unsigned PbchHypCountW = 4;  // hypotheses that passed, 0..8
   localparam int unsigned PbchM4 = 29;  // payload Gold bits per v, L_max 4 or 8
   localparam int unsigned PbchM64 = 26;  // the same for L_max 64
+  localparam int unsigned PbchIdxW = 5;  // payload bit index
+  // Payload interleaver pattern G(0) to G(31), TS 38.212 Table 7.1.1-1
+  localparam logic [PbchIdxW-1:0] PbchG[PbchA] = '{
+      5'd16, 5'd23, 5'd18, 5'd17, 5'd8, 5'd30, 5'd10, 5'd6,
+      5'd24, 5'd7, 5'd0, 5'd5, 5'd3, 5'd2, 5'd1, 5'd4,
+      5'd9, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15, 5'd19, 5'd20,
+      5'd21, 5'd22, 5'd25, 5'd26, 5'd27, 5'd28, 5'd29, 5'd31
+  };
 
   // LLR BUFFER
   localparam int unsigned BankNum = 2;
@@ -580,6 +588,30 @@ package hps_pkg;
   // Payload scrambling bits per v, by L_max
   function automatic logic [4:0] pbch_m_of(input lmax_e lmax);
     return lmax == Lmax64 ? 5'(PbchM64) : 5'(PbchM4);
+  endfunction
+
+  // Interleaved position G(j) of payload bit i, TS 38.212 7.1.1. SFN bits take
+  // G(0) to G(9) in payload order, the half-frame bit G(10), the last three
+  // bits G(11) to G(13) for every L_max, and the other MIB bits G(14) up.
+  function automatic logic [PbchIdxW-1:0] pbch_position(input int unsigned index);
+    localparam int unsigned SfnMsbW = 6;  // MIB bits 1 to 6
+    localparam int unsigned Hrf = PbchMibW + PbchSfn4W;
+    localparam int unsigned OtherFirst = 14;
+    logic [PbchIdxW-1:0] j;
+    if (index >= 1 && index <= SfnMsbW) begin
+      j = PbchIdxW'(index - 1);
+    end else if (index >= PbchMibW && index < Hrf) begin
+      j = PbchIdxW'(index - PbchMibW + SfnMsbW);
+    end else if (index == Hrf) begin
+      j = PbchIdxW'(SfnMsbW + PbchSfn4W);
+    end else if (index > Hrf) begin
+      j = PbchIdxW'(index - Hrf + SfnMsbW + PbchSfn4W);
+    end else if (index == 0) begin
+      j = PbchIdxW'(OtherFirst);
+    end else begin
+      j = PbchIdxW'(index - SfnMsbW - 1 + OtherFirst + 1);
+    end
+    return PbchG[j];
   endfunction
 
   // Signed distance of slot a after slot b, modulo 2^16
