@@ -2,6 +2,8 @@
 
 bind hps_dci hps_dci_chk u_dci_chk (.*);
 
+bind hps_bch hps_bch_chk u_bch_chk (.*);
+
 bind hps_cons hps_cons_chk u_cons_chk (.*);
 
 bind hps_enc hps_enc_chk u_enc_chk (.*);

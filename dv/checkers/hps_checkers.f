@@ -1,5 +1,6 @@
 dv/checkers/hps_chan_chk.sv
 dv/checkers/hps_cons_chk.sv
+dv/checkers/hps_bch_chk.sv
 dv/checkers/hps_dci_chk.sv
 dv/checkers/hps_enc_chk.sv
 dv/checkers/hps_llrbuf_port_chk.sv
