@@ -14,6 +14,7 @@ rtl/if/hps_cons_if.sv
 rtl/if/hps_gen_cons_if.sv
 rtl/if/hps_pay_if.sv
 rtl/if/hps_cbits_if.sv
+rtl/if/hps_bch_if.sv
 rtl/if/hps_cw_if.sv
 rtl/if/hps_sym_if.sv
 rtl/if/hps_llr_wr_if.sv
@@ -32,6 +33,7 @@ rtl/ctl/hps_regs.sv
 rtl/ctl/hps_slot_queue.sv
 rtl/ctl/hps_slot_merge.sv
 rtl/ctl/hps_slot.sv
+rtl/gen/hps_bch.sv
 rtl/gen/hps_dci.sv
 rtl/gen/hps_cons.sv
 rtl/gen/hps_enc.sv

@@ -8,7 +8,8 @@ module hps_dci_chk
           hps_gen_job_if.sink    job_in,
           hps_pay_if.reader      pay,
           hps_gen_cons_if.client cons,
-          hps_cbits_if.source    cbits
+          hps_cbits_if.source    cbits,
+          hps_bch_if.client      bch
 );
 
   // START OF CHECKING
@@ -77,6 +78,29 @@ module hps_dci_chk
       job_uci_q <= job_in.job.desc.kind == KindUci;
     end else if (pay.release_valid) begin
       owe_q <= 1'b0;
+    end
+  end
+
+  // MASK REQUEST TRACKING
+  // A mask owed by hps_bch, from the request's acceptance to the response
+  logic mask_owed_q;
+  logic job_pbch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_owed_q <= 1'b0;
+    end else if (bch.req_valid && bch.req_ready) begin
+      mask_owed_q <= 1'b1;
+    end else if (bch.rsp_valid && bch.rsp_ready) begin
+      mask_owed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_pbch_q <= 1'b0;
+    end else if (accept) begin
+      job_pbch_q <= job_in.job.desc.kind == KindPbch;
     end
   end
 
@@ -158,6 +182,35 @@ module hps_dci_chk
                    (UciEW + 1)'(cons.req.k) + (UciEW + 1)'(cons.req.k < UciKW'(UciAShortCrc + UciCrcShortW) ?
                     UciPcNum : 0) <= (UciEW + 1)'(cons.req.e))
   else report_failure("a_uci_req_in_range");
+
+  // PBCH JOBS
+  // A job is accepted only with no mask requested or owed, so a response
+  // always belongs to the job in hand
+  a_accept_mask_idle :
+  assert property (@(posedge clk) disable iff (!checking) accept |-> !bch.req_valid && !mask_owed_q)
+  else report_failure("a_accept_mask_idle");
+
+  a_mask_pbch_only :
+  assert property (@(posedge clk) disable iff (!checking) $rose(bch.req_valid) |-> job_pbch_q)
+  else report_failure("a_mask_pbch_only");
+
+  a_mask_taken :
+  assert property (@(posedge clk) disable iff (!checking) bch.rsp_valid |-> bch.rsp_ready)
+  else report_failure("a_mask_taken");
+
+  a_pbch_req_shape :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cons.req_valid && cons.req.kind == KindPbch |->
+                   cons.req.k == UciKW'(PbchK) && cons.req.e == UciEW'(PbchE))
+  else report_failure("a_pbch_req_shape");
+
+  // A PBCH job leaves as the PDCCH job of A 32 at AL 8 with no RNTI mask
+  a_pbch_out_shape :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cbits.valid && cbits.job.desc.kind == KindPbch |->
+                   cbits.job.desc.a == UciAW'(PbchA) && cbits.job.desc.al == al_code_t'(PbchAlCode) &&
+                   cbits.job.desc.rnti == '0)
+  else report_failure("a_pbch_out_shape");
 
   // PAYLOAD PORT
   a_read_owed :

@@ -1,4 +1,4 @@
-// Generate job preparation: descriptor check, CRC attach and, for UCI, segmentation.
+// Generate job preparation: descriptor check, CRC attach, PBCH payload and UCI segmentation.
 module hps_dci
   import hps_pkg::*;
   import hps_rom_pkg::*;
@@ -38,6 +38,7 @@ module hps_dci
     Crc,
     Link,
     Interleave,
+    PbchMask,
     UciSize,
     UciStart,
     UciRead,
@@ -52,35 +53,16 @@ module hps_dci
     return kill_valid && held.desc.slot == kill_slot && held.meta.status == StOk;
   endfunction
 
-  function automatic logic [CrcW-1:0] crc_update(input logic [CrcW-1:0] crc,
-                                                 input logic [ChunkW-1:0] bits);
+  // One CRC register of width bits, right-aligned, takes the count lowest
+  // input bits, highest first
+  function automatic logic [CrcW-1:0] crc_step(
+      input logic [CrcW-1:0] crc, input logic [CrcW-1:0] poly, input int unsigned width,
+      input logic [PayloadW-1:0] bits, input int unsigned count);
     logic [CrcW-1:0] state = crc;
-    for (int index = ChunkW - 1; index >= 0; index--) begin
+    for (int index = int'(count) - 1; index >= 0; index--) begin
       logic feedback;
-      feedback = state[CrcW-1] ^ bits[index];
-      state = {state[CrcW-2:0], 1'b0} ^ (feedback ? CrcPoly : '0);
-    end
-    return state;
-  endfunction
-
-  function automatic logic [UciCrcLongW-1:0] crc11_update(input logic [UciCrcLongW-1:0] crc,
-                                                          input logic [PayloadW-1:0] bits);
-    logic [UciCrcLongW-1:0] state = crc;
-    for (int index = PayloadW - 1; index >= 0; index--) begin
-      logic feedback;
-      feedback = state[UciCrcLongW-1] ^ bits[index];
-      state = {state[UciCrcLongW-2:0], 1'b0} ^ (feedback ? Crc11Poly : '0);
-    end
-    return state;
-  endfunction
-
-  function automatic logic [UciCrcShortW-1:0] crc6_update(input logic [UciCrcShortW-1:0] crc,
-                                                          input logic [PayloadW-1:0] bits);
-    logic [UciCrcShortW-1:0] state = crc;
-    for (int index = PayloadW - 1; index >= 0; index--) begin
-      logic feedback;
-      feedback = state[UciCrcShortW-1] ^ bits[index];
-      state = {state[UciCrcShortW-2:0], 1'b0} ^ (feedback ? Crc6Poly : '0);
+      feedback = state[width-1] ^ bits[index];
+      state = ({state[CrcW-2:0], 1'b0} ^ (feedback ? poly : '0)) & ~({CrcW{1'b1}} << width);
     end
     return state;
   endfunction
@@ -98,6 +80,8 @@ module hps_dci
   logic gen_kill;
   gen_job_t job_q;
   logic is_uci;
+  logic is_pbch;
+  logic bch_idle;
   logic kill_work;
   logic kill_out;
   logic leave;
@@ -107,8 +91,9 @@ module hps_dci
   assign gen_kill = slot_bus.kill.valid && slot_bus.kill.gen_en;
   assign kill_work = phase != Idle && gen_killed(job_q, gen_kill, slot_bus.kill.gen_slot);
   assign is_uci = job_q.desc.kind == KindUci;
+  assign is_pbch = job_q.desc.kind == KindPbch;
   assign k_wide = KWide'(job_q.desc.a) + KWide'(CrcW);
-  assign job_in.ready = phase == Idle;
+  assign job_in.ready = phase == Idle && bch_idle;
 
   // DESCRIPTOR CHECK
   logic descriptor_ok;
@@ -174,9 +159,72 @@ module hps_dci
   assign uci_ok = uci_range_ok_q &&
       (UciEW + 1)'(blk_q.k) + (UciEW + 1)'(pc_bits_q ? UciPcNum : 0) <= (UciEW + 1)'(blk_q.e);
 
+  // PBCH PAYLOAD
+  // The payload is the MIB, the SFN's 4th to 1st LSB, the half-frame bit and
+  // three bits that depend on L_max, with a-bar_0 at bit 31. It is interleaved
+  // by wiring, because G is the same for every L_max.
+  localparam int unsigned PbchTailW = 3;
+
+  logic [PbchA-1:0] pbch_payload;
+  logic [PbchA-1:0] pbch_interleaved;
+  logic [PbchTailW-1:0] pbch_tail;
+
+  assign pbch_tail = job_q.desc.pbch.lmax == Lmax64 ? job_q.desc.pbch.ssb[PbchSsbW-1-:PbchTailW] :
+      {job_q.desc.pbch.kssb, 2'b00};
+  assign pbch_payload = {job_q.desc.pbch.mib, job_q.desc.pbch.sfn4, job_q.desc.pbch.hrf, pbch_tail};
+
+  for (genvar index = 0; index < PbchA; index++) begin : g_pbch_interleave
+    localparam int unsigned Position = int'(pbch_position(index));
+    assign pbch_interleaved[PbchA-1-Position] = pbch_payload[PbchA-1-index];
+  end
+
+  // PAYLOAD SCRAMBLING
+  // A request is never withdrawn, so a job that is killed while its mask is
+  // owed still takes the response, and no job is accepted until it has.
+  hps_bch_if bch ();
+
+  hps_bch u_bch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (bch.server)
+  );
+
+  logic bch_req_q;
+  logic bch_wait_q;
+  logic bch_take;
+  logic [PbchA-1:0] pbch_scrambled;
+
+  assign bch.req_valid = bch_req_q;
+  assign bch.req_bits = pbch_interleaved;
+  assign bch.req_cell = job_q.desc.pbch.cell_id;
+  assign bch.req_lmax = job_q.desc.pbch.lmax;
+  assign bch.rsp_ready = bch_wait_q;
+  assign bch_take = bch.rsp_valid && bch.rsp_ready;
+  assign bch_idle = !bch_req_q && !bch_wait_q;
+  assign pbch_scrambled = pbch_interleaved ^ bch.rsp_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bch_req_q  <= 1'b0;
+      bch_wait_q <= 1'b0;
+    end else begin
+      if (phase == Check && is_pbch && job_q.meta.status == StOk && !kill_work) begin
+        bch_req_q <= 1'b1;
+      end else if (bch.req_ready) begin
+        bch_req_q <= 1'b0;
+      end
+      if (bch.req_valid && bch.req_ready) begin
+        bch_wait_q <= 1'b1;
+      end else if (bch_take) begin
+        bch_wait_q <= 1'b0;
+      end
+    end
+  end
+
   // CRC STREAM
   // The stream is 24 ones and the A payload bits, right-aligned in StreamW bits. The
-  // leading zeros leave a cleared CRC register unchanged.
+  // leading zeros leave a cleared CRC register unchanged. A PBCH job puts its
+  // scrambled payload there once its mask is in, with no ones.
   logic [StreamW-1:0] stream_q;
   logic [StreamW-1:0] stream_init;
   logic [CrcW-1:0] crc_q;
@@ -253,7 +301,7 @@ module hps_dci
   logic req_raise;
 
   assign req_raise = job_q.meta.status == StOk &&
-      ((phase == Check && !is_uci && descriptor_ok) || (phase == UciSize && uci_ok));
+      ((phase == Check && !is_uci && (is_pbch || descriptor_ok)) || (phase == UciSize && uci_ok));
   assign cons.req_valid = req_pending_q;
   assign cons.req.kind = job_q.desc.kind;
   assign cons.req.k = is_uci ? blk_q.k : UciKW'(k_wide);
@@ -424,8 +472,12 @@ module hps_dci
       crc11_q <= '0;
       crc6_q  <= '0;
     end else if (window_valid_q) begin
-      crc11_q <= crc11_update(crc11_q, window_q);
-      crc6_q  <= crc6_update(crc6_q, window_q);
+      crc11_q <= UciCrcLongW'(crc_step(
+          CrcW'(crc11_q), CrcW'(Crc11Poly), UciCrcLongW, window_q, PayloadW
+      ));
+      crc6_q <= UciCrcShortW'(crc_step(
+          CrcW'(crc6_q), CrcW'(Crc6Poly), UciCrcShortW, window_q, PayloadW
+      ));
     end
   end
 
@@ -513,6 +565,8 @@ module hps_dci
             phase <= Done;
           end else if (is_uci) begin
             phase <= UciSize;
+          end else if (is_pbch) begin
+            phase <= PbchMask;
           end else begin
             phase <= descriptor_ok ? Crc : Done;
           end
@@ -520,6 +574,11 @@ module hps_dci
         Crc: begin
           if (step_q == ChunkIdxW'(Chunks - 1)) begin
             phase <= Link;
+          end
+        end
+        PbchMask: begin
+          if (bch_take) begin
+            phase <= Crc;
           end
         end
         Link: phase <= Interleave;
@@ -554,9 +613,18 @@ module hps_dci
       if (gen_killed(job_in.job, gen_kill, slot_bus.kill.gen_slot)) begin
         job_q.meta.status <= slot_bus.kill.status;
       end
+      // A PBCH job goes on as the PDCCH job of A 32 at AL 8 with no RNTI mask
+      if (job_in.job.desc.kind == KindPbch) begin
+        job_q.desc.a <= UciAW'(PbchA);
+        job_q.desc.al <= al_code_t'(PbchAlCode);
+        job_q.desc.rnti <= '0;
+      end
     end else if (kill_work) begin
       job_q.meta.status <= slot_bus.kill.status;
-    end else if (phase == Check && job_q.meta.status == StOk && !is_uci && !descriptor_ok) begin
+    end else if (phase == PbchMask && bch_take) begin
+      job_q.desc.payload <= AMax'(pbch_scrambled);
+    end else if (phase == Check && job_q.meta.status == StOk && !is_uci && !is_pbch &&
+                 !descriptor_ok) begin
       job_q.meta.status <= StInvalid;
     end else if (phase == UciSize && job_q.meta.status == StOk && !uci_ok) begin
       job_q.meta.status <= StInvalid;
@@ -572,8 +640,13 @@ module hps_dci
         crc_q <= '0;
       end
       Crc: begin
-        crc_q <= crc_update(crc_q, stream_q[StreamW-1-:ChunkW]);
+        crc_q <= crc_step(crc_q, CrcPoly, CrcW, PayloadW'(stream_q[StreamW-1-:ChunkW]), ChunkW);
         stream_q <= stream_q << ChunkW;
+      end
+      PbchMask: begin
+        if (bch_take) begin
+          stream_q <= StreamW'(pbch_scrambled);
+        end
       end
       Link: begin
         pick_bits_q <= c_permuted;

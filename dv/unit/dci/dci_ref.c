@@ -31,6 +31,17 @@ int tb_uci_c(int block, int index) { return reference.c[block][index] & 1; }
 int tb_uci_info(int position) { return reference.cons.info[position] & 1; }
 int tb_uci_pc(int position) { return reference.cons.pc[position] & 1; }
 
+/* PBCH jobs: L_max as the descriptor codes it, 0 for 4, 1 for 8, 2 for 64 */
+static uint8_t bch_reference[56];
+
+void tb_bch_cprime(int mib, int sfn4, int hrf, int ssb, int kssb, int lmax_code, int cell) {
+  static const int lmax[3] = {4, 8, 64};
+  hps_m_bch_t job = {(uint32_t)mib, sfn4, hrf, ssb, kssb, lmax[lmax_code], cell};
+  hps_m_bch_cprime(&job, bch_reference);
+}
+
+int tb_bch_c(int index) { return bch_reference[index] & 1; }
+
 #ifdef __cplusplus
 }
 #endif

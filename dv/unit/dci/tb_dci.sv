@@ -1,4 +1,4 @@
-// DCI and UCI preparation testbench: hps_dci with hps_cons against the reference model.
+// DCI, PBCH and UCI preparation testbench: hps_dci with hps_cons against the reference model.
 module tb;
   import hps_pkg::*;
 
@@ -40,6 +40,16 @@ module tb;
   );
   import "DPI-C" function int tb_uci_info(input int position);
   import "DPI-C" function int tb_uci_pc(input int position);
+  import "DPI-C" function void tb_bch_cprime(
+    input int mib,
+    input int sfn4,
+    input int hrf,
+    input int ssb,
+    input int kssb,
+    input int lmax_code,
+    input int cell_id
+  );
+  import "DPI-C" function int tb_bch_c(input int index);
 
   localparam int unsigned RandomJobs = 700;
   localparam int unsigned TimeoutCycles = 1000000;
@@ -71,6 +81,7 @@ module tb;
   int plan_e[$];
   int plan_w[$];
   kind_e plan_kind[$];
+  pbch_gen_t plan_pbch[$];
 
   logic clk;
   logic rst_n;
@@ -79,6 +90,7 @@ module tb;
   int completed;
   int uci_beats;
   int pdcch_beats;
+  int pbch_beats;
   int invalid_jobs;
   int killed_jobs;
   int killed_beats;
@@ -176,6 +188,45 @@ module tb;
     plan_a.push_back(a);
     plan_e.push_back(e);
     plan_w.push_back(w);
+    plan_pbch.push_back(random_pbch(int'($urandom_range(2, 0))));
+  endfunction
+
+  // A PBCH job as hps_slot passes it on: L_max coded 0 to 2, the SSB index
+  // below L_max, kssb clear at L_max 64, and MIB SFN bits never all zero
+  function automatic pbch_gen_t random_pbch(input int lmax_code);
+    pbch_gen_t pbch;
+    pbch.mib = PbchMibW'($urandom);
+    pbch.mib[PbchMibW-2-:6] = 6'($urandom_range(63, 1));
+    pbch.sfn4 = PbchSfn4W'($urandom);
+    pbch.hrf = 1'($urandom);
+    pbch.lmax = lmax_e'(lmax_code);
+    pbch.ssb = PbchSsbW'($urandom_range(lmax_code == 0 ? 3 : lmax_code == 1 ? 7 : 63, 0));
+    pbch.kssb = lmax_code == 2 ? 1'b0 : 1'($urandom);
+    pbch.cell_id = PbchCellW'($urandom_range(PbchCellMax, 0));
+    return pbch;
+  endfunction
+
+  // Every L_max, v and half-frame bit, with both kssb values below L_max 64,
+  // the SSB index 63 at L_max 64 and cells 0 and 1,007
+  function automatic void plan_pbch_corners();
+    pbch_gen_t pbch;
+    for (int lmax_code = 0; lmax_code < 3; lmax_code++) begin
+      for (int v = 0; v < 4; v++) begin
+        for (int hrf = 0; hrf < 2; hrf++) begin
+          plan(KindPbch, 0, 0, 0);
+          pbch = random_pbch(lmax_code);
+          pbch.sfn4[2:1] = 2'(v);
+          pbch.hrf = 1'(hrf);
+          if (lmax_code == 2) begin
+            pbch.ssb = v == 3 ? 6'd63 : pbch.ssb;
+          end else begin
+            pbch.kssb = 1'(v + hrf);
+          end
+          pbch.cell_id = v == 0 ? '0 : v == 1 ? PbchCellW'(PbchCellMax) : pbch.cell_id;
+          plan_pbch[plan_pbch.size()-1] = pbch;
+        end
+      end
+    end
   endfunction
 
   initial begin
@@ -208,9 +259,12 @@ module tb;
     plan(KindUci, 12, 20, 0);
     plan(KindUci, 12, 22, 0);
     plan(KindPdcch, 140, 0, 0);
+    plan_pbch_corners();
     for (int index = 0; index < int'(RandomJobs); index++) begin
       if ($urandom_range(99, 0) < 35) begin
         plan(KindPdcch, int'($urandom_range(150, 8)), 0, 0);
+      end else if ($urandom_range(99, 0) < 20) begin
+        plan(KindPbch, 0, 0, 0);
       end else begin
         unique case ($urandom_range(3, 0))
           0: a = int'($urandom_range(19, 12));
@@ -231,7 +285,8 @@ module tb;
 
   // JOB CREATION
   function automatic int create_job(input int id, input kind_e kind, input int a, input int e,
-                                    input int w, input int entry, input status_e status);
+                                    input int w, input int entry, input status_e status,
+                                    input pbch_gen_t pbch);
     job_rec_t rec;
     gen_job_t job;
     int al;
@@ -256,7 +311,26 @@ module tb;
     rec.killed = 1'b0;
     rec.kill_status = StOk;
     rec.accepted = 0;
-    if (kind == KindPdcch) begin
+    if (kind == KindPbch) begin
+      job.desc.pbch = pbch;
+      rec.valid_desc = 1'b1;
+      tb_bch_cprime(int'(pbch.mib), int'(pbch.sfn4), int'(pbch.hrf), int'(pbch.ssb), int'(pbch.kssb),
+                    int'(pbch.lmax), int'(pbch.cell_id));
+      for (int index = 0; index < int'(PbchK); index++) begin
+        rec.c[0][index] = 1'(tb_bch_c(index));
+      end
+      // The construction of A 32 at AL 8
+      code = tb_gen_encode(PbchA, 8, 0, 0, 0, 0, 0, 0, 0, 0);
+      if (code != 0) begin
+        $display("dci: model refused A=32 AL=8");
+        errors++;
+      end
+      rec.cons.n_log2 = NLog2W'(tb_gen_n_log2());
+      rec.cons.mode = rm_mode_e'(tb_gen_mode());
+      for (int position = 0; position < (1 << rec.cons.n_log2); position++) begin
+        rec.cons.info[position] = 1'(tb_gen_info(position));
+      end
+    end else if (kind == KindPdcch) begin
       al  = int'($urandom_range(5, 0));
       cce = int'($urandom_range(76, 0));
       job.desc.al = al_code_t'(al);
@@ -341,8 +415,18 @@ module tb;
     end
     if (rec.job.desc.kind == KindUci) begin
       uci_beats++;
+    end else if (rec.job.desc.kind == KindPbch) begin
+      pbch_beats++;
     end else begin
       pdcch_beats++;
+    end
+    // A PBCH job leaves as the PDCCH job of A 32 at AL 8 with RNTI 0
+    if (rec.job.desc.kind == KindPbch && (cbits.job.desc.a != UciAW'(PbchA) ||
+        cbits.job.desc.al != al_code_t'(PbchAlCode) || cbits.job.desc.rnti != '0 ||
+        cbits.job.desc.pbch != rec.job.desc.pbch)) begin
+      $display("dci: PBCH job %0d leaves with A %0d, AL code %0d, RNTI %0h", id, cbits.job.desc.a,
+               cbits.job.desc.al, cbits.job.desc.rnti);
+      errors++;
     end
     if (rec.offered != StOk) begin
       if (cbits.job.meta.status != rec.offered || !cbits.last) begin
@@ -493,7 +577,7 @@ module tb;
         if (entry >= 0) begin
           status = $urandom_range(99, 0) < 5 ? ($urandom_range(1, 0) != 0 ? StLate : StInvalid) : StOk;
           void'(create_job(next_id, plan_kind[next_plan], plan_a[next_plan], plan_e[next_plan],
-                           plan_w[next_plan], entry, status));
+                           plan_w[next_plan], entry, status, plan_pbch[next_plan]));
           if (plan_kind[next_plan] == KindUci) begin
             entry_busy[entry] = 1'b1;
             entry_job[entry] = next_id;
@@ -544,6 +628,7 @@ module tb;
     completed = 0;
     uci_beats = 0;
     pdcch_beats = 0;
+    pbch_beats = 0;
     invalid_jobs = 0;
     killed_jobs = 0;
     killed_beats = 0;
@@ -606,8 +691,9 @@ module tb;
       end
     end
     assertion_failures = u_dci.u_dci_chk.failures + u_cons.u_cons_chk.failures;
-    $display("dci: %0d jobs, %0d UCI and %0d PDCCH beats, %0d releases, %0d tokens, %0d killed jobs with %0d killed beats",
-             completed, uci_beats, pdcch_beats, releases, token_jobs, killed_jobs, killed_beats);
+    $display("dci: %0d jobs, %0d UCI, %0d PBCH and %0d PDCCH beats, %0d releases, %0d tokens, %0d killed jobs with %0d killed beats",
+             completed, uci_beats, pbch_beats, pdcch_beats, releases, token_jobs, killed_jobs,
+             killed_beats);
     $display("dci: %0d beats checked, %0d jobs cut by reset, %0d search constructions checked, %0d cycles",
              checked_beats, cut_by_reset, srch_checked, cycle);
     if (cycle >= TimeoutCycles) begin
