@@ -91,7 +91,7 @@ awk '
       sub(/.*\//, "", name)
       sub(/\.sv$/, "", name)
       unit = ""
-      split("chan cons dci enc rm llrbuf rr scl sort srch regs slot ram top", units, " ")
+      split("bch chan cons dci enc rm llrbuf rr scl sort srch regs slot ram top", units, " ")
       for (i in units)
         if (name == "hps_" units[i] || index(name, "hps_" units[i] "_") == 1) unit = units[i]
       if (name == "hps_reset_stage") unit = "top"
