@@ -31,7 +31,7 @@ tools-check:
 HPS_F ?= rtl/hps.f
 SYN_DIR ?= build/syn
 SYN_THREADS ?= 4
-SYN_UNITS = hps_regs hps_slot hps_dci hps_cons hps_enc hps_rm hps_chan \
+SYN_UNITS = hps_regs hps_slot hps_bch hps_dci hps_cons hps_enc hps_rm hps_chan \
             hps_llrbuf hps_rr hps_scl hps_sort hps_srch
 # The decoder core is laid out by its own units, and its whole netlist only
 # gives the estimate of the paths between them.
