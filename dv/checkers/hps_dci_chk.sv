@@ -125,12 +125,14 @@ module hps_dci_chk
   else report_failure("a_reset_quiet");
 
   // JOB INPUT
+  // Held means the same bits, unknown ones included, so the compares are
+  // case equalities
   a_job_held :
   assert property (@(posedge clk) disable iff (!checking)
                    job_in.valid && !job_in.ready |=> job_in.valid &&
                    without_status(
       job_in.job
-  ) == $past(
+  ) === $past(
       without_status(job_in.job)
   ) && status_moved_ok(
       job_in.job.meta.status,
@@ -240,7 +242,7 @@ module hps_dci_chk
                    cbits.valid && !cbits.ready |=> cbits.valid &&
                    without_status(
       cbits.job
-  ) == $past(
+  ) === $past(
       without_status(cbits.job)
   ) && $stable(
       cbits.cbits

@@ -33,12 +33,18 @@ int tb_uci_pc(int position) { return reference.cons.pc[position] & 1; }
 
 /* PBCH jobs: L_max as the descriptor codes it, 0 for 4, 1 for 8, 2 for 64 */
 static uint8_t bch_reference[56];
+static uint32_t bch_scrambled;
 
 void tb_bch_cprime(int mib, int sfn4, int hrf, int ssb, int kssb, int lmax_code, int cell) {
   static const int lmax[3] = {4, 8, 64};
   hps_m_bch_t job = {(uint32_t)mib, sfn4, hrf, ssb, kssb, lmax[lmax_code], cell};
+  uint32_t interleaved = hps_m_bch_interleave(hps_m_bch_payload(&job), job.lmax);
   hps_m_bch_cprime(&job, bch_reference);
+  bch_scrambled = interleaved ^ hps_m_bch_mask(interleaved, cell, job.lmax);
 }
+
+/* The 32 scrambled payload bits, a'_0 at bit 31 */
+int tb_bch_scrambled(void) { return (int)bch_scrambled; }
 
 int tb_bch_c(int index) { return bch_reference[index] & 1; }
 

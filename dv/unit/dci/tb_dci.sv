@@ -50,6 +50,7 @@ module tb;
     input int cell_id
   );
   import "DPI-C" function int tb_bch_c(input int index);
+  import "DPI-C" function int tb_bch_scrambled();
 
   localparam int unsigned RandomJobs = 700;
   localparam int unsigned TimeoutCycles = 1000000;
@@ -73,6 +74,8 @@ module tb;
     logic killed;
     status_e kill_status;
     int accepted;
+    logic masked;  // PBCH mask taken while the job was OK
+    logic [PbchA-1:0] scrambled;
   } job_rec_t;
 
   job_rec_t recs[int];
@@ -103,6 +106,7 @@ module tb;
   int next_plan;
   int next_id;
   int stall;
+  int mask_kills;
 
   // DUT
   hps_slot_if slot_bus ();
@@ -311,6 +315,8 @@ module tb;
     rec.killed = 1'b0;
     rec.kill_status = StOk;
     rec.accepted = 0;
+    rec.masked = 1'b0;
+    rec.scrambled = '0;
     if (kind == KindPbch) begin
       job.desc.pbch = pbch;
       rec.valid_desc = 1'b1;
@@ -319,6 +325,7 @@ module tb;
       for (int index = 0; index < int'(PbchK); index++) begin
         rec.c[0][index] = 1'(tb_bch_c(index));
       end
+      rec.scrambled = PbchA'(tb_bch_scrambled());
       // The construction of A 32 at AL 8
       code = tb_gen_encode(PbchA, 8, 0, 0, 0, 0, 0, 0, 0, 0);
       if (code != 0) begin
@@ -426,6 +433,14 @@ module tb;
         cbits.job.desc.pbch != rec.job.desc.pbch)) begin
       $display("dci: PBCH job %0d leaves with A %0d, AL code %0d, RNTI %0h", id, cbits.job.desc.a,
                cbits.job.desc.al, cbits.job.desc.rnti);
+      errors++;
+    end
+    // Its payload field holds the scrambled payload once the mask is in, and
+    // the offered field when a kill came first
+    if (rec.job.desc.kind == KindPbch && cbits.job.desc.payload !=
+        (rec.masked ? AMax'(rec.scrambled) : rec.job.desc.payload)) begin
+      $display("dci: PBCH job %0d (mask %0s) leaves with payload field %0h", id,
+               rec.masked ? "in" : "not in", cbits.job.desc.payload);
       errors++;
     end
     if (rec.offered != StOk) begin
@@ -557,6 +572,13 @@ module tb;
       if (slot_bus.kill.valid) begin
         apply_kill(slot_bus.kill.gen_slot, slot_bus.kill.status);
       end
+      // The mask reaches the PBCH job in hand unless a kill reaches it first.
+      // No job is accepted while a mask is owed, so the owner is the last one.
+      if (u_dci.bch.rsp_valid && u_dci.bch.rsp_ready && inflight.size() > 0) begin
+        if (recs[inflight[$]].offered == StOk && !recs[inflight[$]].killed) begin
+          recs[inflight[$]].masked = 1'b1;
+        end
+      end
       // Short gaps and now and then a long stall of hps_enc
       if (stall > 0) begin
         stall <= stall - 1;
@@ -611,6 +633,20 @@ module tb;
         end
       end
 
+      // Some PBCH jobs are killed in the cycle their mask request goes out,
+      // with the output register held, so the mask comes back to a killed job
+      // that has not left
+      if (u_dci.req_raise && u_dci.is_pbch && u_dci.out_valid_q && inflight.size() > 0 &&
+          $urandom_range(99, 0) < 50) begin
+        slot_bus.kill.valid <= 1'b1;
+        slot_bus.kill.gen_en <= 1'b1;
+        slot_bus.kill.status <= StAborted;
+        slot_bus.kill.gen_slot <= recs[inflight[$]].job.desc.slot;
+        stall <= 3;
+        cbits.ready <= 1'b0;
+        mask_kills++;
+      end
+
       // A job that neither ends nor gets a kill is stuck
       if (inflight.size() > 0 && cycle - recs[inflight[0]].accepted > int'(StuckCycles)) begin
         $fatal(1, "dci: FAIL, job %0d (%s A=%0d E=%0d) stuck for %0d cycles", inflight[0],
@@ -632,6 +668,7 @@ module tb;
     invalid_jobs = 0;
     killed_jobs = 0;
     killed_beats = 0;
+    mask_kills = 0;
     checked_beats = 0;
     token_jobs = 0;
     cut_by_reset = 0;
@@ -698,6 +735,10 @@ module tb;
              checked_beats, cut_by_reset, srch_checked, cycle);
     if (cycle >= TimeoutCycles) begin
       $fatal(1, "dci: FAIL, timeout with %0d of %0d jobs offered", next_plan, plan_a.size());
+    end
+    $display("dci: %0d PBCH jobs killed as their mask request went out", mask_kills);
+    if (mask_kills == 0) begin
+      $fatal(1, "dci: FAIL, no PBCH job was killed as its mask request went out");
     end
     if (errors != 0 || missing != 0 || srch_errors != 0 || assertion_failures != 0 ||
         completed + cut_by_reset != next_id - 1) begin
