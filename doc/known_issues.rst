@@ -38,7 +38,16 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails, and no row of the mutant table (deliberate
+- The generate front test (``gen_front``) fails in the team's simulator
+  since the descriptor gained the PBCH fields, and passes in Verilator. Its
+  testbench leaves those fields of its job records unassigned, so in a
+  four-state run they are unknown, and a held job with unknown bits fails
+  the held-job assertions, now that of the rate-matching checker
+  (``a_job_steady``). The DCI checker compares held jobs with case
+  equality and no longer fails on them. The line is marked known in the
+  test list until the testbench assigns the fields.
+
+Apart from that test, no test of the CI set fails, and no row of the mutant table (deliberate
 test bugs, ``make mutants``) is waived. Every row that survives its test is
 proved equivalent by the tool proof named in its row, and ``make mutants``
 runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
