@@ -38,7 +38,11 @@ Units
      - two descriptor RAMs, tags in flops
    * - hps_dci
      - CRC24C over 24 ones and the payload, RNTI mask, CRC interleaving,
-       construction request
+       construction request; PBCH payload, interleaving and CRC24C without
+       the ones
+     - flops
+   * - hps_bch (in hps_dci)
+     - PBCH payload scrambling mask from Gold sequence jumps, one a cycle
      - flops
    * - hps_cons
      - N, rate-matching mode and the information set, 8 reliability entries a

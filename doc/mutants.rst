@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 168 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 182 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -120,6 +120,13 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
+- m217 to m230 were drawn when the PBCH generate path was added. m217 to
+  m220 were drawn with ``-f 2`` from ``hps_bch`` and from the largest
+  changed block of ``hps_dci`` (lines 162 to 223, the PBCH payload and the
+  mask port), and m221 to m230 with ``-f 1`` from the other changed lines of
+  ``hps_dci``, each changed block a group of its own. The script gained the
+  unit bch for them, whose rows name the ``bch`` unit test. The nine older
+  rows of ``hps_dci`` moved to the new lines of their identical text.
 
 Fault operators
 ---------------
@@ -271,10 +278,15 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
 
+m217 to m230 and the nine older rows of ``hps_dci`` were run one at a time
+with ``make mutants ID=ROW`` on the RTL with the PBCH generate path, on a
+loaded 8-core machine. All 23 were killed, each in 0.8 to 3.3 s. The other
+rows were not run again, because their files did not change.
+
 Results
 -------
 
-Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
+Of the 182 rows, 169 are killed, 13 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -294,9 +306,14 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 6
      - 1 (m142)
      - 0
+   * - bch
+     - 2
+     - 2
+     - 0
+     - 0
    * - dci
-     - 9
-     - 9
+     - 21
+     - 21
      - 0
      - 0
    * - gen_front
@@ -352,6 +369,13 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- m227 (``hps_dci``) writes the scrambled PBCH payload into the job's
+  payload field whenever a mask arrives, also after a kill has ended the
+  job's work. The job then leaves with a changed field if the output
+  register holds it. The DCI test now checks the payload field of every
+  PBCH beat, and kills half of the PBCH jobs that meet a full output
+  register in the cycle their mask request goes out, holding the output.
 
 - m54 (``hps_srch_jobs``) gives a job taken in the same cycle as a kill of
   its slot the kill's status only when the job already has a status of its

@@ -210,7 +210,8 @@ proved every routed netlist equal to the RTL of its unit.
 
    "hps_regs", "", "3.3", "45,365", "145.1", "500.9", "29.2", "17.2", "port ``host.begin_slot`` into ``epoch``"
    "hps_slot", "32,613", "1.1", "44,118", "162.9", "506.9", "22.2", "15.0", "``u_gen_queue.rd_ptr`` into ``u_gen_queue.count`` (estimate)"
-   "hps_dci", "28,813", "5.2", "37,703", "147.9", "890.7", "20.3", "14.0", "``pick_keep_q`` into ``packed_bits_q`` (estimate)"
+   "hps_bch", "370", "81.8", "500", "289.5", "783.6", "21.8", "17.5", "port ``port.req_cell`` into ``mask_q``"
+   "hps_dci", "29,480", "3.7", "38,508", "150.4", "864.7", "25.1", "16.6", "``window_q`` into ``crc11_q``"
    "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
    "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
@@ -246,8 +247,10 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_scl", "532,609", "23.7", "by units", "", "", "", "", "by the estimate,
    ``g_pe[1].u_pe.result_q`` into ``u_path.parity_least``"
 
-The units that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons,
-hps_enc, hps_rm, hps_chan) were laid out again on their final RTL, and
+hps_bch and hps_dci were laid out on their RTL with the PBCH generate path,
+hps_dci with its own hps_bch inside. The other units that the UCI mode
+changed (hps_regs, hps_slot, hps_cons, hps_enc, hps_rm, hps_chan) were laid
+out again on their final RTL, and
 hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
 hps_sort on their RTL with the UCI decode direction. The rows of hps_llrbuf
 and hps_sort were taken on the release RTL, that of hps_sort with the splits

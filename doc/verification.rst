@@ -27,7 +27,8 @@ Everything else runs by hand.
      - ``make lint``
      - CI
    * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
-       dci (hps_dci with hps_cons), regs, slot, scl (PDCCH decodes),
+       dci (hps_dci with hps_cons, PBCH jobs included), bch (the PBCH
+       scrambling mask), regs, slot, scl (PDCCH decodes),
        scl_uci (UCI decodes mixed with PDCCH ones), sort, chan, llrbuf, srch
        (seeds 1, 3, 4), rr and the user test of the whole block
      - ``make test``, ``make test UNIT=NAME``
@@ -356,7 +357,7 @@ Results
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 168 rows: 155 killed, 13 proven equivalent by proofs that the run
+     - 182 rows: 169 killed, 13 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

@@ -4,7 +4,9 @@ hps_dci
 hps_dci is the head of the generate chain. It takes one generate job at a time
 from hps_slot and checks the descriptor. For a PDCCH job it attaches the
 RNTI-masked CRC24C to the payload and interleaves the result into c'. For a
-UCI job it reads the payload from the payload memory of hps_slot, splits it
+PBCH job it builds the 32-bit payload from the descriptor, interleaves and
+scrambles it, and then treats it as the PDCCH payload of A 32 at AL 8 with
+no leading ones and no RNTI mask. For a UCI job it reads the payload from the payload memory of hps_slot, splits it
 into one or two code blocks and attaches CRC6 or CRC11 to each. While it
 works it asks hps_cons for the job's construction, so the two overlap, and it
 hands the job, the bits and the construction record to hps_enc together, one
@@ -83,13 +85,18 @@ acceptance at most.
 CRC
 ~~~
 
-The CRC input is the 24 ones followed by a_0 to a_(A-1). We place this stream
+The CRC input is the 24 ones followed by a_0 to a_(A-1), without the ones for
+a PBCH job. We place this stream
 right-aligned in a 176-bit register, with bit j of the payload number at
 stream bit j and the ones at stream bits A to A + 23, and feed it to the CRC
 register 16 bits a cycle from the top. The CRC register starts at zero, and
 the leading zeros of the stream leave a zero register unchanged, so every job
 takes the same 11 cycles whatever A is. Payload bits at and above A are masked
 out of the stream and never reach c'.
+
+The CRC24C of PDCCH and PBCH, the CRC6 and the CRC11 of UCI all use one CRC
+step function of generic width, called with the width, polynomial and input
+bits of each.
 
 Interleaving
 ~~~~~~~~~~~~
@@ -106,6 +113,51 @@ Packing runs from the top of the pattern down, 16 entries a cycle. Each group
 is packed within itself, and c' is shifted up by the number kept while the
 group enters at bit 0. After 11 groups c'_0 is at bit 0 and c'_(K-1) at bit
 K - 1, with zeros above.
+
+PBCH jobs
+~~~~~~~~~
+
+A PBCH job leaves hps_dci as a PDCCH job of A 32 at AL 8: the work slot sets
+A to 32, the AL code to 3 and the RNTI to 0 as it accepts the job, so the
+construction request (K 56, E 864), hps_enc and the E of hps_rm need nothing
+of their own. The PBCH fields of the descriptor go on unchanged for the
+later units. The payload field holds the scrambled payload (a'_0 ... at bit
+31, zero above) once the mask is in, and the field the job came with if a
+kill reached the job first. The steps are those of a PDCCH job with one more:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - step
+     - cycles
+     - work
+   * - check
+     - 1
+     - the construction request and the mask request are raised at the end
+   * - mask
+     - 2
+     - hps_bch takes the request and answers in the next cycle; the
+       scrambled payload is written into the payload field and the CRC stream
+   * - CRC, link, interleave
+     - 24
+     - as for PDCCH
+   * - done
+     - 1 or more
+     - waits for the construction record and a free output register
+
+The payload is a-bar_0 to a-bar_31: the 24 MIB bits, the SFN's 4th to 1st LSB
+from SFN4, the half-frame bit, and the SSB index's 6th to 4th bits at L_max
+64 or else kssb and two zero bits. It is interleaved by wiring into a', bit
+i going to position G(j) as the coding rules place it. G puts the last three
+bits at G(11) to G(13) for every L_max, so one wiring serves all three.
+hps_bch gives the mask from a', N_ID^cell and L_max (see hps_bch), and the
+scrambled word replaces the CRC stream, right-aligned with no ones, so the
+CRC24C starts from a zero register over the 32 bits alone. The RNTI of 0
+leaves the CRC unmasked in the link step.
+
+c' of a PBCH job is ready 29 cycles after acceptance. The construction of
+N = 512 takes longer, so the mask costs no time at the output.
 
 UCI jobs
 ~~~~~~~~
@@ -218,7 +270,8 @@ A UCI job is marked INVALID in the size cycle when A is outside 12 to 1,706,
 E is odd or outside 18 to 8,192, 4W + E > 8,192 or K_r + n_PC > E_r.
 
 An invalid job sends no construction request and continues as a token. A UE
-that is not valid was already marked INVALID by hps_slot.
+that is not valid was already marked INVALID by hps_slot. hps_dci checks
+nothing of a PBCH job, whose rules hps_slot applies at dispatch.
 
 Tokens
 ~~~~~~
@@ -238,6 +291,11 @@ changes an OK status to the kill status at the next clock edge. A job accepted
 in the kill cycle is marked as it enters. The work slot then drops its work
 and goes straight to the done step. Payload reads in flight are dropped.
 
+A mask request to hps_bch is never withdrawn. A PBCH job killed while its
+mask is requested or owed still takes the response and drops it, and
+``job_in.ready`` stays low until it has, so a mask always belongs to the
+job in hand. This delays the next job by at most two cycles.
+
 If the construction request of the killed job was raised or accepted and its
 record not yet taken, hps_dci pulses ``flush`` for one cycle in the cycle after
 the kill, with ``req_valid`` and ``rsp_ready`` low. hps_cons drops the request
@@ -252,7 +310,8 @@ Reset
 ~~~~~
 
 ``cbits.valid``, ``cons.req_valid``, ``cons.rsp_ready`` and ``cons.flush``
-come from flops and are low from the first reset edge. ``job_in.ready`` is
+come from flops and are low from the first reset edge, and so are the
+request and ``rsp_ready`` of the mask port. hps_bch shares the reset. ``job_in.ready`` is
 high in the idle state, reset included, and hps_slot is reset in the same
 cycles, so no job is offered then. A job in hps_dci at reset is lost, and the
 first cycle after reset can accept a new one.
@@ -261,17 +320,28 @@ Verification
 ------------
 
 The testbench under ``dv/unit/dci`` runs hps_dci with hps_cons against the C
-reference model: ``hps_m_encode_dci`` for c' of PDCCH jobs and
+reference model: ``hps_m_encode_dci`` for c' of PDCCH jobs and for the
+construction of PBCH jobs, ``hps_m_bch_cprime`` for c' of PBCH jobs, and
 ``hps_m_encode_uci`` for the c arrays, sizes and construction of UCI jobs.
 It models the payload memory with its two-cycle read and fills every entry
 with random bits above A, which must never reach c. The jobs are a directed
-list followed by 700 random ones, 35 percent of them PDCCH:
+list followed by 700 random ones:
 
 - A 12 with E 36, A 19 with E 64, A 13 and 12 with E 208, A 12 with E 8,192
 - the segmentation boundaries (A 359, 360 and 361 at E 1,088, A 360 at
   E 1,086, A 1,012 and 1,013), odd A, E/2 odd (A 400, E 1,090), A 1,706 and
   1,705 at E 8,192
 - a job ending at the last LLR of the bank, and every INVALID rule
+- PBCH jobs at every L_max, v and half-frame bit, with both kssb values below
+  L_max 64, the SSB index 63 at L_max 64, N_ID^cell 0 and 1,007, and MIB SFN
+  bits never all zero
+
+The random jobs are 35 percent PDCCH, 13 percent PBCH and the rest UCI. A
+PBCH beat must also carry A 32, AL code 3, RNTI 0, its PBCH fields unchanged
+and the payload field given above. Half of the PBCH jobs that meet a full
+output register in their check cycle are killed in the cycle their mask
+request goes out, with the output held, so their mask comes back after the
+kill, and the test fails if no job was killed so.
 
 The test adds random gaps, backpressure with stalls of up to 60 cycles, LATE
 and INVALID tokens, kills timed within a job's stay or at its acceptance, two
@@ -298,3 +368,7 @@ The bound checker ``hps_dci_chk`` holds these assertions:
 - an OK UCI beat has its bits clear from K_r up, K_r bits in the information
   set, 5 <= n <= 10, a zero filler bit in block 0 and ``last`` on its final
   block, and a beat without ``last`` is followed by block 1 of the same job
+- a job is accepted only with no mask requested or owed, a mask request is
+  raised only for a PBCH job, and a mask is taken in the cycle it is offered
+- a PBCH construction request has K 56 and E 864, and a PBCH beat carries A
+  32, AL code 3 and RNTI 0

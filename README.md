@@ -122,11 +122,11 @@ produced it. Missed targets are marked.
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | 200 slots at full load with a commit every slot and UCI jobs beside the load, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passes: 15,221,930 cycles, 1,000 generate (200 of them UCI), 1,600 search and 400 UCI decode reports, all OK, no overrun, 81.3 million checks | `make reconfig-long SIMS=event` |
-| layout of every unit at 600 MHz, WC and BC corners (21 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL; least setup slack hps_scl_path 12.7 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
+| layout of every unit at 600 MHz, WC and BC corners (22 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL; least setup slack hps_scl_path 12.7 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
 | whole design, synthesis estimate at 600 MHz | no negative slack | -2.0 ps (1,449,847 cells) on the angle generator of the noise source of hps_chan (missed); the tool's second timing of the whole netlist misses by 121 ps on `u_chan.pipe_tag` into `u_chan.product_i_s15` (missed) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries | `make formal` |
-| mutants (deliberate test bugs), 168 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 155 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`) |
+| mutants (deliberate test bugs), 182 rows, every RTL file with logic at least two and every file the UCI mode and the PBCH generate path changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 169 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived; the rows of hps_bch and hps_dci were run on the RTL with the PBCH generate path one at a time, the others before it | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, run case by case; the core case starts the channel memory of its RTL from random contents | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | fails: unknown values of the channel memory, which a plain write keeps in a four-state run, reach the result valid of core 0 at the end of the first decode (cycle 4,334, missed, see known issues); 1,417,315 cells with both cores, synthesis 24 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
