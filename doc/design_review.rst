@@ -8,7 +8,7 @@ R1 to R13 come from the first review and rows S1 to S6 from the second. Rows
 T1 to T5 come from a third review of the fast-node rules, the metric stop and
 the threshold table. Rows C1 to C4 come from a reading of the RTL once every
 feature was built. Rows U1 to U5 come from a review of the plan for the UCI
-mode.
+mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +343,25 @@ mode.
      - Test 192 (A 13, E 208) and 193 (A 12, E 208).
      - top tests ``uci_coding`` and ``udec_corners`` (both decoded);
        ``make test UNIT=uci_spec``, ``UNIT=model_uci``, ``UNIT=cons``
+   * - B1
+     - A PBCH decode of a range whose words are not valid (cleared by an
+       aborted loopback job, never written, or read after a reset) reads 864
+       zero LLRs. The CRC starts from zero with no leading ones, so the
+       all-zero word passes and the report gives a made-up MIB. The same
+       holds for UCI, whose CRC6 and CRC11 also start from zero.
+     - high
+     - Rate recovery ANDs the valid bits of every word it reads for a PBCH
+       or UCI entry, and an entry with any word not valid never passes and
+       is reported FAIL with an LLRs-missing flag.
+     - not yet built: the decode direction of the PBCH mode and the rule in
+       rate recovery land with those units
+   * - B2
+     - ``bgen ... mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are 001101, so the
+       block sends SFN 218 while the command reads as SFN 10.
+     - low
+     - The job carries the SFN's four LSBs only (SFN4), and the six MSBs
+       travel in the MIB as given.
+     - ``make test UNIT=dci`` (PBCH jobs whose MIB SFN bits are never all
+       zero, c' checked against the model); the top-level test of
+       ``bgen`` against the model and py3gpp lands with the rest of the
+       generate chain
