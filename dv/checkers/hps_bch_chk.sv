@@ -33,14 +33,20 @@ module hps_bch_chk
 
   // Unscrambled positions: the half-frame bit, the SFN's 3rd and 2nd LSB,
   // and for L_max 64 the three SSB index bits
+  localparam int unsigned JSfnThird = 7;  // indices of G
+  localparam int unsigned JSfnSecond = 8;
+  localparam int unsigned JHrf = 10;
+  localparam int unsigned JSsbFirst = 11;
+  localparam int unsigned SsbBits = 3;
+
   function automatic logic [PbchA-1:0] fixed_bits(input logic long_ssb);
     logic [PbchA-1:0] fixed;
     fixed = '0;
-    fixed[PbchA-1-int'(PbchG[10])] = 1'b1;
-    fixed[PbchA-1-int'(PbchG[7])] = 1'b1;
-    fixed[PbchA-1-int'(PbchG[8])] = 1'b1;
+    fixed[PbchA-1-int'(PbchG[JHrf])] = 1'b1;
+    fixed[PbchA-1-int'(PbchG[JSfnThird])] = 1'b1;
+    fixed[PbchA-1-int'(PbchG[JSfnSecond])] = 1'b1;
     if (long_ssb) begin
-      for (int unsigned j = 11; j < 14; j++) begin
+      for (int unsigned j = JSsbFirst; j < JSsbFirst + SsbBits; j++) begin
         fixed[PbchA-1-int'(PbchG[j])] = 1'b1;
       end
     end
