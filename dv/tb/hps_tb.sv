@@ -380,6 +380,59 @@ module hps_tb;
     repeat (hps_cmd_get("count", 1)) apb_write(int'(RegSrchPush), 0);
   endtask
 
+  // L_max 4, 8 or 64 as its descriptor code; a case writes code 3 with apb
+  function automatic int lmax_code();
+    case (hps_cmd_get("lmax", 0))
+      4: return int'(Lmax4);
+      8: return int'(Lmax8);
+      64: return int'(Lmax64);
+      default: begin
+        $error("line %0d: lmax must be 4, 8 or 64", hps_cmd_line());
+        tb_errors++;
+        return int'(Lmax8);
+      end
+    endcase
+  endfunction
+
+  // Pushes count times; with err=E each push must answer with pslverr E
+  task automatic push(int addr);
+    int rdata;
+    bit error;
+    repeat (hps_cmd_get("count", 1)) begin
+      apb(1'b1, addr, 0, 15, rdata, error);
+      if (has_key("err") && int'(error) != hps_cmd_get("err", 0)) begin
+        $error("line %0d: push gave pslverr %0d, the case expects %0d", hps_cmd_line(), error,
+               hps_cmd_get("err", 0));
+        tb_errors++;
+      end
+    end
+  endtask
+
+  task automatic do_bgen();
+    int words[GenDescWords];
+    int flags;
+    words[0] = hps_cmd_get("mib", 0) & 'hFF_FFFF;
+    words[5] = (hps_cmd_get("slot", 0) & 'hFFFF) | ((hps_cmd_get("sfn4", 0) & 'hF) << 16) |
+        ((hps_cmd_get("hrf", 0) & 1) << 20) | ((hps_cmd_get("ssb", 0) & 'h3F) << 21) |
+        ((hps_cmd_get("kssb", 0) & 1) << 27) | (lmax_code() << 28);
+    words[6] = (hps_cmd_get("pci", 0) & 'h3FF) | ((hps_cmd_get("llr", 0) & 'h7FF) << 19);
+    flags = (has_key("snr_db") ? 0 : 1) | ((hps_cmd_get("loop", 1) & 1) << 1) |
+        ((hps_cmd_get("sym", 1) & 1) << 2);
+    words[7] = (hps_cmd_snr("snr_db", 0) & 'hFFFF) | (flags << 16) |
+        (int'(KindPbch) << DescKindLsb);
+    apb_write(int'(RegGenDesc), words[0]);
+    for (int w = 5; w < GenDescWords; w++) apb_write(int'(RegGenDesc) + 4 * w, words[w]);
+    push(int'(RegGenPush));
+  endtask
+
+  task automatic do_bdec();
+    apb_write(int'(RegSrchDesc), (hps_cmd_get("slot", 0) & 'hFFFF) | (int'(KindPbch) << DescKindLsb));
+    apb_write(int'(RegSrchDesc) + 4, (hps_cmd_get("pci", 0) & 'h3FF) | (lmax_code() << 12) |
+              ((hps_cmd_get("ssb", 0) & 'hFF) << 16));
+    apb_write(int'(RegSrchDesc) + 8, hps_cmd_get("llr", 0) & 'h7FF);
+    push(int'(RegSrchPush));
+  endtask
+
   task automatic do_search();
     int words[SrchDescWords];
     string names[5] = '{"al1", "al2", "al4", "al8", "al16"};
@@ -720,6 +773,8 @@ module hps_tb;
         CmdSearch: do_search();
         CmdUgen: do_ugen();
         CmdUdec: do_udec();
+        CmdBgen: do_bgen();
+        CmdBdec: do_bdec();
         CmdAbort: begin
           expect_busy("abort");
           apb_write(int'(RegAbort), hps_cmd_get("slot", 0) & 'hFFFF);

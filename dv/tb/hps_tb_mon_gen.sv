@@ -58,8 +58,106 @@ module hps_tb_mon_gen
     return k + n_pc <= e / blocks;
   endfunction
 
+  // INVALID rules of the PBCH form
+  function automatic bit pbch_descriptor_ok(gen_desc_t desc);
+    if (desc.pbch.lmax == LmaxReserved || int'(desc.pbch.cell_id) > PbchCellMax) return 1'b0;
+    if (int'(desc.pbch.ssb) >= pbch_lmax(desc.pbch.lmax)) return 1'b0;
+    if (desc.pbch.kssb && desc.pbch.lmax == Lmax64) return 1'b0;
+    return 4 * int'(desc.llr_word) + PbchE <= BankLlrs;
+  endfunction
+
   function automatic bit job_ok(gen_desc_t desc);
-    return desc.kind == KindUci ? uci_descriptor_ok(desc) : descriptor_ok(desc);
+    case (desc.kind)
+      KindUci: return uci_descriptor_ok(desc);
+      KindPbch: return pbch_descriptor_ok(desc);
+      default: return descriptor_ok(desc);
+    endcase
+  endfunction
+
+  // PBCH PAYLOAD: a second coding of TS 38.212, 7.1.1 and 7.1.2, so that the
+  // c' of hps_dci is checked before the CRC. The CRC and its interleaving
+  // come from the PDCCH model with RNTI 0: with A fixed, the 24 leading ones
+  // add one constant word to c', which the all-zero payload gives.
+  localparam int PbchPattern[PbchA] = '{
+      16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
+      9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31
+  };
+  localparam int GoldAdvance = 1600;
+  localparam int GoldMax = PbchE * PbchNuNum;
+
+  bit gold_bits[GoldMax];
+
+  function automatic int pbch_lmax(lmax_e code);
+    return code == Lmax4 ? 4 : code == Lmax8 ? 8 : 64;
+  endfunction
+
+  function automatic int pbch_nu(pbch_gen_t pbch);
+    return int'(pbch.ssb) & (pbch.lmax == Lmax4 ? 3 : 7);
+  endfunction
+
+  // c(0) to c(length - 1) of TS 38.211, 5.2.1 into gold_bits
+  function automatic void gold_fill(int c_init, int length);
+    bit [30:0] x1 = 31'd1;
+    bit [30:0] x2 = 31'(c_init);
+    for (int n = 0; n < GoldAdvance + length; n++) begin
+      if (n >= GoldAdvance) gold_bits[n-GoldAdvance] = x1[0] ^ x2[0];
+      x1 = {x1[3] ^ x1[0], x1[30:1]};
+      x2 = {x2[3] ^ x2[2] ^ x2[1] ^ x2[0], x2[30:1]};
+    end
+  endfunction
+
+  // Scrambled and interleaved payload, a'_0 at bit 31
+  function automatic logic [PbchA-1:0] pbch_scrambled(pbch_gen_t pbch);
+    logic payload[PbchA];
+    logic interleaved[PbchA];
+    bit kept[PbchA];
+    logic [PbchA-1:0] word;
+    int j_sfn = 0;
+    int j_last = 11;
+    int j_other = 14;
+    int slot;
+    int v;
+    int period = pbch.lmax == Lmax64 ? int'(PbchM64) : int'(PbchM4);
+    int j = 0;
+
+    for (int i = 0; i < int'(PbchMibW); i++) payload[i] = pbch.mib[PbchMibW-1-i];
+    for (int i = 0; i < 4; i++) payload[PbchMibW+i] = pbch.sfn4[3-i];
+    payload[PbchMibW+4] = pbch.hrf;
+    payload[PbchMibW+5] = pbch.lmax == Lmax64 ? pbch.ssb[5] : pbch.kssb;
+    payload[PbchMibW+6] = pbch.lmax == Lmax64 ? pbch.ssb[4] : 1'b0;
+    payload[PbchMibW+7] = pbch.lmax == Lmax64 ? pbch.ssb[3] : 1'b0;
+
+    kept = '{default: 1'b0};
+    for (int i = 0; i < int'(PbchA); i++) begin
+      if ((i >= 1 && i <= 6) || (i >= int'(PbchMibW) && i < int'(PbchMibW) + 4)) begin
+        slot = PbchPattern[j_sfn];
+        j_sfn++;
+      end else if (i == int'(PbchMibW) + 4) begin
+        slot = PbchPattern[10];
+      end else if (i > int'(PbchMibW) + 4) begin
+        slot = PbchPattern[j_last];
+        j_last++;
+      end else begin
+        slot = PbchPattern[j_other];
+        j_other++;
+      end
+      interleaved[slot] = payload[i];
+      // half-frame bit, the SFN's 3rd and 2nd LSB and the SSB index bits
+      if (i == int'(PbchMibW) + 1 || i == int'(PbchMibW) + 2 || i == int'(PbchMibW) + 4 ||
+          (i > int'(PbchMibW) + 4 && pbch.lmax == Lmax64))
+        kept[slot] = 1'b1;
+    end
+
+    v = 2 * int'(pbch.sfn4[2]) + int'(pbch.sfn4[1]);
+    gold_fill(int'(pbch.cell_id), 3 * period + int'(PbchA));
+    for (int i = 0; i < int'(PbchA); i++) begin
+      word[PbchA-1-i] = interleaved[i];
+      if (!kept[i]) begin
+        word[PbchA-1-i] ^= gold_bits[j+v*period];
+        j++;
+      end
+    end
+    return word;
   endfunction
 
   function automatic logic mon_bit(int word, int bit_index);
@@ -144,8 +242,49 @@ module hps_tb_mon_gen
                   $sformatf("seq %0d status changed from %s to %s", job.meta.seq,
                             status_in.name(), job.meta.status.name()));
     if (job.meta.status != StOk) return;
-    if (job.desc.kind == KindUci) check_dci_uci(job);
-    else check_dci_pdcch(job);
+    case (job.desc.kind)
+      KindUci: check_dci_uci(job);
+      KindPbch: check_dci_pbch(job);
+      default: check_dci_pdcch(job);
+    endcase
+  endtask
+
+  task automatic check_dci_pbch(gen_job_t job);
+    logic [UciKMax-1:0] cbits = hps_tb.u_dut.cbits.cbits;
+    gen_cons_rsp_t cons = hps_tb.u_dut.cbits.cons;
+    logic [PbchK-1:0] offset;
+    logic [PbchK-1:0] expected;
+    int code;
+
+    expect_true(hps_tb.u_dut.cbits.blk == '0 && hps_tb.u_dut.cbits.block == 1'b0 &&
+                    hps_tb.u_dut.cbits.last && cons.pc == '0, "hps_dci",
+                $sformatf("seq %0d: PBCH job with UCI block fields or parity-check positions",
+                          job.meta.seq));
+    hps_mon_clear();
+    void'(hps_mon_cbits(int'(PbchA), 0));
+    for (int i = 0; i < int'(PbchK); i++) offset[i] = mon_bit(i / 32, i % 32);
+    hps_mon_clear();
+    hps_mon_put(0, int'(pbch_scrambled(job.desc.pbch)));
+    void'(hps_mon_cbits(int'(PbchA), 0));
+    for (int i = 0; i < int'(PbchK); i++) expected[i] = mon_bit(i / 32, i % 32) ^ offset[i];
+    for (int i = 0; i < int'(UciKMax); i++)
+      if (cbits[i] !== (i < int'(PbchK) ? expected[i] : 1'b0)) begin
+        expect_true(0, "hps_dci", $sformatf("seq %0d: PBCH c'_%0d differs from the model", job.meta.seq,
+                                            i));
+        break;
+      end
+    checks++;
+
+    code = hps_mon_cons(int'(PbchK), int'(PbchE));
+    expect_true(code >= 0 && int'(cons.n_log2) == (code >> 8) && int'(cons.mode) == (code & 3),
+                "hps_dci", $sformatf("seq %0d PBCH construction n %0d mode %0d, model 0x%0x",
+                                     job.meta.seq, cons.n_log2, cons.mode, code));
+    for (int p = 0; p < int'(UciNMax); p++)
+      if (cons.info[p] != (p < (1 << (code >> 8)) ? mon_bit(p / 32, p % 32) : 1'b0)) begin
+        expect_true(0, "hps_dci", $sformatf("seq %0d PBCH information set differs at u_%0d",
+                                            job.meta.seq, p));
+        break;
+      end
   endtask
 
   task automatic check_dci_pdcch(gen_job_t job);
@@ -397,6 +536,7 @@ module hps_tb_mon_gen
     rm_mode_e mode;
     al_code_t al;
     logic [CinitW-1:0] c_init;
+    pbch_gen_t pbch;
   } rm_in_t;
   rm_in_t rm_in[$];
   logic [UciEMax-1:0] rm_f;
@@ -423,7 +563,8 @@ module hps_tb_mon_gen
             al: hps_tb.u_dut.codeword.job.desc.al,
             c_init: c_init_of(
                 hps_tb.u_dut.codeword.job.meta.cfg.n_rnti, hps_tb.u_dut.codeword.job.meta.cfg.n_id
-            )
+            ),
+            pbch: hps_tb.u_dut.codeword.job.desc.pbch
         });
     end
   end
@@ -432,7 +573,7 @@ module hps_tb_mon_gen
     rm_started = 1'b1;
     rm_index = 0;
     rm_f = '0;
-    rm_e = in.kind == KindUci ? 0 : LlrPerCce << in.al;
+    rm_e = in.kind == KindUci ? 0 : in.kind == KindPbch ? int'(PbchE) : LlrPerCce << in.al;
     if (in.status != StOk) return;
     if (in.kind == KindUci) begin
       if (hps_mon_uci(int'(in.seq), int'(in.epoch), 0) != 0) begin
@@ -443,10 +584,31 @@ module hps_tb_mon_gen
       for (int k = 0; k < rm_e; k++) rm_f[k] = mon_bit(UciBits + k / 32, k % 32);
       return;
     end
+    if (in.kind == KindPbch) begin
+      start_rm_pbch(in);
+      return;
+    end
     hps_mon_clear();
     for (int w = 0; w < 16; w++) hps_mon_put(w, int'(in.codeword[32*w+:32]));
     rm_e = hps_mon_rate_match(int'(in.n_log2), int'(in.mode), int'(in.al), int'(in.c_init));
     for (int k = 0; k < rm_e; k++) rm_f[k] = mon_bit(k / 32, k%32);
+  endtask
+
+  // The model scrambles from c(0); the all-zero codeword gives that part,
+  // which is swapped for c(864 nu) onwards.
+  task automatic start_rm_pbch(rm_in_t in);
+    int nu = pbch_nu(in.pbch);
+    int cell_id = int'(in.pbch.cell_id);
+    hps_mon_clear();
+    rm_e = hps_mon_rate_match(int'(in.n_log2), int'(in.mode), int'(PbchAlCode), cell_id);
+    for (int k = 0; k < rm_e; k++) rm_f[k] = mon_bit(k / 32, k % 32);
+    hps_mon_clear();
+    for (int w = 0; w < 16; w++) hps_mon_put(w, int'(in.codeword[32*w+:32]));
+    void'(hps_mon_rate_match(int'(in.n_log2), int'(in.mode), int'(PbchAlCode), cell_id));
+    gold_fill(cell_id, PbchE * (nu + 1));
+    for (int k = 0; k < rm_e; k++) rm_f[k] ^= mon_bit(k / 32, k % 32) ^ gold_bits[PbchE*nu+k];
+    expect_true(rm_e == int'(PbchE), "hps_rm",
+                $sformatf("seq %0d: the model rate-matches a PBCH job to %0d bits", in.seq, rm_e));
   endtask
 
   task automatic check_rm();
@@ -518,10 +680,20 @@ module hps_tb_mon_gen
       chan_seq = beat.job.meta.seq;
       chan_index = 0;
     end
-    first_word = beat.job.desc.kind == KindUci ? int'(beat.job.desc.llr_word) :
-        27 * int'(beat.job.desc.cce);
-    symbols = beat.job.desc.kind == KindUci ? int'(beat.job.desc.e) / 2 :
-        (LlrPerCce << beat.job.desc.al) / 2;
+    case (beat.job.desc.kind)
+      KindUci: begin
+        first_word = int'(beat.job.desc.llr_word);
+        symbols = int'(beat.job.desc.e) / 2;
+      end
+      KindPbch: begin
+        first_word = int'(beat.job.desc.llr_word);
+        symbols = int'(PbchE) / 2;
+      end
+      default: begin
+        first_word = 27 * int'(beat.job.desc.cce);
+        symbols = (LlrPerCce << beat.job.desc.al) / 2;
+      end
+    endcase
     if (beat.has_symbol && beat.job.meta.status == StOk && beat.job.desc.loopback &&
         beat.job.desc.noise_off) begin
       if (chan_index % 2 == 0) begin
