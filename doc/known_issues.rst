@@ -38,8 +38,22 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails, and no row of the mutant table (deliberate
-test bugs, ``make mutants``) is waived. Every row that survives its test is
+These cases of the CI set fail, each marked known in its line:
+
+- ``bgen``, ``bgen_corners``, ``bgen_abort``, ``bgen_reset`` and
+  ``bgen_invalid``: the PBCH generate direction is specified but the RTL
+  does not build it yet, and the top model's command parser does not take
+  ``bgen`` yet, so each case stops at its first ``bgen`` line.
+- ``udec_missing``: the LLRs-missing rule of UCI decodes is not built in
+  the RTL or in the top model. Both pass a block read from words that are
+  not valid: the range that an aborted loopback job cleared decodes to the
+  all-zero payload with PASS0 set and metric 0, which is exactly the made-up
+  payload that the rule exists to refuse. The command parser does not take
+  the ``missing`` key of ``expect`` yet either, with which the case counts
+  the flagged reports itself.
+
+No row of the mutant table (deliberate test bugs, ``make mutants``) is
+waived. Every row that survives its test is
 proved equivalent by the tool proof named in its row, and ``make mutants``
 runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by

@@ -44,6 +44,13 @@ Everything else runs by hand.
        decoder models (``model_scl_uci``)
      - ``make test UNIT=NAME``
      - CI
+   * - PBCH coding of the C model against a second implementation written
+       from TS 38.212 (7.1) and TS 38.211 (7.3.3.1) alone (``bch_spec``),
+       itself checked against py3gpp nrBCH and nrPBCH where they apply: every
+       v and half-frame value, every nu of L_max 4, 8 and 64, nonzero SSB
+       index and k_SSB bits, MIB SFN bits, cells 0, 1 and 1,007
+     - ``make test UNIT=bch_spec``
+     - CI
    * - line, branch and cover-point coverage of the last ``make test``
      - ``make coverage``
      - CI
@@ -285,6 +292,37 @@ Tests
      - 1
      - reset during a UCI block decode and an LLR packet, an access and a
        beat in the first cycle after it, then UCI decodes from a new slot load
+   * - udec_missing
+     - 1
+     - UCI decodes of a range cleared by an aborted loopback job, of a range
+       nothing wrote, of a written range an aborted job partly cleared, and
+       of a range written before a reset; each must report MISSING with PASS
+       clear, and jobs over valid words must find their payload
+   * - bgen
+     - 1
+     - PBCH generate jobs of every L_max among PDCCH and UCI generate jobs
+       and PDCCH searches, with noise, loopback, symbols and backpressure,
+       and a PDCCH loopback job over PBCH words
+   * - bgen_corners
+     - 1
+     - every v with both half-frame values, every nu of L_max 4, SSB index
+       63 at L_max 64, the k_SSB bit, N_ID^cell 0 and 1,007, MIB SFN bits
+       nonzero, a job ending at the last LLR of the bank (W = 1,832)
+   * - bgen_invalid
+     - 1
+     - each INVALID rule of the PBCH generate form between valid jobs, LMAX
+       code 3, and the pushes refused with pslverr (KIND 3 on both queues and
+       a PBCH decode push)
+   * - bgen_abort
+     - 1
+     - aborts at three points of PBCH loopback jobs among PDCCH jobs, a push
+       after the abort, and an overrun at 90 percent backpressure, each bank
+       searched over the cleared words
+   * - bgen_reset
+     - 1
+     - reset while PBCH jobs send symbols and loopback LLRs and an LLR packet
+       is under way, an access and a beat in the first cycle after it, then
+       PBCH jobs from a new slot load
    * - reconfig_long
      - 1
      - 200 slots at full load with UCI jobs beside it; its own target,

@@ -178,6 +178,7 @@ module hps_tb;
           cycle, int'(m_axis_sym_tdata), int'(m_axis_sym_tuser), int'(m_axis_sym_tlast)
       ));
     track_header_stall();
+    if (m_axis_rpt_tvalid && m_axis_rpt_tready && rst_n) track_missing();
     if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
       void'(hps_top_rpt_beat(cycle, longint'(m_axis_rpt_tdata), int'(m_axis_rpt_tlast)));
       if (m_axis_rpt_tlast) begin
@@ -195,11 +196,45 @@ module hps_tb;
     end
   end
 
+  // DECODE REPORTS WITH LLRS MISSING
+  // Beat 1 of a UCI or PBCH decode report carries the MISSING bits, and a
+  // flagged block or job must have PASS clear whatever the model predicts.
+  int missing_reports = 0;
+  int missing_base = 0;
+  int rpt_beat = 0;
+  logic [RptW-1:0] rpt_header;
+
+  function automatic void track_missing();
+    logic [RptW-1:0] data = m_axis_rpt_tdata;
+    logic [1:0] kind = rpt_header[62:61];
+    if (rpt_beat == 0) rpt_header = data;
+    if (rpt_beat == 1 && rpt_header[3] && rpt_header[2:0] == 3'(StOk)) begin
+      if (kind == 2'(KindUci) && (data[39] || data[40])) begin
+        missing_reports++;
+        if ((data[39] && data[37]) || (data[40] && data[38])) begin
+          $error("cycle %0d: UCI decode report seq %0d has a block with both MISSING and PASS set",
+                 cycle, rpt_header[11:4]);
+          tb_errors++;
+        end
+      end
+      if (kind == 2'(KindPbch) && data[39]) begin
+        missing_reports++;
+        if (data[31]) begin
+          $error("cycle %0d: PBCH decode report seq %0d has both MISSING and PASS set", cycle,
+                 rpt_header[11:4]);
+          tb_errors++;
+        end
+      end
+    end
+    rpt_beat = m_axis_rpt_tlast ? 0 : rpt_beat + 1;
+  endfunction
+
   // A header offered and not taken sees every abort write and strobe until it transfers
   function automatic void track_header_stall();
     bit header = m_axis_rpt_tvalid && !rpt_in_packet;
     if (!rst_n) begin
       rpt_in_packet = 1'b0;
+      rpt_beat = 0;
       header_waited_abort = 1'b0;
       header_waited_strobe = 1'b0;
       return;
@@ -501,6 +536,13 @@ module hps_tb;
     expect_at_least("hits", seen[3] - expect_base[3]);
     expect_at_least("uci_found", seen[4] - expect_base[4]);
     expect_base = seen;
+    // exactly: a MISSING flag on a range that was all valid is an error too
+    if (has_key("missing") && missing_reports - missing_base != hps_cmd_get("missing", 0)) begin
+      $error("line %0d: %0d decode reports with LLRs missing, the case expects %0d", hps_cmd_line(),
+             missing_reports - missing_base, hps_cmd_get("missing", 0));
+      tb_errors++;
+    end
+    missing_base = missing_reports;
     if (has_key("budget")) check_budget(hps_cmd_get("budget", 0));
     // the units leave reset two cycles after the port, so both complete in R + 3
     if (has_key("after_reset") &&
