@@ -35,13 +35,23 @@ module hps_scl_chmem
   // (0, -128, 127), which leaves every 8-bit value as it is. Maps compose into
   // a map of the same form without knowing x, so the ports of one cycle that
   // name one position fold into a single write before the memory is read.
+  // A map that holds a plain write is constant (low equals high) and is
+  // flagged, so that its value is taken without the old word. The old word of
+  // a flop never written is unknown in a four-state run, and the clamp would
+  // pass that on.
   typedef struct packed {
+    logic                   constant;
     logic signed [SumW-1:0] shift;
     logic signed [LlrW-1:0] low;
     logic signed [LlrW-1:0] high;
   } write_map_t;
 
-  localparam write_map_t MapIdle = '{shift: '0, low: LlrW'(-128), high: LlrW'(127)};
+  localparam write_map_t MapIdle = '{
+      constant: 1'b0,
+      shift: '0,
+      low: LlrW'(-128),
+      high: LlrW'(127)
+  };
 
   function automatic logic signed [LlrW-1:0] clamp(input logic signed [WideW-1:0] value,
                                                    input logic signed [LlrW-1:0] low,
@@ -54,9 +64,10 @@ module hps_scl_chmem
   // The map of first, then second
   function automatic write_map_t compose(input write_map_t first, input write_map_t second);
     write_map_t both;
+    both.constant = first.constant || second.constant;
     both.shift = first.shift + second.shift;
-    both.low   = clamp(WideW'(first.low) + WideW'(second.shift), second.low, second.high);
-    both.high  = clamp(WideW'(first.high) + WideW'(second.shift), second.low, second.high);
+    both.low = clamp(WideW'(first.low) + WideW'(second.shift), second.low, second.high);
+    both.high = clamp(WideW'(first.high) + WideW'(second.shift), second.low, second.high);
     return both;
   endfunction
 
@@ -85,12 +96,13 @@ module hps_scl_chmem
     for (int port = 0; port < PortNum; port++) begin
       if (wr_accumulate) begin
         in_map[port] <= '{
+            constant: 1'b0,
             shift: SumW'($signed(wr_data[port])),
             low: LlrW'(-127),
             high: LlrW'(127)
         };
       end else begin
-        in_map[port] <= '{shift: '0, low: wr_data[port], high: wr_data[port]};
+        in_map[port] <= '{constant: 1'b1, shift: '0, low: wr_data[port], high: wr_data[port]};
       end
     end
   end
@@ -214,8 +226,12 @@ module hps_scl_chmem
         if (apply_forward[q][p]) value = written[p];
       end
       if (apply_zero) value = '0;
-      result[q] = clamp(WideW'($signed(value)) + WideW'(apply_map[q].shift), apply_map[q].low,
-                        apply_map[q].high);
+      if (apply_map[q].constant) begin
+        result[q] = apply_map[q].low;
+      end else begin
+        result[q] = clamp(WideW'($signed(value)) + WideW'(apply_map[q].shift), apply_map[q].low,
+                          apply_map[q].high);
+      end
     end
   end
 
