@@ -28,7 +28,9 @@ Everything else runs by hand.
      - CI
    * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
        dci (hps_dci with hps_cons), regs, slot, scl (PDCCH decodes),
-       scl_uci (UCI decodes mixed with PDCCH ones), sort, chan, llrbuf, srch
+       scl_uci (UCI decodes mixed with PDCCH ones), scl_unknown (PDCCH
+       decodes with the whole core started from unknown values in the event
+       simulator), sort, chan, llrbuf, srch
        (seeds 1, 3, 4), rr and the user test of the whole block
      - ``make test``, ``make test UNIT=NAME``
      - CI
