@@ -18,7 +18,6 @@ rtl/rx/hps_scl_result.sv
 rtl/rx/hps_scl.sv
 dv/checkers/hps_sort_chk.sv
 dv/scl/hps_sort_binds.sv
-dv/gls/hps_scl_chmem_start.sv
 dv/scl/hps_scl_trace_pkg.sv
 dv/scl/hps_scl_trace.sv
 dv/gls/hps_scl_trace_bind.sv
