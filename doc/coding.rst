@@ -124,9 +124,16 @@ Arithmetic
   selection in which every live candidate metric is 1023 or more: rank 0 then
   keeps its excess over 1023. Failing paths at a checkpoint or a CRC check is
   no metric update and is not followed by normalisation.
-- The base never saturates. Every node input is at most 127 in magnitude, so a
-  path gains at most 127 per leaf, and the base never exceeds the full metric
-  of the least live path, at most 127 N = 65,024 at N = 512.
+- The base never saturates. The metric of a path within a node is at most
+  its discrepancy against the node's inputs (the sum of |alpha| where the
+  path's bits differ from the hard decisions), and clamping g only lowers it.
+  Every input is at most 127 in magnitude, so at the root a pair of LLRs r and
+  r + N/2 adds at most 127 over both children: min(|a|, |b|) on the left
+  leaves at most max(|a|, |b|) - min(|a|, |b|) on the right, and otherwise
+  the right child alone sees at most 127. The base never exceeds the full
+  metric of the least live path, at most 127 N/2 = 65,024 at N = 1,024. The
+  model gives exactly 65,024 for a frozen lower half under pairs of +127 and
+  -127.
 
 Nodes
 ~~~~~
@@ -336,6 +343,5 @@ and K_r up to 1,023, with these changes.
 - The result gives the verdict, the winner's full metric and its K_r bits in
   c order.
 
-Paths are compared by path metric and not by full metric. At N = 1,024 a
-path can gain 127 x 1,024 = 130,048, so the base can saturate at 65535 and
-the full metrics of all paths can then be equal.
+Paths are compared by path metric and not by full metric. The base is
+common to every path, so the two orders are the same for live paths.

@@ -487,8 +487,8 @@ registers the winner. It is the live path of least path metric among those
 whose CRC register is zero, or among all live paths when none is, the lower
 path on a tie. ``uci_pass`` tells which case it was, and ``uci_metric`` is
 the winner's base plus path metric, saturated at 65535. Path metrics are
-compared rather than full metrics because the base can saturate at
-N = 1,024.
+compared rather than full metrics, which order live paths the same way
+because the base is common to all of them.
 
 No path carries its information bits. On the right spine of the tree the
 left child at stage s covers leaves N - 2^(s+1) to N - 2^s - 1, and its
