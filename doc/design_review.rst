@@ -332,7 +332,7 @@ mode.
      - Each half is two banks of 4,096 bits in flops (Decoder core note).
        Rate recovery of an E_r 8,192 block takes 2,074 cycles at N 256 and
        at N 1,024 (``make test UNIT=rr``, Rate recovery note). The channel
-       memory meets 600 MHz after layout at both corners with 119.6 ps of
+       memory meets 600 MHz after layout at both corners with 116.5 ps of
        setup slack, its routed netlist equal to the RTL (``make pnr
        PNR_TOP=hps_scl_chmem``, Timing note).
    * - U5

@@ -59,29 +59,19 @@ Features not fully built or checked
   bit-exact to the model, and ``make fer`` gives the same RTL error counts
   as on the release RTL.
 
-- ``make gls-hps_top`` fails. The channel memory of the decoder core
-  passes the old word through the clamp of its accumulate path on a plain
-  write too, with both bounds at the new value. The result is the new value
-  for any old word, but in a four-state run an unknown old word stays
-  unknown. Its flops are not reset and load unknown data in the first
-  cycles, the PDCCH fill uses plain writes only, and the unknowns reach the
-  result valid of core 0 at the end of the first decode (cycle 4,334). A
-  plain write that bypasses the clamp would remove it, at the price of a
-  new layout and equivalence check of hps_scl_chmem. The ``hps_scl_units``
-  case of ``make gls`` runs the memory as RTL and starts it from random
-  contents.
-
 - Coverage (``make coverage``) gave 99.5 percent of lines (4,269 of 4,289)
   and 99.4 percent of branches (1,764 of 1,774) over the CI set, with 15
   exclusions and every cover point reached, the UCI decode points included.
-  The holes are one arm of the coded-bit interleaver walk in hps_rm (lines
-  350 to 356), the function bodies of constant tables in hps_scl_llr (lines
-  33 to 42) and hps_scl_chmem (lines 49 and 50) and two lines of hps_rr
-  (275 and 276) that synthesis evaluates at elaboration, the saturation of
-  the metric base in hps_scl_path (lines 554 and 563, reachable only at
-  N = 1,024 and reached by no test), two arms of hps_scl_result (lines 135
-  and 384), and one arm each of hps_dci (532) and hps_rm (343). The
-  exclusions of the new constant functions were not written.
+  Since that run five exclusions were added, each with its reason: the
+  constant function of the LLR arrays in hps_scl_llr, the early returns of
+  the clamp in hps_scl_chmem and of the column length in hps_rr, which the
+  tool cannot count, and the saturation of the metric base in hps_scl_path,
+  which no input can reach because each pair of root LLRs adds at most 127
+  to any path metric (Coding conventions, List decoder). The CI set was not
+  run again, so the figures above do not include them, nor the new line
+  ``scl_unknown``. The holes that remain are one arm of the coded-bit
+  interleaver walk in hps_rm (lines 350 to 356), two arms of hps_scl_result
+  (lines 135 and 384), and one arm each of hps_dci (532) and hps_rm (343).
 - The CI run (``.ci/run``) took 46 minutes 16 seconds on the 8-core machine
   here (313 minutes of processor time, with a little other load in its first
   half), against the 40 minutes the team aims at. The test runner now keeps
@@ -89,7 +79,7 @@ Features not fully built or checked
   processor time; the event simulator's runs take more than one core each.
   The thirteen proofs of the mutant table, three of them new to the run,
   took 931 s of wall time in all, beside the rows.
-  Verilator counts no arm whose body is a bare ``return``, so the seven such
+  Verilator counts no arm whose body is a bare ``return``, so the nine such
   places in the exclusion list are unmeasured rather than shown reached.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks

@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 168 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 172 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -120,6 +120,16 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
+- m217 to m220 were drawn with ``-f 2`` from the lines of
+  ``hps_scl_chmem`` that changed when a plain write began to take its value
+  without the old word (lines 67, 105, 229 and 230, each block a group of
+  its own). Lines 69 and 70 changed only in their spacing and were left
+  out. m218 and m219 name ``scl_uci``. m217 and m220, which clear the flag
+  of a plain write, name ``scl_unknown``, the PDCCH line of the core test
+  that starts the whole core from unknown values, because in two states
+  the clamp gives the same value without the flag. The four rows were run
+  one at a time with ``make mutants ID=ROW`` and were killed in 1 to 2 s
+  each.
 
 Fault operators
 ---------------
@@ -279,7 +289,7 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 Results
 -------
 
-Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
+Of the 172 rows, 159 are killed, 13 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -330,9 +340,14 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 1 (m72)
      - 0
    * - scl_uci
-     - 19
-     - 16
+     - 21
+     - 18
      - 3 (m199, m205, m216)
+     - 0
+   * - scl_unknown
+     - 2
+     - 2
+     - 0
      - 0
    * - slot
      - 13
@@ -394,6 +409,12 @@ Killed by checks added for them
   jobs only, as a kill of the core's slot. The core test's part kill_other
   sends both during a decode of the killed slot and checks that the decode
   still runs and matches the model. The row runs the ``scl`` line.
+- m217 and m220 (``hps_scl_chmem``) clear the flag that lets a plain write
+  take its value without the old word, in the fold and at the input stage.
+  The line ``scl_unknown`` runs the core test with every register and
+  memory word of the core unknown at the start, and the inner checker's
+  check of the channel rows (``a_channel_rows``) fails at the first root
+  read of a half written by plain writes.
 
 Proofs
 ~~~~~~

@@ -229,7 +229,7 @@ proved every routed netlist equal to the RTL of its unit.
    (split 1,300) into the write data of a macro"
    "hps_scl_pe", "7,954", "4.8", "9,858", "34.1", "226.7", "77.0", "35.2", "port
    to port, ``step_compute`` (split 340) into ``result`` (split 1,300)"
-   "hps_scl_chmem", "127,972", "0.8", "151,054", "119.6", "289.5", "31.8", "18.7", "``step_read``
+   "hps_scl_chmem", "127,427", "11.5", "149,998", "116.5", "279.6", "21.1", "17.7", "``step_read``
    (split 350) into ``rd_data_b``"
    "hps_scl_nodes", "26,038", "0.4", "31,344", "184.3", "273.5", "20.6", "14.4", "``queue``
    into ``head`` (split 350)"
@@ -249,7 +249,8 @@ proved every routed netlist equal to the RTL of its unit.
 The units that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons,
 hps_enc, hps_rm, hps_chan) were laid out again on their final RTL, and
 hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
-hps_sort on their RTL with the UCI decode direction. The rows of hps_llrbuf
+hps_sort on their RTL with the UCI decode direction. hps_scl_chmem was laid
+out again once a plain write took its value without the old word. The rows of hps_llrbuf
 and hps_sort were taken on the release RTL, that of hps_sort with the splits
 above and the normalised path metrics. hps_rr takes a utilisation of 28
 percent and hps_scl_ctrl one of 34, because their pins (the decode command in

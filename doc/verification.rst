@@ -351,21 +351,20 @@ Results
    * - line and branch coverage over the CI set
      - 4,269 of 4,289 lines and 1,764 of 1,774 branches (99.5 and 99.4
        percent), 15 exclusions with reasons; every cover point below
-       reached. The holes are listed in the known issues
+       reached. The holes are listed in the known issues. Five exclusions
+       and the line ``scl_unknown`` came later and are not in the figure
      - ``make coverage``
    * - formal proofs
      - every task proved, the UCI jobs and the result store of hps_srch by
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 168 rows: 155 killed, 13 proven equivalent by proofs that the run
+     - 172 rows: 159 killed, 13 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs
-     - hps_sort, hps_regs, hps_llrbuf, hps_slot and hps_srch pass;
-       hps_scl_units passes with the channel memory of its RTL started
-       from random contents; hps_top fails by unknown-value pessimism in
-       the channel memory (table below, known issues)
+     - every case passes from unknown register values, hps_top included
+       (table below)
      - ``make gls``, ``make gls-hps_top``
 
 The CI set, coverage, ``make cycles``, the mutant run, ``make fer``,
@@ -407,59 +406,50 @@ signals a netlist does not have).
      - result
    * - hps_sort
      - hps_sort (6,698)
-     - 7
-     - 3
+     - 5
+     - 2
      - pass, 15,926 checks
    * - hps_regs
      - hps_regs (38,121)
-     - 43
-     - 4
+     - 20
+     - 3
      - pass, 558,643 checks
    * - hps_llrbuf
      - hps_llrbuf (28,434)
-     - 37
-     - 4
+     - 21
+     - 3
      - pass, 16,443 words and 89,448 reads
    * - hps_slot
      - hps_slot (32,637), hps_regs in RTL
-     - 32
-     - 8
+     - 18
+     - 6
      - pass, 818,343 checks
    * - hps_srch
      - hps_srch (107,787)
-     - 89
+     - 39
      - 18
      - pass, 24 phases, 192 reports
    * - hps_scl_units
      - hps_scl_ctrl and hps_scl_path (162,767)
-     - 235
-     - 382
+     - 101
+     - 257
      - pass, 601 checks of the core test
    * - hps_top
-     - all eleven units (1,417,315 with both cores)
-     - 1,414
-     - 14
-     - fail, the result valid of core 0 turns unknown at the end of the
-       first decode (cycle 4,334), then the report stream
+     - all eleven units (888,830, or 1,425,563 with both cores)
+     - 537
+     - 121
+     - pass, loopback seed 1, 30,995 cycles and 192,285 checks
 
-The hps_top simulation was run again by hand on the netlists of its make
-run, after the 128 x 64 register file model was added to its file list
-(without it the run stops at elaboration) and the clear and accumulate
-ports were connected in the adapter of hps_scl. The cases were run one at a
-time on the present RTL, hps_scl_units after the other five.
-
-A plain write of the channel memory passes the old word through the clamp
-of the accumulate path with both bounds at the new value, so the result is
-the new value for any old word, but an unknown old word stays unknown in a
-four-state run. In ``hps_scl_units`` the channel memory runs as RTL and
-``dv/gls/hps_scl_chmem_start.sv`` fills its arrays with random data at time
-0, as flops hold in silicon; every other register and RAM word still starts
-unknown. In ``hps_top`` the memory is part of the core's netlist, whose
-flops also load unknown data in the first cycles from the unreset write
-pipeline, and the PDCCH fill writes it with plain writes only, so the
-unknowns reach the LLR arrays and the path metrics at the end of the first
-decode. The routed netlist of hps_scl_chmem is equal to its RTL
-(``make pnr PNR_TOP=hps_scl_chmem``), so this is no fault of the netlist.
+The table is the run of ``make gls`` and ``make gls-hps_top`` on the present
+RTL, the cases of ``make gls`` one after the other. A plain write of the
+channel memory takes its value without the old word, so a position that was
+never written before does not make the written value unknown. Both the
+``hps_scl_units`` case, where the memory runs as RTL, and ``hps_top``, where
+it is part of the core's netlist, start it unknown like every other register.
+Before that change ``hps_top`` failed at cycle 4,334, when the unknown old
+words of the PDCCH fill reached the result valid of core 0. The line
+``scl_unknown`` of the CI set keeps this checked in RTL (Mutant testing,
+m217 and m220).
 
 A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed its case at
 the first read of the register after reset, with unknown read data.
@@ -622,4 +612,6 @@ Not run or not covered
 - The gate-level runs keep only port-level assertions and use our own RAM
   models, which hold read data as the RAM wrapper does.
 - The common metric base of hps_scl_path saturating at ``BaseMax`` is never
-  reached.
+  reached, and no input can reach it: each pair of root LLRs adds at most
+  127 to any path metric, so the base stays at or below 65,024 (Coding
+  conventions, List decoder). Its two lines are excluded from coverage.

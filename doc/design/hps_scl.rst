@@ -164,8 +164,15 @@ A write is the map x -> clamp(x + shift, low, high) of the old value x.
 Applying (s1, l1, h1) and then (s2, l2, h2) is again such a map,
 (s1 + s2, clamp(l1 + s2, l2, h2), clamp(h1 + s2, l2, h2)), and it does not
 depend on x. The ports of a cycle that name one position therefore fold into
-one map before the memory is read, and only the highest of them writes. The
-write pipeline has these stages.
+one map before the memory is read, and only the highest of them writes.
+
+A plain write gives a map with low equal to high, and so does every fold
+that holds one. Such a map carries a flag through the fold, and its write
+takes low without reading the old value. The clamp would give the same
+number, but a position that was never written would keep its unknown value
+in a four-state run.
+
+The write pipeline has these stages.
 
 .. list-table::
    :header-rows: 1
