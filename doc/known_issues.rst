@@ -140,6 +140,10 @@ Weaknesses
   cycles late at a reset, because the top gates those inputs two cycles
   before the unit reset arrives, so the last two cycles before a reset are
   not checked on that side.
+- The line ``scl_unknown``, which starts the whole decoder core from
+  unknown values in the event simulator, runs PDCCH decodes only. The UCI
+  decodes, whose fill begins with a clear, were run that way once by hand
+  and passed, but no CI line repeats it.
 - The gate-level runs (``make gls``) keep only port-level assertions, those
   of the port checkers in ``dv/checkers``. Their RAM macro models are our
   own and hold read data as the RAM wrapper's flop array does. The kit's own

@@ -449,7 +449,9 @@ it is part of the core's netlist, start it unknown like every other register.
 Before that change ``hps_top`` failed at cycle 4,334, when the unknown old
 words of the PDCCH fill reached the result valid of core 0. The line
 ``scl_unknown`` of the CI set keeps this checked in RTL (Mutant testing,
-m217 and m220).
+m217 and m220). It runs PDCCH decodes only. The UCI part of the core test
+(``+test=uci``, seed 2) was run once by hand in the same way and passed
+(312 checks), but it is not in the CI set.
 
 A copy of hps_regs without the reset of ``IRQ_ENABLE`` failed its case at
 the first read of the register after reset, with unknown read data.
