@@ -120,11 +120,11 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
-- m217 to m220 were drawn with ``-f 2`` from the lines of
+- m231 to m234 were drawn with ``-f 2`` from the lines of
   ``hps_scl_chmem`` that changed when a plain write began to take its value
   without the old word (lines 67, 105, 229 and 230, each block a group of
   its own). Lines 69 and 70 changed only in their spacing and were left
-  out. m218 and m219 name ``scl_uci``. m217 and m220, which clear the flag
+  out. m232 and m233 name ``scl_uci``. m231 and m234, which clear the flag
   of a plain write, name ``scl_unknown``, the PDCCH line of the core test
   that starts the whole core from unknown values, because in two states
   the clamp gives the same value without the flag. The four rows were run
@@ -409,7 +409,7 @@ Killed by checks added for them
   jobs only, as a kill of the core's slot. The core test's part kill_other
   sends both during a decode of the killed slot and checks that the decode
   still runs and matches the model. The row runs the ``scl`` line.
-- m217 and m220 (``hps_scl_chmem``) clear the flag that lets a plain write
+- m231 and m234 (``hps_scl_chmem``) clear the flag that lets a plain write
   take its value without the old word, in the fold and at the input stage.
   The line ``scl_unknown`` runs the core test with every register and
   memory word of the core unknown at the start, and the inner checker's

@@ -449,7 +449,7 @@ it is part of the core's netlist, start it unknown like every other register.
 Before that change ``hps_top`` failed at cycle 4,334, when the unknown old
 words of the PDCCH fill reached the result valid of core 0. The line
 ``scl_unknown`` of the CI set keeps this checked in RTL (Mutant testing,
-m217 and m220). It runs PDCCH decodes only. The UCI part of the core test
+m231 and m234). It runs PDCCH decodes only. The UCI part of the core test
 (``+test=uci``, seed 2) was run once by hand in the same way and passed
 (312 checks), but it is not in the CI set.
 

@@ -126,7 +126,7 @@ produced it. Missed targets are marked.
 | whole design, synthesis estimate at 600 MHz | no negative slack | -2.0 ps (1,449,847 cells) on the angle generator of the noise source of hps_chan (missed); the tool's second timing of the whole netlist misses by 121 ps on `u_chan.pipe_tag` into `u_chan.product_i_s15` (missed) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included; measured before five further exclusions and the line `scl_unknown`, not rerun since | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries | `make formal` |
-| mutants (deliberate test bugs), 172 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 159 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived (m217 to m220 run one at a time) | `make mutants` (proofs: `make mutant-proofs`) |
+| mutants (deliberate test bugs), 172 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 159 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived (m231 to m234 run one at a time) | `make mutants` (proofs: `make mutant-proofs`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, the channel memory of the core case unknown at the start like every other register | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes: loopback seed 1, 30,995 cycles, 192,285 checks; 1,425,563 cells with both cores, synthesis 9 minutes, simulation 2 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
