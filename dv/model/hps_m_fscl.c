@@ -88,6 +88,9 @@ typedef struct {
   uint8_t parity[LIST];
   uint16_t crc[LIST];
 
+  /* PBCH mode: syndrome of the all-zero word, which removes the leading ones */
+  uint32_t crc_constant;
+
   double alpha[LIST][STAGES][HALF_MAX];
   uint8_t alpha_ptr[LIST][STAGES];
   uint8_t beta[LIST][STAGES][HALF_MAX];
@@ -196,7 +199,7 @@ static int crc_value(const fscl_t *d, int path, int crc_bit) {
   uint8_t c[HPS_M_K_MAX];
   for (int i = 0; i < d->A; i++) c[i] = (uint8_t)get_bit(d->bits[path], i);
   memset(c + d->A, 0, HPS_M_CRC_LEN);
-  uint32_t syndrome = hps_m_syndrome(c, d->A);
+  uint32_t syndrome = hps_m_syndrome(c, d->A) ^ d->crc_constant;
   return (int)((syndrome >> (HPS_M_CRC_LEN - 1 - crc_bit)) & 1u);
 }
 
@@ -344,6 +347,7 @@ static int setup(fscl_t *d, const double *llr, const hps_m_cons_t *cons, int A,
   d->root = llr;
   d->uci = 0;
   d->crc_len = 0;
+  d->crc_constant = 0;
   d->node_count = hps_m_scl_classify(cons, node_set, d->node);
   uint8_t pattern[HPS_M_K_MAX];
   if (hps_m_crc_il_pattern(d->K, pattern) != d->K) return -1;
@@ -364,6 +368,7 @@ static int setup_uci(fscl_t *d, const double *llr, const hps_m_ucons_t *cons, in
   d->root = llr;
   d->uci = 1;
   d->crc_len = crc_len;
+  d->crc_constant = 0;
   d->node_count = hps_m_scl_classify_uci(cons, HPS_M_NODES_BASE, d->node);
   for (int j = 0; j < d->K; j++) d->pattern[j] = (uint16_t)j;
   memcpy(d->info, cons->info, (size_t)d->N);
@@ -418,7 +423,7 @@ static int report(const fscl_t *d, int leaves, hps_m_fscl_result_t *out) {
     live++;
     path->metric = d->metric[l];
     for (int i = 0; i < d->K; i++) path->bits[i] = (uint8_t)get_bit(d->bits[l], i);
-    path->syndrome = hps_m_syndrome(path->bits, d->A);
+    path->syndrome = hps_m_syndrome(path->bits, d->A) ^ d->crc_constant;
   }
   out->terminated = live == 0;
   return live;
@@ -489,4 +494,75 @@ int hps_m_fscl_best(const hps_m_fscl_result_t *result, uint16_t rnti) {
     if (best < 0 || path->metric < result->path[best].metric) best = l;
   }
   return best;
+}
+
+/* PBCH DECODE */
+
+/* llr holds the job's 864 channel LLRs, positive for bit 0. Copies are summed
+   without a clamp. */
+void hps_m_frate_recover_bch(const double *llr, int cell, int nu, const hps_m_cons_t *cons,
+                             double *out) {
+  uint8_t gold[HPS_M_BCH_E];
+  hps_m_gold_at((uint32_t)cell, HPS_M_BCH_E * nu, HPS_M_BCH_E, gold);
+  hps_m_frate_recover(llr, gold, cons, out);
+}
+
+/* Single bits and Rate-0 nodes with the CRC rule, as hps_m_fscl_decode_a */
+int hps_m_fscl_decode_bch(const double *llr, const hps_m_cons_t *cons, hps_m_fscl_result_t *out) {
+  fscl_t *d = &fscl_state;
+  if (setup(d, llr, cons, HPS_M_BCH_A, HPS_M_NODES_BASE, 1) != 0) return -1;
+  uint8_t zero[HPS_M_BCH_K] = {0};
+  d->crc_constant = hps_m_syndrome(zero, HPS_M_BCH_A);
+  int leaves;
+  run(d, &leaves);
+  return report(d, leaves, out);
+}
+
+static uint32_t bch_word(const uint8_t *bits) {
+  uint32_t word = 0;
+  for (int i = 0; i < HPS_M_BCH_A; i++) word |= (uint32_t)(bits[i] & 1u) << (HPS_M_BCH_A - 1 - i);
+  return word;
+}
+
+int hps_m_fbch_decode(const double *llr, int cell, int lmax, unsigned mask, int missing,
+                      hps_m_fbch_result_t *out) {
+  memset(out, 0, sizeof(*out));
+  if (hps_m_bch_dec_check(cell, lmax, (int)mask, 0) != HPS_M_BCH_VALID) return -1;
+  hps_m_cons_t cons;
+  if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &cons) != 0) return -1;
+  out->missing = (uint8_t)(missing != 0);
+
+  static _Thread_local hps_m_fscl_result_t result;
+  for (int nu = 0; nu < HPS_M_BCH_NU_COUNT; nu++) {
+    hps_m_fbch_hypothesis_t *hypothesis = &out->hypothesis[nu];
+    hypothesis->winner = -1;
+    if (!((mask >> nu) & 1u)) continue;
+    hypothesis->tried = 1;
+
+    double recovered[HPS_M_N_MAX];
+    hps_m_frate_recover_bch(llr, cell, nu, &cons, recovered);
+    if (hps_m_fscl_decode_bch(recovered, &cons, &result) < 0) return -1;
+    hypothesis->leaves = result.leaves;
+    int best = hps_m_fscl_best(&result, 0);
+    if (best < 0) continue;
+
+    hypothesis->check = 1;
+    hypothesis->winner = (int8_t)best;
+    hypothesis->metric = result.path[best].metric;
+    hypothesis->scrambled = bch_word(result.path[best].bits);
+    if (missing) continue;
+
+    hypothesis->pass = 1;
+    out->passed++;
+    if (!out->pass || hypothesis->metric < out->metric) {
+      out->pass = 1;
+      out->nu = (uint8_t)nu;
+      out->metric = hypothesis->metric;
+    }
+  }
+
+  if (!out->pass) return 0;
+  out->scrambled = out->hypothesis[out->nu].scrambled;
+  out->payload = hps_m_bch_unscramble(out->scrambled, cell, lmax);
+  return 0;
 }

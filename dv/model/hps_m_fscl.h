@@ -55,6 +55,34 @@ int hps_m_frate_recover_uci(const double *llr, const hps_m_uci_t *sizes, int blo
 int hps_m_fscl_decode_uci(const double *llr, const hps_m_ucons_t *cons, int crc_len,
                           hps_m_fscl_uci_result_t *out);
 
+/* PBCH MODE, with the rules of hps_m_bch_decode */
+typedef struct {
+  uint8_t tried;
+  uint8_t check;
+  uint8_t pass;
+  int8_t winner;
+  double metric;
+  uint32_t scrambled;  /* c_0 at bit 31 */
+  int leaves;
+} hps_m_fbch_hypothesis_t;
+
+typedef struct {
+  uint8_t pass;
+  uint8_t nu;
+  uint8_t passed;
+  uint8_t missing;
+  double metric;
+  uint32_t scrambled;
+  uint32_t payload;    /* payload order, a_0 at bit 31 */
+  hps_m_fbch_hypothesis_t hypothesis[HPS_M_BCH_NU_COUNT];
+} hps_m_fbch_result_t;
+
+void hps_m_frate_recover_bch(const double *llr, int cell, int nu, const hps_m_cons_t *cons,
+                             double *out);
+int hps_m_fscl_decode_bch(const double *llr, const hps_m_cons_t *cons, hps_m_fscl_result_t *out);
+int hps_m_fbch_decode(const double *llr, int cell, int lmax, unsigned mask, int missing,
+                      hps_m_fbch_result_t *out);
+
 #ifdef __cplusplus
 }
 #endif

@@ -149,6 +149,9 @@ typedef struct {
   uint8_t parity[LIST];  /* 5-bit cyclic register, u_n sits in bit 0 */
   uint16_t crc[LIST];
 
+  /* PBCH mode: syndrome of the all-zero word, which removes the leading ones */
+  uint32_t crc_constant;
+
   int8_t alpha[LIST][STAGES][HALF_MAX];
   uint8_t alpha_ptr[LIST][STAGES];
   uint8_t beta[LIST][STAGES][HALF_MAX];  /* left child partial sums */
@@ -291,7 +294,7 @@ static int crc_value(const scl_t *d, int path, int crc_bit) {
   uint8_t c[HPS_M_K_MAX];
   for (int i = 0; i < d->A; i++) c[i] = (uint8_t)get_bit(d->bits[path], i);
   memset(c + d->A, 0, HPS_M_CRC_LEN);
-  uint32_t syndrome = hps_m_syndrome(c, d->A);
+  uint32_t syndrome = hps_m_syndrome(c, d->A) ^ d->crc_constant;
   return (int)((syndrome >> (HPS_M_CRC_LEN - 1 - crc_bit)) & 1u);
 }
 
@@ -783,6 +786,7 @@ static int setup(scl_t *d, const int8_t *llr, const hps_m_cons_t *cons, int A,
   d->root = llr;
   d->uci = 0;
   d->crc_len = 0;
+  d->crc_constant = 0;
   d->node_count = hps_m_scl_classify(cons, node_set, d->node);
   uint8_t pattern[HPS_M_K_MAX];
   if (hps_m_crc_il_pattern(d->K, pattern) != d->K) return -1;
@@ -803,6 +807,7 @@ static int setup_uci(scl_t *d, const int8_t *llr, const hps_m_ucons_t *cons, int
   d->root = llr;
   d->uci = 1;
   d->crc_len = crc_len;
+  d->crc_constant = 0;
   d->node_count = hps_m_scl_classify_uci(cons, HPS_M_NODES_FAST, d->node);
   for (int j = 0; j < d->K; j++) d->pattern[j] = (uint16_t)j;
   memcpy(d->info, cons->info, (size_t)d->N);
@@ -910,7 +915,7 @@ static void report(const scl_t *d, int leaves, hps_m_scl_result_t *out) {
     live++;
     path->metric = (uint16_t)full_metric(d, l);
     for (int i = 0; i < d->K; i++) path->bits[i] = (uint8_t)get_bit(d->bits[l], i);
-    path->syndrome = hps_m_syndrome(path->bits, d->A);
+    path->syndrome = hps_m_syndrome(path->bits, d->A) ^ d->crc_constant;
   }
   out->terminated = live == 0;
 }
@@ -1018,6 +1023,73 @@ int hps_m_scl_decode_uci(const int8_t *llr, const hps_m_ucons_t *cons, int crc_l
   int live = 0;
   for (int l = 0; l < LIST; l++) live += !d->failed[l];
   return live;
+}
+
+/* PBCH DECODE */
+
+int hps_m_scl_decode_bch(const int8_t *llr, const hps_m_cons_t *cons, const hps_m_scl_stop_t *stop,
+                         hps_m_scl_result_t *out) {
+  scl_t *d = &scl_state;
+  if (setup(d, llr, cons, HPS_M_BCH_A, HPS_M_NODES_FAST) != 0) return -1;
+  uint8_t zero[HPS_M_BCH_K] = {0};
+  d->crc_constant = hps_m_syndrome(zero, HPS_M_BCH_A);
+  int leaves;
+  run(d, stop, NULL, NULL, &leaves);
+  report(d, leaves, out);
+
+  int live = 0;
+  for (int l = 0; l < LIST; l++) live += !out->path[l].failed;
+  return live;
+}
+
+static uint32_t bch_word(const uint8_t *bits) {
+  uint32_t word = 0;
+  for (int i = 0; i < HPS_M_BCH_A; i++) word |= (uint32_t)(bits[i] & 1u) << (HPS_M_BCH_A - 1 - i);
+  return word;
+}
+
+int hps_m_bch_decode(const int8_t *llr, int cell, int lmax, unsigned mask, int missing,
+                     const hps_m_scl_stop_t *stop, hps_m_bch_result_t *out) {
+  memset(out, 0, sizeof(*out));
+  if (hps_m_bch_dec_check(cell, lmax, (int)mask, 0) != HPS_M_BCH_VALID) return -1;
+  hps_m_cons_t cons;
+  if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &cons) != 0) return -1;
+  out->missing = (uint8_t)(missing != 0);
+
+  for (int nu = 0; nu < HPS_M_BCH_NU_COUNT; nu++) {
+    hps_m_bch_hypothesis_t *hypothesis = &out->hypothesis[nu];
+    hypothesis->winner = -1;
+    if (!((mask >> nu) & 1u)) continue;
+    hypothesis->tried = 1;
+
+    int8_t recovered[HPS_M_N_MAX];
+    if (hps_m_bch_rate_recover(llr, 0, cell, nu, &cons, recovered) != 0) return -1;
+    if (hps_m_scl_decode_bch(recovered, &cons, stop, &hypothesis->result) < 0) return -1;
+    int best = hps_m_scl_best(&hypothesis->result, 0);
+    if (best < 0) continue;
+
+    hypothesis->check = 1;
+    hypothesis->winner = (int8_t)best;
+    hypothesis->metric = hypothesis->result.path[best].metric;
+    hypothesis->scrambled = bch_word(hypothesis->result.path[best].bits);
+    if (missing) continue;
+
+    /* Strictly less, so that a tie keeps the lower nu */
+    hypothesis->pass = 1;
+    out->passed++;
+    if (!out->pass || hypothesis->metric < out->metric) {
+      out->pass = 1;
+      out->nu = (uint8_t)nu;
+      out->metric = hypothesis->metric;
+    }
+  }
+
+  if (!out->pass) return 0;
+  const hps_m_bch_hypothesis_t *winner = &out->hypothesis[out->nu];
+  out->cycles = winner->result.cycles;
+  out->scrambled = winner->scrambled;
+  out->payload = hps_m_bch_unscramble(winner->scrambled, cell, lmax);
+  return 0;
 }
 
 /* STOP TABLE */

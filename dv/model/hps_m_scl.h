@@ -138,6 +138,44 @@ int hps_m_scl_classify_uci(const hps_m_ucons_t *cons, unsigned node_set, hps_m_n
 int hps_m_scl_decode_uci(const int8_t *llr, const hps_m_ucons_t *cons, int crc_len,
                          hps_m_scl_uci_result_t *out);
 
+/* PBCH MODE
+   A decode job of 864 LLRs tries one hypothesis per nu named in its mask, in
+   nu order. Each is a decode of A 32 at AL 8 whose CRC has no leading ones:
+   path syndromes come without them, and the CRC rule holds for p_0 to p_7. A
+   hypothesis checks when a path that has not failed has a zero syndrome,
+   and passes when it checks and every LLR word of the job was valid. The
+   passing hypothesis of least full metric wins, the lower nu on a tie. */
+typedef struct {
+  uint8_t tried;       /* nu named in the mask */
+  uint8_t check;       /* a live path has a zero syndrome */
+  uint8_t pass;        /* check, and no LLR word missing */
+  int8_t winner;       /* the least-metric such path, or -1 */
+  uint16_t metric;     /* its full metric, 0 without one */
+  uint32_t scrambled;  /* its 32 payload bits as decoded, c_0 at bit 31 */
+  hps_m_scl_result_t result;
+} hps_m_bch_hypothesis_t;
+
+typedef struct {
+  uint8_t pass;        /* a hypothesis passed */
+  uint8_t nu;          /* the winner, 0 without one */
+  uint8_t passed;      /* hypotheses that passed */
+  uint8_t missing;     /* the job's missing flag as given */
+  uint16_t metric;     /* the winner's full metric */
+  int cycles;          /* the winner's decode cycles */
+  uint32_t scrambled;  /* the winner's bits before descrambling */
+  uint32_t payload;    /* payload order, a_0 at bit 31 */
+  hps_m_bch_hypothesis_t hypothesis[HPS_M_BCH_NU_COUNT];
+} hps_m_bch_result_t;
+
+/* one hypothesis from its N = 512 recovered LLRs; returns the live paths, or -1 */
+int hps_m_scl_decode_bch(const int8_t *llr, const hps_m_cons_t *cons, const hps_m_scl_stop_t *stop,
+                         hps_m_scl_result_t *out);
+/* llr holds the job's 864 LLRs as read from word W on, lmax is 4, 8 or 64,
+   missing is set when a word of the range was not valid, and stop may be
+   NULL; returns 0, or -1 for a job that is INVALID */
+int hps_m_bch_decode(const int8_t *llr, int cell, int lmax, unsigned mask, int missing,
+                     const hps_m_scl_stop_t *stop, hps_m_bch_result_t *out);
+
 int hps_m_stop_k_bin(int K);
 int hps_m_stop_al_code(int al);
 void hps_m_stop_setup(const uint16_t table[][HPS_M_STOP_K_BINS][HPS_M_STOP_POINTS], int al,
