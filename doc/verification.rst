@@ -44,6 +44,12 @@ Everything else runs by hand.
        decoder models (``model_scl_uci``)
      - ``make test UNIT=NAME``
      - CI
+   * - PBCH decode mode of both list decoder models against py3gpp
+       ``nrBCHDecode`` at L_max 8, the hypothesis and winner rules, the
+       missing flag and a bit-exact reading of every hypothesis
+       (``model_scl_bch``)
+     - ``make test UNIT=model_scl_bch``
+     - CI
    * - line, branch and cover-point coverage of the last ``make test``
      - ``make coverage``
      - CI

@@ -551,6 +551,224 @@ def scl_decode(llr, construction, A):
     return status, result
 
 
+# PBCH DECODE
+
+BCH_HYPOTHESES = 8
+BCH_DECODE_A = 32
+STOP_POINTS = 3
+
+
+class SclStop(ctypes.Structure):
+    _fields_ = [
+        ("count", ctypes.c_int),
+        ("after", ctypes.c_uint16 * STOP_POINTS),
+        ("threshold", ctypes.c_uint16 * STOP_POINTS),
+    ]
+
+
+class BchHypothesis(ctypes.Structure):
+    _fields_ = [
+        ("tried", ctypes.c_uint8),
+        ("check", ctypes.c_uint8),
+        ("passes", ctypes.c_uint8),
+        ("winner", ctypes.c_int8),
+        ("metric", ctypes.c_uint16),
+        ("scrambled", ctypes.c_uint32),
+        ("result", SclResult),
+    ]
+
+
+class BchResult(ctypes.Structure):
+    _fields_ = [
+        ("passes", ctypes.c_uint8),
+        ("nu", ctypes.c_uint8),
+        ("passed", ctypes.c_uint8),
+        ("missing", ctypes.c_uint8),
+        ("metric", ctypes.c_uint16),
+        ("cycles", ctypes.c_int),
+        ("scrambled", ctypes.c_uint32),
+        ("payload", ctypes.c_uint32),
+        ("hypothesis", BchHypothesis * BCH_HYPOTHESES),
+    ]
+
+
+class FbchHypothesis(ctypes.Structure):
+    _fields_ = [
+        ("tried", ctypes.c_uint8),
+        ("check", ctypes.c_uint8),
+        ("passes", ctypes.c_uint8),
+        ("winner", ctypes.c_int8),
+        ("metric", ctypes.c_double),
+        ("scrambled", ctypes.c_uint32),
+        ("leaves", ctypes.c_int),
+    ]
+
+
+class FbchResult(ctypes.Structure):
+    _fields_ = [
+        ("passes", ctypes.c_uint8),
+        ("nu", ctypes.c_uint8),
+        ("passed", ctypes.c_uint8),
+        ("missing", ctypes.c_uint8),
+        ("metric", ctypes.c_double),
+        ("scrambled", ctypes.c_uint32),
+        ("payload", ctypes.c_uint32),
+        ("hypothesis", FbchHypothesis * BCH_HYPOTHESES),
+    ]
+
+
+class FsclPath(ctypes.Structure):
+    _fields_ = [
+        ("failed", ctypes.c_uint8),
+        ("metric", ctypes.c_double),
+        ("syndrome", ctypes.c_uint32),
+        ("bits", ctypes.c_uint8 * K_MAX),
+    ]
+
+
+class FsclResult(ctypes.Structure):
+    _fields_ = [
+        ("path", FsclPath * SCL_LIST),
+        ("leaves", ctypes.c_int),
+        ("terminated", ctypes.c_int),
+    ]
+
+
+_BCH_LAYOUT_PROBE = """#include <stddef.h>
+#include <stdio.h>
+#include "hps_m_fscl.h"
+#define AT(type, field) printf("%s.%s %zu\\n", #type, #field, offsetof(type, field))
+#define SIZE(type) printf("%s %zu\\n", #type, sizeof(type))
+int main(void) {
+  SIZE(hps_m_scl_stop_t); SIZE(hps_m_bch_hypothesis_t); SIZE(hps_m_bch_result_t);
+  SIZE(hps_m_fbch_hypothesis_t); SIZE(hps_m_fbch_result_t); SIZE(hps_m_fscl_path_t); SIZE(hps_m_fscl_result_t);
+  AT(hps_m_scl_stop_t, threshold);
+  AT(hps_m_bch_hypothesis_t, winner); AT(hps_m_bch_hypothesis_t, metric);
+  AT(hps_m_bch_hypothesis_t, scrambled); AT(hps_m_bch_hypothesis_t, result);
+  AT(hps_m_bch_result_t, metric); AT(hps_m_bch_result_t, cycles); AT(hps_m_bch_result_t, scrambled);
+  AT(hps_m_bch_result_t, payload); AT(hps_m_bch_result_t, hypothesis);
+  AT(hps_m_fbch_hypothesis_t, metric); AT(hps_m_fbch_hypothesis_t, scrambled); AT(hps_m_fbch_hypothesis_t, leaves);
+  AT(hps_m_fbch_result_t, metric); AT(hps_m_fbch_result_t, scrambled); AT(hps_m_fbch_result_t, payload);
+  AT(hps_m_fbch_result_t, hypothesis);
+  AT(hps_m_fscl_path_t, metric); AT(hps_m_fscl_path_t, syndrome); AT(hps_m_fscl_path_t, bits);
+  AT(hps_m_fscl_result_t, leaves); AT(hps_m_fscl_result_t, terminated);
+  return 0;
+}
+"""
+
+_BCH_MIRRORS = {
+    "hps_m_scl_stop_t": SclStop, "hps_m_bch_hypothesis_t": BchHypothesis, "hps_m_bch_result_t": BchResult,
+    "hps_m_fbch_hypothesis_t": FbchHypothesis, "hps_m_fbch_result_t": FbchResult,
+    "hps_m_fscl_path_t": FsclPath, "hps_m_fscl_result_t": FsclResult,
+}
+
+
+def bch_layout_matches():
+    # Compared with the headers, as for the list decoder result
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    source = BUILD_DIR / f"bch_layout.{os.getpid()}.c"
+    binary = BUILD_DIR / f"bch_layout.{os.getpid()}"
+    source.write_text(_BCH_LAYOUT_PROBE)
+    result = subprocess.run(["cc", "-O2", "-I", str(MODEL_DIR), "-o", str(binary), str(source)],
+                            capture_output=True, text=True)
+    source.unlink()
+    if result.returncode != 0:
+        return False, result.stderr
+    output = subprocess.run([str(binary)], capture_output=True, text=True).stdout.split()
+    binary.unlink()
+    actual = {name: int(value) for name, value in zip(output[::2], output[1::2])}
+    expected = {}
+    for name in actual:
+        type_name, _, field = name.partition(".")
+        mirror = _BCH_MIRRORS[type_name]
+        expected[name] = getattr(mirror, field).offset if field else ctypes.sizeof(mirror)
+    return bool(actual) and actual == expected, f"header layout {actual}, binding {expected}"
+
+
+def _bind_bch(library):
+    table = (
+        ("hps_m_scl_decode_bch", ctypes.c_int,
+         [_I8P, ctypes.POINTER(Cons), ctypes.POINTER(SclStop), ctypes.POINTER(SclResult)]),
+        ("hps_m_bch_decode", ctypes.c_int,
+         [_I8P, ctypes.c_int, ctypes.c_int, ctypes.c_uint, ctypes.c_int, ctypes.POINTER(SclStop),
+          ctypes.POINTER(BchResult)]),
+        ("hps_m_fbch_decode", ctypes.c_int,
+         [ctypes.POINTER(ctypes.c_double), ctypes.c_int, ctypes.c_int, ctypes.c_uint, ctypes.c_int,
+          ctypes.POINTER(FbchResult)]),
+        ("hps_m_frate_recover_bch", None,
+         [ctypes.POINTER(ctypes.c_double), ctypes.c_int, ctypes.c_int, ctypes.POINTER(Cons),
+          ctypes.POINTER(ctypes.c_double)]),
+        ("hps_m_fscl_decode_bch", ctypes.c_int,
+         [ctypes.POINTER(ctypes.c_double), ctypes.POINTER(Cons), ctypes.POINTER(FsclResult)]),
+        ("hps_m_stop_setup", None,
+         [ctypes.POINTER(ctypes.c_uint16), ctypes.c_int, ctypes.c_int, ctypes.POINTER(SclStop)]),
+    )
+    for name, result, arguments in table:
+        function = getattr(library, name)
+        function.restype = result
+        function.argtypes = arguments
+    return library
+
+
+def stop_reset(al, K):
+    """The metric stop of the reset threshold table for (AL, K)"""
+    library = _bind_bch(load())
+    table = (ctypes.c_uint16 * (5 * 4 * STOP_POINTS)).in_dll(library, "hps_m_stop_reset")
+    stop = SclStop()
+    library.hps_m_stop_setup(table, al, K, ctypes.byref(stop))
+    return stop
+
+
+def scl_decode_bch(llr, construction, stop=None):
+    library = _bind_bch(load())
+    llr = np.ascontiguousarray(np.concatenate([llr, np.zeros(N_MAX - len(llr))]), dtype=np.int8)
+    result = SclResult()
+    live = library.hps_m_scl_decode_bch(_ptr(llr, ctypes.c_int8), ctypes.byref(construction),
+                                        ctypes.byref(stop) if stop is not None else None, ctypes.byref(result))
+    return live, result
+
+
+def bch_decode(llr, cell, lmax, mask, missing=False, stop=None):
+    """llr: the job's 864 LLRs as read; returns the status and the result"""
+    library = _bind_bch(load())
+    llr = np.ascontiguousarray(llr, dtype=np.int8)
+    if llr.size != 864:
+        raise ValueError("a PBCH job reads 864 LLRs")
+    result = BchResult()
+    status = library.hps_m_bch_decode(_ptr(llr, ctypes.c_int8), cell, lmax, mask, int(bool(missing)),
+                                      ctypes.byref(stop) if stop is not None else None, ctypes.byref(result))
+    return status, result
+
+
+def fbch_decode(llr, cell, lmax, mask, missing=False):
+    library = _bind_bch(load())
+    llr = np.ascontiguousarray(llr, dtype=np.float64)
+    if llr.size != 864:
+        raise ValueError("a PBCH job reads 864 LLRs")
+    result = FbchResult()
+    status = library.hps_m_fbch_decode(_ptr(llr, ctypes.c_double), cell, lmax, mask, int(bool(missing)),
+                                       ctypes.byref(result))
+    return status, result
+
+
+def frate_recover_bch(llr, cell, nu, construction):
+    library = _bind_bch(load())
+    llr = np.ascontiguousarray(llr, dtype=np.float64)
+    out = np.zeros(N_MAX, np.float64)
+    library.hps_m_frate_recover_bch(_ptr(llr, ctypes.c_double), cell, nu, ctypes.byref(construction),
+                                    _ptr(out, ctypes.c_double))
+    return out[: construction.N]
+
+
+def fscl_decode_bch(llr, construction):
+    library = _bind_bch(load())
+    llr = np.ascontiguousarray(np.concatenate([llr, np.zeros(N_MAX - len(llr))]), dtype=np.float64)
+    result = FsclResult()
+    live = library.hps_m_fscl_decode_bch(_ptr(llr, ctypes.c_double), ctypes.byref(construction),
+                                         ctypes.byref(result))
+    return live, result
+
+
 # UCI CODING
 
 UCI_A_MIN = 12

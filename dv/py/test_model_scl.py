@@ -175,8 +175,9 @@ class RefPath:
         return other
 
 
-def reference_decode(root, info, A, stop=()):
-    """Returns (failed flags, full metrics, bit rows) of the eight paths."""
+def reference_decode(root, info, A, stop=(), constant=0):
+    """Returns (failed flags, full metrics, bit rows) of the eight paths. The
+    constant is XORed into every syndrome (PBCH removes the leading ones)."""
     info = np.array(info, dtype=np.int64)
     N = info.size
     n = N.bit_length() - 1
@@ -188,7 +189,7 @@ def reference_decode(root, info, A, stop=()):
     def check_value(path, crc_bit):
         c = np.zeros(K, dtype=np.int64)
         c[:A] = path.bits[:A]
-        return (model_lib.syndrome(c, A) >> (23 - crc_bit)) & 1
+        return ((model_lib.syndrome(c, A) ^ constant) >> (23 - crc_bit)) & 1
 
     def unmasked(j):
         crc_bit = int(pattern[j]) - A
