@@ -83,6 +83,7 @@ study: $(BUILD)/study/hps_study
 	$(BUILD)/study/hps_study | tee $(BUILD)/study/study.log
 	STUDY_UCI=1 $(BUILD)/study/hps_study | tee $(BUILD)/study/study_uci.log
 	STUDY_UCI_SCALE=1 $(BUILD)/study/hps_study | tee $(BUILD)/study/study_uci_scale.log
+	STUDY_PBCH=1 $(BUILD)/study/hps_study | tee $(BUILD)/study/study_pbch.log
 
 study-quick: $(BUILD)/study/hps_study
 	STUDY_QUICK=1 $(BUILD)/study/hps_study

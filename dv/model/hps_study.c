@@ -2041,6 +2041,223 @@ static void check_uci(void) {
   free(code);
 }
 
+/* PBCH STUDY */
+
+#define BCH_CHUNK 50
+#define BCH_MASK_FULL 0xFFu
+#define BCH_LMAX 8
+
+typedef struct {
+  hps_m_cons_t cons;
+  hps_m_scl_stop_t stop;  /* reset table at AL 8, K 56 */
+  int full_cycles;        /* a decode that runs to the end */
+  double snr;
+  double fer;
+} bch_code_t;
+
+static void bch_code_setup(bch_code_t *code) {
+  memset(code, 0, sizeof(*code));
+  hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &code->cons);
+  hps_m_stop_setup(hps_m_stop_reset, 8, HPS_M_BCH_K, &code->stop);
+  hps_m_node_t nodes[HPS_M_N_MAX];
+  int issue[HPS_M_N_MAX];
+  int final[HPS_M_N_MAX];
+  int count = hps_m_scl_classify(&code->cons, HPS_M_NODES_FAST, nodes);
+  code->full_cycles = hps_m_scl_schedule(&code->cons, nodes, count, issue, final);
+}
+
+enum { BCH_FLOAT, BCH_EXACT, BCH_FREE, BCH_DECODERS };
+static const char *bch_decoder_name[BCH_DECODERS] = {"float", "bit-exact", "bit-exact, no stop"};
+
+typedef struct {
+  long jobs;
+  long errors[BCH_DECODERS];      /* no pass, a wrong payload or a wrong nu */
+  long false_pass[BCH_DECODERS];  /* a pass with a wrong payload or nu, or any pass without signal */
+  long passed_extra[BCH_DECODERS];  /* signal jobs where a wrong hypothesis passed too */
+  long lost;                      /* right without the stop, wrong with it */
+  long hypotheses;
+  long stopped;                   /* bit-exact hypotheses ended before the last leaf */
+  double cycles;                  /* bit-exact decode cycles, summed over hypotheses */
+  long cycles_max;
+} bch_tally_t;
+
+typedef struct {
+  const bch_code_t *code;
+  double snr;
+  int signal;
+  unsigned decoders;
+  long jobs;
+  bch_tally_t *tally;
+} bch_run_t;
+
+typedef struct {
+  hps_m_bch_code_t coded;
+  int8_t bank[HPS_M_BCH_E];
+  double channel[HPS_M_BCH_E];
+  hps_m_bch_result_t result;
+  hps_m_fbch_result_t fresult;
+} bch_frame_t;
+
+static void bch_chunk(void *context, long chunk, rng_t *rng) {
+  bch_run_t *run = context;
+  bch_tally_t *tally = &run->tally[chunk];
+  memset(tally, 0, sizeof(*tally));
+  bch_frame_t *frame = malloc(sizeof(*frame));
+  double sigma = sigma_of(run->snr);
+  uint16_t gain = gain_for(sigma, NOISE_RMS);
+  double scale = 2.0 * HPS_M_SYMBOL_AMPLITUDE / (sigma * sigma);
+  long first = chunk * BCH_CHUNK;
+  long last = first + BCH_CHUNK < run->jobs ? first + BCH_CHUNK : run->jobs;
+
+  for (long i = first; i < last; i++) {
+    uint64_t draw = rng_next(rng);
+    hps_m_bch_t job = {(uint32_t)(draw & 0xFFFFFFu), (int)((draw >> 24) & 15u), (int)((draw >> 28) & 1u),
+                       (int)((draw >> 29) & 7u), (int)((draw >> 32) & 1u), BCH_LMAX,
+                       (int)((draw >> 33) % (HPS_M_BCH_CELL_MAX + 1))};
+    hps_m_encode_bch(&job, &frame->coded);
+    for (int k = 0; k < HPS_M_BCH_E; k++) {
+      double x = (run->signal ? frame->coded.iq[k] : 0.0) + sigma * gauss(rng);
+      frame->channel[k] = scale * x;
+      frame->bank[k] = hps_m_quantize((int32_t)lround(x), gain);
+    }
+
+    int right_of[BCH_DECODERS] = {0};
+    for (int d = 0; d < BCH_DECODERS; d++) {
+      if (!(run->decoders & BIT(d))) continue;
+      int pass, nu, passed;
+      uint32_t payload;
+      if (d == BCH_FLOAT) {
+        hps_m_fbch_decode(frame->channel, job.cell, BCH_LMAX, BCH_MASK_FULL, 0, &frame->fresult);
+        pass = frame->fresult.pass;
+        nu = frame->fresult.nu;
+        passed = frame->fresult.passed;
+        payload = frame->fresult.payload;
+      } else {
+        hps_m_bch_decode(frame->bank, job.cell, BCH_LMAX, BCH_MASK_FULL, 0,
+                         d == BCH_EXACT ? &run->code->stop : NULL, &frame->result);
+        pass = frame->result.pass;
+        nu = frame->result.nu;
+        passed = frame->result.passed;
+        payload = frame->result.payload;
+        for (int h = 0; h < HPS_M_BCH_NU_COUNT && d == BCH_EXACT; h++) {
+          const hps_m_scl_result_t *one = &frame->result.hypothesis[h].result;
+          tally->hypotheses++;
+          tally->stopped += one->leaves < run->code->cons.N;
+          tally->cycles += one->cycles;
+          if (one->cycles > tally->cycles_max) tally->cycles_max = one->cycles;
+        }
+      }
+      int right = run->signal && pass && nu == frame->coded.nu && payload == frame->coded.payload;
+      right_of[d] = right;
+      tally->errors[d] += !right;
+      tally->false_pass[d] += pass && !right;
+      tally->passed_extra[d] += run->signal && passed > 1;
+    }
+    tally->lost += right_of[BCH_FREE] && !right_of[BCH_EXACT];
+    tally->jobs++;
+  }
+  free(frame);
+}
+
+static bch_tally_t bch_run(const bch_code_t *code, double snr, int signal, unsigned decoders,
+                           long jobs) {
+  long chunks = (jobs + BCH_CHUNK - 1) / BCH_CHUNK;
+  bch_run_t run = {code, snr, signal, decoders, jobs, calloc((size_t)chunks, sizeof(bch_tally_t))};
+  run_pool(bch_chunk, &run, chunks);
+  bch_tally_t total;
+  memset(&total, 0, sizeof(total));
+  for (long c = 0; c < chunks; c++) {
+    const bch_tally_t *part = &run.tally[c];
+    total.jobs += part->jobs;
+    for (int d = 0; d < BCH_DECODERS; d++) {
+      total.errors[d] += part->errors[d];
+      total.false_pass[d] += part->false_pass[d];
+      total.passed_extra[d] += part->passed_extra[d];
+    }
+    total.lost += part->lost;
+    total.hypotheses += part->hypotheses;
+    total.stopped += part->stopped;
+    total.cycles += part->cycles;
+    if (part->cycles_max > total.cycles_max) total.cycles_max = part->cycles_max;
+  }
+  free(run.tally);
+  return total;
+}
+
+static double bch_fer_float(const void *code, double snr, long jobs) {
+  bch_tally_t tally = bch_run(code, snr, 1, BIT(BCH_FLOAT), jobs);
+  printf("    %6.2f dB: float FER %.5f over %ld jobs\n", snr, rate(tally.errors[BCH_FLOAT], jobs), jobs);
+  fflush(stdout);
+  return rate(tally.errors[BCH_FLOAT], tally.jobs);
+}
+
+static void bch_print_rates(const bch_tally_t *t) {
+  for (int d = 0; d < BCH_DECODERS; d++) {
+    char name[64];
+    snprintf(name, sizeof name, "%s FER", bch_decoder_name[d]);
+    print_rate(name, t->errors[d], t->jobs);
+  }
+  for (int d = 0; d < BCH_DECODERS; d++) {
+    char name[64];
+    snprintf(name, sizeof name, "%s, wrong pass", bch_decoder_name[d]);
+    print_rate(name, t->false_pass[d], t->jobs);
+  }
+  printf("    signal jobs where a wrong hypothesis passed too: float %ld, bit-exact %ld, without the stop %ld\n",
+         t->passed_extra[BCH_FLOAT], t->passed_extra[BCH_EXACT], t->passed_extra[BCH_FREE]);
+  printf("    jobs the bit-exact model decodes right without the stop and wrong with it: %ld\n", t->lost);
+}
+
+static int bch_study(long jobs, long sweep_jobs) {
+  clock_gettime(CLOCK_MONOTONIC, &study_start);
+  bch_code_t *code = malloc(sizeof(bch_code_t));
+  bch_code_setup(code);
+  printf("PBCH decoder study: %d threads, seed 0x%016llx, L = %d\n", thread_count,
+         (unsigned long long)STUDY_SEED, HPS_M_SCL_LIST);
+  printf("A %d, K %d, E %d, N %d with repetition, L_max %d, mask 0x%02X, random MIB, SFN, cell and true nu\n",
+         HPS_M_BCH_A, HPS_M_BCH_K, HPS_M_BCH_E, code->cons.N, BCH_LMAX, BCH_MASK_FULL);
+  printf("GAIN = round(%.1f * 65536 / sigma), sigma = 8192 * 10^(-SNR/20); bit-exact model with the\n"
+         "reset stop table of AL 8, K 56 (thresholds %u, %u, %u after information bits %u, %u, %u)\n\n",
+         NOISE_RMS, code->stop.threshold[0], code->stop.threshold[1], code->stop.threshold[2],
+         code->stop.after[0], code->stop.after[1], code->stop.after[2]);
+
+  printf("FER against SNR, %ld jobs per point, one channel draw for both models\n", sweep_jobs);
+  for (double snr = -9.0; snr <= -5.0 + 1e-9; snr += 1.0) {
+    bch_tally_t t = bch_run(code, snr, 1, BIT(BCH_FLOAT) | BIT(BCH_EXACT), sweep_jobs);
+    printf("  %6.2f dB: float %.3e (%ld), bit-exact %.3e (%ld), false passes %ld / %ld\n", snr,
+           rate(t.errors[BCH_FLOAT], t.jobs), t.errors[BCH_FLOAT], rate(t.errors[BCH_EXACT], t.jobs),
+           t.errors[BCH_EXACT], t.false_pass[BCH_FLOAT], t.false_pass[BCH_EXACT]);
+    fflush(stdout);
+  }
+  printf("  [%.0f s]\n\n", elapsed());
+
+  printf("FER 1e-2 point of the floating-point model, %ld jobs at the last point\n", jobs);
+  search_snr(bch_fer_float, code, -7.0, sweep_jobs / 4, sweep_jobs, jobs, &code->snr, &code->fer);
+  printf("  SNR %.2f dB\n  [%.0f s]\n\n", code->snr, elapsed());
+
+  printf("Both models at that point, %ld fresh jobs, one channel draw for both\n", jobs);
+  bch_tally_t at = bch_run(code, code->snr, 1, BIT(BCH_FLOAT) | BIT(BCH_EXACT) | BIT(BCH_FREE), jobs);
+  bch_print_rates(&at);
+  printf("  [%.0f s]\n\n", elapsed());
+
+  printf("Noise-only jobs, %ld jobs with the full mask, at the same sigma and GAIN\n", jobs);
+  bch_tally_t noise = bch_run(code, code->snr, 0, BIT(BCH_FLOAT) | BIT(BCH_EXACT) | BIT(BCH_FREE), jobs);
+  for (int d = 0; d < BCH_DECODERS; d++) {
+    char name[64];
+    snprintf(name, sizeof name, "%s, false pass", bch_decoder_name[d]);
+    print_rate(name, noise.false_pass[d], noise.jobs);
+  }
+  print_rate("bit-exact hypotheses ended early", noise.stopped, noise.hypotheses);
+  double mean = noise.hypotheses ? noise.cycles / noise.hypotheses : 0.0;
+  printf("    bit-exact decode cycles per hypothesis: mean %.1f, longest %ld, a full decode %d "
+         "(mean %.1f%% of it)\n", mean, noise.cycles_max, code->full_cycles,
+         100.0 * mean / code->full_cycles);
+  printf("  [%.0f s]\n\n", elapsed());
+
+  printf("PBCH study done in %.0f s\n", elapsed());
+  free(code);
+  return 0;
+}
+
 int main(void) {
   long cores = sysconf(_SC_NPROCESSORS_ONLN);
   const char *threads = getenv("STUDY_THREADS");
@@ -2056,6 +2273,8 @@ int main(void) {
   int reduced = short_mode && atoi(short_mode);
   const char *uci_mode = getenv("STUDY_UCI");
   if (uci_mode && atoi(uci_mode)) return uci_study(reduced ? 10000 : 100000);
+  const char *pbch_mode = getenv("STUDY_PBCH");
+  if (pbch_mode && atoi(pbch_mode)) return reduced ? bch_study(4000, 2000) : bch_study(100000, 20000);
   const char *scale_mode = getenv("STUDY_UCI_SCALE");
   if (scale_mode && atoi(scale_mode)) return uci_scale_study(reduced ? 20000 : 100000);
   const char *explore_mode = getenv("STUDY_EXPLORE");
