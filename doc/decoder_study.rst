@@ -4,8 +4,8 @@ List decoder study
 Three C models of the list decoder in ``dv/model`` check the decoder rules of
 the Coding conventions against the accuracy and early-termination targets and
 set the checkpoints and reset values of the metric-stop threshold table. Two
-of them also measure the accuracy of the UCI mode. Every result comes from
-``make study`` unless a section names another target.
+of them also measure the accuracy of the UCI and PBCH modes. Every result
+comes from ``make study`` unless a section names another target.
 
 Models
 ------
@@ -794,13 +794,114 @@ OK, every block passed and the payload equals the one of the ``ugen`` command
 with the same slot and W. It fails unless every job gave exactly one report
 and the FER is at most 1.5e-2.
 
+PBCH mode
+---------
+
+The PBCH decode has one code (A 32, K 56, E 864, N 512 with repetition), so
+we measure it at one operating point with both models. ``STUDY_PBCH=1`` runs
+these steps, and ``make study`` runs them after the UCI steps.
+
+- Jobs are coded by ``hps_m_encode_bch`` with a random MIB, SFN4,
+  half-frame bit, k_SSB bit and N_ID^cell, L_max 8 and an SSB index drawn
+  from 0 to 7, so the true nu is random.
+- The channel is that of the PDCCH study (double-precision noise, GAIN =
+  round(4 x 65536 / sigma)), because the code and the stop table are those
+  of A 32 at AL 8.
+- Every job is decoded with the full mask 0xFF by ``hps_m_fbch_decode`` and
+  by ``hps_m_bch_decode`` with the reset stop table of AL 8, K 56 (658, 681
+  and 710 after information bits 10, 14 and 21), and once more by the
+  bit-exact model without the stop, all on the same draws.
+- A job is wrong when no hypothesis passes, or when the winner's nu or
+  payload differs from the one sent.
+
+The floating-point model follows the block's own decode rules (single bits
+and Rate-0 nodes, the CRC rule on the eight early CRC bits and the sixteen
+late ones checked at the end), as decoder (a) does for PDCCH. A decode that
+checks all 24 bits at the end, like decoder (b), would be a different
+decoder from the one the cores run, so it is not the reference here. Note
+that (a) is about 20% stronger than (b) at the PDCCH pairs, so the PBCH
+reference is a harder one than the PDCCH references were.
+
+.. list-table:: PBCH FER against SNR, 20,000 jobs per point on shared draws
+   :header-rows: 1
+
+   * - SNR
+     - float
+     - bit-exact
+   * - -9 dB
+     - 1.012e-1
+     - 1.071e-1
+   * - -8 dB
+     - 1.050e-2
+     - 1.075e-2
+   * - -7 dB
+     - 1.5e-4
+     - 2.0e-4
+   * - -6 dB
+     - 5e-5
+     - 5e-5
+   * - -5 dB
+     - 0
+     - 0
+
+.. list-table:: PBCH at the FER 1e-2 point of the floating-point model, -7.99 dB, 10^5 fresh jobs
+   :header-rows: 1
+
+   * - model
+     - FER
+     - jobs where a wrong hypothesis passed beside the winner
+   * - float
+     - 0.994e-2 (994), 0.933e-2 to 1.057e-2
+     - 103
+   * - bit-exact
+     - 1.110e-2 (1,110), 1.046e-2 to 1.177e-2
+     - 23
+   * - bit-exact without the stop
+     - 1.110e-2 (1,110), 1.046e-2 to 1.177e-2
+     - 23
+
+.. list-table:: PBCH noise-only jobs with the full mask, 10^5 jobs at -7.99 dB
+   :header-rows: 1
+
+   * - model
+     - jobs that passed
+   * - float
+     - 72 (7.2e-4), 5.6e-4 to 9.1e-4
+   * - bit-exact
+     - 23 (2.3e-4), 1.5e-4 to 3.5e-4
+   * - bit-exact without the stop
+     - 23 (2.3e-4), 1.5e-4 to 3.5e-4
+
+- The bit-exact model gives 1.110e-2 at the float model's FER 1e-2 point,
+  just above the model target of 1.1e-2 (listed in the known issues). The
+  stop lost none of the 10^5 jobs, so the difference comes from
+  quantization and the fast nodes, as for the PDCCH pairs.
+- No signal job passed with a wrong nu or payload. In every job where a
+  wrong hypothesis passed beside the true one, the true one had the smaller
+  metric and won.
+- A noise-only job passes when any of its eight hypotheses passes the
+  sixteen late CRC bits, which happened 23 times in 10^5 jobs in the
+  bit-exact model, and as often without the stop.
+- A noise-only hypothesis of the bit-exact model takes 369.2 decode cycles
+  on average and 398 at most, 92.8% of the 398 cycles of a decode that runs
+  to the end. 77.2% of them end before the last leaf, by the stop or
+  because every path failed a CRC check, but most of them end close to the
+  last leaf. A job with the full mask of L_max 8 costs eight
+  such decodes.
+- The floating-point model has no stop, and it passed a wrong hypothesis
+  more often than the bit-exact model in both runs. The test
+  ``model_scl_bch`` therefore checks that only the true nu passes at high
+  SNR in the bit-exact model, and in the float model that the true nu wins
+  and at most 3 of 200 jobs pass a wrong hypothesis too.
+
 Running the study
 -----------------
 
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
 number of threads). The PDCCH part took 29 minutes on two threads of a
 shared 8-core machine, the UCI part 16 minutes and the quantizer scale run
-15 minutes, each on three threads.
+15 minutes, each on three threads. The PBCH part took 14 minutes on two threads of the
+same machine under a load of about 15.
 ``STUDY_SHORT=1`` runs the same steps on a tenth of the frames or less,
 ``STUDY_EXPLORE=1`` the search for other stop rules. ``make study-quick``
 (CI) runs the same program with ``STUDY_QUICK=1`` in about a minute and

@@ -35,6 +35,14 @@ Missed targets
   about 2,000, and random information sets, which no UCI code produces, up
   to 5,290. The requirements set no figure for a UCI decode.
 
+- PBCH accuracy of the bit-exact model (``make study``, PBCH part): 1.110e-2
+  (1,110 of 10^5 jobs, interval 1.046e-2 to 1.177e-2) at -7.99 dB, where the
+  floating-point model with the same full mask and decode rules gives
+  0.994e-2, against the model target of 1.1e-2. The stop lost no job. The
+  floating-point reference keeps the CRC rule of the cores, which makes it
+  stronger than the PDCCH reference (decoder (b)), so the margin the PDCCH
+  pairs had is not there. The RTL run of 2,000 PBCH jobs has not been made.
+
 Failing tests
 -------------
 
@@ -117,6 +125,23 @@ Weaknesses
   floating-point model 151 (``make study``). With CRC11 at (A 1,013,
   E 1,728) it was 4 of 2 x 10^5 blocks. A host must allow for this at A 12
   to 19.
+- PBCH false passes: a PBCH hypothesis is rejected by the sixteen late CRC
+  bits alone, so a noise-only job with the full mask of L_max 8 passed 23
+  times in 10^5 jobs in the bit-exact model (2.3e-4), and at the accuracy
+  point a wrong hypothesis passed beside the true one in 23 of 10^5 signal
+  jobs, which the report shows as PASSED above 1 (``make study``, PBCH
+  part). The metric stop cut none of them. The floating-point model, which
+  has no stop, passed more (72 noise-only jobs, 103 signal jobs), so the
+  model test checks the single passing hypothesis at high SNR in the
+  bit-exact model only and bounds the float model's extra passes.
+- PBCH noise-only decode time: a hypothesis takes 92.8% of a full decode on
+  average in the bit-exact model (``make study``, PBCH part), and a job
+  with the full mask of L_max 8 runs eight of them. The requirements set no
+  figure for it.
+- py3gpp 0.6.0 checks the PBCH decode at L_max 8 only. Its ``nrBCHDecode``
+  is given the descrambled LLRs of the true nu, and it returns no SSB index
+  or k_SSB bits, so the nu search and the last three payload bits are
+  checked against the job that the model's generate side coded.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
 
