@@ -774,9 +774,10 @@ repetition geometry in rate recovery. What differs is listed below.
        W to W + 215
    * - decode hypotheses
      - one decode per nu named in the mask, in nu order; a hypothesis passes
-       when its best path that has not failed has a zero syndrome (the
-       PDCCH check with the leading ones removed and RNTI 0); the passing
-       hypothesis with the least full metric wins, the lower nu on a tie
+       when any path that has not failed has a zero syndrome (the PDCCH
+       check with the leading ones removed and RNTI 0), and its metric is
+       the least full metric of those paths; the passing hypothesis with the
+       least metric wins, the lower nu on a tie
 
 The decoded payload of the winner is descrambled with the v its own
 unscrambled SFN bits give and de-interleaved, so the report carries the
