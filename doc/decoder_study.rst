@@ -900,8 +900,8 @@ Running the study
 ``make study`` runs the whole study on every core (``STUDY_THREADS`` sets the
 number of threads). The PDCCH part took 29 minutes on two threads of a
 shared 8-core machine, the UCI part 16 minutes and the quantizer scale run
-<<<<<<< HEAD
-15 minutes, each on three threads. On a lightly loaded machine the PDCCH
+15 minutes, each on three threads, and the PBCH part 14 minutes on two
+threads under a load of about 15. On a lightly loaded machine the PDCCH
 part takes under 7 minutes on two threads.
 
 The PDCCH part was rerun to its end on the present models and, beside it
@@ -910,10 +910,6 @@ models. The two outputs agree line for line (every per-cell point and FER,
 the checkpoint tables, the scale run, both pairs and the early-termination
 figures), so the PDCCH figures of this note and of the README hold for the
 present models.
-=======
-15 minutes, each on three threads. The PBCH part took 14 minutes on two threads of the
-same machine under a load of about 15.
->>>>>>> model_dec
 ``STUDY_SHORT=1`` runs the same steps on a tenth of the frames or less,
 ``STUDY_EXPLORE=1`` the search for other stop rules. ``make study-quick``
 (CI) runs the same program with ``STUDY_QUICK=1`` in about a minute and

@@ -47,20 +47,17 @@ Everything else runs by hand.
        decoder models (``model_scl_uci``)
      - ``make test UNIT=NAME``
      - CI
-<<<<<<< HEAD
    * - PBCH coding of the C model against a second implementation written
        from TS 38.212 (7.1) and TS 38.211 (7.3.3.1) alone (``bch_spec``),
        itself checked against py3gpp nrBCH and nrPBCH where they apply: every
        v and half-frame value, every nu of L_max 4, 8 and 64, nonzero SSB
        index and k_SSB bits, MIB SFN bits, cells 0, 1 and 1,007
      - ``make test UNIT=bch_spec``
-=======
    * - PBCH decode mode of both list decoder models against py3gpp
        ``nrBCHDecode`` at L_max 8, the hypothesis and winner rules, the
        missing flag and a bit-exact reading of every hypothesis
        (``model_scl_bch``)
      - ``make test UNIT=model_scl_bch``
->>>>>>> model_dec
      - CI
    * - line, branch and cover-point coverage of the last ``make test``
      - ``make coverage``
