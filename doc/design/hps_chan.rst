@@ -70,6 +70,13 @@ SHA-256:
 There is no reseed. The state changes only by a draw and by reset, and it
 carries over from one job to the next.
 
+In the RTL the state register of each generator runs one step ahead, and
+s[0] and s[3] of the current step wait in output registers that a draw loads
+from it. The adders of the output function therefore start from flops that
+drive nothing else. Reset loads the seed words into the output registers
+and the state after one step into the state register, which the RTL derives
+from the seeds at elaboration.
+
 A draw steps A and B once each and gives one complex sample. Exactly one draw
 is made for every beat that hps_chan accepts from hps_rm with ``has_symbol``
 set, whatever the job's flags (noise off, loopback, symbol output) and even
@@ -434,7 +441,7 @@ Pipeline
    * - 13
      - r mag products
    * - 14
-     - g_I, g_Q rounded
+     - g_I, g_Q rounded, the job's sm and st read
    * - 15
      - g sm products
    * - 16
@@ -442,21 +449,29 @@ Pipeline
    * - 17
      - n rounded
    * - 18
-     - x plus or minus n
+     - x plus or minus n, the job's ``NOISE_OFF`` read
    * - 19
-     - saturation of y to 16 bits, noise-off select of v and y
+     - saturation of y to 16 bits, noise-off select of v and y, the job's
+       ``GAIN`` read
    * - 20
      - partial products of the high and low parts of v with ``GAIN``
    * - 21
      - partial products added with the rounding carry
    * - 22
-     - LLR clamp, retire stage
+     - LLR clamp, the job's first word read, retire stage
    * - retire
      - symbol to the output buffer, LLR word to ``loop_wr``, report state
 
 The amplitude of a job is computed by a separate pipeline of seven stages
 started when the job's first beat is accepted, and is written into the job's
-entry long before its first beat reaches stage 15.
+entry long before its first beat reaches stage 13.
+
+A job-level field that feeds arithmetic is read from the job table one stage
+ahead of its use, into a register of the beat's next stage, so that the
+select over the four entries does not sit in front of a multiply or an add.
+Such a field is written at allocation (``NOISE_OFF``, ``GAIN``) or by the
+amplitude pipeline and does not change while the job's beats are in the
+pipeline, so the early read gives the same value.
 
 Verification
 ------------

@@ -179,10 +179,18 @@ The lookup takes three cycles:
    masked out, the lowest remaining match is encoded, and the key is compared
    with the allocation made at that edge, which the compare stage could not
    see.
-3. Commit. The key is compared once more with the allocation made at the
-   previous edge, and the chosen entry must still be open and must not be
-   beginning its walk in this cycle. The job's consumer record is then
-   appended to the entry. Without a match a new entry is allocated.
+3. Commit. A lookup whose key equals that of the allocation made at the
+   previous edge takes that entry, and the chosen entry must still be open
+   and must not be beginning its walk in this cycle. The job's consumer
+   record is then appended to the entry. Without a match a new entry is
+   allocated.
+
+An allocation at the previous edge can only come from the lookup one place
+ahead, with that lookup's key. So the pick stage registers whether its key
+equals the key in the commit stage, and the commit takes the bypass when
+that bit is set and an allocation was made at the last edge. This keeps the
+compare of the whole key off the commit decision, whose enables fan out to
+the key, head and tail of every entry.
 
 These bypasses keep an invariant that the checker asserts every cycle: no two
 open entries share a key.

@@ -37,8 +37,8 @@ bind hps_chan hps_chan_chk u_chan_chk (
     .alloc_tag  (alloc_ptr),
     .amp_done   (amp_done),
     .amp_tag    (amp_tag),
-    .gauss_valid(pipe_valid[14]),
-    .gauss_tag  (pipe_tag[14]),
+    .amp_use    (pipe_valid[FactorStage]),
+    .amp_use_tag(pipe_tag[FactorStage]),
     .advance    (advance)
 );
 

@@ -30,8 +30,8 @@ module hps_chan_chk
     input logic      [          1:0] alloc_tag,
     input logic                      amp_done,
     input logic      [          1:0] amp_tag,
-    input logic                      gauss_valid,
-    input logic      [          1:0] gauss_tag,
+    input logic                      amp_use,
+    input logic      [          1:0] amp_use_tag,
     input logic                      advance
 );
 
@@ -156,7 +156,7 @@ module hps_chan_chk
   end
 
   assert property (@(posedge clk) disable iff (!checking)
-      gauss_valid && advance |-> amp_ready[gauss_tag])
+      amp_use && advance |-> amp_ready[amp_use_tag])
   else $error("hps_chan: noise amplitude used before it was written");
 
   // ONE AMPLITUDE PER JOB

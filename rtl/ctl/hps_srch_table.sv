@@ -145,6 +145,7 @@ module hps_srch_table
   logic s2_parity;
   logic s2_match;
   logic [EntIdxW-1:0] s2_entry;
+  logic s2_repeat;  // same key as the item ahead
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -163,6 +164,7 @@ module hps_srch_table
     s2_parity <= s1_parity;
     s2_match <= s1_bypass || s1_found;
     s2_entry <= s1_bypass ? last_alloc_entry : s1_found_entry;
+    s2_repeat <= s1_key == s2_key;
   end
 
   // FREE ENTRIES, lowest and highest, one cycle old
@@ -226,6 +228,9 @@ module hps_srch_table
   assign order_pop = head_free && order_count != '0;
 
   // STAGE 3: COMMIT
+  // An allocation at the last edge was made by the item ahead, with its key, so
+  // the key compare of the bypass is taken a stage early to keep it off the
+  // commit decision and the entry writes.
   logic commit_go;
   logic commit_bypass;
   logic [EntIdxW-1:0] commit_entry;
@@ -239,7 +244,7 @@ module hps_srch_table
   always_comb begin
     commit_go = s2_valid && job_status[s2_job] == StOk && !job_table_full[s2_job] &&
         !kill_hits(kill, s2_key.slot);
-    commit_bypass = last_alloc_valid && last_alloc_key == s2_key;
+    commit_bypass = last_alloc_valid && s2_repeat;
     commit_entry = commit_bypass ? last_alloc_entry : s2_entry;
     commit_open = (commit_bypass || s2_match) && open[commit_entry] && s2_key.kind == KindPdcch
         && !(walk_begin && walk_entry == commit_entry);

@@ -22,6 +22,7 @@ module hps_chan
   localparam int unsigned Depth = 23;  // stage 0 at accept, retire at the last
   localparam int unsigned Last = Depth - 1;
   localparam int unsigned GaussStage = 14;
+  localparam int unsigned FactorStage = GaussStage - 1;  // per-job noise factors read
   localparam int unsigned GaussW = 16;
   localparam int unsigned SigmaW = 16;
   localparam int unsigned ShiftW = 5;
@@ -186,6 +187,10 @@ module hps_chan
   );
 
   // NOISE SCALING
+  // The job's noise factors are read a stage ahead, so that the multiply
+  // starts from flops and not from a select over the jobs in flight.
+  logic [SigmaW-1:0] sigma_s14;
+  logic [ShiftW-1:0] shift_s14;
   logic [NoiseProductW-1:0] product_i_s15;
   logic [NoiseProductW-1:0] product_q_s15;
   logic [ShiftW-1:0] shift_s15;
@@ -198,9 +203,11 @@ module hps_chan
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      product_i_s15 <= gauss_i * sigma[pipe_tag[GaussStage]];
-      product_q_s15 <= gauss_q * sigma[pipe_tag[GaussStage]];
-      shift_s15 <= shift[pipe_tag[GaussStage]];
+      sigma_s14 <= sigma[pipe_tag[FactorStage]];
+      shift_s14 <= shift[pipe_tag[FactorStage]];
+      product_i_s15 <= gauss_i * sigma_s14;
+      product_q_s15 <= gauss_q * sigma_s14;
+      shift_s15 <= shift_s14;
       shifted_i_s16 <= NoiseShiftedW'(product_i_s15 >> (shift_s15 - ShiftW'(1)));
       shifted_q_s16 <= NoiseShiftedW'(product_q_s15 >> (shift_s15 - ShiftW'(1)));
       noise_i_s17 <= NoiseW'(({1'b0, shifted_i_s16} + (NoiseShiftedW + 1)'(1)) >> 1);
@@ -231,6 +238,7 @@ module hps_chan
   logic signed [SymW-1:0] noisy_q_s19;
   logic signed [SumW-1:0] unclipped_i_s19;
   logic signed [SumW-1:0] unclipped_q_s19;
+  logic noise_off_s18;
 
   assign clean_i = clean(pipe_bits[17][1]);
   assign clean_q = clean(pipe_bits[17][0]);
@@ -241,7 +249,8 @@ module hps_chan
     if (advance) begin
       sum_i_s18 <= neg_i_delay[2] ? clean_i - noise_i : clean_i + noise_i;
       sum_q_s18 <= neg_q_delay[2] ? clean_q - noise_q : clean_q + noise_q;
-      if (info[pipe_tag[18]].noise_off) begin
+      noise_off_s18 <= info[pipe_tag[17]].noise_off;
+      if (noise_off_s18) begin
         noisy_i_s19 <= SymW'(clean(pipe_bits[18][1]));
         noisy_q_s19 <= SymW'(clean(pipe_bits[18][0]));
         unclipped_i_s19 <= clean(pipe_bits[18][1]);
@@ -286,16 +295,16 @@ module hps_chan
     return QuantW'(high) + QuantW'(low[LowProductW-1:QuantShift]) + QuantW'(low[QuantShift-1]);
   endfunction
 
-  logic [GainW-1:0] job_gain;
+  logic [GainW-1:0] gain_s19;
   logic signed [GainW:0] signed_gain;
 
-  assign job_gain = info[pipe_tag[19]].gain;
-  assign signed_gain = $signed({1'b0, job_gain});
+  assign signed_gain = $signed({1'b0, gain_s19});
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      low_i_s20 <= unclipped_i_s19[QuantShift-1:0] * job_gain;
-      low_q_s20 <= unclipped_q_s19[QuantShift-1:0] * job_gain;
+      gain_s19 <= info[pipe_tag[18]].gain;
+      low_i_s20 <= unclipped_i_s19[QuantShift-1:0] * gain_s19;
+      low_q_s20 <= unclipped_q_s19[QuantShift-1:0] * gain_s19;
       high_i_s20 <= $signed(unclipped_i_s19[SumW-1:QuantShift]) * signed_gain;
       high_q_s20 <= $signed(unclipped_q_s19[SumW-1:QuantShift]) * signed_gain;
       noisy_i_s20 <= noisy_i_s19;
@@ -342,6 +351,7 @@ module hps_chan
   logic packet_open;
   logic [SymIndexW-1:0] sym_index;
   logic [2*ChLlrW-1:0] pair_llr;
+  logic [WordAddrW-1:0] retire_first;
   logic [OutCountW-1:0] out_count;
   logic out_space;
 
@@ -379,6 +389,12 @@ module hps_chan
   end
 
   always_ff @(posedge clk) begin
+    if (advance) begin
+      retire_first <= word_first[pipe_tag[Last-1]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (retire && pipe_symbol[Last] && !sym_index[0]) begin
       pair_llr <= {llr_q_s22, llr_i_s22};
     end
@@ -388,7 +404,7 @@ module hps_chan
   // A UCI job with E / 2 odd ends on an even symbol, whose word is written
   // at once with zero in its upper two LLRs.
   assign loop_wr.valid = write_word;
-  assign loop_wr.addr = word_first[retire_tag] + WordAddrW'(sym_index >> 1);
+  assign loop_wr.addr = retire_first + WordAddrW'(sym_index >> 1);
   assign loop_wr.data  = sym_index[0] ? {llr_q_s22, llr_i_s22, pair_llr} :
       {(2 * ChLlrW)'(0), llr_q_s22, llr_i_s22};
 
