@@ -73,7 +73,7 @@
 #define HEADER_SEARCH_BIT 3
 #define HEADER_TABLE_FULL_BIT 49
 #define HEADER_HITS_DROPPED_BIT 50
-#define HEADER_KIND_BIT 61
+#define HEADER_KIND_BIT 62 /* UCI code 2 of the two-bit KIND at 62:61 */
 #define FLAG_TABLE_FULL 0
 #define FLAG_HITS_DROPPED 1
 #define FLAG_COUNTERS 2
@@ -2829,7 +2829,7 @@ static void take_report(void) {
   int seq = (int)((header >> 4) & 0xFF);
   int slot = (int)((header >> 12) & 0xFFFF);
   int ue = (int)((header >> 28) & 7);
-  check(((header >> 62) & 3) == 0 && ((header >> 31) & 1) == 0,
+  check(((header >> 63) & 1) == 0 && ((header >> 31) & 1) == 0,
         "report header 0x%016llx has reserved bits set", (unsigned long long)header);
 
   int *next = is_search ? &top->srch_next : &top->gen_next;
