@@ -101,11 +101,12 @@ module hps_chan_chk
     );
 
   // REPORT SHAPE
-  localparam int unsigned KindBit = 61;
+  localparam int unsigned KindLsb = 61;
   localparam int unsigned UgenUsedW = 52;
+  localparam int unsigned BgenUsedW = 45;
 
-  logic report_phase;
-  logic report_uci;
+  logic  report_phase;
+  kind_e report_kind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,13 +118,21 @@ module hps_chan_chk
 
   always_ff @(posedge clk) begin
     if (rpt_valid && rpt_ready && !report_phase) begin
-      report_uci <= rpt_data[KindBit];
+      report_kind <= kind_e'(rpt_data[KindLsb+:KindW]);
     end
   end
 
   assert property (@(posedge clk) disable iff (!checking)
-      rpt_valid && report_phase && report_uci |-> rpt_data[RptW-1:UgenUsedW] == '0)
+      rpt_valid && report_phase && report_kind == KindUci |-> rpt_data[RptW-1:UgenUsedW] == '0)
   else $error("hps_chan: UCI generate beat with bits set above W");
+
+  assert property (@(posedge clk) disable iff (!checking)
+      rpt_valid && report_phase && report_kind == KindPbch |-> rpt_data[RptW-1:BgenUsedW] == '0)
+  else $error("hps_chan: PBCH generate beat with bits set above W");
+
+  assert property (@(posedge clk) disable iff (!checking)
+      rpt_valid && !report_phase |-> kind_e'(rpt_data[KindLsb+:KindW]) != KindReserved)
+  else $error("hps_chan: report header with the reserved kind");
 
   assert property (@(posedge clk) disable iff (!checking)
       rpt_valid && !report_phase |-> !rpt_last && !rpt_data[3])

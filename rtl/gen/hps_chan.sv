@@ -1,4 +1,4 @@
-// AWGN channel, symbol stream, loopback quantizer and generate reports of both kinds.
+// AWGN channel, symbol stream, loopback quantizer and generate reports of every kind.
 module hps_chan
   import hps_pkg::*;
 (
@@ -58,6 +58,9 @@ module hps_chan
     logic loopback;
     logic sym_out;
     logic [GainW-1:0] gain;
+    logic [PbchCellW-1:0] cell_id;
+    lmax_e lmax;
+    logic [PbchSsbW-1:0] ssb;
   } job_info_t;
 
   typedef struct packed {
@@ -175,7 +178,7 @@ module hps_chan
       .snr       ($signed(sym.beat.job.desc.snr)),
       .cce       (sym.beat.job.desc.cce),
       .al        (sym.beat.job.desc.al),
-      .uci       (sym.beat.job.desc.kind == KindUci),
+      .kind      (sym.beat.job.desc.kind),
       .llr_word  (sym.beat.job.desc.llr_word),
       .e         (sym.beat.job.desc.e),
       .done      (amp_done),
@@ -606,6 +609,9 @@ module hps_chan
       info[alloc_ptr].loopback <= sym.beat.job.desc.loopback;
       info[alloc_ptr].sym_out <= sym.beat.job.desc.sym_out;
       info[alloc_ptr].gain <= csr.gain;
+      info[alloc_ptr].cell_id <= sym.beat.job.desc.pbch.cell_id;
+      info[alloc_ptr].lmax <= sym.beat.job.desc.pbch.lmax;
+      info[alloc_ptr].ssb <= sym.beat.job.desc.pbch.ssb;
     end
     if (amp_done) begin
       sigma[amp_tag] <= amp_sigma;
@@ -631,6 +637,7 @@ module hps_chan
   rpt_header_t header;
   rpt_gen_t gen_beat;
   rpt_ugen_t ugen_beat;
+  rpt_bgen_t bgen_beat;
   logic report_load;
   logic rpt_valid_q;
   logic rpt_last_q;
@@ -659,6 +666,13 @@ module hps_chan
     ugen_beat.a = info[report_ptr].a;
     ugen_beat.e = info[report_ptr].e;
     ugen_beat.llr_word = info[report_ptr].llr_word;
+
+    bgen_beat = '0;
+    bgen_beat.symbols = 16'(symbols[report_ptr]);
+    bgen_beat.cell_id = info[report_ptr].cell_id;
+    bgen_beat.lmax = info[report_ptr].lmax;
+    bgen_beat.ssb = info[report_ptr].ssb;
+    bgen_beat.llr_word = info[report_ptr].llr_word;
   end
 
   assign report_load = (!rpt_valid_q || rpt.ready) && busy[report_ptr] && done[report_ptr]
@@ -687,6 +701,8 @@ module hps_chan
         rpt_data_q <= RptW'(header);
       end else if (info[report_ptr].kind == KindUci) begin
         rpt_data_q <= RptW'(ugen_beat);
+      end else if (info[report_ptr].kind == KindPbch) begin
+        rpt_data_q <= RptW'(bgen_beat);
       end else begin
         rpt_data_q <= RptW'(gen_beat);
       end

@@ -14,7 +14,7 @@ module hps_chan_amp
     input  logic signed [     SnrW-1:0] snr,
     input  logic        [     CceW-1:0] cce,
     input  al_code_t                    al,
-    input  logic                        uci,
+    input  kind_e                       kind,
     input  logic        [WordAddrW-1:0] llr_word,
     input  logic        [    UciEW-1:0] e,
     output logic                        done,
@@ -108,15 +108,19 @@ module hps_chan_amp
   end
 
   // WORD RANGE
+  // UCI and PBCH jobs start at their own word, PDCCH jobs at their CCE
+  logic [UciEW-1:0] job_llrs;
   logic [WordAddrW-1:0] first_s0;
   logic [WordAddrW-1:0] span_s0;
   logic [WordAddrW-1:0] first_delay[Depth-1];
-  logic [WordAddrW-1:0] last_delay [Depth-1];
+  logic [WordAddrW-1:0] last_delay[Depth-1];
+
+  assign job_llrs = (kind == KindPbch) ? UciEW'(PbchE) : e;
 
   always_ff @(posedge clk) begin
-    if (uci) begin
+    if (kind != KindPdcch) begin
       first_s0 <= llr_word;
-      span_s0  <= WordAddrW'((e - UciEW'(1)) >> 2);
+      span_s0  <= WordAddrW'((job_llrs - UciEW'(1)) >> 2);
     end else begin
       first_s0 <= WordAddrW'(cce) * WordAddrW'(WordsPerCce);
       span_s0  <= (al < AlCodeW'(AlNum)) ? SpanMinusOne[al] : SpanMinusOne[AlNum-1];

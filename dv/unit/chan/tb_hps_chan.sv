@@ -171,6 +171,14 @@ class job_rec;
   int rnti;
   int ue;
   bit uci;
+  bit pbch;
+  int cell_id;  // PBCH only, with lmax, ssb and the other PBCH fields
+  int lmax;
+  int ssb;
+  int mib;
+  int sfn4;
+  bit hrf;
+  bit kssb;
   int e;  // UCI only
   int llr_word;  // UCI only
   int epoch;
@@ -270,6 +278,11 @@ module tb;
   int uci_partial_words;
   int uci_clears;
   int uci_reports;
+  int pbch_reports;
+  int pbch_words;
+  int pbch_end_words;  // words at the last word of the bank
+  int pbch_clears[8];  // by the status of the report
+  int pbch_end_clears;
   int truncated_seen;
   int killed_whole;
   longint last_clear_cycle;
@@ -373,22 +386,59 @@ module tb;
     return make_uci_job(e, llr_word, snr, noise_off, loopback, sym_out, st);
   endfunction
 
+  // A PBCH job: 432 symbols from word W. Its PDCCH and UCI fields are
+  // random, because hps_chan must not read them.
+  function automatic job_rec make_pbch_job(int llr_word, int snr, bit noise_off, bit loopback,
+                                           bit sym_out, status_e start_status);
+    job_rec job = make_job($urandom % 5, snr, noise_off, loopback, sym_out, start_status);
+    job.pbch = 1'b1;
+    job.e = $urandom % (1 << UciEW);
+    job.llr_word = llr_word;
+    job.a = $urandom % (1 << UciAW);
+    job.lmax = $urandom % 3;
+    job.ssb = $urandom % (job.lmax == 0 ? 4 : (job.lmax == 1 ? 8 : 64));
+    job.cell_id = chance(10) ? PbchCellMax : $urandom % (PbchCellMax + 1);
+    job.mib = $urandom % (1 << PbchMibW);
+    job.sfn4 = $urandom % 16;
+    job.hrf = 1'($urandom);
+    job.kssb = job.lmax == 2 ? 1'b0 : 1'($urandom);
+    job.nsym = PbchE / 2;
+    job.bits = new[job.nsym];
+    foreach (job.bits[i]) job.bits[i] = 2'($urandom);
+    return job;
+  endfunction
+
+  // W up to 1,832, whose range ends at the bank's last LLR
+  function automatic job_rec random_pbch_job(int snr, bit noise_off, bit loopback, bit sym_out,
+                                             status_e st);
+    int last_start = (BankLlrs - PbchE) / 4;
+    int llr_word = chance(25) ? last_start : $urandom % (last_start + 1);
+    return make_pbch_job(llr_word, snr, noise_off, loopback, sym_out, st);
+  endfunction
+
   function automatic job_rec random_job();
     int al = $urandom % 5;
     int snr = int'($urandom % 11500) - 2500;
     status_e st = StOk;
     if (chance(10)) st = status_e'(1 + $urandom % 4);
     if (chance(30)) return random_uci_job(snr, chance(15), chance(60), chance(75), st);
+    if (chance(15)) return random_pbch_job(snr, chance(15), chance(60), chance(75), st);
     if (al == 4 && chance(50)) al = $urandom % 3;
     return make_job(al, snr, chance(15), chance(60), chance(75), st);
   endfunction
 
   function automatic int job_first_word(job_rec job);
-    return job.uci ? job.llr_word : 27 * job.cce;
+    return (job.uci || job.pbch) ? job.llr_word : 27 * job.cce;
   endfunction
 
   function automatic int job_last_word(job_rec job);
+    if (job.pbch) return job.llr_word + PbchWords - 1;
     return job.uci ? job.llr_word + (job.e + 3) / 4 - 1 : 27 * (job.cce + (1 << job.al)) - 1;
+  endfunction
+
+  function automatic kind_e job_kind(job_rec job);
+    if (job.pbch) return KindPbch;
+    return job.uci ? KindUci : KindPdcch;
   endfunction
 
   // BEATS
@@ -398,7 +448,7 @@ module tb;
     beat.job.meta.epoch = EpochW'(job.epoch);
     beat.job.meta.status = job.drv_status;
     beat.job.desc.slot = SlotW'(job.slot);
-    beat.job.desc.kind = job.uci ? KindUci : KindPdcch;
+    beat.job.desc.kind = job_kind(job);
     beat.job.desc.a = UciAW'(job.a);
     beat.job.desc.e = UciEW'(job.e);
     beat.job.desc.llr_word = WordAddrW'(job.llr_word);
@@ -410,6 +460,13 @@ module tb;
     beat.job.desc.noise_off = job.noise_off;
     beat.job.desc.loopback = job.loopback;
     beat.job.desc.sym_out = job.sym_out;
+    beat.job.desc.pbch.mib = PbchMibW'(job.mib);
+    beat.job.desc.pbch.sfn4 = PbchSfn4W'(job.sfn4);
+    beat.job.desc.pbch.hrf = job.hrf;
+    beat.job.desc.pbch.ssb = PbchSsbW'(job.ssb);
+    beat.job.desc.pbch.kssb = job.kssb;
+    beat.job.desc.pbch.lmax = lmax_e'(job.lmax);
+    beat.job.desc.pbch.cell_id = PbchCellW'(job.cell_id);
     if (job.drv_status != StOk) begin
       beat.has_symbol = 1'b0;
       beat.last = 1'b1;
@@ -620,6 +677,7 @@ module tb;
     rpt_header_t header = rpt_header_t'(header_bits);
     rpt_gen_t gen = rpt_gen_t'(gen_bits);
     rpt_ugen_t ugen = rpt_ugen_t'(gen_bits);
+    rpt_bgen_t bgen = rpt_bgen_t'(gen_bits);
     job_rec job;
     int words;
     longint expected_clear;
@@ -641,10 +699,17 @@ module tb;
         || header.reserved != 0 || header.reserved_ue != 0) begin
       fail($sformatf("job %0d: header fields %h", job.id, header_bits));
     end
-    if (header.kind != (job.uci ? KindUci : KindPdcch)) begin
+    if (header.kind != job_kind(job)) begin
       fail($sformatf("job %0d: header kind %0d", job.id, header.kind));
     end
-    if (job.uci) begin
+    if (job.pbch) begin
+      pbch_reports++;
+      if (int'(bgen.cell_id) != job.cell_id || int'(bgen.lmax) != job.lmax
+          || int'(bgen.ssb) != job.ssb || int'(bgen.llr_word) != job.llr_word
+          || bgen.reserved != 0) begin
+        fail($sformatf("job %0d: PBCH generate beat fields %h", job.id, gen_bits));
+      end
+    end else if (job.uci) begin
       uci_reports++;
       if (int'(ugen.a) != job.a || int'(ugen.e) != job.e || int'(ugen.llr_word) != job.llr_word
           || ugen.reserved != 0) begin
@@ -701,6 +766,8 @@ module tb;
         uci_partial_words++;
       end
       if (job.uci) uci_words++;
+      if (job.pbch) pbch_words++;
+      if (job.pbch && writes[0].addr == BankLlrs / 4 - 1) pbch_end_words++;
       if (writes[0].addr != job_first_word(job) + k || writes[0].data != expected_data) begin
         fail($sformatf(
              "job %0d word %0d: got %0d:%h, expected %0d:%h",
@@ -708,7 +775,9 @@ module tb;
              k,
              writes[0].addr,
              writes[0].data,
-             job_first_word(job) + k,
+             job_first_word(
+                 job
+             ) + k,
              expected_data
              ));
       end
@@ -717,8 +786,15 @@ module tb;
           fail($sformatf("job %0d: no clear after a cut loopback", job.id));
         end else begin
           if (job.uci) uci_clears++;
-          if (clears[0].bank != job.slot % 2 || clears[0].first != job_first_word(job)
-              || clears[0].last != job_last_word(job))
+          if (job.pbch) begin
+            pbch_clears[header.status]++;
+            if (clears[0].last == BankLlrs / 4 - 1) pbch_end_clears++;
+          end
+          if (clears[0].bank != job.slot % 2 || clears[0].first != job_first_word(
+                  job
+              ) || clears[0].last != job_last_word(
+                  job
+              ))
             fail($sformatf(
                  "job %0d: clear %0d %0d..%0d",
                  job.id,
@@ -895,12 +971,30 @@ module tb;
       foreach (sizes[n]) begin
         void'(make_uci_job(sizes[n], 0, 0, 1'b1, 1'b1, 1'b1, StOk));
         void'(make_uci_job(sizes[n], (BankLlrs - sizes[n]) / 4, 1500, 1'b0, 1'b1, 1'b1, StOk));
-        void'(make_uci_job(sizes[n], $urandom % ((BankLlrs - sizes[n]) / 4 + 1), 700, 1'b0, 1'b1,
-                           1'b0, StOk));
+        void'(make_uci_job(
+            sizes[n], $urandom % ((BankLlrs - sizes[n]) / 4 + 1), 700, 1'b0, 1'b1, 1'b0, StOk
+        ));
       end
       void'(make_uci_job(64, 7, 0, 1'b1, 1'b1, 1'b1, StInvalid));
       void'(make_job(2, 0, 1'b1, 1'b1, 1'b1, StOk));
       void'(make_uci_job(66, 2031, 0, 1'b1, 1'b1, 1'b1, StOk));
+    end
+    release_all();
+    wait_idle(100000);
+
+    // PBCH jobs from word W, at both ends of the bank, among the other kinds
+    $display("phase: PBCH loopback");
+    begin
+      automatic int last_start = (BankLlrs - PbchE) / 4;
+      void'(make_pbch_job(0, 0, 1'b1, 1'b1, 1'b1, StOk));
+      void'(make_pbch_job(last_start, 1500, 1'b0, 1'b1, 1'b1, StOk));
+      void'(make_pbch_job($urandom % (last_start + 1), 700, 1'b0, 1'b1, 1'b0, StOk));
+      void'(make_pbch_job(last_start, 300, 1'b0, 1'b0, 1'b1, StOk));
+      void'(make_pbch_job(17, 0, 1'b1, 1'b1, 1'b1, StInvalid));
+      void'(make_uci_job(18, 2043, 0, 1'b1, 1'b1, 1'b1, StOk));
+      void'(make_pbch_job(last_start, 0, 1'b1, 1'b1, 1'b1, StOk));
+      void'(make_job(3, 0, 1'b1, 1'b1, 1'b1, StOk));
+      void'(make_pbch_job(1, 2000, 1'b0, 1'b1, 1'b1, StOk));
     end
     release_all();
     wait_idle(100000);
@@ -1080,11 +1174,46 @@ module tb;
       next_slot();
     end
 
+    // PBCH jobs aborted and overrun once they have written words, the first
+    // rounds at the end of the bank, then at random points of their life
+    $display("phase: PBCH aborts");
+    for (int round = 0; round < 24; round++) begin
+      automatic bit overrun = round < 4 ? round[0] : chance(35);
+      automatic job_rec job;
+      if (round < 4) begin
+        job = make_pbch_job((BankLlrs - PbchE) / 4, 900, 1'b0, 1'b1, 1'b1, StOk);
+      end else begin
+        job = random_pbch_job(900, chance(30), 1'b1, chance(70), StOk);
+      end
+      release_all();
+      if (round < 4) begin
+        while (writes.size() < 8) @(posedge clk);
+      end else begin
+        repeat ($urandom % (job.nsym + 60)) @(posedge clk);
+      end
+      if (overrun) begin
+        next_slot();
+        @(posedge clk);
+        kill(cur_slot - 1, StOverrun);
+      end else begin
+        kill(cur_slot, StAborted);
+      end
+      wait_idle(50000);
+      next_slot();
+    end
+
     check_end();
     $display("UCI reports %0d, words %0d, partial words %0d, clears %0d", uci_reports, uci_words,
              uci_partial_words, uci_clears);
     if (uci_partial_words == 0 || uci_clears == 0 || uci_words == 0)
       fail("UCI loopback cases not reached");
+    $display("PBCH reports %0d, words %0d (%0d at the last word), clears %0d ABORTED, %0d OVERRUN",
+             pbch_reports, pbch_words, pbch_end_words, pbch_clears[StAborted],
+             pbch_clears[StOverrun]);
+    $display("PBCH clears ending at the last word %0d", pbch_end_clears);
+    if (pbch_reports == 0 || pbch_words == 0 || pbch_end_words == 0
+        || pbch_clears[StAborted] == 0 || pbch_clears[StOverrun] == 0 || pbch_end_clears == 0)
+      fail("PBCH loopback cases not reached");
     $display("draws %0d, jobs %0d, cycles %0d", model.draws, jobs.size(), cycle);
     $display("symbols %0d, words %0d, clears %0d, truncated packets %0d, whole jobs killed %0d",
              symbols_checked, words_checked, clears_checked, truncated_seen, killed_whole);
