@@ -15,6 +15,7 @@ module hps_chan_noise
 );
 
   localparam int unsigned WordW = 32;
+  localparam int unsigned PartW = WordW / 2;  // halves of the output sums
   localparam int unsigned UniW = WordW + 1;
   localparam int unsigned ZW = 6;
   localparam int unsigned IndexW = 8;
@@ -27,9 +28,13 @@ module hps_chan_noise
 
   // UNIFORM GENERATORS
   logic [WordW-1:0] radius_word0;
-  logic [WordW-1:0] radius_word3;
+  logic [  PartW:0] radius_low;
+  logic [PartW-1:0] radius_high;
+  logic [PartW-1:0] radius_high_up;
   logic [WordW-1:0] angle_word0;
-  logic [WordW-1:0] angle_word3;
+  logic [  PartW:0] angle_low;
+  logic [PartW-1:0] angle_high;
+  logic [PartW-1:0] angle_high_up;
 
   hps_chan_xoshiro #(
       .Seed0(32'h6A09_E667),
@@ -37,11 +42,13 @@ module hps_chan_noise
       .Seed2(32'h3C6E_F372),
       .Seed3(32'hA54F_F53A)
   ) u_radius_gen (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .step (draw),
-      .word0(radius_word0),
-      .word3(radius_word3)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (draw),
+      .word0      (radius_word0),
+      .sum_low    (radius_low),
+      .sum_high   (radius_high),
+      .sum_high_up(radius_high_up)
   );
 
   hps_chan_xoshiro #(
@@ -50,11 +57,13 @@ module hps_chan_noise
       .Seed2(32'h1F83_D9AB),
       .Seed3(32'h5BE0_CD19)
   ) u_angle_gen (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .step (draw),
-      .word0(angle_word0),
-      .word3(angle_word3)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (draw),
+      .word0      (angle_word0),
+      .sum_low    (angle_low),
+      .sum_high   (angle_high),
+      .sum_high_up(angle_high_up)
   );
 
   function automatic logic [ZW-1:0] lzc33(input logic [UniW-1:0] value);
@@ -72,21 +81,43 @@ module hps_chan_noise
   endfunction
 
   // OUTPUT FUNCTION
-  logic [WordW-1:0] radius_sum_s0;
-  logic [WordW-1:0] radius_word0_s0;
-  logic [WordW-1:0] angle_sum_s0;
-  logic [WordW-1:0] angle_word0_s0;
+  // rotl(s[0] + s[3], 7) + s[0] is formed in halves of 16 bits, each high half
+  // with and without the carry of its low half, so that no stage holds more
+  // than a select and one 16-bit add. The generators register the halves of
+  // the first sum, stage 0 those of the second and stage 1 selects.
+  function automatic logic [WordW-1:0] joined(
+      input logic [PartW:0] low, input logic [PartW-1:0] high, input logic [PartW-1:0] high_up);
+    return {low[PartW] ? high_up : high, low[PartW-1:0]};
+  endfunction
+
+  function automatic logic [WordW-1:0] turned(input logic [WordW-1:0] value);
+    return {value[WordW-8:0], value[WordW-1:WordW-7]};
+  endfunction
+
+  logic [WordW-1:0] radius_turned;
+  logic [WordW-1:0] angle_turned;
+  logic [  PartW:0] radius_low_s0;
+  logic [PartW-1:0] radius_high_s0;
+  logic [PartW-1:0] radius_high_up_s0;
+  logic [  PartW:0] angle_low_s0;
+  logic [PartW-1:0] angle_high_s0;
+  logic [PartW-1:0] angle_high_up_s0;
   logic [WordW-1:0] radius_uni_s1;
   logic [WordW-1:0] angle_uni_s1;
 
+  assign radius_turned = turned(joined(radius_low, radius_high, radius_high_up));
+  assign angle_turned  = turned(joined(angle_low, angle_high, angle_high_up));
+
   always_ff @(posedge clk) begin
     if (advance) begin
-      radius_sum_s0 <= radius_word0 + radius_word3;
-      radius_word0_s0 <= radius_word0;
-      angle_sum_s0 <= angle_word0 + angle_word3;
-      angle_word0_s0 <= angle_word0;
-      radius_uni_s1 <= {radius_sum_s0[WordW-8:0], radius_sum_s0[WordW-1:WordW-7]} + radius_word0_s0;
-      angle_uni_s1 <= {angle_sum_s0[WordW-8:0], angle_sum_s0[WordW-1:WordW-7]} + angle_word0_s0;
+      radius_low_s0 <= {1'b0, radius_turned[PartW-1:0]} + {1'b0, radius_word0[PartW-1:0]};
+      radius_high_s0 <= radius_turned[WordW-1:PartW] + radius_word0[WordW-1:PartW];
+      radius_high_up_s0 <= radius_turned[WordW-1:PartW] + radius_word0[WordW-1:PartW] + PartW'(1);
+      angle_low_s0 <= {1'b0, angle_turned[PartW-1:0]} + {1'b0, angle_word0[PartW-1:0]};
+      angle_high_s0 <= angle_turned[WordW-1:PartW] + angle_word0[WordW-1:PartW];
+      angle_high_up_s0 <= angle_turned[WordW-1:PartW] + angle_word0[WordW-1:PartW] + PartW'(1);
+      radius_uni_s1 <= joined(radius_low_s0, radius_high_s0, radius_high_up_s0);
+      angle_uni_s1 <= joined(angle_low_s0, angle_high_s0, angle_high_up_s0);
     end
   end
 

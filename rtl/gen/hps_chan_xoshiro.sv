@@ -1,4 +1,4 @@
-// xoshiro128++ state register with a one-step update and registered output words.
+// xoshiro128++ state register with a one-step update and the first output sum registered in halves.
 module hps_chan_xoshiro #(
     parameter logic [31:0] Seed0 = 32'h0,
     parameter logic [31:0] Seed1 = 32'h0,
@@ -9,10 +9,13 @@ module hps_chan_xoshiro #(
     input  logic        rst_n,
     input  logic        step,
     output logic [31:0] word0,
-    output logic [31:0] word3
+    output logic [16:0] sum_low,     // s[0] + s[3], low half with its carry
+    output logic [15:0] sum_high,    // high half without the carry
+    output logic [15:0] sum_high_up  // high half with it
 );
 
   localparam int unsigned WordW = 32;
+  localparam int unsigned HalfW = WordW / 2;
 
   typedef logic [3:0][WordW-1:0] words_t;
 
@@ -29,28 +32,48 @@ module hps_chan_xoshiro #(
     return result;
   endfunction
 
+  function automatic logic [HalfW:0] low_sum(input logic [HalfW-1:0] first,
+                                             input logic [HalfW-1:0] last);
+    return {1'b0, first} + {1'b0, last};
+  endfunction
+
+  function automatic logic [HalfW-1:0] high_sum(input logic [HalfW-1:0] first,
+                                                input logic [HalfW-1:0] last, input logic carry);
+    return first + last + HalfW'(carry);
+  endfunction
+
   localparam words_t SeedWords = {Seed3, Seed2, Seed1, Seed0};
   localparam words_t AheadWords = next_words(SeedWords);
 
-  // The state runs one step ahead of the outputs, so the words that the
-  // output adders read come from flops that drive nothing else.
+  // The state runs one step ahead of the outputs, so that the halves of the
+  // first output sum of a step are registered from it when the step is taken.
   words_t state;
   logic [WordW-1:0] out0;
-  logic [WordW-1:0] out3;
+  logic [HalfW:0] low_q;
+  logic [HalfW-1:0] high_q;
+  logic [HalfW-1:0] high_up_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= AheadWords;
-      out0  <= Seed0;
-      out3  <= Seed3;
+      out0 <= Seed0;
+
+      low_q <= low_sum(Seed0[HalfW-1:0], Seed3[HalfW-1:0]);
+      high_q <= high_sum(Seed0[WordW-1:HalfW], Seed3[WordW-1:HalfW], 1'b0);
+      high_up_q <= high_sum(Seed0[WordW-1:HalfW], Seed3[WordW-1:HalfW], 1'b1);
     end else if (step) begin
       state <= next_words(state);
-      out0  <= state[0];
-      out3  <= state[3];
+      out0 <= state[0];
+
+      low_q <= low_sum(state[0][HalfW-1:0], state[3][HalfW-1:0]);
+      high_q <= high_sum(state[0][WordW-1:HalfW], state[3][WordW-1:HalfW], 1'b0);
+      high_up_q <= high_sum(state[0][WordW-1:HalfW], state[3][WordW-1:HalfW], 1'b1);
     end
   end
 
   assign word0 = out0;
-  assign word3 = out3;
+  assign sum_low = low_q;
+  assign sum_high = high_q;
+  assign sum_high_up = high_up_q;
 
 endmodule
