@@ -38,7 +38,7 @@ module hps_chan_amp
     input  logic signed [     SnrW-1:0] snr,
     input  logic        [     CceW-1:0] cce,
     input  al_code_t                    al,
-    input  logic                        uci,
+    input  kind_e                       kind,
     input  logic        [WordAddrW-1:0] llr_word,
     input  logic        [    UciEW-1:0] e,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -11,10 +11,10 @@ module hps_chan_miter
     input logic                  rst_n,
     input logic                  slot_start,
     input logic                  slot_loaded,
-    input logic [SlotW-1:0]      slot,
+    input logic      [SlotW-1:0] slot,
     input logic                  fill_bank,
     input kill_t                 kill,
-    input logic [GainW-1:0]      gain,
+    input logic      [GainW-1:0] gain,
     input logic                  sym_valid,
     input sym_beat_t             sym_beat,
     input logic                  sym_tready,
@@ -46,14 +46,14 @@ module hps_chan_miter
   hps_rpt_if rpt_gold ();
   hps_rpt_if rpt_gate ();
 
-  assign sym_gold.valid = sym_valid;
-  assign sym_gold.beat = sym_beat;
-  assign sym_gate.valid = sym_valid;
-  assign sym_gate.beat = sym_beat;
+  assign sym_gold.valid  = sym_valid;
+  assign sym_gold.beat   = sym_beat;
+  assign sym_gate.valid  = sym_valid;
+  assign sym_gate.beat   = sym_beat;
   assign loop_gold.ready = loop_ready;
   assign loop_gate.ready = loop_ready;
-  assign rpt_gold.ready = rpt_ready;
-  assign rpt_gate.ready = rpt_ready;
+  assign rpt_gold.ready  = rpt_ready;
+  assign rpt_gate.ready  = rpt_ready;
 
   typedef struct packed {
     logic                 sym_ready;
@@ -76,7 +76,8 @@ module hps_chan_miter
   outputs_t out_gate;
 
   hps_chan gold (
-      .clk, .rst_n,
+      .clk,
+      .rst_n,
       .slot_bus         (slot_bus.sink),
       .csr              (csr.chan),
       .sym              (sym_gold.sink),
@@ -90,7 +91,8 @@ module hps_chan_miter
   );
 
   hps_chan_gate gate (
-      .clk, .rst_n,
+      .clk,
+      .rst_n,
       .slot_bus         (slot_bus.sink),
       .csr              (csr.chan),
       .sym              (sym_gate.sink),
@@ -191,12 +193,14 @@ module hps_chan_miter
       && gold.report_phase == gate.report_phase
       && gold.pipe_valid == gate.pipe_valid && gold.pipe_symbol == gate.pipe_symbol
       && gold.pipe_last == gate.pipe_last
+      && gold.sigma_s14 == gate.sigma_s14 && gold.shift_s14 == gate.shift_s14
       && gold.product_i_s15 == gate.product_i_s15 && gold.product_q_s15 == gate.product_q_s15
       && gold.shift_s15 == gate.shift_s15
       && gold.shifted_i_s16 == gate.shifted_i_s16 && gold.shifted_q_s16 == gate.shifted_q_s16
       && gold.noise_i_s17 == gate.noise_i_s17 && gold.noise_q_s17 == gate.noise_q_s17
       && gold.neg_i_delay == gate.neg_i_delay && gold.neg_q_delay == gate.neg_q_delay
       && gold.sum_i_s18 == gate.sum_i_s18 && gold.sum_q_s18 == gate.sum_q_s18
+      && gold.noise_off_s18 == gate.noise_off_s18 && gold.gain_s19 == gate.gain_s19
       && gold.noisy_i_s19 == gate.noisy_i_s19 && gold.noisy_q_s19 == gate.noisy_q_s19
       && gold.unclipped_i_s19 == gate.unclipped_i_s19
       && gold.unclipped_q_s19 == gate.unclipped_q_s19
@@ -209,6 +213,7 @@ module hps_chan_miter
       && gold.llr_i_s22 == gate.llr_i_s22 && gold.llr_q_s22 == gate.llr_q_s22
       && gold.need_out_s22 == gate.need_out_s22
       && gold.packet_open == gate.packet_open && gold.sym_index == gate.sym_index
+      && gold.retire_first == gate.retire_first
       && gold.out_count == gate.out_count && gold.out_read == gate.out_read
       && gold.out_write == gate.out_write
       && gold.clear_pending == gate.clear_pending && gold.clear_valid_q == gate.clear_valid_q
