@@ -17,18 +17,26 @@ Missed targets
   below 0.903 without passing the FER target. A table set 3 dB above the
   accuracy point meets the target at that operating point (0.343 and 0.385
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
-- Timing of the whole design by synthesis (``make synth``, 1,449,847 cells,
-  on the RTL with the UCI decode direction): the estimate misses by 2.0 ps
-  on the angle generator of the noise source of hps_chan, and the tool's
-  second timing of the whole netlist (estimated wires, ideal clocks) by
-  121 ps on a multiply of hps_chan (``u_chan.pipe_tag`` into
-  ``u_chan.product_i_s15``). Before the decoder core took the UCI mode the
-  two figures were +0.7 ps and -44 ps, after two attempts that moved the
-  worst path from hps_srch to hps_chan. hps_chan did not change with the
-  UCI decode direction, and every unit meets after its own layout at both
-  corners with no router violation and a routed netlist equal to its RTL,
-  hps_chan with 97.0 ps (``make pnr-table``, Timing note). Only a layout of
-  the whole design would settle it.
+- Timing of the whole design by synthesis (``make synth``). Two attempts
+  on the noise source of hps_chan and the commit of the decode table left
+  both figures negative. The best estimate was -7.7 ps (attempt 2,
+  1,427,758 cells, on the RTL with the PBCH loopback of hps_chan), on
+  ``u_scl1.u_path.fork_spc`` into ``u_scl1.u_path.norm_before`` of the
+  decoder core, and no path of hps_chan or hps_srch was among the worst.
+  Attempt 1 gave -20.0 ps on a 32-bit add of the noise generators, which
+  the whole run mapped as a ripple chain, and the RTL before the attempts
+  -2.0 ps. The tool's second timing of the whole netlist (estimated wires,
+  ideal clocks) gave -86 ps in attempt 1 and -116 ps in attempt 2, each on a
+  plain 16 x 16 multiply of hps_chan between flops (the quantizer's, then
+  the logarithm's slope multiply), against -121 ps before on the select of
+  a job's sigma in front of a multiply. Each
+  multiply has a stage of its own and takes about 1.5 ns of the period at
+  the slow corner, so this timing is cleared only by splitting every
+  multiply of hps_chan over two stages, which was not done. hps_chan meets
+  with 129.9 ps and hps_srch with 196.9 ps after their own layouts at both
+  corners, with no router violation and routed netlists equal to their RTL
+  (``make pnr-table``, Timing note). Only a layout of the whole design
+  would settle it.
 
 - UCI decode cycles at N = 1,024 (``make cycles``): the standard
   constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
@@ -45,7 +53,11 @@ runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by
 hand (each task's result is an assumption of the next), and m20 assumes
 that a beat without a symbol is the last of its job, which the rate-matching
-checker asserts in simulation only.
+checker asserts in simulation only. m217 is chained the same way: its table
+task assumes, at 2 jobs and 4 decode entries, the form of the enumerator's
+rule that the table can see, and the step from the rule that its enum task
+proves to that form (a valid stage 1 holds the lookup of the cycle before)
+is read from the RTL, not proved.
 
 Features not fully built or checked
 -----------------------------------
@@ -135,6 +147,14 @@ Weaknesses
   order in which shared decodes store their hits, which the interface leaves
   free, so the top-level test ``table_full`` compares that counter with the
   model's count of flagged headers rather than a fixed value.
+- The commit bypass of the decode table is never taken inside hps_srch,
+  because the enumerator never issues a PDCCH lookup with the key of the
+  lookup in the cycle before (m217, Mutant testing). It guards the table
+  alone, and no test of the CI set can reach it.
+- The header of a PBCH generate report carries the UE field of the
+  descriptor as hps_chan receives it, as for the other kinds. The PBCH form
+  of the descriptor names no UE, so that field holds whatever the staging
+  gives it, and the channel unit test only checks that it is repeated.
 - The free hit-record search works on indices two cycles old and skips the
   records written at the last two edges, so a record freed just before it is
   needed can cost a rare extra drop. The walk stores at most one hit in four

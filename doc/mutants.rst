@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 168 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 184 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -112,6 +112,23 @@ took their place. The later rows were drawn per file.
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the
   ``scl_uci`` line of the core test, which decodes both kinds.
+- When the per-job noise factors of ``hps_chan`` were read a stage ahead,
+  the noise generators were run a step ahead of their output sums and the
+  key compare of the decode table's commit bypass moved a stage early, 18
+  rows of those files moved to the new lines of their identical text, and
+  m21, m60 and m62 moved again when the output sums of the noise source were
+  split into halves. m61 (``hps_chan_xoshiro``) left the table because its
+  line is gone.
+- m217 to m235 were drawn with ``-f 1`` from the changed lines of
+  ``hps_chan``, ``hps_chan_amp``, ``hps_chan_noise``, ``hps_chan_xoshiro``
+  and ``hps_srch_table``, each changed block a group of its own (the noise
+  factors, the noise-off and gain reads, the first loopback word, the PBCH
+  fields and report beat, the word range of the amplitude unit, the split
+  output sums of the noise source, and the two commit lines of the table).
+  m223 left because its fault does not build (``'0`` for an enum value),
+  and m233 was drawn with ``-f 2`` from its group in its place. m229 left
+  when the formatter rewrote its line, and m234 and m235 were drawn from the
+  reworked generator lines in its place.
 - m215 and m216 bring back the two rows that had survived when their lines
   left the table, m02 and m74 of ``hps_scl_llr``, each with its original
   fault on the line that now does the same job. m215 sets the read address
@@ -271,10 +288,16 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
 
+m217 to m235, and the rows of the same files that moved, were run with
+``make mutants`` on a copy of the table that held only those rows
+(``MUTANT_TABLE``), two at a time on a loaded machine. The channel rows took
+0.1 to 1.5 s each and the search rows 2 to 61 s. m217 survived and its
+proof passed, and every other row was killed.
+
 Results
 -------
 
-Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
+Of the 184 rows, 170 are killed, 14 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -285,8 +308,8 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - proven equivalent
      - waived
    * - chan
-     - 15
-     - 14
+     - 29
+     - 28
      - 1 (m20)
      - 0
    * - cons
@@ -340,9 +363,9 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 0
      - 0
    * - srch
+     - 33
      - 31
-     - 30
-     - 1 (m180)
+     - 2 (m180, m217)
      - 0
    * - top_regs
      - 4
@@ -444,6 +467,11 @@ listed as equivalent.
      - ``m180.sby``
      - one-step induction, depth 2
      - 5 s
+   * - m217
+     - ``m217.sby``
+     - tasks enum (depth 4) and table (one-step induction, depth 2), smtbmc
+       with bitwuzla
+     - 4 s
    * - m199
      - ``m199.sby``
      - tasks llr and pe (depth 1) and seq (depth 3), induction
@@ -515,6 +543,34 @@ partial arm, and ``high_mask & ~('1 << 0)`` is zero too. The miter
 with the same inputs and the same, otherwise free, start state. It asserts
 that every register and every output of the two copies match, which is a
 one-step induction (smtbmc with bitwuzla, depth 2).
+
+m217 never takes the commit bypass of ``hps_srch_table``. The bypass serves
+a lookup one cycle behind the allocation of its own key, and the
+enumerator never issues such a pair for a PDCCH key, the only kind the
+commit stage appends to. Two lookups in consecutive cycles are the two
+sizes of one CCE start, which differ in A or else the second is dropped as a
+repeat, or the last size of one start and the first of the next, which
+differ in A, CCE or AL, and jobs are at least two cycles apart.
+``dv/mutants/m217.sby`` has two tasks.
+
+- enum: on ``hps_srch_enum`` with every input free
+  (``hps_srch_enum_look_check.sv``), a PDCCH lookup never carries the key
+  of a lookup in the cycle before (induction, depth 4).
+- table: a miter of ``hps_srch_table`` against the mutant at 2 jobs and 4
+  entries (``hps_srch_table_miter.sv``), reset in the first cycle and the
+  same start state in both copies, assuming that a valid PDCCH lookup never
+  repeats the key of a valid stage 1, which the enum task implies. Every
+  register must match, the link write address only in a cycle with a link
+  write, and every output from the second cycle on. Two lemmas close the
+  induction in one step: stage 2 never holds the PDCCH key of a valid
+  stage 1, and stage 2 with a PDCCH key never repeats the key of the
+  allocation made at the last edge. The start state must satisfy both,
+  because the reset clears no key, head or tail and the commit of the reset
+  cycle writes them.
+
+Without the assumption of the table task its state relation fails at the
+first edge, and with the enum check turned around a bounded run finds two
+consecutive PDCCH lookups at step 5, so neither task is vacuous.
 
 m72 sets ``write_valid`` of ``hps_scl_crc`` at a reset, flush or start, so
 the mutant writes its order table once, one cycle after, from lane

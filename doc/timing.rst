@@ -164,36 +164,65 @@ Synthesis trades spare time for area until its estimate just meets the
 clock, so a synthesis slack near zero says little about the margin; the
 layout figures are the ones that count.
 
-Whole design, ``make synth`` (1,449,847 cells, on the RTL with the UCI decode
-direction):
+Whole design, ``make synth``. The figures before the repair below come from
+the RTL with the UCI decode direction (1,449,847 cells). We then made two
+attempts on the noise source of hps_chan and on the commit of the decode
+table, the second on the RTL with the PBCH loopback of hps_chan as well.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 45
+   :widths: 22 26 26 26
 
    * - figure
-     - slack (ps)
-     - worst path
+     - before (1,449,847 cells)
+     - attempt 1 (1,445,600 cells)
+     - attempt 2 (1,427,758 cells)
    * - estimate of the layout
-     - -2.0 (missed)
-     - ``u_chan.u_noise.u_angle_gen.state`` into
-       ``u_chan.u_noise.angle_sum_s0``, the angle generator of the noise
-       source of hps_chan
+     - -2.0 (missed), ``u_chan.u_noise.u_angle_gen.state`` into
+       ``u_chan.u_noise.angle_sum_s0``
+     - -20.0 (missed), ``u_chan.u_noise.u_angle_gen.out3`` into
+       ``u_chan.u_noise.angle_sum_s0``, the 32-bit add mapped as a ripple
+       of full adders
+     - -7.7 (missed), ``u_scl1.u_path.fork_spc`` into
+       ``u_scl1.u_path.norm_before`` of the decoder core; no path of
+       hps_chan or hps_srch is among the worst paths
    * - timing of the whole netlist (estimated wires, ideal clocks; the tool
        times it because hps_scl is built once for both cores)
-     - -121 (missed)
-     - ``u_chan.pipe_tag`` into ``u_chan.product_i_s15``, a multiply of
-       hps_chan
+     - -121 (missed), ``u_chan.pipe_tag`` through the select of the job's
+       sigma into ``u_chan.product_i_s15``
+     - -86 (missed), ``u_chan.gain_s19`` into ``u_chan.low_q_s20``, the
+       16 x 16 multiply of the quantizer
+     - -116 (missed), ``u_chan.u_noise.ln_frac_s4`` into
+       ``u_chan.u_noise.ln_product_s5``, the 17 x 16 slope multiply of the
+       logarithm
    * - ideal clocks and wires by fan-out, before any repair
        (``endpoints.txt``)
      - -1,437.1
-     - ``u_scl1.u_seq.step_compute`` into the write address of the LLR
-       macros of ``u_scl1.u_llr``, one address for the 64 macros of a core
+     - -1,307.4
+     - -1,208.4
 
-The misses sit in hps_chan, which did not change with the UCI decode
-direction and meets with 97.0 ps after its own layout. The unrepaired path
-into the LLR macros is a fan-out that repair buffers; hps_scl_llr meets with
-76.7 ps after layout.
+The worst unrepaired path runs in every run from ``u_scl1.u_seq.step_compute``
+into the write address of the LLR macros of ``u_scl1.u_llr``, one address
+for the 64 macros of a core. It is a fan-out that repair buffers, and
+hps_scl_llr meets with 76.7 ps after layout.
+
+Attempt 1 read the per-job noise factors (sigma, shift, ``NOISE_OFF``,
+``GAIN`` and the first loopback word) a stage ahead of their use, ran the
+noise generators one step ahead of registered output words, and took the key
+compare of the decode table's commit bypass one stage early. The whole run
+mapped the 32-bit adds of the generators' output function as ripple chains,
+so attempt 2 formed that function in halves of 16 bits, with one select and
+one 16-bit add in each stage. After it no path of hps_chan is among the
+worst paths of the estimate.
+
+The timing of the whole netlist now misses on a plain 16 x 16 multiply
+between flops, a different one in each run, with nothing in front of it.
+Every multiply of hps_chan has a stage of its own, and at the slow corner
+such a multiply takes about 1.5 ns of the 1.667 ns period, so this timing,
+with its longer wires and less repair, misses by 86 to 116 ps. Only a split
+of each multiply over two stages, which would deepen the pipeline, would
+clear it. hps_chan meets with 129.9 ps after its own layout, on the same
+quantizer multiply that attempt 1 named.
 
 No path from the dispatch order of hps_srch (``u_srch.u_table.order_read``)
 is among these or the 200 worst endpoints; its take depends on flops only.
@@ -214,13 +243,13 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
    "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
-   "hps_chan", "19,438", "10.7", "21,363", "97.0", "633.5", "20.5", "13.1", "``u_amp.fine_factor_s5`` into ``u_amp.product_s6`` (estimate)"
+   "hps_chan", "19,851", "8.6", "21,919", "129.9", "629.2", "16.9", "13.6", "``gain_s19`` into ``low_q_s20``"
    "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
    into ``word_valid_q``"
    "hps_rr", "15,663", "9.2", "21,932", "278.9", "619.7", "23.2", "15.1", "``rd0.data_valid``
    into ``write_data``"
-   "hps_srch", "108,207", "5.4", "137,170", "166.6", "739.1", "21.2", "14.5", "the commit path
-   of the decode table (estimate)"
+   "hps_srch", "106,296", "7.3", "132,304", "196.9", "755.5", "18.6", "12.2", "``u_table.order_read``
+   into ``u_table.head_live``"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
    "hps_scl_path", "155,776", "6.4", "190,813", "12.7", "133.8", "28.4", "16.4", "``step_output``
@@ -246,8 +275,15 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_scl", "532,609", "23.7", "by units", "", "", "", "", "by the estimate,
    ``g_pe[1].u_pe.result_q`` into ``u_path.parity_least``"
 
-The units that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons,
-hps_enc, hps_rm, hps_chan) were laid out again on their final RTL, and
+hps_chan and hps_srch were laid out again on the RTL of the second attempt
+above, hps_chan with its PBCH loopback. In ``make synth-hps_srch`` before
+the change, the estimate's worst path ran from ``s2_key`` through the key
+compare of the commit bypass into the entry writes (4.7 ps), and the worst
+path by ideal clocks before repair from the kill broadcast into the same
+writes (-291.8 ps). After it the two figures are 7.3 ps and -55.5 ps, both
+from the walk's entry into the tail writes. The units
+that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons, hps_enc,
+hps_rm) were laid out again on their final RTL, and
 hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
 hps_sort on their RTL with the UCI decode direction. The rows of hps_llrbuf
 and hps_sort were taken on the release RTL, that of hps_sort with the splits
@@ -270,9 +306,9 @@ Not run
 -------
 
 - Layout of the whole design. The whole-netlist timing of ``make synth``
-  (above) is therefore not settled by a layout: it misses by 44 ps on the
-  amplitude multiply of hps_chan, whose unit layout meets with 97.0 ps on
-  the same path.
+  (above) is therefore not settled by a layout: it misses by 116 ps on a
+  multiply of the noise source of hps_chan, whose unit layout meets with
+  129.9 ps.
 - Simulation of the flat netlist of the whole design; ``make gls-hps_top``
   runs the unit netlists under the RTL top.
 - A check of the splits of the decoder core: they count no wire between two

@@ -356,7 +356,7 @@ Results
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 168 rows: 155 killed, 13 proven equivalent by proofs that the run
+     - 184 rows: 170 killed, 14 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

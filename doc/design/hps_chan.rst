@@ -70,12 +70,16 @@ SHA-256:
 There is no reseed. The state changes only by a draw and by reset, and it
 carries over from one job to the next.
 
-In the RTL the state register of each generator runs one step ahead, and
-s[0] and s[3] of the current step wait in output registers that a draw loads
-from it. The adders of the output function therefore start from flops that
-drive nothing else. Reset loads the seed words into the output registers
-and the state after one step into the state register, which the RTL derives
-from the seeds at elaboration.
+In the RTL the state register of each generator runs one step ahead, so
+that a draw can register the first sum of the next output, s[0] + s[3], from
+it. Both sums of the output function are kept in halves of 16 bits: the low
+half with its carry, and the high half with and without that carry. The
+generator registers the halves of the first sum, stage 0 forms those of the
+second from them with one select, and stage 1 selects the output, so no
+stage holds more than a select and one 16-bit add. Reset loads s[0] of the
+seeds and the halves of their sum into the output registers and the state
+after one step into the state register, which the RTL derives from the seeds
+at elaboration.
 
 A draw steps A and B once each and gives one complex sample. Exactly one draw
 is made for every beat that hps_chan accepts from hps_rm with ``has_symbol``
@@ -271,15 +275,18 @@ rounding carry. The result equals the rule exactly.
 Symbols pair up into words. Symbol i of the job goes to fill bank word
 F + i/2, with the LLRs of I and Q of the even symbol in LLR slots 0 and 1
 and those of the odd symbol in slots 2 and 3. The first word F is 27 cce for
-PDCCH and the descriptor's W for UCI, so bit j of a UCI job is LLR 4W + j of
-the bank. A PDCCH job has 54 AL symbols, so every word is full. The word is
+PDCCH and the descriptor's W for UCI and PBCH, so bit j of such a job is LLR
+4W + j of the bank. A PDCCH job has 54 AL symbols and a PBCH job 432, so
+every word is full. The word is
 offered on ``loop_wr`` in the cycle its odd symbol retires, straight from the
 retire stage, so hps_llrbuf files it under the fill bank of that very cycle.
 
 A UCI job with E/2 odd ends on an even symbol. Its last word is offered in
 the cycle that symbol retires, with the two upper LLR slots zero. The job's
 words are W to W + ceil(E/4) - 1, and the amplitude pipeline computes that
-range for the clear beside the CCE range of PDCCH jobs.
+range for the clear beside the CCE range of PDCCH jobs. A PBCH job takes
+E = 864 in that rule, whatever its descriptor's E field holds, so its range
+is W to W + 215. Its AL, CCE and E fields are never read.
 
 Symbol stream and reports
 -------------------------
@@ -303,7 +310,8 @@ Symbol stream and reports
 A job with ``SYM_OUT`` set opens its packet with its first symbol. The report
 has two beats, ``rpt_header_t`` (is_search 0, hit_count 0, only the TRUNCATED
 flag used, KIND from the descriptor) and ``rpt_gen_t``, or ``rpt_ugen_t``
-(symbols, A, E and W) for a UCI job. Its ``symbols`` field counts the symbols of the
+(symbols, A, E and W) for a UCI job, or ``rpt_bgen_t`` (symbols, CELL, LMAX,
+SSB and W) for a PBCH job. Its ``symbols`` field counts the symbols of the
 job that retired while the job was OK, which is E / 2 for a job that ran to
 the end. The count does not depend on ``SYM_OUT`` and ``LOOPBACK``. A report
 leaves once the job's last beat has retired and its range clear, if any, has
@@ -344,7 +352,8 @@ note requires. The effects of a kill are these:
   clear.
 - A loopback job that has written at least one word, counting a word written
   in the kill cycle, raises ``clear_valid`` for its whole word range,
-  27 cce to 27 (cce + AL) - 1, or W to W + ceil(E/4) - 1 for UCI, in the bank of its own slot
+  27 cce to 27 (cce + AL) - 1, or W to W + ceil(E/4) - 1 for UCI, or
+  W to W + 215 for PBCH, in the bank of its own slot
   (``clear_bank`` = slot mod 2). This holds also for a job that has finished
   retiring but whose report waits. A kill can hit several such jobs at once,
   so requests collect in a pending mask and one clear leaves per cycle, oldest
@@ -412,10 +421,11 @@ Pipeline
    * - stage
      - work
    * - accept
-     - beat into stage 0, generators step, s[0] + s[3] of both generators
-       registered, job entry taken on a first beat
+     - beat into stage 0, generators step and register the halves of
+       s[0] + s[3] of the next output, halves of the second sum of both
+       generators, job entry taken on a first beat
    * - 1
-     - generator outputs a and b
+     - generator outputs a and b selected from the halves
    * - 2
      - lzc_33(v), quarter-wave table reads for S and C
    * - 3
@@ -489,7 +499,14 @@ abort phases, and a directed phase runs E of 18, 20, 1,086, 1,088, 8,190 and
 8,192 from W = 0, at the end of the bank and at a random W, so that both the
 full and the partial last word are written, then a UCI token and a UCI job
 right behind a PDCCH job. A last phase aborts or overruns single UCI jobs at
-random points, including their last symbols. The expected status of every
+random points, including their last symbols. PBCH jobs, whose PDCCH and UCI
+fields the testbench fills at random, are mixed into the random and abort
+phases too. A directed phase runs them from W = 0, from W = 1,832 (the range
+ends at the bank's last LLR) and from random words, among UCI and PDCCH
+jobs and with a PBCH token, and a final phase aborts or overruns single PBCH
+jobs, the first four at W = 1,832 after their eighth word, so that both
+kinds of clear reach the bank's last word. The testbench fails if no PBCH
+clear of either status and none that ends at the last word was seen. The expected status of every
 job follows
 from whether its header was offered before the kill, and every clear is
 checked for its range, bank and cycle. In the two low-SNR jobs about a fifth
