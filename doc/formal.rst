@@ -355,7 +355,9 @@ lemmas state the following:
   lookups of its job with a higher ordinal; an end marker travels with the
   last lookup of its job;
 - a key match carried by stage 1, stage 2 or the allocation bypass still
-  names an open entry with the key of the lookup;
+  names an open entry with the key of the lookup, and after an allocation
+  at the last edge the repeat bit of stage 2, which the commit uses in place
+  of a key compare, is set exactly when stage 2 holds the allocated key;
 - a marked record belongs to a job that is held and OK, sits on an entry
   with the slot of that job and has an ordinal below the floor of the job,
   so a new lookup never takes the place of a marked record;

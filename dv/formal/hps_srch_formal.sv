@@ -911,6 +911,9 @@ module hps_srch_formal
               u_dut.u_table.key[u_dut.u_table.s2_entry] == u_dut.u_table.s2_key);
       l_reuse_bypass :
       assert (!last_alloc_valid || u_dut.u_table.key[last_alloc_entry] == u_dut.u_table.last_alloc_key);
+      l_reuse_repeat :
+      assert (!last_alloc_valid ||
+              u_dut.u_table.s2_repeat == (u_dut.u_table.s2_key == u_dut.u_table.last_alloc_key));
 
       // Ordinals rise along the pipeline
       l_reuse_order_s1 :
