@@ -46,8 +46,14 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails, and no row of the mutant table (deliberate
-test bugs, ``make mutants``) is waived. Every row that survives its test is
+The task ``uci`` of the formal proof of hps_srch (``make formal``) fails
+since the descriptor kind grew to two bits: its harness leaves the kind of a
+search job free in the UCI tasks, so a PBCH or reserved kind, which the
+register file refuses at the push, reaches the enumerator and breaks
+``l_enum_kind`` at step 3. The other tasks of hps_srch pass, ``reuse`` and
+``uci_reuse`` with the lemma on the repeat bit of the commit stage. No other
+test of the CI set that we ran fails, and no row of the mutant table
+(deliberate test bugs, ``make mutants``) is waived. Every row that survives its test is
 proved equivalent by the tool proof named in its row, and ``make mutants``
 runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by
