@@ -59,7 +59,7 @@ runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by
 hand (each task's result is an assumption of the next), and m20 assumes
 that a beat without a symbol is the last of its job, which the rate-matching
-checker asserts in simulation only. m217 is chained the same way: its table
+checker asserts in simulation only. m235 is chained the same way: its table
 task assumes, at 2 jobs and 4 decode entries, the form of the enumerator's
 rule that the table can see, and the step from the rule that its enum task
 proves to that form (a valid stage 1 holds the lookup of the cycle before)
@@ -155,7 +155,7 @@ Weaknesses
   model's count of flagged headers rather than a fixed value.
 - The commit bypass of the decode table is never taken inside hps_srch,
   because the enumerator never issues a PDCCH lookup with the key of the
-  lookup in the cycle before (m217, Mutant testing). It guards the table
+  lookup in the cycle before (m235, Mutant testing). It guards the table
   alone, and no test of the CI set can reach it.
 - The header of a PBCH generate report carries the UE field of the
   descriptor as hps_chan receives it, as for the other kinds. The PBCH form

@@ -119,16 +119,17 @@ took their place. The later rows were drawn per file.
   m21, m60 and m62 moved again when the output sums of the noise source were
   split into halves. m61 (``hps_chan_xoshiro``) left the table because its
   line is gone.
-- m217 to m235 were drawn with ``-f 1`` from the changed lines of
+- m235 to m251 were drawn with ``-f 1`` from the changed lines of
   ``hps_chan``, ``hps_chan_amp``, ``hps_chan_noise``, ``hps_chan_xoshiro``
   and ``hps_srch_table``, each changed block a group of its own (the noise
   factors, the noise-off and gain reads, the first loopback word, the PBCH
   fields and report beat, the word range of the amplitude unit, the split
   output sums of the noise source, and the two commit lines of the table).
-  m223 left because its fault does not build (``'0`` for an enum value),
-  and m233 was drawn with ``-f 2`` from its group in its place. m229 left
-  when the formatter rewrote its line, and m234 and m235 were drawn from the
-  reworked generator lines in its place.
+  Two rows of that draw left the table before this numbering: one because
+  its fault does not build (``'0`` for an enum value), with m249 drawn with
+  ``-f 2`` from its group in its place, and one when the formatter rewrote
+  its line, with m250 and m251 drawn from the reworked generator lines in
+  its place.
 - m215 and m216 bring back the two rows that had survived when their lines
   left the table, m02 and m74 of ``hps_scl_llr``, each with its original
   fault on the line that now does the same job. m215 sets the read address
@@ -288,10 +289,10 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
 
-m217 to m235, and the rows of the same files that moved, were run with
+m235 to m251, and the rows of the same files that moved, were run with
 ``make mutants`` on a copy of the table that held only those rows
 (``MUTANT_TABLE``), two at a time on a loaded machine. The channel rows took
-0.1 to 1.5 s each and the search rows 2 to 61 s. m217 survived and its
+0.1 to 1.5 s each and the search rows 2 to 61 s. m235 survived and its
 proof passed, and every other row was killed.
 
 Results
@@ -365,7 +366,7 @@ Of the 184 rows, 170 are killed, 14 are proven equivalent and none is waived.
    * - srch
      - 33
      - 31
-     - 2 (m180, m217)
+     - 2 (m180, m235)
      - 0
    * - top_regs
      - 4
@@ -467,8 +468,8 @@ listed as equivalent.
      - ``m180.sby``
      - one-step induction, depth 2
      - 5 s
-   * - m217
-     - ``m217.sby``
+   * - m235
+     - ``m235.sby``
      - tasks enum (depth 4) and table (one-step induction, depth 2), smtbmc
        with bitwuzla
      - 4 s
@@ -544,14 +545,14 @@ with the same inputs and the same, otherwise free, start state. It asserts
 that every register and every output of the two copies match, which is a
 one-step induction (smtbmc with bitwuzla, depth 2).
 
-m217 never takes the commit bypass of ``hps_srch_table``. The bypass serves
+m235 never takes the commit bypass of ``hps_srch_table``. The bypass serves
 a lookup one cycle behind the allocation of its own key, and the
 enumerator never issues such a pair for a PDCCH key, the only kind the
 commit stage appends to. Two lookups in consecutive cycles are the two
 sizes of one CCE start, which differ in A or else the second is dropped as a
 repeat, or the last size of one start and the first of the next, which
 differ in A, CCE or AL, and jobs are at least two cycles apart.
-``dv/mutants/m217.sby`` has two tasks.
+``dv/mutants/m235.sby`` has two tasks.
 
 - enum: on ``hps_srch_enum`` with every input free
   (``hps_srch_enum_look_check.sv``), a PDCCH lookup never carries the key

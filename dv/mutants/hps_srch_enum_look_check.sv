@@ -1,5 +1,5 @@
 // The enumerator of hps_srch never issues two lookups in consecutive cycles
-// whose second is a PDCCH lookup with the key of the first, for m217. Every
+// whose second is a PDCCH lookup with the key of the first, for m235. Every
 // input is free and the reset is asserted in the first cycle.
 module hps_srch_enum_look_check
   import hps_pkg::*;

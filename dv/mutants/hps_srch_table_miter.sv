@@ -1,12 +1,12 @@
 // Sequential miter of the decode table against a mutant copy
-// (hps_srch_table_gate), for m217. Both copies take the same inputs and start
+// (hps_srch_table_gate), for m235. Both copies take the same inputs and start
 // from the same state, with the reset asserted in the first cycle. The
 // outputs must match in every cycle after the first.
 //
 // M217: the commit bypass is never taken, so a lookup one cycle behind the
 //       allocation of an equal key would allocate a second entry. The
 //       enumerator never issues two lookups in consecutive cycles whose second
-//       is a PDCCH lookup with the key of the first (task enum of m217.sby,
+//       is a PDCCH lookup with the key of the first (task enum of m235.sby,
 //       hps_srch_enum_look_check.sv), and that is assumed here in the weaker
 //       form the table can see: a PDCCH lookup never repeats the key held in
 //       stage 1 while stage 1 is valid. The bypass matters only for a PDCCH

@@ -1,4 +1,4 @@
-# m217: the commit bypass of hps_srch_table is never taken. Two tasks make the
+# m235: the commit bypass of hps_srch_table is never taken. Two tasks make the
 # proof, both by induction with smtbmc and bitwuzla.
 # enum: hps_srch_enum never issues two lookups in consecutive cycles whose
 # second is a PDCCH lookup with the key of the first, with every input free
@@ -6,7 +6,7 @@
 # table: sequential equivalence from reset by a miter of the decode table
 # against the mutant copy at 2 jobs and 4 entries, assuming that rule in the
 # form the table sees (depth 2).
-# Run it with dv/mutants/prove.sh m217, or with make mutant-proofs.
+# Run it with dv/mutants/prove.sh m235, or with make mutant-proofs.
 [tasks]
 enum
 table
@@ -34,6 +34,6 @@ opt -fast
 ../../rtl/ctl/hps_srch_enum.sv
 ../../rtl/common/hps_ram_sp.sv
 ../../rtl/ctl/hps_srch_table.sv
-../../build/mutants/m217/gate.sv
+../../build/mutants/m235/gate.sv
 hps_srch_table_miter.sv
 hps_srch_enum_look_check.sv
