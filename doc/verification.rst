@@ -403,7 +403,7 @@ Results
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 186 rows: 173 killed, 13 proven equivalent by proofs that the run
+     - 202 rows: 188 killed, 14 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs
