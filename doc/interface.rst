@@ -1180,6 +1180,10 @@ When requests meet
    * - push to a full queue
      - ``pslverr``, nothing queued, ``IRQ_STATUS.PUSH_FULL`` set; a dispatch in
        the same cycle does not make room for it
+   * - push of a refused kind (KIND 3, or KIND 1 on ``SRCH_PUSH``) to a
+       full queue
+     - ``pslverr``, nothing queued, ``IRQ_STATUS.ADDR_ERROR`` set and
+       ``PUSH_FULL`` not set
    * - ``ABORT`` write and strobe
      - an abort whose access phase starts in cycles 0 to 3 is taken in cycle
        4, after the overrun kill of that strobe; one taken in cycle -1 acts

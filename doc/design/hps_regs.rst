@@ -68,8 +68,13 @@ threshold tables and the threshold addresses with an AL code above 4 (0x940
 to 0x9FF and 0xB40 to 0xBFF) are outside the map. A push to a queue whose
 count (as reported by hps_slot) is ``QueueDepth`` completes with ``pslverr``,
 queues nothing and sets ``PUSH_FULL``. The same happens to a ``GEN_PUSH`` of
-the UCI form while ``host.pay_free`` is low. Writes to read-only registers
-complete without error and change nothing.
+the UCI form while ``host.pay_free`` is low. A push whose staged kind is not
+built (KIND 3 on either queue, and KIND 1 on the search queue, whose PBCH
+decode direction is not built yet) completes with ``pslverr``, queues
+nothing and sets ``ADDR_ERROR``. That refusal is judged before the queue
+count, so such a push to a full queue sets ``ADDR_ERROR`` and not
+``PUSH_FULL``. Writes to read-only registers complete without error and
+change nothing.
 
 Configuration banks and commit
 ------------------------------
@@ -128,8 +133,8 @@ shows the next sequence number of each queue.
 UCI jobs
 ~~~~~~~~
 
-``GEN_DESC7[31]`` selects the form in which ``hps_regs_stage`` unpacks the
-generate descriptor. The UCI form takes A from word 5 bits 26:16 and E, UE and
+``GEN_DESC7[31:30]`` (KIND) selects the form in which ``hps_regs_stage``
+unpacks the generate descriptor. The UCI form takes A from word 5 bits 26:16 and E, UE and
 W from word 6, and leaves the payload, RNTI, AL and CCE fields zero. The PDCCH
 form leaves ``e`` and ``llr_word`` zero and widens its 8-bit A. ``pay_entry``
 is always zero here, because hps_slot fills it in at the push.
@@ -151,7 +156,7 @@ stood when it was taken. Other accesses, PDCCH pushes included, do not wait.
 ``host.pay_free`` comes from a flop in hps_slot and shows whether an entry is
 free in the take cycle. An entry that hps_dci frees in that cycle is not seen.
 
-``SRCH_DESC0[31]`` selects the form of the search descriptor in the same
+``SRCH_DESC0[31:30]`` selects the form of the search descriptor in the same
 way. The UCI decode form takes slot and UE from word 0, A and E from word 1
 (bits 10:0 and 29:16) and W from word 2 (bits 10:0), and leaves the counts
 and CCE starts zero. The PDCCH form leaves ``a``, ``e`` and ``llr_word``
@@ -159,6 +164,27 @@ zero. A UCI decode push is judged like a PDCCH search push, by the queue
 count alone. It does not look at ``pay_free`` or ``pay_busy``, and we leave
 every INVALID check to the search controller, which sees the job's UE
 record.
+
+PBCH jobs
+~~~~~~~~~
+
+The PBCH generate form (KIND 1) takes the MIB from word 0 bits 23:0, SFN4,
+HRF, SSB, KSSB and LMAX from word 5 above the slot, and CELL and W from word
+6, into ``gen_desc.pbch`` and ``gen_desc.llr_word``. The UE, payload, A,
+RNTI, AL, CCE and E fields stay zero, and the PDCCH and UCI forms leave
+``pbch`` zero. SNR and the three flags of word 7 are common to every form. A
+PBCH generate push is judged like a PDCCH push, by the queue count alone,
+and neither needs a payload entry nor waits for a copy. hps_regs checks none
+of its fields. The INVALID rules of the form are applied by hps_slot.
+
+The PBCH decode form takes CELL, LMAX and MASK from word 1 and W from word 2
+into ``srch_desc.pbch`` and ``srch_desc.llr_word``, with the UE, counts and
+CCE starts zero. The form is unpacked on ``host.srch_push_desc`` as the
+others are, but its push is refused (see Errors) until the search side of
+PBCH is built.
+
+A staged KIND 3 unpacks in the PDCCH form and carries the kind as written,
+which no push lets through.
 
 The UE record has a sixth word, ``UE_UCI`` at offset 0x14, with ``uci_rnti``
 and ``uci_nid`` of ``ue_cfg_t``. It lives in the shadow bank and both active
@@ -185,7 +211,8 @@ Status, counters and interrupt
    * - ``LATE_COUNT``
      - ``host.late_event`` from hps_slot, one per push marked LATE
    * - ``ADDR_ERROR``
-     - an access completing with ``pslverr`` to an unmapped address
+     - an access completing with ``pslverr`` to an unmapped address, or a
+       push of a kind that is refused
    * - ``TABLE_FULL``, ``TABLE_FULL_COUNT``
      - ``host.table_full_event`` from hps_slot, one per search report with
        TABLE_FULL set as its header leaves the block
@@ -320,7 +347,9 @@ is taken and checks ``pready`` in every cycle, ``pslverr`` and ``prdata`` on
 every completion, and the push and abort requests in the take cycle. In every
 cycle it also checks ``irq``, ``GAIN``, the epoch, the slot-load outputs, both
 snapshot ports for a random UE and parity, and the threshold port one cycle
-after a random row and parity. Every pushed descriptor is checked.
+after a random row and parity. Both unpacked descriptors are checked in
+every cycle, not only at a push, so the PBCH decode form, which is never
+pushed, is checked too.
 
 The directed part covers:
 
@@ -355,15 +384,22 @@ The directed part covers:
   full queue,
   ``UE_UCI`` through a commit to both snapshot ports, and a payload read in
   the first access after reset;
-- random traffic with strobes, events, payload writes, pushes of both forms
+- both PBCH forms with every unused bit set and their staging words read
+  back, a PBCH generate push without a free payload entry and during a copy
+  (neither refused nor held) and to a full queue, and pushes of KIND 3 on
+  both queues and of KIND 1 on the search queue, with and without room in
+  the queue, each refused with ``ADDR_ERROR`` alone;
+- random traffic with strobes, events, payload writes, pushes of every kind
   on both queues and random ``pay_free`` and ``pay_busy``, and a reset in
-  random traffic.
+  random traffic. The test fails with fewer than 10 PBCH generate pushes or
+  20 refused pushes.
 
 The model checks ``host.uci_payload`` against the staging words in every
 cycle. The bound port checker asserts that a UCI push is raised only with a
 free entry and no copy, and that a payload write completes only if it was
-taken outside a copy. The inner checker asserts that a pushed search
-descriptor carries the fields of its own form only.
+taken outside a copy. The inner checker asserts that a pushed descriptor
+carries the fields of its own form only and that no push of a refused kind
+is raised.
 
 .. code-block:: none
 

@@ -9,6 +9,8 @@ bind hps_regs hps_regs_inner_chk u_inner_chk (
     .pslverr     (pslverr),
     .irq         (irq),
     .begin_valid (host.begin_valid),
+    .gen_push    (host.gen_push_valid),
+    .gen_desc    (host.gen_push_desc),
     .srch_push   (host.srch_push_valid),
     .srch_desc   (host.srch_push_desc),
     .irq_status  (irq_status),

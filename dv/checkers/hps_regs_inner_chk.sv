@@ -13,6 +13,8 @@ module hps_regs_inner_chk
     input logic                pslverr,
     input logic                irq,
     input logic                begin_valid,
+    input logic                gen_push,
+    input gen_desc_t           gen_desc,
     input logic                srch_push,
     input srch_desc_t          srch_desc,
 
@@ -44,6 +46,24 @@ module hps_regs_inner_chk
   pdcch_search_push_no_uci_fields :
   assert property (disable iff (!checking) srch_push && srch_desc.kind == KindPdcch |->
                    srch_desc.a == '0 && srch_desc.e == '0 && srch_desc.llr_word == '0);
+
+  pbch_search_push_refused :
+  assert property (disable iff (!checking) srch_push |-> srch_desc.kind != KindPbch &&
+                   srch_desc.kind != KindReserved);
+
+  // GENERATE PUSH FORMS
+  reserved_generate_push_refused :
+  assert property (disable iff (!checking) gen_push |-> gen_desc.kind != KindReserved);
+
+  pbch_generate_push_no_other_fields :
+  assert property (disable iff (!checking) gen_push && gen_desc.kind == KindPbch |->
+                   gen_desc.payload == '0 && gen_desc.a == '0 && gen_desc.rnti == '0 &&
+                   gen_desc.ue == '0 && gen_desc.al == '0 && gen_desc.cce == '0 &&
+                   gen_desc.e == '0 && gen_desc.pay_entry == '0);
+
+  other_generate_push_no_pbch_fields :
+  assert property (disable iff (!checking) gen_push && gen_desc.kind != KindPbch |->
+                   gen_desc.pbch == '0);
 
   // INTERRUPT
   irq_is_enabled_status :

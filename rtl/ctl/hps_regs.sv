@@ -135,6 +135,9 @@ module hps_regs
   logic srch_full;
   logic gen_uci;
   logic gen_refused;
+  logic gen_kind_refused;
+  logic srch_kind_refused;
+  logic kind_refused;
   logic push_full;
   logic push_wait;
   logic abort_wait;
@@ -150,16 +153,25 @@ module hps_regs
   // A UCI generate push also needs a free payload entry
   assign gen_uci = host.gen_push_desc.kind == KindUci;
   assign gen_refused = gen_full || (gen_uci && !host.pay_free);
-  assign push_full = req_write && ((req_area == AreaGenPush && gen_refused) ||
-                                   (req_area == AreaSrchPush && srch_full));
+
+  // Kinds not built are refused as an address error, whatever the queue count
+  assign gen_kind_refused = host.gen_push_desc.kind == KindReserved;
+  assign srch_kind_refused = host.srch_push_desc.kind == KindReserved ||
+                             host.srch_push_desc.kind == KindPbch;
+  assign kind_refused = req_write && ((req_area == AreaGenPush && gen_kind_refused) ||
+                                      (req_area == AreaSrchPush && srch_kind_refused));
+  assign push_full = req_write && !kind_refused &&
+                     ((req_area == AreaGenPush && gen_refused) ||
+                      (req_area == AreaSrchPush && srch_full));
 
   // Payload staging writes and UCI pushes wait for the copy of the last push
   assign pay_wait = request && req_write && host.pay_busy &&
                     (req_area == AreaUciPayload || (req_area == AreaGenPush && gen_uci));
 
   assign host.gen_push_valid = request && req_write && req_area == AreaGenPush && !gen_refused &&
-                               !pay_wait;
-  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_full;
+                               !gen_kind_refused && !pay_wait;
+  assign host.srch_push_valid = request && req_write && req_area == AreaSrchPush && !srch_full &&
+                                !srch_kind_refused;
   assign host.abort_valid = request && req_write && req_area == AreaCtrl && req_addr == RegAbort;
   assign host.abort_slot = req_wdata[SlotW-1:0];
 
@@ -183,7 +195,7 @@ module hps_regs
       error_q <= 1'b0;
     end else begin
       ready_q <= take;
-      error_q <= take && (unmapped || push_full);
+      error_q <= take && (unmapped || push_full || kind_refused);
     end
   end
 
@@ -279,7 +291,7 @@ module hps_regs
     irq_set[IrqLlrDrop] = csr.llr_drop;
     irq_set[IrqLateCommit] = commit_late;
     irq_set[IrqOverrun] = host.overrun_event;
-    irq_set[IrqAddrError] = take && unmapped;
+    irq_set[IrqAddrError] = take && (unmapped || kind_refused);
     irq_set[IrqTableFull] = host.table_full_event;
     irq_set[IrqHitsDropped] = host.hits_dropped_event;
   end

@@ -86,23 +86,37 @@ module hps_regs_stage
     end
   end
 
-  // The UCI form leaves the PDCCH fields zero, and the PDCCH form the UCI ones
+  // Each form leaves the fields of the other forms zero
   always_comb begin
     gen_desc = '0;
     gen_desc.kind = kind_e'(gen_words[7][DescKindLsb+:KindW]);
     gen_desc.slot = gen_words[5][15:0];
-    gen_desc.ue = gen_words[6][18:16];
-    if (gen_desc.kind == KindUci) begin
-      gen_desc.a = gen_words[5][26:16];
-      gen_desc.e = gen_words[6][13:0];
-      gen_desc.llr_word = gen_words[6][29:19];
-    end else begin
-      gen_desc.payload = payload;
-      gen_desc.a = UciAW'(gen_words[5][23:16]);
-      gen_desc.rnti = gen_words[6][15:0];
-      gen_desc.al = gen_words[6][21:19];
-      gen_desc.cce = gen_words[6][28:22];
-    end
+    unique case (gen_desc.kind)
+      KindUci: begin
+        gen_desc.ue = gen_words[6][18:16];
+        gen_desc.a = gen_words[5][26:16];
+        gen_desc.e = gen_words[6][13:0];
+        gen_desc.llr_word = gen_words[6][29:19];
+      end
+      KindPbch: begin
+        gen_desc.pbch.mib = gen_words[0][PbchMibW-1:0];
+        gen_desc.pbch.sfn4 = gen_words[5][19:16];
+        gen_desc.pbch.hrf = gen_words[5][20];
+        gen_desc.pbch.ssb = gen_words[5][26:21];
+        gen_desc.pbch.kssb = gen_words[5][27];
+        gen_desc.pbch.lmax = lmax_e'(gen_words[5][29:28]);
+        gen_desc.pbch.cell_id = gen_words[6][PbchCellW-1:0];
+        gen_desc.llr_word = gen_words[6][29:19];
+      end
+      default: begin
+        gen_desc.ue = gen_words[6][18:16];
+        gen_desc.payload = payload;
+        gen_desc.a = UciAW'(gen_words[5][23:16]);
+        gen_desc.rnti = gen_words[6][15:0];
+        gen_desc.al = gen_words[6][21:19];
+        gen_desc.cce = gen_words[6][28:22];
+      end
+    endcase
     gen_desc.snr = gen_words[7][15:0];
     gen_desc.noise_off = gen_words[7][16];
     gen_desc.loopback = gen_words[7][17];
@@ -114,24 +128,34 @@ module hps_regs_stage
     srch_desc = '0;
     srch_desc.kind = kind_e'(srch_words[0][DescKindLsb+:KindW]);
     srch_desc.slot = srch_words[0][15:0];
-    srch_desc.ue = srch_words[0][18:16];
-    if (srch_desc.kind == KindUci) begin
-      srch_desc.a = srch_words[1][10:0];
-      srch_desc.e = srch_words[1][29:16];
-      srch_desc.llr_word = srch_words[2][10:0];
-    end else begin
-      for (int al = 0; al < AlNum; al++) begin
-        // Counts above the list size are taken as a full list
-        if (srch_words[1][4*al+:4] > CandCountW'(CandPerAl)) begin
-          srch_desc.count[al] = CandCountW'(CandPerAl);
-        end else begin
-          srch_desc.count[al] = srch_words[1][4*al+:4];
-        end
-        for (int start = 0; start < CandPerAl; start++) begin
-          srch_desc.cce[al][start] = srch_words[2+CceWordsPerAl*al+start/4][8*(start%4)+:CceW];
+    unique case (srch_desc.kind)
+      KindUci: begin
+        srch_desc.ue = srch_words[0][18:16];
+        srch_desc.a = srch_words[1][10:0];
+        srch_desc.e = srch_words[1][29:16];
+        srch_desc.llr_word = srch_words[2][10:0];
+      end
+      KindPbch: begin
+        srch_desc.pbch.cell_id = srch_words[1][PbchCellW-1:0];
+        srch_desc.pbch.lmax = lmax_e'(srch_words[1][13:12]);
+        srch_desc.pbch.mask = srch_words[1][23:16];
+        srch_desc.llr_word = srch_words[2][10:0];
+      end
+      default: begin
+        srch_desc.ue = srch_words[0][18:16];
+        for (int al = 0; al < AlNum; al++) begin
+          // Counts above the list size are taken as a full list
+          if (srch_words[1][4*al+:4] > CandCountW'(CandPerAl)) begin
+            srch_desc.count[al] = CandCountW'(CandPerAl);
+          end else begin
+            srch_desc.count[al] = srch_words[1][4*al+:4];
+          end
+          for (int start = 0; start < CandPerAl; start++) begin
+            srch_desc.cce[al][start] = srch_words[2+CceWordsPerAl*al+start/4][8*(start%4)+:CceW];
+          end
         end
       end
-    end
+    endcase
   end
 
 endmodule

@@ -97,12 +97,30 @@ package regs_tb_pkg;
       return addr >= 12'h200 && addr < 12'h2D8;
     endfunction
 
+    function bit [1:0] gen_kind();
+      return gen_words[7][31:30];
+    endfunction
+
+    function bit [1:0] srch_kind();
+      return srch_words[0][31:30];
+    endfunction
+
     function bit gen_uci();
-      return gen_words[7][31];
+      return gen_kind() == 2;
     endfunction
 
     function bit srch_uci();
-      return srch_words[0][31];
+      return srch_kind() == 2;
+    endfunction
+
+    // A push of the reserved kind, or a PBCH decode push, is refused as an
+    // address error before the queue count is looked at
+    function bit kind_refused(input bit [11:0] addr, input bit write);
+      addr[1:0] = 0;
+      if (!write) return 0;
+      if (addr == 12'h120) return gen_kind() == 3;
+      if (addr == 12'h170) return srch_kind() == 3 || srch_kind() == 1;
+      return 0;
     endfunction
 
     function bit mapped(input bit [11:0] addr);
@@ -118,6 +136,7 @@ package regs_tb_pkg;
     function bit error(input bit [11:0] addr, input bit write, input regs_ctx_t ctx);
       addr[1:0] = 0;
       if (!mapped(addr)) return 1;
+      if (kind_refused(addr, write)) return 1;
       if (write && addr == 12'h120 && ctx.gen_count >= 64) return 1;
       if (write && addr == 12'h120 && gen_uci() && !ctx.pay_free) return 1;
       if (write && addr == 12'h170 && ctx.srch_count >= 64) return 1;
@@ -201,7 +220,7 @@ package regs_tb_pkg;
     // One completed access: errors set their sticky bit and change nothing else
     function void access (input bit [11:0] addr, input bit is_write, input bit [31:0] data,
                           input bit [3:0] strb, input regs_ctx_t ctx);
-      if (!mapped(addr)) begin
+      if (!mapped(addr) || kind_refused(addr, is_write)) begin
         irq_status[4] = 1;
       end else if (error(addr, is_write, ctx)) begin
         irq_status[0] = 1;
@@ -289,15 +308,26 @@ package regs_tb_pkg;
       bit [159:0] payload;
       desc = '0;
       desc.slot = gen_words[5][15:0];
-      desc.ue = gen_words[6][18:16];
       if (gen_uci()) begin
         desc.kind = KindUci;
+        desc.ue = gen_words[6][18:16];
         desc.a = gen_words[5][26:16];
         desc.e = gen_words[6][13:0];
         desc.llr_word = gen_words[6][29:19];
+      end else if (gen_kind() == 1) begin
+        desc.kind = KindPbch;
+        desc.pbch.mib = gen_words[0][23:0];
+        desc.pbch.sfn4 = gen_words[5][19:16];
+        desc.pbch.hrf = gen_words[5][20];
+        desc.pbch.ssb = gen_words[5][26:21];
+        desc.pbch.kssb = gen_words[5][27];
+        desc.pbch.lmax = lmax_e'(gen_words[5][29:28]);
+        desc.pbch.cell_id = gen_words[6][9:0];
+        desc.llr_word = gen_words[6][29:19];
       end else begin
         for (int word = 0; word < 5; word++) payload[32*word+:32] = gen_words[word];
-        desc.kind = KindPdcch;
+        desc.kind = kind_e'(gen_kind());
+        desc.ue = gen_words[6][18:16];
         desc.payload = payload[139:0];
         desc.a = 11'(gen_words[5][23:16]);
         desc.rnti = gen_words[6][15:0];
@@ -323,7 +353,15 @@ package regs_tb_pkg;
       srch_desc_t desc;
       desc = '0;
       desc.slot = srch_words[0][15:0];
-      desc.ue   = srch_words[0][18:16];
+      if (srch_kind() == 1) begin
+        desc.kind = KindPbch;
+        desc.pbch.cell_id = srch_words[1][9:0];
+        desc.pbch.lmax = lmax_e'(srch_words[1][13:12]);
+        desc.pbch.mask = srch_words[1][23:16];
+        desc.llr_word = srch_words[2][10:0];
+        return desc;
+      end
+      desc.ue = srch_words[0][18:16];
       if (srch_uci()) begin
         desc.kind = KindUci;
         desc.a = srch_words[1][10:0];
@@ -331,7 +369,7 @@ package regs_tb_pkg;
         desc.llr_word = srch_words[2][10:0];
         return desc;
       end
-      desc.kind = KindPdcch;
+      desc.kind = kind_e'(srch_kind());
       for (int al = 0; al < 5; al++) begin
         bit [3:0] count;
         count = srch_words[1][4*al+:4];

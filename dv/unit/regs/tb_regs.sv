@@ -180,6 +180,8 @@ module tb;
   int unsigned pay_waits = 0;
   int unsigned uci_pushes = 0;
   int unsigned uci_search_pushes = 0;
+  int unsigned pbch_pushes = 0;
+  int unsigned kind_refusals = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -263,6 +265,7 @@ module tb;
         want_rdata = model.read(paddr, ctx);
         push_gen   = pwrite && paddr == RegGenPush && !want_err;
         push_srch  = pwrite && paddr == RegSrchPush && !want_err;
+        if (model.kind_refused(paddr, pwrite)) kind_refusals++;
       end
 
       // Writes that meet a report event in their take cycle
@@ -279,12 +282,15 @@ module tb;
       // Host requests
       expect_eq("gen push", host.gen_push_valid && host.gen_push_ready, push_gen);
       expect_eq("srch push", host.srch_push_valid && host.srch_push_ready, push_srch);
+      // The unpacked descriptors are checked in every cycle, not only at a
+      // push, because a PBCH decode form is staged but never pushed
+      expect_eq("gen descriptor", host.gen_push_desc, model.gen_desc());
+      expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
       if (push_gen) begin
-        expect_eq("gen descriptor", host.gen_push_desc, model.gen_desc());
         if (model.gen_uci()) uci_pushes++;
+        if (model.gen_kind() == 2'd1) pbch_pushes++;
       end
       if (push_srch) begin
-        expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
         if (model.srch_uci()) uci_search_pushes++;
       end
       expect_eq("abort", host.abort_valid && host.abort_ready, take && pwrite && paddr == RegAbort);
@@ -933,7 +939,7 @@ module tb;
                            input logic [2:0] ue, input logic [10:0] llr_word);
     wr(RegGenDesc + 12'h014, {5'h1F, a, slot});
     wr(RegGenDesc + 12'h018, {2'b11, llr_word, ue, 2'b11, e});
-    wr(RegGenDesc + 12'h01C, {1'b1, 12'hABC, 3'b101, 16'hFF38});
+    wr(RegGenDesc + 12'h01C, {2'b10, 11'h6BC, 3'b101, 16'hFF38});
   endtask
 
   task automatic check_uci();
@@ -1011,7 +1017,7 @@ module tb;
     for (int word = 3; word < int'(SrchDescWords); word++) begin
       wr(RegSrchDesc + ApbAddrW'(4 * word), 32'hFFFF_FFFF);
     end
-    wr(RegSrchDesc, 32'hFFFF_FFFF);
+    wr(RegSrchDesc, 32'hBFFF_FFFF);
     wr(RegSrchDesc + 12'h004, 32'hFFFF_FFFF);
     wr(RegSrchDesc + 12'h008, 32'hFFFF_FFFF);
     pushes_before = uci_search_pushes;
@@ -1088,6 +1094,157 @@ module tb;
     rd(RegShadowUe + UeUci);
   endtask
 
+  // PBCH STAGING AND REFUSED KINDS
+  // Every unused bit of the staging words is set, so that a field taken from
+  // the wrong bits shows in the unpacked descriptor.
+  task automatic stage_pbch(input logic [15:0] slot, input logic [23:0] mib,
+                            input logic [3:0] sfn4, input logic hrf, input logic [5:0] ssb,
+                            input logic kssb, input logic [1:0] lmax, input logic [9:0] cell_id,
+                            input logic [10:0] llr_word);
+    wr(RegGenDesc, {8'hA5, mib});
+    for (int word = 1; word < 5; word++) wr(RegGenDesc + ApbAddrW'(4 * word), 32'hFFFF_FFFF);
+    wr(RegGenDesc + 12'h014, {2'b11, lmax, kssb, ssb, hrf, sfn4, slot});
+    wr(RegGenDesc + 12'h018, {2'b11, llr_word, 9'h1FF, cell_id});
+    wr(RegGenDesc + 12'h01C, {2'b01, 11'h7FF, 3'b011, 16'h8001});
+  endtask
+
+  task automatic check_pbch();
+    gen_desc_t want_gen;
+    srch_desc_t want_srch;
+    int unsigned waited;
+    int unsigned pushes_before;
+
+    // Generate form: fields from their own bits, every other field zero
+    stage_pbch(16'hBEEF, 24'h1A2B3C, 4'hA, 1'b1, 6'd37, 1'b0, 2'd2, 10'd1007, 11'd1832);
+    want_gen = '0;
+    want_gen.kind = KindPbch;
+    want_gen.slot = 16'hBEEF;
+    want_gen.pbch.mib = 24'h1A2B3C;
+    want_gen.pbch.sfn4 = 4'hA;
+    want_gen.pbch.hrf = 1'b1;
+    want_gen.pbch.ssb = 6'd37;
+    want_gen.pbch.lmax = Lmax64;
+    want_gen.pbch.cell_id = 10'd1007;
+    want_gen.llr_word = 11'd1832;
+    want_gen.snr = 16'h8001;
+    want_gen.noise_off = 1'b1;
+    want_gen.loopback = 1'b1;
+    want_gen.sym_out = 1'b0;
+    @(negedge clk);
+    expect_eq("PBCH generate descriptor", host.gen_push_desc, want_gen);
+    expect_read("GEN_DESC0 of the PBCH form", RegGenDesc, 32'hA51A_2B3C);
+    expect_read("GEN_DESC5 of the PBCH form", RegGenDesc + 12'h014,
+                {2'b11, 2'd2, 1'b0, 6'd37, 1'b1, 4'hA, 16'hBEEF});
+    expect_read("GEN_DESC6 of the PBCH form", RegGenDesc + 12'h018,
+                {2'b11, 11'd1832, 9'h1FF, 10'd1007});
+    expect_read("GEN_DESC7 of the PBCH form", RegGenDesc + 12'h01C, 32'h7FFB_8001);
+    stage_pbch(16'h0001, 24'hFFFFFF, 4'h5, 1'b0, 6'd63, 1'b1, 2'd3, 10'd0, 11'd0);
+    want_gen.slot = 16'h0001;
+    want_gen.pbch.mib = 24'hFFFFFF;
+    want_gen.pbch.sfn4 = 4'h5;
+    want_gen.pbch.hrf = 1'b0;
+    want_gen.pbch.ssb = 6'd63;
+    want_gen.pbch.kssb = 1'b1;
+    want_gen.pbch.lmax = LmaxReserved;
+    want_gen.pbch.cell_id = 10'd0;
+    want_gen.llr_word = 11'd0;
+    @(negedge clk);
+    expect_eq("PBCH generate descriptor, second", host.gen_push_desc, want_gen);
+
+    // A PBCH generate push needs no payload entry and never waits for a copy
+    pushes_before = pbch_pushes;
+    stub_pay_free = 1'b0;
+    write_in_copy(RegGenPush, 0, 9, waited);
+    if (last_err) fail("pslverr on a PBCH generate push without a free payload entry");
+    if (waited > 4) fail("PBCH generate push waited for a copy");
+    stub_pay_free = 1'b1;
+    if (pbch_pushes != pushes_before + 1) fail("PBCH generate push not raised");
+    wr(RegIrqStatus, IrqAll);
+    stub_gen_count = 7'(QueueDepth);
+    wr(RegGenPush, 0);
+    if (!last_err) fail("no pslverr on a PBCH generate push to a full queue");
+    expect_read("PUSH_FULL after a PBCH push to a full queue", RegIrqStatus, 32'd1 << IrqPushFull);
+    wr(RegIrqStatus, IrqAll);
+    stub_gen_count = '0;
+
+    // Decode form: staged and unpacked, but its push is refused
+    for (int word = 3; word < int'(SrchDescWords); word++) begin
+      wr(RegSrchDesc + ApbAddrW'(4 * word), 32'hFFFF_FFFF);
+    end
+    wr(RegSrchDesc, {2'b01, 14'h3FFF, 16'h4321});
+    wr(RegSrchDesc + 12'h004, {8'hFF, 8'hA5, 2'b11, 2'd1, 2'b11, 10'd301});
+    wr(RegSrchDesc + 12'h008, {21'h1FFFFF, 11'd1024});
+    want_srch = '0;
+    want_srch.kind = KindPbch;
+    want_srch.slot = 16'h4321;
+    want_srch.pbch.cell_id = 10'd301;
+    want_srch.pbch.lmax = Lmax8;
+    want_srch.pbch.mask = 8'hA5;
+    want_srch.llr_word = 11'd1024;
+    @(negedge clk);
+    expect_eq("PBCH decode descriptor", host.srch_push_desc, want_srch);
+    expect_read("SRCH_DESC1 of the PBCH form", RegSrchDesc + 12'h004, 32'hFFA5_DD2D);
+
+    // Refused kinds: PBCH decode and reserved pushes, with and without room
+    pushes_before = kind_refusals;
+    for (int full = 0; full < 2; full++) begin
+      stub_gen_count  = full ? 7'(QueueDepth) : '0;
+      stub_srch_count = full ? 7'(QueueDepth) : '0;
+      wr(RegSrchPush, 0);
+      if (!last_err) fail("no pslverr on a PBCH decode push");
+      expect_read("ADDR_ERROR alone after a PBCH decode push", RegIrqStatus,
+                  32'd1 << IrqAddrError);
+      wr(RegIrqStatus, IrqAll);
+      wr(RegSrchDesc, {2'b11, 14'h0000, 16'h0003});
+      wr(RegSrchPush, 0);
+      if (!last_err) fail("no pslverr on a search push of the reserved kind");
+      expect_read("ADDR_ERROR alone after a reserved search push", RegIrqStatus,
+                  32'd1 << IrqAddrError);
+      wr(RegIrqStatus, IrqAll);
+      wr(RegGenDesc + 12'h01C, {2'b11, 30'h0007_0000});
+      stub_pay_free = 1'b0;
+      write_in_copy(RegGenPush, 0, 9, waited);
+      stub_pay_free = 1'b1;
+      if (!last_err) fail("no pslverr on a generate push of the reserved kind");
+      if (waited > 4) fail("generate push of the reserved kind waited for a copy");
+      expect_read("ADDR_ERROR alone after a reserved generate push", RegIrqStatus,
+                  32'd1 << IrqAddrError);
+      wr(RegIrqStatus, IrqAll);
+      wr(RegSrchDesc, {2'b01, 14'h0000, 16'h0004});
+    end
+    stub_gen_count  = '0;
+    stub_srch_count = '0;
+    if (kind_refusals != pushes_before + 6) fail("refused pushes not seen by the model");
+    rd(RegSequence);
+
+    // The kinds that are built still push afterwards
+    wr(RegSrchDesc, 32'h0005_0010);
+    wr(RegSrchPush, 0);
+    if (last_err) fail("pslverr on a PDCCH search push after refusals");
+    wr(RegGenDesc + 12'h01C, {2'b01, 30'h0007_0000});
+    wr(RegGenPush, 0);
+    if (last_err) fail("pslverr on a PBCH generate push after refusals");
+  endtask
+
+  // Mostly UCI and PBCH, so that pushes of every kind and refusals are common
+  function automatic logic [1:0] random_gen_kind();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 2) return 2'd0;
+    if (pick < 4) return 2'd1;
+    if (pick < 9) return 2'd2;
+    return 2'd3;
+  endfunction
+
+  function automatic logic [1:0] random_srch_kind();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 3) return 2'd0;
+    if (pick < 4) return 2'd1;
+    if (pick < 9) return 2'd2;
+    return 2'd3;
+  endfunction
+
   task automatic random_traffic(input int unsigned cycles);
     longint unsigned stop;
     logic [ApbAddrW-1:0] addr;
@@ -1106,10 +1263,10 @@ module tb;
           end else if (pick < 90) begin
             addr = RegUciPayload + ApbAddrW'($urandom_range(0, 16'hFF) & 32'hFC);
           end else if (pick < 92) begin
-            wr(RegSrchDesc, {1'($urandom_range(0, 1)), 31'($urandom())});
+            wr(RegSrchDesc, {random_srch_kind(), 30'($urandom())});
             addr = RegSrchPush;
           end else if (pick < 96) begin
-            wr(RegGenDesc + 12'h01C, {1'($urandom_range(0, 3) != 0), 31'($urandom())});
+            wr(RegGenDesc + 12'h01C, {random_gen_kind(), 30'($urandom())});
             addr = RegGenPush;
           end else begin
             addr = ApbAddrW'($urandom_range(0, 16'h17F) & 32'hFFC);
@@ -1216,6 +1373,8 @@ module tb;
     check_report_counters();
     $display("uci staging and pushes");
     check_uci();
+    $display("pbch staging and refused kinds");
+    check_pbch();
     $display("reset in traffic");
     check_reset();
     $display("random traffic");
@@ -1236,6 +1395,9 @@ module tb;
     if (pay_waits < 100 || uci_pushes < 20 || uci_search_pushes < 20) begin
       fail($sformatf("only %0d copy waits, %0d UCI pushes and %0d UCI decode pushes", pay_waits,
                      uci_pushes, uci_search_pushes));
+    end
+    if (pbch_pushes < 10 || kind_refusals < 20) begin
+      fail($sformatf("only %0d PBCH pushes and %0d refused pushes", pbch_pushes, kind_refusals));
     end
     if (errors == 0) begin
       $display("PASS tb_regs: %0d checks, %0d accesses, seed %0d", checks, completions, seed);
