@@ -63,8 +63,10 @@ Queues
 
 Each queue keeps, per entry, the slot tag, epoch, status, a valid bit and a
 window-open bit in flops, and the descriptor with its sequence number and UE
-in a two-port RAM (``hps_ram_tp``, 64 x 255 bits for generate and 64 x 330
-for search). The queue is a ring with a write and a read pointer and a count.
+in a two-port RAM (``hps_ram_tp``, 64 x 306 bits for generate and 64 x 390
+for search, five and seven 64-bit tiles under ``HPS_RAM_MACROS``). The RAM
+word is the descriptor, the UE, the sequence number and two flags of the
+push, so its width follows ``gen_desc_t`` and ``srch_desc_t``. The queue is a ring with a write and a read pointer and a count.
 ``host.gen_count`` and ``host.srch_count`` are the entries in the ring, not
 counting the two dispatch stages.
 
@@ -147,8 +149,29 @@ is empty or being taken, so a queue can dispatch one job a cycle. In that
 cycle the UE record is read from the active bank of the job's epoch parity
 (``cfg_gen`` or ``cfg_srch``) and stored with the job. A job whose status is
 still OK after a kill of the same cycle, and whose UE is not valid, becomes
-INVALID. A job's ``seq`` is the number of pushes before it in its queue since
+INVALID. PBCH jobs are the exception, below. A job's ``seq`` is the number of pushes before it in its queue since
 reset, modulo 256.
+
+PBCH jobs
+---------
+
+A PBCH job names no UE. Each push writes two flags into the RAM word beside
+the descriptor: ``no_ue`` for a job of KIND 1 on either queue, and
+``invalid`` for a PBCH generate job that breaks one of its INVALID rules
+(CELL above 1,007, LMAX 3, SSB not below L_max, KSSB with L_max 64, or
+W above 1,832, which is 4W + 864 above 8,192). At the move into the dispatch
+register a job with ``no_ue`` skips the UE check and takes a zero snapshot,
+and a job with ``invalid`` becomes INVALID if its status is still OK after
+a kill of that cycle. The outcome is the one a check at dispatch would give,
+because the rules depend on the descriptor alone and the status is set in
+the same place and order as for the UE check. The search queue writes
+``invalid`` as zero, because the search controller checks a PBCH decode
+job when it takes it in.
+
+We make the compares at the push rather than on the RAM read data. The push
+path starts at the staging flops of hps_regs and ends at the RAM write, while
+the read path already carries the UE select and the snapshot multiplexer into
+the dispatch register, so the checks cost no dispatch cycle and no stage.
 
 UCI payloads
 ------------
@@ -270,7 +293,11 @@ Decisions
 - OVERRUN is counted from report headers. Jobs that a strobe ends downstream
   are only known by their reports.
 - A kill in the cycle a job enters the dispatch register is applied before the
-  UE check, so such a job reports ABORTED or OVERRUN rather than INVALID.
+  UE check, so such a job reports ABORTED or OVERRUN rather than INVALID. The
+  same holds for the PBCH field checks.
+- The PBCH field checks are computed at the push and applied at dispatch,
+  which keeps the range compare of W and the SSB compare off the RAM read
+  path. Two bits of RAM word per entry are the cost.
 - The payload store is two register-file tiles instead of one 256-word
   memory, because the kit has no two-port macro of 256 x 64. The copy and
   the reads of hps_dci need separate ports, so a single-port 256-word macro
@@ -304,9 +331,20 @@ a search push in each cycle of strobe processing, aborts of queued, waiting
 and in-flight jobs with a push for the aborted slot after the abort, an abort
 while the dispatch stages drain in each of the four cycles after it, an abort
 next to a strobe, a full queue, a reset in random traffic and a slot counter
-wrapping through 0xFFFF. Random traffic with commits, aborts, UCI pushes and
-random backpressure fills the rest, and the test fails unless each queue has
-dispatched jobs of every status.
+wrapping through 0xFFFF. Random traffic with commits, aborts, UCI and PBCH
+pushes and random backpressure fills the rest, and the test fails unless each
+queue has dispatched jobs of every status.
+
+PBCH generate jobs are pushed with every UE record invalid and the UE bits of
+word 6 set. A directed section puts each INVALID rule at its boundary (CELL
+1,007 against 1,008 and 1,023, W 1,832 against 1,833 and 2,047, SSB 3 and 4
+at L_max 4, 7 and 8 at L_max 8, 63 at L_max 64, KSSB at L_max 4 and 64, LMAX
+3), expects three OK and eight INVALID dispatches, and then aborts PBCH jobs,
+half of them invalid, while the dispatch stages drain in each of the four
+cycles after the abort. The model judges a PBCH job by the rules of the
+Interface note, expects a zero snapshot, and counts PBCH dispatches of every
+status, each of which must occur. The slot checkers assert that an OK PBCH
+job needs no valid UE and that a PBCH job carries a zero snapshot.
 
 For UCI jobs the testbench also plays hps_dci on ``pay``. It reads all 27
 words of the entry of every dispatched UCI job with status OK (and of some

@@ -479,9 +479,26 @@ module hps_slot_formal_chk
   p_late_event :
   assert property (late_event == ((gen_push && gen_push_late) || (srch_push && srch_push_late)));
 
+  // PBCH GENERATE CHECKS
+  // A PBCH job reads no UE record and is judged on its own fields, by the
+  // INVALID rules of the Interface note
+  function automatic logic pbch_fields_bad(input gen_desc_t desc);
+    logic [6:0] lmax_value;
+    lmax_value = desc.pbch.lmax == Lmax4 ? 7'd4 : desc.pbch.lmax == Lmax8 ? 7'd8 : 7'd64;
+    return desc.pbch.lmax == LmaxReserved || desc.pbch.cell_id > 10'd1007 ||
+        7'(desc.pbch.ssb) >= lmax_value || (desc.pbch.kssb && desc.pbch.lmax == Lmax64) ||
+        14'({desc.llr_word, 2'b00}) + 14'd864 > 14'd8192;
+  endfunction
+
   // GENERATE QUEUE
   status_e gen_status;
+  logic gen_no_ue;
+  logic gen_cfg_valid;
+  logic gen_cfg_invalid;
   assign gen_status = gen_job.meta.status;
+  assign gen_no_ue = gen_job.desc.kind == KindPbch;
+  assign gen_cfg_valid = gen_no_ue ? !pbch_fields_bad(gen_job.desc) : gen_job.meta.cfg.valid;
+  assign gen_cfg_invalid = gen_no_ue ? pbch_fields_bad(gen_job.desc) : !gen_job.meta.cfg.valid;
 
   p_gen_no_push_in_strobe :
   assert property (!(gen_push && busy));
@@ -508,7 +525,7 @@ module hps_slot_formal_chk
   p_gen_snapshot :
   assert property (gen_presented && (gen_status == StOk || gen_status == StInvalid) |->
                    gen_read_ue == gen_job.desc.ue && gen_read_parity == gen_job.meta.epoch[0] &&
-                   gen_job.meta.cfg == gen_read_cfg);
+                   gen_job.meta.cfg == (gen_no_ue ? '0 : gen_read_cfg));
 
   p_gen_held :
   assert property (gen_valid && !gen_ready |=> gen_valid && gen_job.desc == $past(
@@ -543,11 +560,11 @@ module hps_slot_formal_chk
   p_gen_ok :
   assert property (gen_hand && gen_status == StOk |->
                    !gen_head_doomed && gen_head_open && gen_job.meta.epoch == epoch_slot &&
-                   gen_job.meta.cfg.valid);
+                   gen_cfg_valid);
 
   p_gen_invalid :
   assert property (gen_hand && gen_status == StInvalid |->
-                   !gen_head_late && gen_head_opened && !gen_job.meta.cfg.valid);
+                   !gen_head_late && gen_head_opened && gen_cfg_invalid);
 
   p_gen_overrun :
   assert property (gen_hand && gen_status == StOverrun |-> gen_head_overrun_seen);
@@ -557,7 +574,9 @@ module hps_slot_formal_chk
 
   // SEARCH QUEUE
   status_e srch_status;
+  logic srch_no_ue;
   assign srch_status = srch_job.meta.status;
+  assign srch_no_ue = srch_job.desc.kind == KindPbch;
 
   p_srch_no_push_in_strobe :
   assert property (!(srch_push && busy));
@@ -585,7 +604,7 @@ module hps_slot_formal_chk
   assert property (srch_presented && (srch_status == StOk || srch_status == StInvalid) |->
                    srch_read_ue == srch_job.desc.ue &&
                    srch_read_parity == srch_job.meta.epoch[0] &&
-                   srch_job.meta.cfg == srch_read_cfg);
+                   srch_job.meta.cfg == (srch_no_ue ? '0 : srch_read_cfg));
 
   p_srch_held :
   assert property (srch_valid && !srch_ready |=> srch_valid && srch_job.desc == $past(
@@ -620,11 +639,13 @@ module hps_slot_formal_chk
   p_srch_ok :
   assert property (srch_hand && srch_status == StOk |->
                    !srch_head_doomed && srch_head_open &&
-                   srch_job.meta.epoch == epoch_before && srch_job.meta.cfg.valid);
+                   srch_job.meta.epoch == epoch_before &&
+                   (srch_no_ue || srch_job.meta.cfg.valid));
 
   p_srch_invalid :
   assert property (srch_hand && srch_status == StInvalid |->
-                   !srch_head_late && srch_head_opened && !srch_job.meta.cfg.valid);
+                   !srch_head_late && srch_head_opened && !srch_no_ue &&
+                   !srch_job.meta.cfg.valid);
 
   p_srch_overrun :
   assert property (srch_hand && srch_status == StOverrun |-> srch_head_overrun_seen);

@@ -41,15 +41,23 @@ module hps_slot_inner_chk
   default disable iff (!checking);
 
   // WINDOWS AND EPOCHS
+  // A PBCH job reads no UE record and carries a zero snapshot
   gen_in_window :
   assert property (gen_valid && gen_job.meta.status == StOk |->
                    slot_loaded && gen_job.desc.slot == slot && gen_job.meta.epoch == epoch_cur &&
-                   gen_job.meta.cfg.valid);
+                   (gen_job.desc.kind == KindPbch || gen_job.meta.cfg.valid));
 
   srch_in_window :
   assert property (srch_valid && srch_job.meta.status == StOk |->
                    slot_loaded && srch_job.desc.slot == slot - 1'b1 &&
-                   srch_job.meta.epoch == epoch_prev && srch_job.meta.cfg.valid);
+                   srch_job.meta.epoch == epoch_prev &&
+                   (srch_job.desc.kind == KindPbch || srch_job.meta.cfg.valid));
+
+  gen_pbch_no_snapshot :
+  assert property (gen_valid && gen_job.desc.kind == KindPbch |-> gen_job.meta.cfg == '0);
+
+  srch_pbch_no_snapshot :
+  assert property (srch_valid && srch_job.desc.kind == KindPbch |-> srch_job.meta.cfg == '0);
 
   no_issue_in_strobe :
   assert property (strobe_busy |-> !gen_issue && !srch_issue);

@@ -83,6 +83,18 @@ module hps_slot_formal
     end
   end
 
+  // PBCH GENERATE CHECKS
+  // The INVALID rules of a PBCH generate job, as the Interface note gives
+  // them; false for every other kind
+  function automatic logic pbch_fields_bad(input gen_desc_t desc);
+    logic [6:0] lmax_value;
+    lmax_value = desc.pbch.lmax == Lmax4 ? 7'd4 : desc.pbch.lmax == Lmax8 ? 7'd8 : 7'd64;
+    return desc.kind == KindPbch &&
+        (desc.pbch.lmax == LmaxReserved || desc.pbch.cell_id > 10'd1007 ||
+         7'(desc.pbch.ssb) >= lmax_value || (desc.pbch.kssb && desc.pbch.lmax == Lmax64) ||
+         14'({desc.llr_word, 2'b00}) + 14'd864 > 14'd8192);
+  endfunction
+
   // DESIGN
   hps_host_if host ();
   hps_cfg_if cfg_gen ();
@@ -291,12 +303,16 @@ module hps_slot_formal
   logic [SlotW-1:0] gen_word_tag[Depth];
   logic [SlotW-1:0] gen_read_word_tag;
   logic [UeW-1:0] gen_word_ue[Depth];
+  logic gen_word_no_ue[Depth];
+  logic gen_word_invalid[Depth];
 
   for (genvar index = 0; index < Depth; index++) begin : g_gen_word
     gen_desc_t word_desc;
     assign word_desc = u_dut.u_gen_queue.u_ram.mem[index][GenDescW-1:0];
     assign gen_word_tag[index] = word_desc.slot;
     assign gen_word_ue[index] = word_desc.ue;
+    assign gen_word_no_ue[index] = word_desc.kind == KindPbch;
+    assign gen_word_invalid[index] = pbch_fields_bad(word_desc);
   end
 
   gen_desc_t gen_read_desc;
@@ -327,6 +343,8 @@ module hps_slot_formal
       .job_desc          (gen_job.job.desc),
       .job_tag           (gen_job.job.desc.slot),
       .job_ue            (gen_job.job.desc.ue),
+      .job_no_ue         (gen_job.job.desc.kind == KindPbch),
+      .job_fields_bad    (pbch_fields_bad(gen_job.job.desc)),
       .watch             (gen_watch),
       .pushed            (gen_pushed),
       .handed            (gen_handed),
@@ -376,6 +394,8 @@ module hps_slot_formal
       .entry_word        (u_dut.u_gen_queue.u_ram.mem),
       .word_tag          (gen_word_tag),
       .word_ue           (gen_word_ue),
+      .word_no_ue        (gen_word_no_ue),
+      .word_invalid      (gen_word_invalid),
       .read_valid        (u_dut.u_gen_queue.read_valid),
       .read_tag          (u_dut.u_gen_queue.read_tag),
       .read_epoch        (u_dut.u_gen_queue.read_epoch),
@@ -383,9 +403,18 @@ module hps_slot_formal
       .read_word         (u_dut.u_gen_queue.rd_entry),
       .read_word_tag     (gen_read_word_tag),
       .read_word_ue      (gen_read_desc.ue),
+      .read_word_no_ue   (gen_read_desc.kind == KindPbch),
+      .read_word_invalid (pbch_fields_bad(gen_read_desc)),
       .out_valid         (u_dut.u_gen_queue.out_valid),
       .out_tag           (u_dut.u_gen_queue.out_tag)
   );
+
+  always_comb begin
+    if (checking) begin
+      c_pbch_invalid :
+      cover (gen_hand && gen_job.job.meta.status == StInvalid && pbch_fields_bad(gen_job.job.desc));
+    end
+  end
 
   logic srch_push;
   logic [SeqW-1:0] srch_pushed;
@@ -479,12 +508,16 @@ module hps_slot_formal
   logic [SlotW-1:0] srch_word_tag[Depth];
   logic [SlotW-1:0] srch_read_word_tag;
   logic [UeW-1:0] srch_word_ue[Depth];
+  logic srch_word_no_ue[Depth];
+  logic srch_word_invalid[Depth];
 
   for (genvar index = 0; index < Depth; index++) begin : g_srch_word
     srch_desc_t word_desc;
     assign word_desc = u_dut.u_srch_queue.u_ram.mem[index][SrchDescW-1:0];
     assign srch_word_tag[index] = word_desc.slot;
     assign srch_word_ue[index] = word_desc.ue;
+    assign srch_word_no_ue[index] = word_desc.kind == KindPbch;
+    assign srch_word_invalid[index] = 1'b0;
   end
 
   srch_desc_t srch_read_desc;
@@ -515,6 +548,8 @@ module hps_slot_formal
       .job_desc          (srch_job.job.desc),
       .job_tag           (srch_job.job.desc.slot),
       .job_ue            (srch_job.job.desc.ue),
+      .job_no_ue         (srch_job.job.desc.kind == KindPbch),
+      .job_fields_bad    (1'b0),
       .watch             (srch_watch),
       .pushed            (srch_pushed),
       .handed            (srch_handed),
@@ -564,6 +599,8 @@ module hps_slot_formal
       .entry_word        (u_dut.u_srch_queue.u_ram.mem),
       .word_tag          (srch_word_tag),
       .word_ue           (srch_word_ue),
+      .word_no_ue        (srch_word_no_ue),
+      .word_invalid      (srch_word_invalid),
       .read_valid        (u_dut.u_srch_queue.read_valid),
       .read_tag          (u_dut.u_srch_queue.read_tag),
       .read_epoch        (u_dut.u_srch_queue.read_epoch),
@@ -571,6 +608,8 @@ module hps_slot_formal
       .read_word         (u_dut.u_srch_queue.rd_entry),
       .read_word_tag     (srch_read_word_tag),
       .read_word_ue      (srch_read_desc.ue),
+      .read_word_no_ue   (srch_read_desc.kind == KindPbch),
+      .read_word_invalid (1'b0),
       .out_valid         (u_dut.u_srch_queue.out_valid),
       .out_tag           (u_dut.u_srch_queue.out_tag)
   );
@@ -718,9 +757,11 @@ module hps_slot_formal
     a_gen_not_full : assume (!gen_push_valid || 32'(host.gen_count) < Depth);
     a_srch_not_full : assume (!srch_push_valid || 32'(host.srch_count) < Depth);
 
-    // PDCCH pushes only, so no payload is copied and generate issue is never
-    // held for a copy. The payload store is covered by the unit test.
-    a_pdcch_only : assume (gen_push_desc.kind == KindPdcch && gen_push_desc.pay_entry == '0);
+    // PDCCH and PBCH generate pushes only, so no payload is copied and
+    // generate issue is never held for a copy. The payload store is covered
+    // by the unit test.
+    a_no_uci : assume ((gen_push_desc.kind == KindPdcch || gen_push_desc.kind == KindPbch) &&
+                       gen_push_desc.pay_entry == '0);
 
     // Host software reloads the counter only with no job queued or in flight
     a_reload_idle :

@@ -6,7 +6,9 @@ module hps_slot_formal_check
     parameter int unsigned Lag = 0,
     parameter int unsigned ProgressCycles = 3,
     localparam int unsigned IdxW = $clog2(Depth),
-    localparam int unsigned EntryW = DescW + UeW + SeqW
+    localparam int unsigned EntryW = DescW + UeW + SeqW + 2,
+    localparam int unsigned NoUeBit = DescW + UeW + SeqW,
+    localparam int unsigned InvalidBit = NoUeBit + 1
 ) (
     input logic checking,
 
@@ -30,6 +32,8 @@ module hps_slot_formal_check
     input logic      [  DescW-1:0] job_desc,
     input logic      [  SlotW-1:0] job_tag,
     input logic      [    UeW-1:0] job_ue,
+    input logic                    job_no_ue,  // the job reads no UE record
+    input logic                    job_fields_bad,  // its own field checks fail
 
     // QUEUE MODEL
     input logic      [  SeqW-1:0] watch,
@@ -85,6 +89,8 @@ module hps_slot_formal_check
     input logic    [EntryW-1:0] entry_word   [Depth],
     input logic    [ SlotW-1:0] word_tag     [Depth],
     input logic    [   UeW-1:0] word_ue      [Depth],
+    input logic                 word_no_ue   [Depth],
+    input logic                 word_invalid [Depth],
     input logic                 read_valid,
     input logic    [ SlotW-1:0] read_tag,
     input logic    [EpochW-1:0] read_epoch,
@@ -92,6 +98,8 @@ module hps_slot_formal_check
     input logic    [EntryW-1:0] read_word,
     input logic    [ SlotW-1:0] read_word_tag,
     input logic    [   UeW-1:0] read_word_ue,
+    input logic                 read_word_no_ue,
+    input logic                 read_word_invalid,
     input logic                 out_valid,
     input logic    [ SlotW-1:0] out_tag
 );
@@ -106,11 +114,19 @@ module hps_slot_formal_check
   logic [EpochW-1:0] window_epoch;
   status_e status;
   logic check_now;
+  logic job_cfg_valid;
+  logic job_cfg_invalid;
+  ue_cfg_t want_cfg;
 
   assign window = slot - SlotW'(Lag);
   assign window_epoch = Lag != 0 ? epoch_before : epoch_slot;
   assign status = job_meta.status;
   assign check_now = checking && hand && checked;
+
+  // A job that reads no UE record is judged on its own fields alone
+  assign job_cfg_valid = job_no_ue ? !job_fields_bad : job_meta.cfg.valid;
+  assign job_cfg_invalid = job_no_ue ? job_fields_bad : !job_meta.cfg.valid;
+  assign want_cfg = job_no_ue ? '0 : read_cfg;
 
   // QUEUE PROPERTIES
   always_comb begin
@@ -127,7 +143,7 @@ module hps_slot_formal_check
       p_snapshot :
       assert (!(presented && (status == StOk || status == StInvalid)) ||
                            (read_ue == job_ue && read_parity == job_meta.epoch[0] &&
-                            job_meta.cfg == read_cfg));
+                            job_meta.cfg == want_cfg));
       p_held :
       assert (!(prev_valid && !prev_ready) ||
                        (job_valid && job_desc == prev_desc && job_meta.seq == prev_meta.seq &&
@@ -145,9 +161,9 @@ module hps_slot_formal_check
       p_ok :
       assert (status != StOk ||
                      (!head_doomed && head_open && job_meta.epoch == window_epoch &&
-                      job_meta.cfg.valid));
+                      job_cfg_valid));
       p_invalid :
-      assert (status != StInvalid || (!head_late && head_opened && !job_meta.cfg.valid));
+      assert (status != StInvalid || (!head_late && head_opened && job_cfg_invalid));
       p_overrun : assert (status != StOverrun || head_overrun_seen);
       p_aborted : assert (status != StAborted || head_abort_seen);
     end
@@ -177,11 +193,13 @@ module hps_slot_formal_check
       l_out_ok :
       assert (!(out_valid && status == StOk) ||
                          (loaded && out_tag == window && job_meta.epoch == window_epoch &&
-                          job_meta.cfg.valid));
-      l_out_invalid : assert (!(out_valid && status == StInvalid) || !job_meta.cfg.valid);
+                          job_cfg_valid));
+      l_out_invalid : assert (!(out_valid && status == StInvalid) || job_cfg_invalid);
       l_read_seq : assert (!read_valid || read_word[DescW+UeW+:SeqW] == handed + SeqW'(out_valid));
       l_read_tag :
-      assert (!read_valid || (read_tag == read_word_tag && read_word[DescW+:UeW] == read_word_ue));
+      assert (!read_valid || (read_tag == read_word_tag && read_word[DescW+:UeW] == read_word_ue &&
+                              read_word[NoUeBit] == read_word_no_ue &&
+                              read_word[InvalidBit] == read_word_invalid));
       l_read_ok :
       assert (!(read_valid && read_status == StOk) ||
                           (loaded && read_tag == window && read_epoch == window_epoch));
@@ -232,7 +250,9 @@ module hps_slot_formal_check
         l_tag :
         assert (!entry_valid[index] ||
                         (entry_tag[index] == word_tag[index] &&
-                         entry_word[index][DescW+:UeW] == word_ue[index]));
+                         entry_word[index][DescW+:UeW] == word_ue[index] &&
+                         entry_word[index][NoUeBit] == word_no_ue[index] &&
+                         entry_word[index][InvalidBit] == word_invalid[index]));
         l_open :
         assert (!entry_valid[index] || entry_open[index] == (loaded && entry_tag[index] == window));
         l_waiting :
@@ -270,6 +290,7 @@ module hps_slot_formal_check
       c_overrun : cover (hand && status == StOverrun);
       c_late : cover (hand && status == StLate);
       c_invalid : cover (hand && status == StInvalid);
+      c_no_ue_ok : cover (hand && status == StOk && job_no_ue);
       c_full : cover (32'(count) == Depth && 32'(outstanding) == Depth + 2);
       c_hand_in_strobe : cover (hand && busy);
       c_progress : cover (eligible && 32'(wait_cycles) == ProgressCycles - 1);

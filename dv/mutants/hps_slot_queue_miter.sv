@@ -25,6 +25,8 @@ module hps_slot_queue_miter
     input logic [DescW-1:0] push_desc,
     input logic [SlotW-1:0] push_slot,
     input logic [  UeW-1:0] push_ue,
+    input logic             push_no_ue,
+    input logic             push_invalid,
 
     input logic              loaded,
     input logic [ SlotW-1:0] window_slot,
@@ -50,7 +52,7 @@ module hps_slot_queue_miter
     input logic       job_ready,
 
     // The word that both RAM stand-ins read (hps_ram_tp_shared.sv)
-    input logic [DescW+UeW+SeqW-1:0] ram_word
+    input logic [DescW+UeW+SeqW+1:0] ram_word
 );
 
   // OUTPUTS OF BOTH COPIES
@@ -73,7 +75,7 @@ module hps_slot_queue_miter
       .DescW(DescW),
       .Lag  (Lag)
   ) gold (
-      .clk, .rst_n, .push_en, .push_desc, .push_slot, .push_ue,
+      .clk, .rst_n, .push_en, .push_desc, .push_slot, .push_ue, .push_no_ue, .push_invalid,
       .push_late (out_gold.push_late),
       .count     (out_gold.count),
       .next_seq  (out_gold.next_seq),
@@ -95,7 +97,7 @@ module hps_slot_queue_miter
       .DescW(DescW),
       .Lag  (Lag)
   ) gate (
-      .clk, .rst_n, .push_en, .push_desc, .push_slot, .push_ue,
+      .clk, .rst_n, .push_en, .push_desc, .push_slot, .push_ue, .push_no_ue, .push_invalid,
       .push_late (out_gate.push_late),
       .count     (out_gate.count),
       .next_seq  (out_gate.next_seq),

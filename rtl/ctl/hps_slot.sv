@@ -28,6 +28,21 @@ module hps_slot
   localparam int unsigned PayTileDepth = UciPayloadEntries / PayTiles * (1 << UciPayloadWordIdxW);
   localparam int unsigned PayTileAddrW = $clog2(PayTileDepth);
   localparam int unsigned PayStageWords = 1 << UciPayloadWordIdxW;
+  localparam int unsigned PbchLastWord = (BankLlrs - PbchE) / LlrsPerWord;  // 1,832
+
+  // PBCH generate checks, made on the staged descriptor
+  function automatic logic pbch_gen_invalid(input logic [PbchCellW-1:0] cell_id, input lmax_e lmax,
+                                            input logic [PbchSsbW-1:0] ssb, input logic kssb,
+                                            input logic [WordAddrW-1:0] llr_word);
+    logic ssb_out;
+    unique case (lmax)
+      Lmax4: ssb_out = ssb >= PbchSsbW'(4);
+      Lmax8: ssb_out = ssb >= PbchSsbW'(8);
+      default: ssb_out = 1'b0;
+    endcase
+    return cell_id > PbchCellW'(PbchCellMax) || lmax == LmaxReserved || ssb_out ||
+        (kssb && lmax == Lmax64) || llr_word > WordAddrW'(PbchLastWord);
+  endfunction
 
   // SLOT STATE
   logic slot_loaded;
@@ -272,6 +287,9 @@ module hps_slot
   logic [IdxW:0] srch_count;
   logic [GenDescW-1:0] gen_desc_bits;
   logic [SrchDescW-1:0] srch_desc_bits;
+  logic gen_pbch;
+  logic gen_invalid;
+  logic srch_pbch;
 
   assign push_open = !strobe_busy;
   assign issue_hold = strobe_busy || abort_compare || abort_apply;
@@ -284,6 +302,17 @@ module hps_slot
   assign host.late_event = (gen_push && gen_late) || (srch_push && srch_late);
   assign uci_push = gen_push && host.gen_push_desc.kind == KindUci;
 
+  // A PBCH job names no UE
+  assign gen_pbch = host.gen_push_desc.kind == KindPbch;
+  assign gen_invalid = gen_pbch && pbch_gen_invalid(
+      host.gen_push_desc.pbch.cell_id,
+      host.gen_push_desc.pbch.lmax,
+      host.gen_push_desc.pbch.ssb,
+      host.gen_push_desc.pbch.kssb,
+      host.gen_push_desc.llr_word
+  );
+  assign srch_pbch = host.srch_push_desc.kind == KindPbch;
+
   hps_slot_queue #(
       .Depth(Depth),
       .DescW(GenDescW),
@@ -295,6 +324,8 @@ module hps_slot
       .push_desc    (gen_push_desc),
       .push_slot    (host.gen_push_desc.slot),
       .push_ue      (host.gen_push_desc.ue),
+      .push_no_ue   (gen_pbch),
+      .push_invalid (gen_invalid),
       .push_late    (gen_late),
       .count        (gen_count),
       .next_seq     (host.gen_seq),
@@ -337,6 +368,8 @@ module hps_slot
       .push_desc    (host.srch_push_desc),
       .push_slot    (host.srch_push_desc.slot),
       .push_ue      (host.srch_push_desc.ue),
+      .push_no_ue   (srch_pbch),
+      .push_invalid (1'b0),
       .push_late    (srch_late),
       .count        (srch_count),
       .next_seq     (host.srch_seq),

@@ -15,6 +15,8 @@ module hps_slot_queue
     input  logic [DescW-1:0] push_desc,
     input  logic [SlotW-1:0] push_slot,
     input  logic [  UeW-1:0] push_ue,
+    input  logic             push_no_ue,  // the job reads no UE record
+    input  logic             push_invalid,  // the descriptor fails its own field checks
     output logic             push_late,
     output logic [   IdxW:0] count,
     output logic [ SeqW-1:0] next_seq,
@@ -54,7 +56,9 @@ module hps_slot_queue
     output logic      [DescW-1:0] job_desc
 );
 
-  localparam int unsigned EntryW = DescW + UeW + SeqW;
+  localparam int unsigned EntryW = DescW + UeW + SeqW + 2;
+  localparam int unsigned NoUeBit = DescW + UeW + SeqW;
+  localparam int unsigned InvalidBit = NoUeBit + 1;
 
   function automatic status_e killed(input status_e status, input logic [SlotW-1:0] tag,
                                      input logic hit, input status_e new_status, input logic enable,
@@ -188,7 +192,7 @@ module hps_slot_queue
       .clk    (clk),
       .wr_en  (push_en),
       .wr_addr(wr_ptr),
-      .wr_data({next_seq, push_ue, push_desc}),
+      .wr_data({push_invalid, push_no_ue, next_seq, push_ue, push_desc}),
       .rd_en  (issue),
       .rd_addr(rd_ptr),
       .rd_data(rd_entry)
@@ -232,14 +236,21 @@ module hps_slot_queue
   end
 
   // SNAPSHOT AND DISPATCH REGISTER
+  // A job that reads no UE record takes a zero snapshot and skips the UE check.
+  // Its field checks were made at the push and are applied here, where the UE
+  // check of the other jobs is made, so a kill of the same cycle still wins.
   status_e move_status;
+  logic read_no_ue;
+  logic read_invalid;
 
   assign cfg_ue = rd_entry[DescW+:UeW];
   assign cfg_parity = read_epoch[0];
+  assign read_no_ue = rd_entry[NoUeBit];
+  assign read_invalid = rd_entry[InvalidBit];
 
   always_comb begin
     move_status = killed(read_status, read_tag, kill_valid, kill_status, kill_en, kill_slot);
-    if (move_status == StOk && !cfg.valid) begin
+    if (move_status == StOk && (read_invalid || (!read_no_ue && !cfg.valid))) begin
       move_status = StInvalid;
     end
   end
@@ -256,7 +267,7 @@ module hps_slot_queue
       out_meta.seq <= rd_entry[DescW+UeW+:SeqW];
       out_meta.epoch <= read_epoch;
       out_meta.status <= move_status;
-      out_meta.cfg <= cfg;
+      out_meta.cfg <= read_no_ue ? '0 : cfg;
       out_desc <= rd_entry[DescW-1:0];
     end else begin
       if (job_ready) begin

@@ -15,6 +15,8 @@ package slot_tb_pkg;
     bit [2:0] ue;
     bit [DescBits-1:0] desc;
     bit uci;
+    bit no_ue;  // PBCH: no UE record read, zero snapshot
+    bit fields_invalid;  // PBCH generate checks fail
     bit [UciPayloadIdxW-1:0] entry;
     bit [UciPayloadBits-1:0] payload;
   endclass
@@ -137,6 +139,17 @@ package slot_tb_pkg;
       slot = new_slot;
       loaded = 1;
       return 1;
+    endfunction
+
+    // PBCH generate INVALID rules of the Interface note
+    static function bit pbch_gen_invalid(input gen_desc_t desc);
+      int unsigned lmax_value;
+      if (desc.pbch.lmax == LmaxReserved) return 1;
+      lmax_value = desc.pbch.lmax == Lmax4 ? 4 : desc.pbch.lmax == Lmax8 ? 8 : 64;
+      if (desc.pbch.cell_id > 1007) return 1;
+      if (desc.pbch.ssb >= lmax_value) return 1;
+      if (desc.pbch.kssb && lmax_value == 64) return 1;
+      return 4 * int'(desc.llr_word) + 864 > 8192;
     endfunction
 
     function bit head_eligible(input int unsigned queue);

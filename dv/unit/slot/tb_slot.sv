@@ -195,6 +195,7 @@ module tb;
   int last_served;
   int unsigned eligible_wait[2];
   int unsigned status_seen[2][8];
+  int unsigned pbch_seen[8];
 
   assign gen_rpt.valid  = src_valid[0];
   assign gen_rpt.data   = src_beat[0][RptW-1:0];
@@ -250,6 +251,8 @@ module tb;
     status_e seen;
     held_t job;
     bit epoch_ok;
+    bit invalid_now;
+    ue_cfg_t want_cfg;
     seen = with_kill(meta.status, queue, tag);
     if (model.queued[queue].size() == 0) begin
       fail($sformatf("queue %0d dispatched seq %0d with nothing queued", queue, meta.seq));
@@ -268,13 +271,13 @@ module tb;
     expect_eq($sformatf("queue %0d seq", queue), meta.seq, want.seq);
     expect_eq($sformatf("queue %0d descriptor", queue), desc, want.desc);
 
-    // A job whose UE is invalid in its epoch turns INVALID at dispatch, unless
-    // a kill of the same moment got there first.
-    if (want.status == StOk && !model.regs.cfg(want.epoch[0], want.ue).valid) begin
+    // A job whose UE is invalid in its epoch, or a PBCH job whose fields fail
+    // their checks, turns INVALID at dispatch, unless a kill of the same
+    // moment got there first. A PBCH job reads no UE record.
+    invalid_now = want.no_ue ? want.fields_invalid : !model.regs.cfg(want.epoch[0], want.ue).valid;
+    if (want.status == StOk && invalid_now) begin
       want.status = StInvalid;
-    end else if (want.status inside {StAborted, StOverrun} && seen == StInvalid && !model.regs.cfg(
-            want.epoch[0], want.ue
-        ).valid) begin
+    end else if (want.status inside {StAborted, StOverrun} && seen == StInvalid && invalid_now) begin
       want.status = StInvalid;
     end
     expect_eq($sformatf("queue %0d seq %0d status", queue, meta.seq), seen, want.status);
@@ -287,11 +290,12 @@ module tb;
     if (!epoch_ok)
       fail($sformatf(
            "queue %0d seq %0d epoch %0d, expected %0d", queue, meta.seq, meta.epoch, want.epoch));
+    want_cfg = want.no_ue ? '0 : model.regs.cfg(want.epoch[0], want.ue);
     if (want.status == StOk || want.status == StInvalid) begin
-      expect_eq($sformatf("queue %0d seq %0d snapshot", queue, meta.seq), meta.cfg, model.regs.cfg(
-                want.epoch[0], want.ue));
+      expect_eq($sformatf("queue %0d seq %0d snapshot", queue, meta.seq), meta.cfg, want_cfg);
     end
     status_seen[queue][seen]++;
+    if (want.no_ue && queue == 0) pbch_seen[seen]++;
     if (want.uci) begin
       pay_jobs.push_back('{entry: want.entry, read: seen == StOk || $urandom_range(0, 1) == 0});
     end
@@ -495,6 +499,8 @@ module tb;
           job = model.push(0, DescBits'(desc), desc.slot, desc.ue);
           job.uci = model.regs.gen_uci();
           job.entry = desc.pay_entry;
+          job.no_ue = desc.kind == KindPbch;
+          job.fields_invalid = job.no_ue && slot_model::pbch_gen_invalid(desc);
           model.regs.events(1'b0, 1'b0, job.status == StLate);
         end
         if (pwrite && !apb_want_err && paddr == RegSrchPush) begin
@@ -745,6 +751,56 @@ module tb;
     wr(RegGenPush, 0);
   endtask
 
+  // PBCH generate job, drawn valid, or broken by one of its INVALID rules.
+  // The UE bits of word 6 are set, and a PBCH job must not read that UE.
+  task automatic stage_pbch(input logic [15:0] tag, input logic bad);
+    logic [1:0] lmax;
+    logic [5:0] ssb;
+    logic kssb;
+    logic [9:0] cell_id;
+    logic [10:0] llr_word;
+    lmax = 2'($urandom_range(0, 2));
+    ssb = 6'($urandom_range(0, lmax == 2'd0 ? 3 : lmax == 2'd1 ? 7 : 63));
+    kssb = lmax == 2'd2 ? 1'b0 : 1'($urandom());
+    cell_id = 10'($urandom_range(0, 1007));
+    llr_word = 11'($urandom_range(0, 1832));
+    if (bad) begin
+      unique case ($urandom_range(0, 4))
+        0: cell_id = 10'($urandom_range(1008, 1023));
+        1: lmax = 2'd3;
+        2: begin
+          lmax = 2'($urandom_range(0, 1));
+          ssb  = 6'($urandom_range(lmax == 2'd0 ? 4 : 8, 63));
+        end
+        3: begin
+          lmax = 2'd2;
+          kssb = 1'b1;
+        end
+        default: llr_word = 11'($urandom_range(1833, 2047));
+      endcase
+    end
+    wr(RegGenDesc, $urandom());
+    wr(RegGenDesc + 12'h014, {2'($urandom()), lmax, kssb, ssb, 1'($urandom()), 4'($urandom()), tag});
+    wr(RegGenDesc + 12'h018, {2'($urandom()), llr_word, 9'h1FF, cell_id});
+    wr(RegGenDesc + 12'h01C, {2'b01, 11'($urandom()), 3'($urandom()), 16'($urandom())});
+  endtask
+
+  task automatic push_pbch(input logic [15:0] tag, input logic bad = 1'b0);
+    stage_pbch(tag, bad);
+    wr(RegGenPush, 0);
+  endtask
+
+  // One PBCH generate job with exactly these fields
+  task automatic push_pbch_fields(input logic [15:0] tag, input logic [1:0] lmax,
+                                  input logic [5:0] ssb, input logic kssb,
+                                  input logic [9:0] cell_id, input logic [10:0] llr_word);
+    wr(RegGenDesc + 12'h014, {2'b11, lmax, kssb, ssb, 1'b1, 4'hF, tag});
+    wr(RegGenDesc + 12'h018, {2'b11, llr_word, 9'h1FF, cell_id});
+    wr(RegGenDesc + 12'h01C, {2'b01, 11'h7FF, 3'b111, 16'h0123});
+    wr(RegGenPush, 0);
+    if (last_err) fail("pslverr on a PBCH generate push");
+  endtask
+
   task automatic push_gen(input logic [15:0] tag, input logic [2:0] ue = 0);
     stage_gen(tag, ue);
     wr(RegGenPush, 0);
@@ -980,6 +1036,57 @@ module tb;
 
   endtask
 
+  // PBCH generate jobs with every UE record invalid: each INVALID rule at its
+  // boundary, then kills that meet the check in the dispatch stages
+  task automatic check_pbch();
+    int unsigned ok_before;
+    int unsigned invalid_before;
+    for (int ue = 0; ue < int'(UeNum); ue++) cfg_ue(ue, 1'b0);
+    commit(model.slot + 16'd1);
+    strobe();
+    idle(10);
+    ok_before = pbch_seen[StOk];
+    invalid_before = pbch_seen[StInvalid];
+    push_pbch_fields(model.slot, 2'd0, 6'd3, 1'b1, 10'd1007, 11'd1832);  // valid
+    push_pbch_fields(model.slot, 2'd0, 6'd4, 1'b0, 10'd0, 11'd0);
+    push_pbch_fields(model.slot, 2'd1, 6'd7, 1'b1, 10'd500, 11'd100);  // valid
+    push_pbch_fields(model.slot, 2'd1, 6'd8, 1'b0, 10'd500, 11'd100);
+    push_pbch_fields(model.slot, 2'd2, 6'd63, 1'b0, 10'd1, 11'd1);  // valid
+    push_pbch_fields(model.slot, 2'd2, 6'd0, 1'b1, 10'd1, 11'd1);
+    push_pbch_fields(model.slot, 2'd3, 6'd0, 1'b0, 10'd1, 11'd1);
+    push_pbch_fields(model.slot, 2'd1, 6'd0, 1'b0, 10'd1008, 11'd1);
+    push_pbch_fields(model.slot, 2'd1, 6'd0, 1'b0, 10'd1023, 11'd1);
+    push_pbch_fields(model.slot, 2'd1, 6'd0, 1'b0, 10'd0, 11'd1833);
+    push_pbch_fields(model.slot, 2'd0, 6'd0, 1'b0, 10'd0, 11'd2047);
+    push_gen(model.slot, 3'd0);  // PDCCH job of an invalid UE
+    idle(40);
+    if (pbch_seen[StOk] != ok_before + 3 || pbch_seen[StInvalid] != invalid_before + 8) begin
+      fail($sformatf("PBCH dispatches OK %0d INVALID %0d, expected 3 and 8",
+                     pbch_seen[StOk] - ok_before, pbch_seen[StInvalid] - invalid_before));
+    end
+
+    // Kills in the cycles around the check, with the dispatch register held
+    for (int unsigned delay = 0; delay < 4; delay++) begin
+      sink_ready_pct = '{0, 0};
+      repeat (2) push_pbch(model.slot, 1'b1);
+      repeat (2) push_pbch(model.slot, 1'b0);
+      idle(10);
+      fork
+        wr(RegAbort, {16'd0, model.slot});
+        begin
+          do @(posedge clk); while (!(pready && pwrite && paddr == RegAbort));
+          repeat (delay) @(negedge clk);
+          sink_ready_pct = '{100, 100};
+        end
+      join
+      idle(20);
+    end
+    for (int ue = 0; ue < 4; ue++) cfg_ue(ue, 1'b1);
+    commit(model.slot + 16'd1);
+    strobe();
+    idle(20);
+  endtask
+
   task automatic check_full();
     // Fill with future jobs so nothing leaves, then one more
     logic [15:0] tag;
@@ -1072,6 +1179,8 @@ module tb;
             if (model.queued[0].size() < QueueDepth - 8) begin
               push_uci(tag, 3'($urandom_range(0, 3)), $urandom_range(0, 4));
             end
+          end else if (pick < 14) begin
+            if (model.queued[0].size() < QueueDepth - 8) push_pbch(tag, $urandom_range(0, 2) == 0);
           end else if (pick < 35) begin
             if (model.queued[0].size() < QueueDepth - 8) push_gen(tag, 3'($urandom_range(0, 3)));
           end else if (pick < 70) begin
@@ -1133,6 +1242,8 @@ module tb;
     $display("abort");
     check_abort();
     check_abort_at_dispatch();
+    $display("pbch generate jobs");
+    check_pbch();
     $display("full queue");
     check_full();
     drain();
@@ -1182,6 +1293,12 @@ module tb;
           fail($sformatf("queue %0d never dispatched a job with status %0d", queue, status));
         end
       end
+    end
+    $display("pbch dispatches: OK %0d ABORTED %0d OVERRUN %0d LATE %0d INVALID %0d",
+             pbch_seen[StOk], pbch_seen[StAborted], pbch_seen[StOverrun], pbch_seen[StLate],
+             pbch_seen[StInvalid]);
+    for (int status = 0; status <= StInvalid; status++) begin
+      if (pbch_seen[status] == 0) fail($sformatf("no PBCH job dispatched with status %0d", status));
     end
     $display("uci: %0d pushes, %0d refused, %0d copy waits, %0d words read, %0d releases",
              uci_pushed, uci_refused, copy_waits, pay_words_checked, pay_releases);
