@@ -6,7 +6,9 @@ and hands them to hps_chan as QPSK bit pairs, one pair a cycle. It holds one
 job at a time, with up to two codewords in two 1,024-bit buffers, and takes
 the next job from hps_enc once the last beat of the current one has been
 taken. A PDCCH job has one codeword. A segmented UCI job has two, and block 1
-is taken while block 0 is read out.
+is taken while block 0 is read out. A PBCH job is rate matched as a PDCCH job
+of AL 8 (E 864, N 512 with repetition) and differs only in where its Gold
+sequence starts.
 
 Ports
 -----
@@ -118,13 +120,23 @@ reached from unit state j, and both constants are built at elaboration. The
 prepare cycle applies M to c_init from the job's UE snapshot,
 (n_RNTI 2^16 + n_ID) mod 2^31 for PDCCH and UCI_RNTI 2^15 + UCI_NID for UCI.
 The sequence runs over the whole job, so block 1 of a UCI job goes on where
-block 0 ended. Each pair then takes c(2i) from bit 0 and c(2i + 1) from
+block 0 ended.
+
+A PBCH job starts at index 1,600 + 864 nu with c_init = N_ID^cell, where nu
+is the two LSBs of the SSB index for L_max 4 and its three LSBs otherwise.
+nu is latched when the job is accepted. x1 then takes one of eight constant
+states, and x2 the product of one of eight jump matrices with the cell. The
+cell has ten bits, so each matrix has ten columns (31 x 10 over GF(2)), and
+both tables are built at elaboration by stepping the registers. The prepare
+cycle selects the matrix by nu, ANDs each column with its cell bit and XORs
+the ten columns, which is shallower than the 31-column product of the other
+kinds, so a PBCH job keeps the single prepare cycle. Each pair then takes c(2i) from bit 0 and c(2i + 1) from
 bit 1 of x1 XOR x2, and both registers step twice.
 
 Throughput
 ~~~~~~~~~~
 
-A PDCCH job occupies hps_rm for E/2 + 6 cycles with ``sym.ready`` high: one
+A PDCCH or PBCH job occupies hps_rm for E/2 + 6 cycles with ``sym.ready`` high: one
 to accept, one to prepare, E/2 issue cycles and four pipeline cycles, and its
 last beat must be taken before the next job is accepted. A UCI job adds the
 seven search cycles, E/2 + 13 in all, provided block 1 arrives before block 0

@@ -24,6 +24,8 @@ module hps_rm
   localparam int unsigned Lanes = 2;
 
   typedef logic [GoldW-1:0][GoldW-1:0] gold_matrix_t;
+  typedef logic [PbchNuNum-1:0][GoldW-1:0] pbch_x1_table_t;
+  typedef logic [PbchNuNum-1:0][PbchCellW-1:0][GoldW-1:0] pbch_x2_table_t;
   typedef logic [UciTMax-1:0][UciEW-1:0] triangle_table_t;
 
   typedef enum logic [2:0] {
@@ -78,6 +80,57 @@ module hps_rm
     return x;
   endfunction
 
+  // PBCH GOLD START
+  // A PBCH job starts its sequence at index 1,600 + 864 nu with c_init =
+  // N_ID^cell, so x1 takes one of eight constant states and x2 one of eight
+  // jump matrices, each of ten columns because the cell fits in ten bits.
+  function automatic pbch_x1_table_t pbch_x1_table();
+    pbch_x1_table_t table_out;
+    logic [GoldW-1:0] x = GoldW'(1);
+    for (int unsigned step = 0; step < GoldAdvance; step++) begin
+      x = x1_step(x);
+    end
+    for (int unsigned nu = 0; nu < PbchNuNum; nu++) begin
+      table_out[nu] = x;
+      for (int unsigned step = 0; step < PbchE; step++) begin
+        x = x1_step(x);
+      end
+    end
+    return table_out;
+  endfunction
+
+  function automatic pbch_x2_table_t pbch_x2_table();
+    pbch_x2_table_t table_out;
+    logic [GoldW-1:0] x;
+    for (int unsigned column = 0; column < PbchCellW; column++) begin
+      x = GoldW'(1) << column;
+      for (int unsigned step = 0; step < GoldAdvance; step++) begin
+        x = x2_step(x);
+      end
+      for (int unsigned nu = 0; nu < PbchNuNum; nu++) begin
+        table_out[nu][column] = x;
+        for (int unsigned step = 0; step < PbchE; step++) begin
+          x = x2_step(x);
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam pbch_x1_table_t PbchX1 = pbch_x1_table();
+  localparam pbch_x2_table_t PbchX2 = pbch_x2_table();
+
+  function automatic logic [GoldW-1:0] pbch_x2_jump(input logic [PbchCellW-1:0] cell_id,
+                                                    input logic [PbchNuW-1:0] nu);
+    logic [GoldW-1:0] x = '0;
+    for (int unsigned column = 0; column < PbchCellW; column++) begin
+      if (cell_id[column]) begin
+        x = x ^ PbchX2[nu][column];
+      end
+    end
+    return x;
+  endfunction
+
   // SUB-BLOCK INTERLEAVER
   function automatic logic [UciNAddrW-1:0] subblock_index(input logic [UciNAddrW-1:0] n,
                                                           input logic [ShiftW-1:0] shift);
@@ -112,6 +165,8 @@ module hps_rm
   rm_mode_e mode_q;
   logic [ShiftW-1:0] shift_q;
   logic uci_q;
+  logic pbch_q;
+  logic [PbchNuW-1:0] nu_q;
   logic [UciEW-1:0] e_block_q;  // E_r, or E for PDCCH
   logic [UciEW-1:0] e_pdcch_in;
   logic expect_more_q;  // block 1 of the job not yet taken
@@ -151,7 +206,14 @@ module hps_rm
       mode_q <= codeword.cons.mode;
       shift_q <= ShiftW'(codeword.cons.n_log2 - NLog2W'(NLog2Min));
       uci_q <= codeword.job.desc.kind == KindUci;
-      e_block_q <= codeword.job.desc.kind == KindUci ? codeword.blk.e : e_pdcch_in;
+      pbch_q <= codeword.job.desc.kind == KindPbch;
+      nu_q <= codeword.job.desc.pbch.lmax == Lmax4 ? {1'b0, codeword.job.desc.pbch.ssb[1:0]} :
+          codeword.job.desc.pbch.ssb[PbchNuW-1:0];
+      unique case (codeword.job.desc.kind)
+        KindUci: e_block_q <= codeword.blk.e;
+        KindPbch: e_block_q <= UciEW'(PbchE);
+        default: e_block_q <= e_pdcch_in;
+      endcase
     end else if (kill_job) begin
       job_q.meta.status <= slot_bus.kill.status;
     end
@@ -204,14 +266,12 @@ module hps_rm
   logic [UciNAddrW-1:0] offset_q;  // y position of selected bit 0
   logic [UciNAddrW-1:0] mask_q;
   logic [SideW-1:0] side_q;
-  logic [EW-1:0] e_pdcch;
   logic [UciNMax:0] n_size;
   logic [CinitW-1:0] c_init;
   logic issue;
   logic issue_close;
 
-  assign e_pdcch = e_of_al(job_q.desc.al);
-  assign n_size  = (UciNMax + 1)'(1) << n_log2_q;
+  assign n_size = (UciNMax + 1)'(1) << n_log2_q;
 
   always_comb begin
     if (uci_q) begin
@@ -223,8 +283,8 @@ module hps_rm
 
   always_ff @(posedge clk) begin
     if (phase == Prepare) begin
-      x1_q <= X1Start;
-      x2_q <= x2_jump(c_init);
+      x1_q <= pbch_q ? PbchX1[nu_q] : X1Start;
+      x2_q <= pbch_q ? pbch_x2_jump(job_q.desc.pbch.cell_id, nu_q) : x2_jump(c_init);
       offset_q <= mode_q == RmPuncture ? UciNAddrW'(n_size - (UciNMax + 1)'(e_block_q)) : '0;
       mask_q <= UciNAddrW'(n_size - (UciNMax + 1)'(1));
       side_q <= side;
@@ -238,7 +298,7 @@ module hps_rm
     if (!rst_n) begin
       pairs_left_q <= '0;
     end else if (phase == Prepare) begin
-      pairs_left_q <= uci_q ? PairsW'(job_q.desc.e >> 1) : PairsW'(e_pdcch >> 1);
+      pairs_left_q <= uci_q ? PairsW'(job_q.desc.e >> 1) : PairsW'(e_block_q >> 1);
     end else if (issue && !issue_close) begin
       pairs_left_q <= pairs_left_q - PairsW'(1);
     end
