@@ -45,7 +45,7 @@ task. The environment it allows:
    * - UE snapshot
      - free in every cycle
    * - generate descriptor
-     - free, except that KIND is PDCCH and ``pay_entry`` is zero
+     - free, except that KIND is PDCCH or PBCH and ``pay_entry`` is zero
    * - UCI payload port
      - staging words zero, no read and no release
    * - pipelines
@@ -81,18 +81,21 @@ of the proof, from push to hand-over, so every job is covered.
    * - ``p_ok``
      - an OK job is handed over inside its window, with the epoch of its slot
        (generate) or of the slot before (search), no kill for it has gone out,
-       and its UE record is valid
+       and its UE record is valid, or for a PBCH job its fields pass the
+       generate checks (search: always)
    * - ``p_late``, ``p_overrun``, ``p_aborted``, ``p_invalid``
      - LATE exactly for a job pushed after its window closed; OVERRUN only
        for a job whose window closed while it was held; ABORTED only after an
        abort of its slot; INVALID only for a job that reached its window with
-       an invalid UE record
+       an invalid UE record, or for a PBCH generate job with fields that fail
+       its checks
    * - ``p_status_code``, ``p_held``
      - the status is one of the five codes; a job waiting for ``ready`` stays
        unchanged except OK turning into ABORTED or OVERRUN
    * - ``p_snapshot``
      - the UE record of an OK or INVALID job is the one read in the cycle
-       before it appeared, at its UE and epoch parity
+       before it appeared, at its UE and epoch parity, and zero for a PBCH
+       job
    * - ``p_no_push_in_strobe``, ``p_no_issue_in_strobe``
      - no push is taken and no entry leaves the ring in cycles 0 to 3 of
        strobe processing, so a push raised in the strobe cycle is judged
@@ -169,6 +172,10 @@ queue, a full queue with both dispatch stages loaded, the progress bound
 reached exactly, a merge turn, an OVERRUN report, a reload and a hand-over
 during strobe processing. The last one is allowed, because the pipeline that
 takes the job applies the kill of cycle 1 to it.
+It also reaches an OK PBCH job on each queue and a PBCH generate job handed
+over INVALID for its fields. The lemmas state that the two flags a push
+writes into the RAM word (no UE, fields failing) match the descriptor stored
+beside them, in the ring and in the read stage.
 
 Five one-line faults were put into copies of the RTL to see the properties
 fail: a search job pushed in its window taking the current epoch instead of
@@ -185,7 +192,7 @@ Not proved:
 - a slot load taken with jobs queued or in flight, which host software must
   not do;
 - anything about the descriptor RAM beyond its contents moving unchanged;
-- the UCI payload store. We push PDCCH jobs only and tie the ``pay`` port
+- the UCI payload store. We push PDCCH and PBCH jobs only and tie the ``pay`` port
   off, because the payload RAM adds 13,824 bits of state that the queue
   properties do not need, and because a copy holds generate issue for 27
   cycles, which no progress bound of depth 6 can span. The lemma

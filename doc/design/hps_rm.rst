@@ -185,7 +185,8 @@ The testbench under ``dv/unit/dci`` connects hps_dci, hps_cons, hps_enc and
 hps_rm as in hps_top, and drives the second port of hps_cons with the client
 model of the hps_cons testbench. Expected values come from
 ``hps_m_encode_dci`` and ``hps_m_encode_uci`` of the C reference model over
-DPI. It checks c' and the construction at ``cbits``, d at ``codeword`` and
+DPI, and ``hps_m_encode_bch`` for PBCH jobs. It checks c' and the
+construction at ``cbits``, d at ``codeword`` and
 every beat at ``sym`` against f, block by block, plus the job fields, the
 status and the framing of every job. The testbench models the UCI payload
 memory of the slot sequencer, binds an entry to each UCI job as it is
@@ -208,9 +209,18 @@ offered, and checks that each UCI job frees its entry exactly once.
   at E 4,094), the puncturing and shortening boundary at N = 1,024 (A 426 and
   427 at E 1,000), the most repetition (A 12, E 8,192), A 1,706 at E 8,192, a
   job that ends at the last LLR of the bank and one invalid descriptor.
+- PBCH jobs back to back with a ready sink: every nu of L_max 4, 8 and 64,
+  each with cell 0, cell 1,007 and a random cell, and SSB 63 at L_max 64,
+  with random MIB, SFN4, half-frame and k_SSB bits. The gap between jobs is
+  measured as in the sweep, and the cycles from the codeword accept to the
+  first pair in hps_rm are measured for PDCCH and PBCH jobs. The test fails
+  if a PBCH job needs more of them than a PDCCH job, and unless every nu of
+  every L_max has been sent whole. Both take 6 cycles and the PBCH gap is 6
+  cycles, as for PDCCH (``make test UNIT=gen_front``).
 - A quarter of the random phase is UCI jobs, mostly short, a tenth with E up
   to 8,192, 5% with broken descriptors, under the same kills, resets and
-  backpressure.
+  backpressure. A further share of about 11% is PBCH jobs with random fields,
+  tokens of every status among them.
 - For a job killed in flight the testbench requires that at most one pair is
   taken after the kill, and only if it was waiting in the output register at
   the kill, that the job then ends with a closing beat carrying the kill

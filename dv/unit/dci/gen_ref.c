@@ -58,6 +58,23 @@ int tb_front_uci_d(int block, int index) { return uci_reference.d[block][index] 
 int tb_front_uci_g(int index) { return uci_reference.g[index] & 1; }
 int tb_front_uci_f(int index) { return uci_reference.f[index] & 1; }
 
+/* PBCH jobs: L_max as the descriptor codes it, 0 for 4, 1 for 8, 2 for 64 */
+static hps_m_bch_code_t bch_reference;
+
+int tb_front_bch_encode(int mib, int sfn4, int hrf, int ssb, int kssb, int lmax_code, int cell) {
+  static const int lmax[3] = {4, 8, 64};
+  hps_m_bch_t job = {(uint32_t)mib, sfn4, hrf, ssb, kssb, lmax[lmax_code % 3], cell};
+  return hps_m_encode_bch(&job, &bch_reference);
+}
+
+int tb_front_bch_nu(void) { return bch_reference.nu; }
+int tb_front_bch_n_log2(void) { return bch_reference.cons.n; }
+int tb_front_bch_mode(void) { return bch_reference.cons.mode; }
+int tb_front_bch_info(int position) { return bch_reference.cons.info[position] & 1; }
+int tb_front_bch_c_il(int index) { return bch_reference.c_il[index] & 1; }
+int tb_front_bch_d(int index) { return bch_reference.d[index] & 1; }
+int tb_front_bch_f(int index) { return bch_reference.f[index] & 1; }
+
 #ifdef __cplusplus
 }
 #endif

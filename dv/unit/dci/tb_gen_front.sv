@@ -50,11 +50,28 @@ module tb;
   );
   import "DPI-C" function int tb_front_uci_g(input int index);
   import "DPI-C" function int tb_front_uci_f(input int index);
+  import "DPI-C" function int tb_front_bch_encode(
+    input int mib,
+    input int sfn4,
+    input int hrf,
+    input int ssb,
+    input int kssb,
+    input int lmax_code,
+    input int cell_id
+  );
+  import "DPI-C" function int tb_front_bch_nu();
+  import "DPI-C" function int tb_front_bch_n_log2();
+  import "DPI-C" function int tb_front_bch_mode();
+  import "DPI-C" function int tb_front_bch_info(input int position);
+  import "DPI-C" function int tb_front_bch_c_il(input int index);
+  import "DPI-C" function int tb_front_bch_d(input int index);
+  import "DPI-C" function int tb_front_bch_f(input int index);
 
   localparam int unsigned SweepStride = 1;
   localparam int unsigned RandomJobs = 400;
   localparam int unsigned UciShare = 25;  // percent of the random jobs
   localparam int unsigned UciRandomJobs = 150;
+  localparam int unsigned PbchShare = 15;  // percent of the random jobs
   localparam int unsigned TimeoutCycles = 2000000;
   localparam int unsigned OverheadLimit = 100;
 
@@ -64,6 +81,8 @@ module tb;
   typedef struct {
     gen_job_t job;  // as first offered, status included
     logic uci;
+    logic pbch;
+    int nu;
     logic valid_desc;  // descriptor passes the checks
     int e;
     int k;  // K, or K_r
@@ -112,6 +131,11 @@ module tb;
   int uci_blocks;
   int uci_completed;
   int pc_checked;
+  int pbch_completed;
+  int pbch_pairs;
+  logic [PbchNuNum-1:0] pbch_nu_seen[3];  // by L_max code, jobs sent whole
+  int rm_accept_cycle;
+  int rm_first_max[2];  // codeword accept to first pair in hps_rm: PDCCH, PBCH
   logic random_ready;
   logic random_gaps;
   logic random_kills;
@@ -260,6 +284,8 @@ module tb;
     rec.entry = -1;
     rec.job = job;
     rec.uci = 1'b0;
+    rec.pbch = 1'b0;
+    rec.nu = -1;
     rec.offered = status;
     rec.blocks = 1;
     rec.kill_cycle = -1;
@@ -352,6 +378,8 @@ module tb;
     rec.entry = -1;
     rec.job = job;
     rec.uci = 1'b1;
+    rec.pbch = 1'b0;
+    rec.nu = -1;
     rec.offered = status;
     rec.kill_cycle = -1;
     rec.kill_status = StOk;
@@ -401,6 +429,90 @@ module tb;
     return id;
   endfunction
 
+  // PBCH job as hps_slot passes it on: a valid descriptor with no UE, a zero
+  // snapshot and the fields of the other kinds zero
+  function automatic int create_pbch_job(input int id, input int lmax_code, input int ssb,
+                                         input int cell_id, input logic [SlotW-1:0] slot,
+                                         input status_e status);
+    job_rec_t rec;
+    gen_job_t job;
+    int status_code;
+    job = '0;
+    job.desc.slot = slot;
+    job.desc.kind = KindPbch;
+    job.desc.pbch.mib = PbchMibW'($urandom);
+    job.desc.pbch.sfn4 = PbchSfn4W'($urandom);
+    job.desc.pbch.hrf = 1'($urandom);
+    job.desc.pbch.ssb = PbchSsbW'(ssb);
+    job.desc.pbch.kssb = lmax_code == 2 ? 1'b0 : 1'($urandom);
+    job.desc.pbch.lmax = lmax_e'(lmax_code);
+    job.desc.pbch.cell_id = PbchCellW'(cell_id);
+    job.desc.llr_word = WordAddrW'($urandom_range((BankLlrs - PbchE) / 4, 0));
+    job.desc.snr = SnrW'($urandom);
+    job.desc.noise_off = 1'($urandom);
+    job.desc.loopback = 1'($urandom);
+    job.desc.sym_out = 1'($urandom);
+    job.meta.seq = SeqW'(id);
+    job.meta.epoch = EpochW'($urandom);
+    job.meta.status = status;
+
+    rec.held_at_kill = 1'b0;
+    rec.held_last_at_kill = 1'b0;
+    rec.pairs = 0;
+    rec.pairs_after_kill = 0;
+    rec.f = '0;
+    rec.g = '0;
+    rec.c = '0;
+    rec.d = '0;
+    rec.info = '0;
+    rec.pc = '0;
+    rec.blk = '0;
+    rec.payload = '0;
+    rec.cbits_block = 0;
+    rec.codeword_block = 0;
+    rec.releases = 0;
+    rec.entry = -1;
+    rec.job = job;
+    rec.uci = 1'b0;
+    rec.pbch = 1'b1;
+    rec.offered = status;
+    rec.blocks = 1;
+    rec.kill_cycle = -1;
+    rec.kill_status = StOk;
+    rec.dispatch_cycle = -1;
+    rec.k = PbchK;
+    rec.e = PbchE;
+    rec.valid_desc = 1'b1;
+    status_code = tb_front_bch_encode(
+        int'(job.desc.pbch.mib),
+        int'(job.desc.pbch.sfn4),
+        int'(job.desc.pbch.hrf),
+        ssb,
+        int'(job.desc.pbch.kssb),
+        lmax_code,
+        cell_id
+    );
+    if (status_code != 0) begin
+      $display("gen: model refused PBCH L_max code %0d SSB %0d cell %0d", lmax_code, ssb, cell_id);
+      errors++;
+    end
+    rec.nu = tb_front_bch_nu();
+    rec.n_log2 = tb_front_bch_n_log2();
+    rec.mode = tb_front_bch_mode();
+    for (int index = 0; index < rec.e; index++) begin
+      rec.f[index] = 1'(tb_front_bch_f(index));
+    end
+    for (int index = 0; index < rec.k; index++) begin
+      rec.c[0][index] = 1'(tb_front_bch_c_il(index));
+    end
+    for (int index = 0; index < (1 << rec.n_log2); index++) begin
+      rec.d[0][index] = 1'(tb_front_bch_d(index));
+      rec.info[index] = 1'(tb_front_bch_info(index));
+    end
+    recs[id] = rec;
+    return id;
+  endfunction
+
   // u = d G_N, since G_N is its own inverse
   function automatic logic [UciNMax-1:0] polar_transform(input logic [UciNMax-1:0] d);
     logic [UciNMax-1:0] u = d;
@@ -415,6 +527,25 @@ module tb;
   function automatic gen_job_t without_status(input gen_job_t job);
     gen_job_t plain = job;
     plain.meta.status = StOk;
+    return plain;
+  endfunction
+
+  // A PBCH job leaves hps_dci as the job of A 32 at AL 8 with no RNTI, and its
+  // payload field then carries the scrambled payload, which c' checks
+  function automatic gen_job_t past_dci(input gen_job_t job);
+    gen_job_t plain = without_status(job);
+    if (plain.desc.kind == KindPbch) begin
+      plain.desc.a = UciAW'(PbchA);
+      plain.desc.al = al_code_t'(PbchAlCode);
+      plain.desc.rnti = '0;
+      plain.desc.payload = '0;
+    end
+    return plain;
+  endfunction
+
+  function automatic gen_job_t seen_past_dci(input gen_job_t job);
+    gen_job_t plain = without_status(job);
+    if (plain.desc.kind == KindPbch) plain.desc.payload = '0;
     return plain;
   endfunction
 
@@ -433,7 +564,7 @@ module tb;
       return;
     end
     id = inflight[0];
-    if (without_status(sym.beat.job) != without_status(recs[id].job)) begin
+    if (seen_past_dci(sym.beat.job) != past_dci(recs[id].job)) begin
       $display("gen: job %0d beat carries another job at cycle %0d", id, cycle);
       errors++;
     end
@@ -449,13 +580,15 @@ module tb;
         expected = {recs[id].f[2*pair], recs[id].f[2*pair+1]};
         if (sym.beat.bits != expected) begin
           $display("gen: job %0d %s A=%0d E=%0d AL code %0d pair %0d is %b, expected %b%s", id,
-                   recs[id].uci ? "UCI" : "PDCCH", recs[id].job.desc.a, recs[id].e,
+                   recs[id].uci ? "UCI" : recs[id].pbch ? "PBCH" : "PDCCH", recs[id].job.desc.a,
+                   recs[id].e,
                    recs[id].job.desc.al, pair, sym.beat.bits, expected,
                    recs[id].uci && sym.beat.bits == {recs[id].g[2*pair], recs[id].g[2*pair+1]} ?
                    " (the unscrambled g)" : "");
           errors++;
         end
         if (recs[id].uci) uci_pairs++;
+        if (recs[id].pbch) pbch_pairs++;
       end
       recs[id].pairs++;
       if (recs[id].kill_cycle >= 0) begin
@@ -506,6 +639,10 @@ module tb;
         errors++;
       end
       if (recs[id].uci && sym.beat.has_symbol) uci_completed++;
+      if (recs[id].pbch && sym.beat.has_symbol) begin
+        pbch_completed++;
+        pbch_nu_seen[recs[id].job.desc.pbch.lmax][recs[id].nu] = 1'b1;
+      end
       void'(inflight.pop_front());
       completed++;
       last_beat_cycle = cycle;
@@ -690,6 +827,17 @@ module tb;
           recs[pay_owner[pay.release_entry]].releases++;
         end
       end
+      // Codeword accept to first pair in hps_rm, with a ready sink
+      if (codeword.valid && codeword.ready && codeword.block == 1'b0) begin
+        rm_accept_cycle = cycle;
+      end
+      if (measure && sym.valid && sym.beat.has_symbol && inflight.size() > 0 &&
+          recs[inflight[0]].pairs == 0 && rm_accept_cycle >= 0) begin
+        if (cycle - rm_accept_cycle > rm_first_max[recs[inflight[0]].pbch]) begin
+          rm_first_max[recs[inflight[0]].pbch] = cycle - rm_accept_cycle;
+        end
+        rm_accept_cycle = -1;
+      end
       if (sym.valid && sym.ready) begin
         if (measure && sym.beat.last && inflight.size() > 0) begin
           if (last_done_cycle >= 0 && recs[inflight[0]].valid_desc) begin
@@ -811,6 +959,24 @@ module tb;
     end
   endtask
 
+  task automatic add_pbch_job(input int lmax_code, input int ssb, input int cell_id,
+                             input status_e status);
+    int id;
+    id = create_pbch_job(next_id, lmax_code, ssb, cell_id, slot_next, status);
+    pending.push_back(id);
+    next_id++;
+    if ($urandom_range(3, 0) == 0) begin
+      slot_next++;
+    end
+  endtask
+
+  task automatic add_random_pbch_job(input status_e status);
+    int lmax_code;
+    lmax_code = $urandom_range(2, 0);
+    add_pbch_job(lmax_code, $urandom_range(lmax_code == 0 ? 3 : lmax_code == 1 ? 7 : 63, 0),
+                 $urandom_range(PbchCellMax, 0), status);
+  endtask
+
   task automatic add_uci_job(input int a, input int e, input int w, input status_e status);
     int id;
     id = create_uci_job(next_id, a, e, w, slot_next, status);
@@ -879,6 +1045,11 @@ module tb;
     uci_blocks = 0;
     uci_completed = 0;
     pc_checked = 0;
+    pbch_completed = 0;
+    pbch_pairs = 0;
+    pbch_nu_seen = '{default: '0};
+    rm_accept_cycle = -1;
+    rm_first_max = '{0, 0};
     pay_held = '0;
     pay_reads = 0;
     pay_releases = 0;
@@ -923,6 +1094,35 @@ module tb;
              overhead_count);
     if (overhead_max >= int'(OverheadLimit)) begin
       $display("gen: per-job overhead %0d reaches the limit of %0d", overhead_max, OverheadLimit);
+      errors++;
+    end
+
+    // PBCH jobs back to back: every nu of L_max 4, 8 and 64, each with cell 0,
+    // cell 1,007 and a random cell, then SSB 63 at L_max 64
+    overhead_max = 0;
+    overhead_sum = 0;
+    overhead_count = 0;
+    last_done_cycle = -1;
+    measure = 1'b1;
+    for (int lmax_code = 0; lmax_code < 3; lmax_code++) begin
+      for (int nu = 0; nu < (lmax_code == 0 ? 4 : 8); nu++) begin
+        automatic int ssb = lmax_code == 2 ? 8 * $urandom_range(7, 0) + nu : nu;
+        add_pbch_job(lmax_code, ssb, 0, StOk);
+        add_pbch_job(lmax_code, ssb, PbchCellMax, StOk);
+        add_pbch_job(lmax_code, ssb, $urandom_range(PbchCellMax - 1, 1), StOk);
+      end
+    end
+    add_pbch_job(2, 63, PbchCellMax, StOk);
+    wait_idle();
+    measure = 1'b0;
+    $display("gen: PBCH sweep done at cycle %0d, per-job overhead mean %0d max %0d cycles over %0d jobs",
+             cycle, overhead_count > 0 ? overhead_sum / overhead_count : 0, overhead_max,
+             overhead_count);
+    $display("gen: codeword accept to first pair in hps_rm, most cycles: PDCCH %0d, PBCH %0d",
+             rm_first_max[0], rm_first_max[1]);
+    if (overhead_max >= int'(OverheadLimit) || rm_first_max[1] > rm_first_max[0] ||
+        rm_first_max[1] == 0) begin
+      $display("gen: PBCH jobs take longer to prepare than PDCCH jobs");
       errors++;
     end
 
@@ -983,6 +1183,8 @@ module tb;
       end
       if ($urandom_range(99, 0) < UciShare) begin
         add_random_uci_job(status);
+      end else if ($urandom_range(99, 0) < PbchShare) begin
+        add_random_pbch_job(status);
       end else begin
         if (draw < 4) begin
           a = $urandom_range(1, 0) != 0 ? $urandom_range(AMin - 1, 0) :
@@ -1045,6 +1247,12 @@ module tb;
              uci_completed, uci_blocks, uci_pairs, pc_checked);
     $display("gen: %0d payload reads, %0d releases, entries held at the end %b", pay_reads,
              pay_releases, pay_held);
+    $display("gen: PBCH %0d jobs whole, %0d pairs, nu sent by L_max 4 / 8 / 64: %b %b %b",
+             pbch_completed, pbch_pairs, pbch_nu_seen[0], pbch_nu_seen[1], pbch_nu_seen[2]);
+    if (pbch_nu_seen[0] != 8'h0F || pbch_nu_seen[1] != 8'hFF || pbch_nu_seen[2] != 8'hFF) begin
+      $display("gen: not every nu of every L_max was sent whole");
+      errors++;
+    end
     if (pay_held != '0 || uci_completed == 0 || pc_checked == 0) begin
       $display("gen: payload entries leak or UCI checks not reached");
       errors++;
