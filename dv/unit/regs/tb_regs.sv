@@ -1268,6 +1268,15 @@ module tb;
           end else if (pick < 96) begin
             wr(RegGenDesc + 12'h01C, {random_gen_kind(), 30'($urandom())});
             addr = RegGenPush;
+          end else if (pick < 97) begin
+            // A push of a refused kind, on either queue
+            if ($urandom_range(0, 1) != 0) begin
+              wr(RegSrchDesc, {$urandom_range(0, 1) != 0 ? 2'd1 : 2'd3, 30'($urandom())});
+              addr = RegSrchPush;
+            end else begin
+              wr(RegGenDesc + 12'h01C, {2'd3, 30'($urandom())});
+              addr = RegGenPush;
+            end
           end else begin
             addr = ApbAddrW'($urandom_range(0, 16'h17F) & 32'hFFC);
           end
