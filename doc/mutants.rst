@@ -120,6 +120,18 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
+- m231 to m241 were drawn with ``-f 1`` from the lines that the PBCH
+  generate direction changed in ``hps_regs`` (the kind refusal, lines 158,
+  198 and 294), ``hps_regs_stage`` (the PBCH forms, lines 101 to 110 and
+  138 to 143), ``hps_slot`` (the field checks, lines 31 to 45, and the push
+  flags, lines 305 to 315), ``hps_slot_queue`` (the dispatch register, lines
+  239 to 260) and ``hps_rm`` (the PBCH Gold tables, lines 83 to 133, the
+  accept, lines 209 to 216, and the prepare cycle, lines 268 to 301), each
+  block a group of its own, by the line numbers of the draw. 21 rows of
+  those files moved to the new lines of their identical text, three of them
+  (m29, m132 and m168) to the one of several identical lines that holds
+  their original place. The miter of m48 and m80 gained the two flag ports
+  of the job queue.
 
 Fault operators
 ---------------
@@ -349,6 +361,17 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 4
      - 0
      - 0
+
+With the PBCH generate direction, the rows of the files it changed in the
+register file, the slot sequencer and the rate matcher were run again on
+their own (``make mutants`` with a table of those rows, one or two rows at a
+time, in the team's simulator from a random start state of the unit). The
+11 new rows m231 to m241 are all killed (5 by ``regs``, 3 by ``slot`` and 3
+by ``gen_front``). Of the 24 older rows of those files, 20 are killed again
+and m27, m48, m80 and m131 survive as before and are proved equivalent again
+by their proofs (``make mutant-proofs``), m48 and m80 with the miter that
+carries the new flag ports of the job queue. The rows of the other files and
+the table counts above were not rerun.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
