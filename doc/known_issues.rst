@@ -50,6 +50,18 @@ checker asserts in simulation only.
 Features not fully built or checked
 -----------------------------------
 
+- PBCH decode jobs are not built. A ``SRCH_PUSH`` of KIND 1 completes with
+  ``pslverr``, queues nothing and sets ``ADDR_ERROR`` (Interface, PBCH
+  jobs). The slot sequencer already passes a PBCH search job without a UE
+  check or snapshot, which the formal proof of hps_slot covers, but no
+  simulation pushes one.
+- The coverage figures below predate the PBCH generate direction. For the
+  files it changed in the register file, the slot sequencer and the rate
+  matcher, the Verilator counters of their unit tests (``regs``, ``slot``,
+  ``gen_front``) show no new hole beyond the PBCH Gold tables of hps_rm,
+  which run at elaboration and are excluded. ``make coverage`` over the
+  whole CI set was not run.
+
 - ``make gls-hps_top`` fails. The channel memory of the decoder core
   passes the old word through the clamp of its accumulate path on a plain
   write too, with both bounds at the new value. The result is the new value
@@ -66,12 +78,12 @@ Features not fully built or checked
   and 99.4 percent of branches (1,764 of 1,774) over the CI set, with 15
   exclusions and every cover point reached, the UCI decode points included.
   The holes are one arm of the coded-bit interleaver walk in hps_rm (lines
-  350 to 356), the function bodies of constant tables in hps_scl_llr (lines
+  410 to 416 since the PBCH Gold tables were added), the function bodies of constant tables in hps_scl_llr (lines
   33 to 42) and hps_scl_chmem (lines 49 and 50) and two lines of hps_rr
   (275 and 276) that synthesis evaluates at elaboration, the saturation of
   the metric base in hps_scl_path (lines 554 and 563, reachable only at
   N = 1,024 and reached by no test), two arms of hps_scl_result (lines 135
-  and 384), and one arm each of hps_dci (532) and hps_rm (343). The
+  and 384), and one arm each of hps_dci (532) and hps_rm (403). The
   exclusions of the new constant functions were not written.
 - The CI run (``.ci/run``) took 46 minutes 16 seconds on the 8-core machine
   here (313 minutes of processor time, with a little other load in its first
