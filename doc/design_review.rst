@@ -8,7 +8,7 @@ R1 to R13 come from the first review and rows S1 to S6 from the second. Rows
 T1 to T5 come from a third review of the fast-node rules, the metric stop and
 the threshold table. Rows C1 to C4 come from a reading of the RTL once every
 feature was built. Rows U1 to U5 come from a review of the plan for the UCI
-mode.
+mode, and row B2 from a review of the plan for the PBCH mode.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +343,13 @@ mode.
      - Test 192 (A 13, E 208) and 193 (A 12, E 208).
      - top tests ``uci_coding`` and ``udec_corners`` (both decoded);
        ``make test UNIT=uci_spec``, ``UNIT=model_uci``, ``UNIT=cons``
+   * - B2
+     - A generate job with ``mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are
+       001101, so the block sends SFN 218 while the command reads as SFN 10.
+     - low
+     - The job carries the SFN's four LSBs only (SFN4, 0 to 15, in
+       ``GEN_DESC5`` bits 19:16), and the six MSBs travel in the MIB as
+       given.
+     - ``make test UNIT=regs`` (the PBCH generate form unpacked field by
+       field); ``make test UNIT=gen_front`` (random MIB bits, every symbol
+       against the model); ``make test UNIT=model_bch``

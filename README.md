@@ -71,6 +71,12 @@ figures in `doc/known_issues.rst`.
   payload recovered by the polar transform, the two blocks of a segmented
   job on both cores at once, and a result store of four jobs that keeps
   reports in job order
+- PBCH generate jobs (TS 38.212, 7.1 and TS 38.211, 7.3.3.1): a descriptor
+  with the MIB, the SFN's four LSBs, the half-frame bit, the SSB index,
+  k_SSB, L_max and the cell, checked at dispatch without a UE record, coded
+  as the PDCCH code of A 32 at AL 8, with the channel Gold sequence started
+  at 1,600 + 864 nu. The PBCH decode direction is not built yet, and its
+  pushes are refused with an address error
 
 The ports, registers and packet formats, the UCI mode included, are in `doc/interface.rst`, the
 design in `doc/design.rst` and `doc/design/`, and the verification note in
