@@ -26,7 +26,8 @@ Everything else runs by hand.
    * - Verilator ``-Wall`` and slang on ``rtl/hps.f``
      - ``make lint``
      - CI
-   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
+   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm with
+       PDCCH, UCI and PBCH jobs),
        dci (hps_dci with hps_cons), regs, slot, scl (PDCCH decodes),
        scl_uci (UCI decodes mixed with PDCCH ones), sort, chan, llrbuf, srch
        (seeds 1, 3, 4), rr and the user test of the whole block
