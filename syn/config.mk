@@ -23,7 +23,14 @@ HPS_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
              fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(HPS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HPS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# hps_slot holds 14 register-file macros since the descriptor kind took two
+# bits, and with a halo of 2 um the router left two end-of-line faults on M5
+# between the wires of two tied write-mask pins of a payload tile.
+ifeq ($(DESIGN_NAME),hps_slot)
+export MACRO_PLACE_HALO = 4 4
+else
 export MACRO_PLACE_HALO = 2 2
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # HOLD
