@@ -208,12 +208,12 @@ proved every routed netlist equal to the RTL of its unit.
    :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
    :widths: 13 9 7 9 7 7 7 7 34
 
-   "hps_regs", "", "3.3", "45,365", "145.1", "500.9", "29.2", "17.2", "port ``host.begin_slot`` into ``epoch``"
-   "hps_slot", "32,613", "1.1", "44,118", "162.9", "506.9", "22.2", "15.0", "``u_gen_queue.rd_ptr`` into ``u_gen_queue.count`` (estimate)"
+   "hps_regs", "38,295", "1.3", "45,603", "128.6", "515.4", "22.0", "15.2", "port ``host.begin_slot`` into ``epoch``"
+   "hps_slot", "32,962", "17.2", "46,396", "142.3", "502.3", "26.9", "19.8", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
    "hps_dci", "28,813", "5.2", "37,703", "147.9", "890.7", "20.3", "14.0", "``pick_keep_q`` into ``packed_bits_q`` (estimate)"
    "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
-   "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
+   "hps_rm", "12,657", "2.0", "15,965", "401.2", "874.0", "32.6", "20.8", "``step_q`` into ``rows_q``"
    "hps_chan", "19,438", "10.7", "21,363", "97.0", "633.5", "20.5", "13.1", "``u_amp.fine_factor_s5`` into ``u_amp.product_s6`` (estimate)"
    "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
    into ``word_valid_q``"
@@ -245,6 +245,20 @@ proved every routed netlist equal to the RTL of its unit.
    ``metric`` into ``winner``"
    "hps_scl", "532,609", "23.7", "by units", "", "", "", "", "by the estimate,
    ``g_pe[1].u_pe.result_q`` into ``u_path.parity_least``"
+
+The units that the PBCH generate direction changed in the register file, the
+slot sequencer and the rate matcher (hps_regs, hps_slot, hps_rm) were laid
+out again on that RTL, at two cores each (``SYN_THREADS=2 PNR_CORES=2``),
+with every routed netlist equal to its RTL. Their worst paths are those of
+the UCI RTL. The PBCH Gold start of hps_rm (a ten-column product selected by
+nu) and the PBCH field checks of hps_slot, which are made at the push, are
+not among them. hps_slot now holds 14 fakeregfile macros (the two job
+queues take 5 and 7 tiles of 64 bits since the kind took two bits, and the
+payload store 2), and with the common halo of 2 um the router left two
+end-of-line faults on M5 between the wires of two tied write-mask pins of a
+payload tile. Its layout takes a halo of 4 um (``syn/config.mk``), which
+routes clean. A utilisation of 36, 38 or 42 percent at the common halo left
+hundreds of faults, and the flow's seed changed nothing.
 
 The units that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons,
 hps_enc, hps_rm, hps_chan) were laid out again on their final RTL, and
