@@ -120,7 +120,7 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
-- m231 to m241 were drawn with ``-f 1`` from the lines that the PBCH
+- m252 to m262 were drawn with ``-f 1`` from the lines that the PBCH
   generate direction changed in ``hps_regs`` (the kind refusal, lines 158,
   198 and 294), ``hps_regs_stage`` (the PBCH forms, lines 101 to 110 and
   138 to 143), ``hps_slot`` (the field checks, lines 31 to 45, and the push
@@ -366,7 +366,7 @@ With the PBCH generate direction, the rows of the files it changed in the
 register file, the slot sequencer and the rate matcher were run again on
 their own (``make mutants`` with a table of those rows, one or two rows at a
 time, in the team's simulator from a random start state of the unit). The
-11 new rows m231 to m241 are all killed (5 by ``regs``, 3 by ``slot`` and 3
+11 new rows m252 to m262 are all killed (5 by ``regs``, 3 by ``slot`` and 3
 by ``gen_front``). Of the 24 older rows of those files, 20 are killed again
 and m27, m48, m80 and m131 survive as before and are proved equivalent again
 by their proofs (``make mutant-proofs``), m48 and m80 with the miter that
