@@ -359,12 +359,14 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - not yet built: the decode direction of the PBCH mode and the rule in
        rate recovery land with those units
    * - B2
-     - ``bgen ... mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are 001101, so the
-       block sends SFN 218 while the command reads as SFN 10.
+     - A generate job with ``mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are
+       001101, so the block sends SFN 218 while the command reads as SFN 10.
      - low
-     - The job carries the SFN's four LSBs only (SFN4), and the six MSBs
-       travel in the MIB as given.
-     - ``make test UNIT=dci`` (PBCH jobs whose MIB SFN bits are never all
-       zero, c' checked against the model); the top-level test of
-       ``bgen`` against the model and py3gpp lands with the rest of the
-       generate chain
+     - The job carries the SFN's four LSBs only (SFN4, 0 to 15, in
+       ``GEN_DESC5`` bits 19:16), and the six MSBs travel in the MIB as
+       given.
+     - ``make test UNIT=regs`` (the PBCH generate form unpacked field by
+       field); ``make test UNIT=gen_front`` (random MIB bits, every symbol
+       against the model); ``make test UNIT=dci`` (PBCH jobs whose MIB SFN
+       bits are never all zero, c' checked against the model); ``make test
+       UNIT=model_bch``

@@ -100,6 +100,18 @@ is read from the RTL, not proved.
 Features not fully built or checked
 -----------------------------------
 
+- PBCH decode jobs are not built. A ``SRCH_PUSH`` of KIND 1 completes with
+  ``pslverr``, queues nothing and sets ``ADDR_ERROR`` (Interface, PBCH
+  jobs). The slot sequencer already passes a PBCH search job without a UE
+  check or snapshot, which the formal proof of hps_slot covers, but no
+  simulation pushes one.
+- The coverage figures below predate the PBCH generate direction. For the
+  files it changed in the register file, the slot sequencer and the rate
+  matcher, the Verilator counters of their unit tests (``regs``, ``slot``,
+  ``gen_front``) show no new hole beyond the PBCH Gold tables of hps_rm,
+  which run at elaboration and are excluded. ``make coverage`` over the
+  whole CI set was not run.
+
 
 - Coverage (``make coverage``) gave 99.5 percent of lines (4,269 of 4,289)
   and 99.4 percent of branches (1,764 of 1,774) over the CI set, with 15
@@ -112,8 +124,8 @@ Features not fully built or checked
   to any path metric (Coding conventions, List decoder). The CI set was not
   run again, so the figures above do not include them, nor the new line
   ``scl_unknown``. The holes that remain are one arm of the coded-bit
-  interleaver walk in hps_rm (lines 350 to 356), two arms of hps_scl_result
-  (lines 135 and 384), and one arm each of hps_dci (532) and hps_rm (343).
+  interleaver walk in hps_rm (lines 410 to 416), two arms of hps_scl_result
+  (lines 135 and 384), and one arm each of hps_dci (532) and hps_rm (403).
 - The CI run (``.ci/run``) took 46 minutes 16 seconds on the 8-core machine
   here (313 minutes of processor time, with a little other load in its first
   half), against the 40 minutes the team aims at. The test runner now keeps

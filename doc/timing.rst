@@ -237,13 +237,13 @@ proved every routed netlist equal to the RTL of its unit.
    :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
    :widths: 13 9 7 9 7 7 7 7 34
 
-   "hps_regs", "", "3.3", "45,365", "145.1", "500.9", "29.2", "17.2", "port ``host.begin_slot`` into ``epoch``"
-   "hps_slot", "32,613", "1.1", "44,118", "162.9", "506.9", "22.2", "15.0", "``u_gen_queue.rd_ptr`` into ``u_gen_queue.count`` (estimate)"
+   "hps_regs", "38,295", "1.3", "45,603", "128.6", "515.4", "22.0", "15.2", "port ``host.begin_slot`` into ``epoch``"
+   "hps_slot", "32,962", "17.2", "46,396", "142.3", "502.3", "26.9", "19.8", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
    "hps_bch", "370", "81.8", "500", "289.5", "783.6", "21.8", "17.5", "port ``port.req_cell`` into ``mask_q``"
    "hps_dci", "29,480", "3.7", "38,508", "150.4", "864.7", "25.1", "16.6", "``window_q`` into ``crc11_q``"
    "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
-   "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
+   "hps_rm", "12,657", "2.0", "15,965", "401.2", "874.0", "32.6", "20.8", "``step_q`` into ``rows_q``"
    "hps_chan", "19,851", "8.6", "21,919", "129.9", "629.2", "16.9", "13.6", "``gain_s19`` into ``low_q_s20``"
    "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
    into ``word_valid_q``"
@@ -284,8 +284,22 @@ path ran from ``s2_key`` through the key compare of the commit bypass into
 the entry writes (4.7 ps), and the worst path by ideal clocks before repair
 from the kill broadcast into the same writes (-291.8 ps). After it the two
 figures are 7.3 ps and -55.5 ps, both from the walk's entry into the tail
-writes. The other units that the UCI mode changed (hps_regs, hps_slot,
-hps_cons, hps_enc, hps_rm) were laid out again on their final RTL, and
+writes. The units that the PBCH generate direction changed in the register file, the
+slot sequencer and the rate matcher (hps_regs, hps_slot, hps_rm) were laid
+out again on that RTL, at two cores each (``SYN_THREADS=2 PNR_CORES=2``),
+with every routed netlist equal to its RTL. Their worst paths are those of
+the UCI RTL. The PBCH Gold start of hps_rm (a ten-column product selected by
+nu) and the PBCH field checks of hps_slot, which are made at the push, are
+not among them. hps_slot now holds 14 fakeregfile macros (the two job
+queues take 5 and 7 tiles of 64 bits since the kind took two bits, and the
+payload store 2), and with the common halo of 2 um the router left two
+end-of-line faults on M5 between the wires of two tied write-mask pins of a
+payload tile. Its layout takes a halo of 4 um (``syn/config.mk``), which
+routes clean. A utilisation of 36, 38 or 42 percent at the common halo left
+hundreds of faults, and the flow's seed changed nothing.
+
+The other units that the UCI mode changed (hps_cons, hps_enc) were laid
+out again on their final RTL, and
 hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
 hps_sort on their RTL with the UCI decode direction. hps_scl_chmem was laid
 out again once a plain write took its value without the old word. The rows of hps_llrbuf

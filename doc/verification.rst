@@ -26,7 +26,8 @@ Everything else runs by hand.
    * - Verilator ``-Wall`` and slang on ``rtl/hps.f``
      - ``make lint``
      - CI
-   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
+   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm with
+       PDCCH, UCI and PBCH jobs),
        dci (hps_dci with hps_cons, PBCH jobs included), bch (the PBCH
        scrambling mask), regs, slot, scl (PDCCH decodes),
        scl_uci (UCI decodes mixed with PDCCH ones), scl_unknown (PDCCH
