@@ -8,7 +8,8 @@ R1 to R13 come from the first review and rows S1 to S6 from the second. Rows
 T1 to T5 come from a third review of the fast-node rules, the metric stop and
 the threshold table. Rows C1 to C4 come from a reading of the RTL once every
 feature was built. Rows U1 to U5 come from a review of the plan for the UCI
-mode.
+mode. Row B1 comes from a review of the plan for the PBCH mode and gives the
+UCI side of its finding on missing LLRs.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +344,25 @@ mode.
      - Test 192 (A 13, E 208) and 193 (A 12, E 208).
      - top tests ``uci_coding`` and ``udec_corners`` (both decoded);
        ``make test UNIT=uci_spec``, ``UNIT=model_uci``, ``UNIT=cons``
+   * - B1
+     - A UCI loopback job (``ugen ... loop=1``) is aborted, so the valid bits
+       of its range are cleared, and a ``udec`` of that range reads zero
+       LLRs. CRC6 and CRC11 start from zero, so the all-zero word is a
+       codeword: the decode ends with metric 0 on the all-zero payload and
+       the block passes. The same holds for a range never written in the
+       slot and for one read after a reset. (The PBCH case of the finding,
+       ``bgen ... loop=1`` aborted and a ``bdec`` of the 864 zero LLRs
+       passing every hypothesis, is handled with the PBCH mode.)
+     - high
+     - The LLR buffer returns each word's valid bit on its read ports. hps_rr
+       ORs the bits that are clear over every word it reads for an entry, a
+       running flag, and hands the flag to hps_srch per decode-table entry.
+       A UCI block with the flag set never passes: its report has PASS0 or
+       PASS1 clear and MISSING0 or MISSING1 set. PDCCH keeps its rule, since
+       the 24 leading ones make the all-zero word no codeword.
+     - ``make test UNIT=llrbuf`` (the valid bit of every read against the
+       reference); ``UNIT=rr`` case missing words (a word not valid at the
+       first, last and a middle word of a block, a word shared by the two
+       blocks, PDCCH candidates, each flag against the reference);
+       ``UNIT=srch`` case ``uci_missing`` (PASS clear and MISSING set for
+       one block and for either or both of two); top test ``udec_missing``

@@ -19,6 +19,7 @@ rtl/if/hps_sym_if.sv
 rtl/if/hps_llr_wr_if.sv
 rtl/if/hps_llr_rd_if.sv
 rtl/if/hps_dec_cmd_if.sv
+rtl/if/hps_missing_if.sv
 rtl/if/hps_chbuf_if.sv
 rtl/if/hps_core_result_if.sv
 rtl/if/hps_rpt_if.sv

@@ -114,6 +114,7 @@ module hps_top
   hps_dec_cmd_if dec_cmd ();
   hps_dec_cmd_if core_cmd0 ();
   hps_dec_cmd_if core_cmd1 ();
+  hps_missing_if llr_missing ();
   hps_chbuf_if chbuf0 ();
   hps_chbuf_if chbuf1 ();
   hps_core_result_if result0 ();
@@ -236,31 +237,33 @@ module hps_top
 
   // SEARCH
   hps_srch u_srch (
-      .clk     (clk),
-      .rst_n   (srch_rst_n),
-      .slot_bus(slot_bus.sink),
-      .job_in  (srch_job.sink),
-      .cons    (cons_srch.client),
-      .dec_cmd (dec_cmd.source),
-      .stop_rd (stop_bus.reader),
-      .result0 (result0.sink),
-      .result1 (result1.sink),
-      .rpt     (srch_rpt.source)
+      .clk       (clk),
+      .rst_n     (srch_rst_n),
+      .slot_bus  (slot_bus.sink),
+      .job_in    (srch_job.sink),
+      .cons      (cons_srch.client),
+      .dec_cmd   (dec_cmd.source),
+      .stop_rd   (stop_bus.reader),
+      .result0   (result0.sink),
+      .result1   (result1.sink),
+      .missing_in(llr_missing.sink),
+      .rpt       (srch_rpt.source)
   );
 
   hps_rr u_rr (
-      .clk      (clk),
-      .rst_n    (rr_rst_n),
-      .slot_bus (slot_bus.sink),
-      .cmd_in   (dec_cmd.sink),
-      .rd0      (llr_rd0.master),
-      .rd1      (llr_rd1.master),
-      .rd2      (llr_rd2.master),
-      .rd3      (llr_rd3.master),
-      .chbuf0   (chbuf0.writer),
-      .chbuf1   (chbuf1.writer),
-      .core_cmd0(core_cmd0.source),
-      .core_cmd1(core_cmd1.source)
+      .clk        (clk),
+      .rst_n      (rr_rst_n),
+      .slot_bus   (slot_bus.sink),
+      .cmd_in     (dec_cmd.sink),
+      .rd0        (llr_rd0.master),
+      .rd1        (llr_rd1.master),
+      .rd2        (llr_rd2.master),
+      .rd3        (llr_rd3.master),
+      .chbuf0     (chbuf0.writer),
+      .chbuf1     (chbuf1.writer),
+      .core_cmd0  (core_cmd0.source),
+      .core_cmd1  (core_cmd1.source),
+      .missing_out(llr_missing.source)
   );
 
   // DECODER CORES

@@ -118,9 +118,13 @@ Read ports
 Each of ``rd0`` to ``rd3`` returns data ``LlrReadLatency`` (2) cycles after
 ``en``, with ``data_valid`` high in that cycle. The RAM and the valid bit are
 read in the address cycle, the data is masked in the next and registered for
-the port. A port reads the bank named by its ``bank`` bit. Rate recovery reads
+the port. The valid bit itself is returned on ``word_valid`` beside the
+data, through two registers, so rate recovery can flag a UCI block that
+reads a word nothing wrote (see hps_rr). A port reads the bank named by its ``bank`` bit. Rate recovery reads
 only the search bank, which is never the bank being written, so a single-port
-replica never sees a read and a write together. The checker asserts this.
+replica never sees a read and a write together. The checker asserts this,
+and that a port's ``word_valid`` is the bit looked up in the address cycle
+and its data are zero when that bit is clear.
 Should it happen, the write wins and the read data is undefined.
 
 Ports
@@ -169,6 +173,10 @@ every read on the four ports. It covers:
 - resets in mid-packet and with a beat of the next slot held, followed by a
   first beat, or a stale remainder, offered in reset and taken in the second
   cycle after it, with ``tready`` low in the first
+
+Every read is checked for its data and for ``word_valid`` against the
+reference's valid bit, and the run fails unless it has read both valid words
+and words that are not valid.
 
 The testbench counts held beats of each kind (later slot, loopback, handled
 at a slot start, loopback after a hold, discarded by reset) and fails if any

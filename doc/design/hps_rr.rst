@@ -44,6 +44,9 @@ Ports
    * - ``core_cmd0``, ``core_cmd1``
      - ``hps_dec_cmd_if.source``
      - hand-off of the command to the core that was written
+   * - ``missing_out``
+     - ``hps_missing_if.source``
+     - LLRs-missing flag of the command's entry, to hps_srch
 
 Operation
 ---------
@@ -273,6 +276,27 @@ one line per block.
 The most repetition at E_r 8,192 is N = 256 (A 12). N = 32 needs E_r of 36 or
 less, because n1 = ceil(log2 E_r) or one less.
 
+LLRs-missing flag
+-----------------
+
+Every read port returns the valid bit of the word it read beside the data,
+and a word that is not valid reads as zero LLRs. The unit keeps one flag per
+command, cleared in the setup state and set by any returned word whose valid
+bit is clear. It is a running OR of the four returned valid bits into one
+flop, so the words of a block are never reduced in one cycle.
+
+In the cycle after a core takes the command, ``missing_out`` carries the
+command's entry and the flag for one cycle. The last read returns before the
+drain ends, so the flag covers every word the command read. For a UCI block
+these are the words that hold bank LLRs llr_start to llr_start + E_r - 1, and
+for a PDCCH candidate the words of its CCEs. The unit sets the flag for both
+kinds alike. hps_srch applies it to UCI entries only, because PDCCH keeps the
+rule that a word not valid reads as zero LLRs.
+
+A kill can leave up to two reads in flight. They return before the next
+command reaches its setup state, where the flag is cleared, so they never
+count for the next command.
+
 Abort, overrun and reset
 ------------------------
 
@@ -285,9 +309,9 @@ command. The next PDCCH command writes every position below its own N, and
 the next UCI command clears the half first.
 
 Reset returns the state machine to idle and clears the pipeline valid bits.
-From the first reset edge the read enables, the clears, the write enables and
-both ``core_cmd`` valids are low, and ``cmd_in.ready`` is high in the idle
-state.
+From the first reset edge the read enables, the clears, the write enables,
+both ``core_cmd`` valids and ``missing_out.valid`` are low, and
+``cmd_in.ready`` is high in the idle state.
 
 Decisions
 ---------
@@ -318,15 +342,22 @@ that reads stay in the candidate's CCE range, and that repetition comes with
 N = 512. For UCI it checks one clear before any write and no write in the
 clear cycle, plain writes on distinct positions and before the first
 accumulate write, no position at or above N, reads inside the block's words,
-and block 1 within reach of the Gold jumps.
+and block 1 within reach of the Gold jumps. For the LLRs-missing flag it
+checks that no read is in flight while a command is offered, that the flag
+follows every hand-off by one cycle with the command's entry, and that it
+equals the checker's own OR over the valid bits returned since the command
+was accepted.
 
 The testbench in ``dv/unit/rr`` has a stand-in LLR buffer with the two-cycle
-read latency and two stand-in cores whose spare halves are busy for random
+read latency, valid bits and zero data for words that are not valid, and two
+stand-in cores whose spare halves are busy for random
 times. Each stand-in channel memory is a model of the write contract of
 ``hps_chbuf_if``. At every hand-off the testbench compares all N addresses of
 the written spare half with the rate recovery of the C model, and for UCI
 also checks that the half was cleared after the command was accepted and
-nothing at or above N was written. Its cases are:
+nothing at or above N was written. Every hand-off is followed by a flag check
+against the reference in ``rr_ref.c``, which sets the flag when any word of
+the command's LLR range is not valid. Its cases are:
 
 - PDCCH: every AL with A on both sides of the puncturing and shortening
   boundary (AL 1 with A = 23 and 24, AL 2 with A = 70 and 71) and the first
@@ -340,6 +371,13 @@ nothing at or above N was written. Its cases are:
   saturated banks with repetition, and random (A, E, W) over the whole range
   with both blocks of segmented jobs.
 - PDCCH and UCI commands back to back, with backpressure, busy spares and
-  kills of random slots.
+  kills of random slots, and eight random words of the banks not valid.
+- Missing words (``+test=missing``): UCI blocks with a word not valid at
+  their first, last and a middle word and one with all words valid, a
+  two-block job whose shared word is not valid (both blocks flagged), two
+  two-block jobs with one block flagged each, and PDCCH candidates flagged
+  at their first word, the last word of the second repetition copy and a
+  middle word, beside two that are not. The case also checks the count of
+  flags set and clear.
 
 A run fails when a rate-matching mode has no UCI block.

@@ -73,6 +73,9 @@ Ports
    * - ``result0``, ``result1``
      - ``hps_core_result_if.sink``
      - result registers of the two cores, released by ``ready``
+   * - ``missing_in``
+     - ``hps_missing_if.sink``
+     - LLRs-missing flag of each entry, from hps_rr at its hand-off to a core
    * - ``rpt``
      - ``hps_rpt_if.source``
      - search reports to hps_slot
@@ -490,9 +493,18 @@ A current UCI result is walked like a PDCCH result, with Begin marking the
 entry Walking. The walk then copies the winner's bits c_0 upward, 64 bits a
 cycle, into the words of the job's store entry, up to the word that holds
 c_(K_r - 1). In the next cycle it writes the block verdict (the core's
-``uci_pass``, ``uci_metric`` and ``cycles``), counts the record as walked and
-holds the job index as for a PDCCH record, and then releases the result and
-frees the entry. A block of K_r bits takes ceil(K_r / 64) + 3 cycles.
+``uci_pass``, ``uci_metric`` and ``cycles`` with the entry's LLRs-missing
+flag), counts the record as walked and holds the job index as for a PDCCH
+record, and then releases the result and frees the entry. A block of K_r
+bits takes ceil(K_r / 64) + 3 cycles.
+
+The walk keeps one LLRs-missing flag per table entry in flops. hps_rr writes
+an entry's flag in the cycle after the entry's hand-off to a core, which is
+long before the core's result can arrive, and the walk reads it in Begin. A
+block whose flag is set gets a verdict with PASS clear and MISSING set,
+whatever ``uci_pass`` says, and keeps the metric, cycles and bits of its
+decode. Flags of PDCCH entries are written but never read. The flags are per
+entry rather than per job, so that a PBCH hypothesis can take the same path.
 
 Result store
 ~~~~~~~~~~~~
@@ -508,8 +520,8 @@ Result store
      - 128 x 64
      - per entry a lower and an upper region of 16 words; two-port RAM
    * - verdicts
-     - 4 x 2 x 33
-     - per block pass, metric and cycles, flops
+     - 4 x 2 x 34
+     - per block LLRs missing, pass, metric and cycles, flops
    * - ownership
      - 4 x 1
      - used bit per entry, flops
@@ -524,8 +536,9 @@ Report
 
 Report assembly builds the header with KIND 1, no hits and no flags, then
 sends beat 1 (``rpt_udec_t``) with A, E, W and TWO_BLOCKS. TWO_BLOCKS follows
-the segmentation rule of A and E whatever the status. PASS0 and PASS1 come
-from the verdicts when the status is OK and are zero otherwise. A report
+the segmentation rule of A and E whatever the status. PASS0, PASS1, MISSING0
+and MISSING1 come from the verdicts when the status is OK and are zero
+otherwise. A report
 that is not OK ends at beat 1. An OK report goes on with beat 2
 (``rpt_udec_blocks_t``, block 1 zero with one block) and ceil(A / 64)
 payload beats.
@@ -582,7 +595,8 @@ Reset
 
 Reset clears the job table, the enumerator, every table entry, the dispatch
 order, the dispatch stages, the walk and its screen, the record ownership,
-the result store's ownership and verdicts and report assembly. The RAMs are
+the result store's ownership and verdicts, the LLRs-missing flags and report
+assembly. The RAMs are
 not reset. From the first reset edge
 ``rpt.valid``, ``dec_cmd.valid``, ``cons.req_valid`` and both result
 ``ready`` outputs are low. ``job_in.ready`` follows the enumerator's idle
@@ -615,7 +629,10 @@ to the unit. They check the reset outputs, the handshakes on ``rpt``,
 ``dec_cmd`` and ``cons`` (with the kill and flush exceptions above), that
 results are released only while offered, that reports leave in intake order
 with the intake's sequence number and epoch, that a token keeps its status and
-a report that is not OK carries nothing, the beat count of every report, the
+a report that is not OK carries nothing, the beat count of every report,
+that a UCI block flagged for missing LLRs never passes in its verdict or its
+report, that every UCI entry whose walk begins has had its flag written since
+it was allocated, the
 state of entries at dispatch and walk, that the offered head of the dispatch
 order names a Pending entry with its generation and key and is exactly the
 live head of a model of the order (a FIFO of every allocation, whose head is
@@ -641,8 +658,11 @@ jobs the stand-ins find the job of each command by bank, first LLR, E_r and
 c_init, check the command's sizes and construction against the model, and
 decode the block with the model's rate recovery and UCI list decoder. Every
 beat of a UCI report is compared with beats built in ``srch_ref.c`` from the
-model's block results, and the payload of a job whose blocks pass is also
-compared with the payload placed. A model of
+model's block results and the LLRs-missing flags that the testbench chose for
+each block, and the payload of a job whose blocks pass is also compared with
+the payload placed. The rate recovery stand-in gives each UCI entry the flag
+of its block one cycle after the core has taken it, and each PDCCH entry a
+random flag, which must change nothing in the PDCCH reports. A model of
 the threshold table answers ``stop_rd`` one cycle after the address. Bank 0
 holds the reset thresholds and bank 1 a looser set with some checkpoints
 off, and every slot gets a random epoch, so both banks are used. Every
@@ -689,6 +709,11 @@ its window's epoch. Its cases are:
    * - ``uci_two``
      - two-block jobs at A 360 and 1,013, odd A with odd E_r, and A 1,706
        ending at the last LLR of the bank
+   * - ``uci_missing``
+     - clean one-block and two-block jobs whose blocks are flagged for
+       missing LLRs (one block; block 0, block 1 or both of two), between
+       two jobs that are not: PASS clear and MISSING set on exactly the
+       flagged blocks, metric, cycles and payload of the decode as read
    * - ``uci_invalid``
      - each INVALID rule once, an invalid UE record, and the valid jobs at
        the edges of the rules

@@ -16,7 +16,10 @@ module hps_llrbuf_inner_chk
     input logic                    write_valid,
     input logic                    write_bank,
     input logic [LlrReadPorts-1:0] read_en,
-    input logic [LlrReadPorts-1:0] read_bank
+    input logic [LlrReadPorts-1:0] read_bank,
+    input logic [LlrReadPorts-1:0] lookup_valid,
+    input logic [LlrReadPorts-1:0] data_valid,
+    input logic [LlrReadPorts-1:0] port_word_valid
 );
 
   // RESET
@@ -62,6 +65,11 @@ module hps_llrbuf_inner_chk
     assert property (@(posedge clk) disable iff (!checking)
         !(write_valid && read_en[port] && (read_bank[port] == write_bank)))
     else $error("hps_llrbuf: read port %0d reads the bank being written", port);
+
+    // The port's valid bit is the one looked up in the address cycle
+    assert property (@(posedge clk) disable iff (!checking)
+        data_valid[port] |-> port_word_valid[port] == $past(lookup_valid[port], LlrReadLatency))
+    else $error("hps_llrbuf: read port %0d valid bit is not the word's", port);
   end
 
 endmodule

@@ -11,5 +11,7 @@ bind hps_llrbuf hps_llrbuf_port_chk u_port_chk (
     .clear_first(loop_wr.clear_first),
     .clear_last (loop_wr.clear_last),
     .read_en    ({rd3.en, rd2.en, rd1.en, rd0.en}),
-    .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid})
+    .data_valid ({rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid}),
+    .word_valid ({rd3.word_valid, rd2.word_valid, rd1.word_valid, rd0.word_valid}),
+    .data       ({rd3.data, rd2.data, rd1.data, rd0.data})
 );

@@ -13,7 +13,9 @@ module hps_llrbuf_port_chk
     input logic [   WordAddrW-1:0] clear_first,
     input logic [   WordAddrW-1:0] clear_last,
     input logic [LlrReadPorts-1:0] read_en,
-    input logic [LlrReadPorts-1:0] data_valid
+    input logic [LlrReadPorts-1:0] data_valid,
+    input logic [LlrReadPorts-1:0] word_valid,
+    input logic [LlrReadPorts-1:0][WordW-1:0] data
 );
 
   // START OF CHECKING
@@ -69,6 +71,10 @@ module hps_llrbuf_port_chk
     ))
     else
       $error("hps_llrbuf: read port %0d data not %0d cycles after address", port, LlrReadLatency);
+
+    assert property (@(posedge clk) disable iff (!checking)
+        data_valid[port] && !word_valid[port] |-> data[port] == '0)
+    else $error("hps_llrbuf: read port %0d returned data of a word not valid", port);
   end
 
 endmodule

@@ -15,6 +15,7 @@ module hps_rr_chk
     hps_chbuf_if.writer   chbuf1,
     hps_dec_cmd_if.source core_cmd0,
     hps_dec_cmd_if.source core_cmd1,
+    hps_missing_if.source missing_out,
 
     // INTERNAL
     input dec_cmd_t cmd
@@ -215,6 +216,45 @@ module hps_rr_chk
                    uci |-> (!rd0.en || in_block(rd0.addr, cmd.uci)) && (!rd1.en || in_block(
       rd1.addr, cmd.uci
   )) && !rd2.en && !rd3.en);
+
+  // LLRS MISSING
+  // The checker keeps its own flag over the words read since the command was
+  // accepted. A read that lands in the accepting cycle belongs to a killed
+  // command.
+  logic [LlrReadPorts-1:0] arrived;
+  logic [LlrReadPorts-1:0] reads;
+  logic shadow_missing;
+  logic handoff;
+
+  assign arrived = {rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid};
+  assign reads = {rd3.en, rd2.en, rd1.en, rd0.en};
+  assign handoff = (core_cmd0.valid && core_cmd0.ready) || (core_cmd1.valid && core_cmd1.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cmd_in.valid && cmd_in.ready)) begin
+      shadow_missing <= 1'b0;
+    end else if ((arrived & ~{rd3.word_valid, rd2.word_valid, rd1.word_valid, rd0.word_valid})
+                 != '0) begin
+      shadow_missing <= 1'b1;
+    end
+  end
+
+  a_missing_reset :
+  assert property (@(posedge clk) !rst_n |=> !missing_out.valid);
+
+  a_missing_after_handoff :
+  assert property (@(posedge clk) disable iff (!checking) missing_out.valid == $past(handoff));
+
+  a_missing_entry :
+  assert property (@(posedge clk) disable iff (!checking)
+                   missing_out.valid |-> missing_out.entry == $past(cmd.entry)
+                   && missing_out.missing == $past(shadow_missing));
+
+  // Every read of the command has returned when it is offered
+  a_reads_done :
+  assert property (@(posedge clk) disable iff (!checking)
+                   core_cmd0.valid || core_cmd1.valid |-> reads == '0 && $past(reads) == '0
+                   && $past(reads, 2) == '0 && arrived == '0);
 
   // COMMANDS
   a_repeat_full_size :

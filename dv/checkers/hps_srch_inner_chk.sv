@@ -29,7 +29,12 @@ module hps_srch_inner_chk
     input logic                       drop_valid,
     input logic                       full_valid,
     input logic                       head_ready,
-    input logic                       release_valid
+    input logic                       release_valid,
+    input kind_e                      walk_kind,
+    input logic                       missing_valid,
+    input logic         [DecIdxW-1:0] missing_entry,
+    input logic                       verdict_write,
+    input uci_verdict_t               verdict_data
 );
 
   // Open entries never share a key, so a candidate is decoded once. Only an entry
@@ -225,5 +230,32 @@ module hps_srch_inner_chk
   a_hit_spacing :
   assert property (@(posedge clk) disable iff (!checking)
                    (rec_write || drop_valid) |-> !($past(rec_write) && $past(rec_write, 2)));
+
+  // LLRS MISSING
+  // Every UCI entry whose walk begins has had its flag from rate recovery
+  // since it was allocated, and a verdict with the flag never passes.
+  logic [Entries-1:0] flag_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_written <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (ent_state[entry] == EntPending) begin
+          flag_written[entry] <= 1'b0;
+        end else if (missing_valid && EntIdxW'(missing_entry) == EntIdxW'(entry)) begin
+          flag_written[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_missing_flag_written :
+  assert property (@(posedge clk) disable iff (!checking)
+                   walk_begin && walk_kind == KindUci |-> flag_written[walk_entry]);
+
+  a_missing_never_passes :
+  assert property (@(posedge clk) disable iff (!checking)
+                   verdict_write |-> !(verdict_data.missing && verdict_data.pass));
 
 endmodule

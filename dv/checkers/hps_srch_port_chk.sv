@@ -193,6 +193,15 @@ module hps_srch_port_chk
                    header_beat && header.kind == KindUci |-> header.hit_count == '0
                    && header.flags == '0);
 
+  // A block with LLRs missing never passes, and a report that is not OK
+  // flags nothing
+  a_uci_missing_fails :
+  assert property (@(posedge clk) disable iff (!checking)
+                   beat && uci_info |-> !(info.missing0 && info.pass0)
+                   && !(info.missing1 && info.pass1)
+                   && (uci_ok || (!info.missing0 && !info.missing1))
+                   && (info.two_blocks || !info.missing1));
+
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!checking) intake_count <= (JobIdxW + 1)'(Jobs));
 

@@ -3,6 +3,7 @@ hps_slot_if.sv
 hps_srch_job_if.sv
 hps_cons_if.sv
 hps_dec_cmd_if.sv
+hps_missing_if.sv
 hps_core_result_if.sv
 hps_rpt_if.sv
 hps_stop_if.sv

@@ -32,6 +32,9 @@ module hps_srch_formal
     input core_result_t result0_data,
     input logic         result1_valid,
     input core_result_t result1_data,
+    input logic               missing_valid,
+    input logic [DecIdxW-1:0] missing_entry,
+    input logic               missing_flag,
 
     input logic rpt_ready,
     input logic [StopPoints-1:0][PmBaseW-1:0] stop_threshold,
@@ -81,6 +84,7 @@ module hps_srch_formal
   hps_dec_cmd_if dec_cmd ();
   hps_core_result_if result0 ();
   hps_core_result_if result1 ();
+  hps_missing_if missing_in ();
   hps_rpt_if rpt ();
   hps_stop_if stop_rd ();
 
@@ -109,6 +113,9 @@ module hps_srch_formal
   assign result0.result = result0_data;
   assign result1.valid = result1_valid;
   assign result1.result = result1_data;
+  assign missing_in.valid = missing_valid;
+  assign missing_in.entry = missing_entry;
+  assign missing_in.missing = missing_flag;
   assign rpt.ready = rpt_ready;
   assign stop_rd.threshold = stop_threshold;
 
@@ -118,16 +125,17 @@ module hps_srch_formal
       .Records (Records),
       .OrdinalW(OrdinalW)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot_bus(slot_bus.sink),
-      .job_in  (job_in.sink),
-      .cons    (cons.client),
-      .dec_cmd (dec_cmd.source),
-      .stop_rd (stop_rd.reader),
-      .result0 (result0.sink),
-      .result1 (result1.sink),
-      .rpt     (rpt.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_bus  (slot_bus.sink),
+      .job_in    (job_in.sink),
+      .cons      (cons.client),
+      .dec_cmd   (dec_cmd.source),
+      .stop_rd   (stop_rd.reader),
+      .result0   (result0.sink),
+      .result1   (result1.sink),
+      .missing_in(missing_in.sink),
+      .rpt       (rpt.source)
   );
 
   // MODEL

@@ -12,7 +12,8 @@ module hps_rr (
     hps_chbuf_if.writer   chbuf0,
     hps_chbuf_if.writer   chbuf1,
     hps_dec_cmd_if.source core_cmd0,
-    hps_dec_cmd_if.source core_cmd1
+    hps_dec_cmd_if.source core_cmd1,
+    hps_missing_if.source missing_out
 );
 
   hps_rr_gates u_gates (
@@ -30,21 +31,25 @@ module hps_rr (
       .\rd0.bank             (rd0.bank),
       .\rd0.addr             (rd0.addr),
       .\rd0.data_valid       (rd0.data_valid),
+      .\rd0.word_valid       (rd0.word_valid),
       .\rd0.data             (rd0.data),
       .\rd1.en               (rd1.en),
       .\rd1.bank             (rd1.bank),
       .\rd1.addr             (rd1.addr),
       .\rd1.data_valid       (rd1.data_valid),
+      .\rd1.word_valid       (rd1.word_valid),
       .\rd1.data             (rd1.data),
       .\rd2.en               (rd2.en),
       .\rd2.bank             (rd2.bank),
       .\rd2.addr             (rd2.addr),
       .\rd2.data_valid       (rd2.data_valid),
+      .\rd2.word_valid       (rd2.word_valid),
       .\rd2.data             (rd2.data),
       .\rd3.en               (rd3.en),
       .\rd3.bank             (rd3.bank),
       .\rd3.addr             (rd3.addr),
       .\rd3.data_valid       (rd3.data_valid),
+      .\rd3.word_valid       (rd3.word_valid),
       .\rd3.data             (rd3.data),
       .\chbuf0.spare_free    (chbuf0.spare_free),
       .\chbuf0.clear         (chbuf0.clear),
@@ -65,7 +70,10 @@ module hps_rr (
       .\core_cmd0.ready      (core_cmd0.ready),
       .\core_cmd1.valid      (core_cmd1.valid),
       .\core_cmd1.cmd        (core_cmd1.cmd),
-      .\core_cmd1.ready      (core_cmd1.ready)
+      .\core_cmd1.ready      (core_cmd1.ready),
+      .\missing_out.valid    (missing_out.valid),
+      .\missing_out.entry    (missing_out.entry),
+      .\missing_out.missing  (missing_out.missing)
   );
 
 endmodule

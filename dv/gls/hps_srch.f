@@ -4,6 +4,7 @@ rtl/if/hps_slot_if.sv
 rtl/if/hps_srch_job_if.sv
 rtl/if/hps_cons_if.sv
 rtl/if/hps_dec_cmd_if.sv
+rtl/if/hps_missing_if.sv
 rtl/if/hps_core_result_if.sv
 rtl/if/hps_rpt_if.sv
 rtl/if/hps_stop_if.sv

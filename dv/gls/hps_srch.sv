@@ -13,6 +13,7 @@ module hps_srch #(
     hps_stop_if.reader      stop_rd,
     hps_core_result_if.sink result0,
     hps_core_result_if.sink result1,
+    hps_missing_if.sink     missing_in,
     hps_rpt_if.source       rpt
 );
 
@@ -47,6 +48,9 @@ module hps_srch #(
       .\result1.valid        (result1.valid),
       .\result1.result       (result1.result),
       .\result1.ready        (result1.ready),
+      .\missing_in.valid     (missing_in.valid),
+      .\missing_in.entry     (missing_in.entry),
+      .\missing_in.missing   (missing_in.missing),
       .\rpt.valid            (rpt.valid),
       .\rpt.data             (rpt.data),
       .\rpt.last             (rpt.last),

@@ -21,6 +21,7 @@ module hps_srch
     hps_stop_if.reader      stop_rd,
     hps_core_result_if.sink result0,
     hps_core_result_if.sink result1,
+    hps_missing_if.sink     missing_in,
     hps_rpt_if.source       rpt
 );
 
@@ -296,6 +297,7 @@ module hps_srch
       .kill          (kill),
       .result0       (result0),
       .result1       (result1),
+      .missing_in    (missing_in),
       .ent_state     (ent_state),
       .ent_generation(ent_generation),
       .walk_begin    (walk_begin),

@@ -31,7 +31,8 @@ package hps_srch_pkg;
   localparam int unsigned StoreAddrW = UciStoreIdxW + 1 + StoreWordW;
 
   typedef struct packed {
-    logic pass;
+    logic missing;  // a word of the block was not valid
+    logic pass;  // clear when missing
     logic [PmBaseW-1:0] metric;
     logic [CycleW-1:0] cycles;
   } uci_verdict_t;

@@ -160,8 +160,8 @@ module hps_srch_rpt
     low_bits = head_uci.blk.two_blocks ? padded >> 1 : head_uci.a;
     info_beat = '{
         reserved: '0,
-        missing1: 1'b0,
-        missing0: 1'b0,
+        missing1: uci_ok && head_uci.blk.two_blocks && head_verdict[1].missing,
+        missing0: uci_ok && head_verdict[0].missing,
         pass1: uci_ok && head_uci.blk.two_blocks && head_verdict[1].pass,
         pass0: uci_ok && head_verdict[0].pass,
         two_blocks: head_uci.blk.two_blocks,

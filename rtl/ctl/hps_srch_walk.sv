@@ -16,6 +16,7 @@ module hps_srch_walk
 
     hps_core_result_if.sink result0,
     hps_core_result_if.sink result1,
+    hps_missing_if.sink     missing_in,
 
     // DECODE TABLE
     input  entry_state_e [Entries-1:0] ent_state,
@@ -118,6 +119,21 @@ module hps_srch_walk
     end
   end
   assign walk_entry = entry;
+
+  // LLRS MISSING
+  // Rate recovery writes an entry's flag at its hand-off to a core, so the
+  // flag is in place before the entry's result can arrive. The walk reads it
+  // in its begin state.
+  logic [Entries-1:0] entry_missing;
+  logic missing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_missing <= '0;
+    end else if (missing_in.valid) begin
+      entry_missing[EntIdxW'(missing_in.entry)] <= missing_in.missing;
+    end
+  end
 
   // SCREEN
   // A result whose entry was freed or reallocated is released one cycle after
@@ -331,6 +347,7 @@ module hps_srch_walk
         beats <= begin_beats;
         job <= walk_head[NodeW-1:OrdinalW];
         word <= '0;
+        missing <= entry_missing[entry];
       end
       UciWord: word <= word + 1'b1;
       Eval: begin
@@ -439,7 +456,8 @@ module hps_srch_walk
   assign verdict_index = job_uci[job].store;
   assign verdict_block = uci_block;
   assign verdict_data = '{
-          pass: result_uci_pass,
+          missing: missing,
+          pass: result_uci_pass && !missing,
           metric: result_uci_metric,
           cycles: result_cycles
       };

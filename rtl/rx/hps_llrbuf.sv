@@ -160,6 +160,7 @@ module hps_llrbuf
   logic [LlrReadPorts-1:0] read_en_qq;
   logic [LlrReadPorts-1:0] word_valid;
   logic [LlrReadPorts-1:0] word_valid_q;
+  logic [LlrReadPorts-1:0] word_valid_qq;
   logic [LlrReadPorts-1:0][WordW-1:0] read_data_q;
 
   assign read_en   = {rd3.en, rd2.en, rd1.en, rd0.en};
@@ -221,8 +222,9 @@ module hps_llrbuf
   end
 
   always_ff @(posedge clk) begin
-    read_bank_q  <= read_bank;
-    word_valid_q <= word_valid;
+    read_bank_q   <= read_bank;
+    word_valid_q  <= word_valid;
+    word_valid_qq <= word_valid_q;
     for (int port = 0; port < LlrReadPorts; port++) begin
       read_data_q[port] <= word_valid_q[port] ? ram_rdata[read_bank_q[port]][port] : '0;
     end
@@ -232,6 +234,10 @@ module hps_llrbuf
   assign rd1.data_valid = read_en_qq[1];
   assign rd2.data_valid = read_en_qq[2];
   assign rd3.data_valid = read_en_qq[3];
+  assign rd0.word_valid = word_valid_qq[0];
+  assign rd1.word_valid = word_valid_qq[1];
+  assign rd2.word_valid = word_valid_qq[2];
+  assign rd3.word_valid = word_valid_qq[3];
   assign rd0.data = read_data_q[0];
   assign rd1.data = read_data_q[1];
   assign rd2.data = read_data_q[2];

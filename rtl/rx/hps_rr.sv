@@ -15,7 +15,8 @@ module hps_rr
     hps_chbuf_if.writer   chbuf0,
     hps_chbuf_if.writer   chbuf1,
     hps_dec_cmd_if.source core_cmd0,
-    hps_dec_cmd_if.source core_cmd1
+    hps_dec_cmd_if.source core_cmd1,
+    hps_missing_if.source missing_out
 );
 
   localparam int unsigned Copies = LlrReadPorts;
@@ -634,5 +635,41 @@ module hps_rr
   assign core_cmd0.cmd = cmd;
   assign core_cmd1.valid = state == Offer && core;
   assign core_cmd1.cmd = cmd;
+
+  // MISSING WORDS
+  // A running OR over the valid bits of every word read for the command. The
+  // last word arrives before the drain ends, so the flag is complete in the
+  // offer state. A read left in flight by a kill lands before the next
+  // command's setup clears the flag.
+  logic [Copies-1:0] word_missing;
+  logic any_missing;
+  logic handoff;
+
+  assign word_missing = data_valid
+      & ~{rd3.word_valid, rd2.word_valid, rd1.word_valid, rd0.word_valid};
+  assign handoff = (core_cmd0.valid && core_cmd0.ready) || (core_cmd1.valid && core_cmd1.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == Setup) begin
+      any_missing <= 1'b0;
+    end else if (word_missing != '0) begin
+      any_missing <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      missing_out.valid <= 1'b0;
+    end else begin
+      missing_out.valid <= handoff;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      missing_out.entry <= cmd.entry;
+      missing_out.missing <= any_missing;
+    end
+  end
 
 endmodule

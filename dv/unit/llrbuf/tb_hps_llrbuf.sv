@@ -47,6 +47,7 @@ module tb;
   logic [Ports-1:0] rd_bank;
   logic [WordAddrW-1:0] rd_addr[Ports];
   logic [Ports-1:0] rd_data_valid;
+  logic [Ports-1:0] rd_word_valid;
   logic [WordW-1:0] rd_data[Ports];
 
   assign rd0.en = rd_en[0];
@@ -62,6 +63,7 @@ module tb;
   assign rd2.addr = rd_addr[2];
   assign rd3.addr = rd_addr[3];
   assign rd_data_valid = {rd3.data_valid, rd2.data_valid, rd1.data_valid, rd0.data_valid};
+  assign rd_word_valid = {rd3.word_valid, rd2.word_valid, rd1.word_valid, rd0.word_valid};
   assign rd_data[0] = rd0.data;
   assign rd_data[1] = rd1.data;
   assign rd_data[2] = rd2.data;
@@ -88,6 +90,7 @@ module tb;
   } clear_t;
   typedef struct {
     longint due;
+    bit valid;
     int data;
   } read_t;
 
@@ -120,6 +123,8 @@ module tb;
   int words_written;
   int reads_checked;
   int reads_nonzero;
+  int reads_valid;
+  int reads_not_valid;
   bit hold_reset;
   bit rst_n_seen;
   bit rst_n_seen_before;
@@ -180,7 +185,12 @@ module tb;
         if (rst_n && int'(rd_data[port]) != reads[port][0].data)
           fail($sformatf("port %0d read %h, expected %h", port, rd_data[port], reads[port][0].data
                ));
+        if (rst_n && rd_word_valid[port] != reads[port][0].valid)
+          fail($sformatf("port %0d valid bit %0b, expected %0b", port, rd_word_valid[port],
+                         reads[port][0].valid));
         if (reads[port][0].data != 0) reads_nonzero++;
+        if (reads[port][0].valid) reads_valid++;
+        else reads_not_valid++;
         reads_checked++;
         void'(reads[port].pop_front());
       end
@@ -272,7 +282,7 @@ module tb;
         if (rd_en[port]) begin
           automatic int b = int'(rd_bank[port]);
           automatic int a = int'(rd_addr[port]);
-          reads[port].push_back('{cycle + LlrReadLatency, vld[b][a] ? mem[b][a] : 0});
+          reads[port].push_back('{cycle + LlrReadLatency, vld[b][a], vld[b][a] ? mem[b][a] : 0});
         end
       end
 
@@ -545,10 +555,12 @@ module tb;
            held_then_loop,
            resets_with_held
            ));
+    if (reads_valid == 0 || reads_not_valid == 0)
+      fail($sformatf("reads of %0d valid and %0d not valid words", reads_valid, reads_not_valid));
     if (drops_seen != drops_expected)
       fail($sformatf("%0d drop pulses, %0d expected", drops_seen, drops_expected));
-    $display("words %0d, drops %0d, reads %0d (%0d non-zero)", words_written, drops_seen,
-             reads_checked, reads_nonzero);
+    $display("words %0d, drops %0d, reads %0d (%0d non-zero, %0d of words not valid)",
+             words_written, drops_seen, reads_checked, reads_nonzero, reads_not_valid);
     $display(
         "held beats: %0d future, %0d loopback, %0d at a slot start, %0d loopback after hold, %0d at reset",
         held_future, held_loop, held_at_start, held_then_loop, resets_with_held);

@@ -11,6 +11,7 @@ extern "C" {
 #define BANKS 2
 
 static int8_t bank[BANKS][HPS_M_BANK_LLRS];
+static uint8_t word_valid[BANKS][HPS_M_BANK_LLRS / 4];
 static int8_t expected[HPS_M_UCI_N_MAX];
 static hps_m_uci_t uci;
 static uint32_t state = 1;
@@ -26,6 +27,7 @@ static uint32_t next_random(void) {
    stream source can send although the channel unit never does. */
 void rr_bank_fill(int b, int seed, int fill) {
   state = (uint32_t)seed * 2654435761u + 7u;
+  memset(word_valid[b], 1, sizeof(word_valid[b]));
   for (int i = 0; i < HPS_M_BANK_LLRS; i++) {
     int value;
     if (fill == 1)
@@ -43,6 +45,23 @@ void rr_bank_fill(int b, int seed, int fill) {
 }
 
 int rr_bank_word(int b, int w) { return (int)hps_m_bank_word(&bank[b][4 * w]); }
+
+/* Clears the valid bit of word w. The buffer reads such a word as four zero
+   LLRs, so the expected rate recovery reads zeros there too. */
+void rr_bank_invalidate(int b, int w) {
+  word_valid[b][w] = 0;
+  memset(&bank[b][4 * w], 0, 4);
+}
+
+int rr_bank_valid(int b, int w) { return word_valid[b][w]; }
+
+/* The LLRs-missing flag of an entry that reads LLRs first to first + count - 1:
+   1 when any word holding one of them is not valid. */
+int rr_expect_missing(int b, int first, int count) {
+  for (int w = first / 4; w <= (first + count - 1) / 4; w++)
+    if (!word_valid[b][w]) return 1;
+  return 0;
+}
 
 /* Expected channel memory of one candidate; returns N or -1. */
 int rr_expect(int b, int al_code, int cce, int a, int c_init) {

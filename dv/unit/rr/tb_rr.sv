@@ -20,6 +20,19 @@ module tb;
     input int c_init
   );
   import "DPI-C" function int rr_expect_llr(input int i);
+  import "DPI-C" function void rr_bank_invalidate(
+    input int b,
+    input int w
+  );
+  import "DPI-C" function int rr_bank_valid(
+    input int b,
+    input int w
+  );
+  import "DPI-C" function int rr_expect_missing(
+    input int b,
+    input int first,
+    input int count
+  );
   import "DPI-C" function int rr_cons_n_log2(
     input int k,
     input int e
@@ -86,21 +99,23 @@ module tb;
   hps_chbuf_if chbuf1 ();
   hps_dec_cmd_if core_cmd0 ();
   hps_dec_cmd_if core_cmd1 ();
+  hps_missing_if missing_out ();
 
   // DUT
   hps_rr u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .slot_bus (slot_bus.sink),
-      .cmd_in   (cmd_in.sink),
-      .rd0      (rd0.master),
-      .rd1      (rd1.master),
-      .rd2      (rd2.master),
-      .rd3      (rd3.master),
-      .chbuf0   (chbuf0.writer),
-      .chbuf1   (chbuf1.writer),
-      .core_cmd0(core_cmd0.source),
-      .core_cmd1(core_cmd1.source)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot_bus   (slot_bus.sink),
+      .cmd_in     (cmd_in.sink),
+      .rd0        (rd0.master),
+      .rd1        (rd1.master),
+      .rd2        (rd2.master),
+      .rd3        (rd3.master),
+      .chbuf0     (chbuf0.writer),
+      .chbuf1     (chbuf1.writer),
+      .core_cmd0  (core_cmd0.source),
+      .core_cmd1  (core_cmd1.source),
+      .missing_out(missing_out.source)
   );
 
   kill_t kill_drive;
@@ -111,11 +126,16 @@ module tb;
   assign slot_bus.kill = kill_drive;
 
   // LLR BUFFER STAND-IN, two cycles from address to data
+  // A word whose valid bit is clear reads as zero LLRs, as in the buffer.
   logic [WordW-1:0] bank_mem[BankNum][BankWords];
+  logic bank_valid[BankNum][BankWords];
 
   task automatic load_banks();
     for (int b = 0; b < BankNum; b++) begin
-      for (int w = 0; w < BankWords; w++) bank_mem[b][w] = WordW'(rr_bank_word(b, w));
+      for (int w = 0; w < BankWords; w++) begin
+        bank_mem[b][w]   = WordW'(rr_bank_word(b, w));
+        bank_valid[b][w] = rr_bank_valid(b, w) != 0;
+      end
     end
   endtask
 
@@ -126,6 +146,7 @@ module tb;
   logic [LlrReadPorts-1:0] read_bank;
   logic [LlrReadPorts-1:0][WordAddrW-1:0] read_addr;
   logic [LlrReadPorts-1:0] data_valid;
+  logic [LlrReadPorts-1:0] word_valid;
   logic [LlrReadPorts-1:0][WordW-1:0] data;
 
   assign read_en = {rd3.en, rd2.en, rd1.en, rd0.en};
@@ -135,6 +156,10 @@ module tb;
   assign rd1.data_valid = data_valid[1];
   assign rd2.data_valid = data_valid[2];
   assign rd3.data_valid = data_valid[3];
+  assign rd0.word_valid = word_valid[0];
+  assign rd1.word_valid = word_valid[1];
+  assign rd2.word_valid = word_valid[2];
+  assign rd3.word_valid = word_valid[3];
   assign rd0.data = data[0];
   assign rd1.data = data[1];
   assign rd2.data = data[2];
@@ -146,6 +171,7 @@ module tb;
     stage_addr <= read_addr;
     data_valid <= stage_en;
     for (int port = 0; port < LlrReadPorts; port++) begin
+      word_valid[port] <= stage_en[port] ? bank_valid[stage_bank[port]][stage_addr[port]] : 1'bx;
       data[port] <= stage_en[port] ? bank_mem[stage_bank[port]][stage_addr[port]] : 'x;
     end
   end
@@ -423,6 +449,56 @@ module tb;
     end
   end
 
+  // LLRS MISSING FLAG
+  // Every hand-off expects, one cycle later, the flag of the command's whole
+  // LLR range from the reference.
+  typedef struct {
+    logic [DecIdxW-1:0] entry;
+    bit missing;
+  } flag_rec_t;
+
+  flag_rec_t flags_due[$];
+  int flags_set;
+  int flags_clear;
+
+  function automatic bit expect_missing(input dec_cmd_t cmd);
+    if (cmd.kind == KindUci) begin
+      return rr_expect_missing(int'(cmd.bank), int'(cmd.uci.llr_start), int'(cmd.uci.e)) != 0;
+    end
+    return rr_expect_missing(int'(cmd.bank), LlrPerCce * int'(cmd.cce), int'(e_of_al(cmd.al)))
+        != 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flags_due = {};
+    end else begin
+      if (missing_out.valid) begin
+        if (flags_due.size() == 0) begin
+          $display("ERROR %s: missing flag without a hand-off", phase_name);
+          errors++;
+        end else begin
+          if (missing_out.entry != flags_due[0].entry
+              || missing_out.missing != flags_due[0].missing) begin
+            $display("ERROR %s: missing flag %0b of entry %0d, expected %0b of entry %0d",
+                     phase_name, missing_out.missing, missing_out.entry, flags_due[0].missing,
+                     flags_due[0].entry);
+            errors++;
+          end
+          if (flags_due[0].missing) flags_set++;
+          else flags_clear++;
+          void'(flags_due.pop_front());
+        end
+      end
+      if (core_cmd0.valid && core_cmd0.ready) begin
+        flags_due.push_back('{entry: core_cmd0.cmd.entry, missing: expect_missing(core_cmd0.cmd)});
+      end
+      if (core_cmd1.valid && core_cmd1.ready) begin
+        flags_due.push_back('{entry: core_cmd1.cmd.entry, missing: expect_missing(core_cmd1.cmd)});
+      end
+    end
+  end
+
   // HELPERS
   int entry_next;
 
@@ -555,6 +631,10 @@ module tb;
   endtask
 
   task automatic end_phase();
+    if (flags_due.size() != 0) begin
+      $display("ERROR %s: %0d hand-offs without a missing flag", phase_name, flags_due.size());
+      errors++;
+    end
     if (errors == phase_errors) begin
       phases_passed++;
       $display("PASS %s (%0d commands)", phase_name, recs.size());
@@ -727,6 +807,7 @@ module tb;
     core_ready_percent = 60;
     rr_bank_fill(0, seed + 200, 0);
     rr_bank_fill(1, seed + 300, 3);
+    for (int word = 0; word < 8; word++) rr_bank_invalidate(word % 2, $urandom_range(BankWords - 1));
     load_banks();
     count = 40;
     for (int i = 0; i < count; i++) begin
@@ -754,6 +835,48 @@ module tb;
     end_phase();
   endtask
 
+  // A word not valid at the first, last or a middle word of a UCI block or a
+  // PDCCH candidate sets the flag of that command alone. Word 153 of bank 0
+  // ends block 0 and starts block 1 of one job.
+  task automatic phase_missing();
+    int set_before;
+    int clear_before;
+    start_phase("missing words");
+    set_before = flags_set;
+    clear_before = flags_clear;
+    rr_bank_fill(0, 81, 0);
+    rr_bank_fill(1, 82, 0);
+    rr_bank_invalidate(1, 10);
+    rr_bank_invalidate(1, 931);
+    rr_bank_invalidate(1, 1200);
+    rr_bank_invalidate(0, 153);
+    rr_bank_invalidate(0, 600);
+    rr_bank_invalidate(0, 850);
+    rr_bank_invalidate(0, 1080);
+    rr_bank_invalidate(0, 1565);
+    rr_bank_invalidate(0, 1800);
+    load_banks();
+    must_add(831, 200, 1728, 10, 32'h0000_0101);  // first word
+    must_add(831, 200, 1728, 500, 32'h0000_0102);  // last word, 931
+    must_add(831, 200, 1728, 1000, 32'h0000_0103);  // middle word
+    must_add(831, 200, 1728, 1500, 32'h0000_0104);  // all valid
+    must_add(830, 400, 1090, 17, 32'h0000_0105);  // both blocks
+    must_add(830, 400, 1092, 400, 32'h0000_0106);  // block 1 alone
+    must_add(830, 400, 1092, 800, 32'h0000_0107);  // block 0 alone
+    add_cmd(830, 2, 40, 57, 32'h0000_0108);  // first word, 1080
+    add_cmd(830, 3, 50, 100, 32'h0000_0109);  // last word of the second copy, 1565
+    add_cmd(830, 4, 59, 140, 32'h0000_010A);  // middle word
+    add_cmd(830, 0, 0, 12, 32'h0000_010B);  // all valid
+    add_cmd(831, 4, 59, 140, 32'h0000_010C);  // all valid
+    wait_done(PhaseTimeout);
+    if (flags_set - set_before != 10 || flags_clear - clear_before != 5) begin
+      $display("ERROR %s: %0d flags set and %0d clear, expected 10 and 5", phase_name,
+               flags_set - set_before, flags_clear - clear_before);
+      errors++;
+    end
+    end_phase();
+  endtask
+
   // SEQUENCE
   int seed;
   string only;
@@ -777,7 +900,7 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "all";
     // a name that is not one of the cases below runs them all
-    if (!(only inside {"sweep", "extremes", "random", "uci"})) only = "all";
+    if (!(only inside {"sweep", "extremes", "random", "uci", "missing"})) only = "all";
 
     if (only == "all" || only == "sweep") phase_sweep();
     if (only == "all" || only == "extremes") phase_extremes();
@@ -785,6 +908,7 @@ module tb;
       phase_stress(seed);
       phase_stress(seed + 1);
     end
+    if (only == "all" || only == "missing") phase_missing();
     if (only == "all" || only == "uci") begin
       phase_uci_cases();
       phase_uci_saturation();
@@ -805,6 +929,7 @@ module tb;
       end
     end
     $display("commands delivered %0d, killed %0d", delivered, killed);
+    $display("missing flags %0d set, %0d clear", flags_set, flags_clear);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
     if (phases_failed != 0 || phases_passed == 0) begin
       $error("rate recovery testbench failed");

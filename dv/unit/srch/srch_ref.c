@@ -237,6 +237,7 @@ typedef struct {
   uint16_t n_id;
   uint8_t payload[HPS_M_UCI_A_MAX];
   int decoded[2];
+  int missing[2]; /* a word of the block is taken as not valid */
   hps_m_scl_uci_result_t result[2];
 } uci_job_t;
 
@@ -309,6 +310,11 @@ static const hps_m_scl_uci_result_t *uci_block(int h, int block) {
   return &job->result[block];
 }
 
+/* Marks block r of job h as read with a word not valid. */
+void srch_uci_set_missing(int h, int block) { uci_jobs[h].missing[block] = 1; }
+
+int srch_uci_missing(int h, int block) { return uci_jobs[h].missing[block]; }
+
 /* The job a command belongs to, or -1. */
 int srch_uci_find(int b, int llr_start, int block, int e_r, int c_init) {
   for (int h = 0; h < uci_count; h++) {
@@ -371,7 +377,7 @@ int srch_uci_recovered(int h) {
   int source = -uci_sizes.filler;
   for (int r = 0; r < uci_sizes.C; r++) {
     const hps_m_scl_uci_result_t *out = uci_block(h, r);
-    if (out == NULL || !out->pass) return 0;
+    if (out == NULL || !out->pass || job->missing[r]) return 0;
     for (int k = 0; k < part; k++, source++)
       if (source >= 0 && out->bits[k] != job->payload[source]) return 0;
   }
@@ -392,9 +398,11 @@ int64_t srch_uci_beat(int h, int n) {
   const hps_m_scl_uci_result_t *out1 = two ? uci_block(h, 1) : NULL;
   if (out0 == NULL || (two && out1 == NULL)) return 0;
   if (n == 1) {
+    int missing1 = two && job->missing[1];
     value = (uint64_t)job->a | (uint64_t)job->e << 11 | (uint64_t)job->w << 25 |
-            (uint64_t)two << 36 | (uint64_t)out0->pass << 37 |
-            (uint64_t)(two ? out1->pass : 0) << 38;
+            (uint64_t)two << 36 | (uint64_t)(out0->pass && !job->missing[0]) << 37 |
+            (uint64_t)(two ? out1->pass && !missing1 : 0) << 38 |
+            (uint64_t)job->missing[0] << 39 | (uint64_t)missing1 << 40;
   } else if (n == 2) {
     value = (uint64_t)out0->metric | (uint64_t)(out0->cycles & 0xFFFF) << 16;
     if (two) value |= (uint64_t)out1->metric << 32 | (uint64_t)(out1->cycles & 0xFFFF) << 48;

@@ -12,6 +12,7 @@ module srch_stub_dec
     hps_dec_cmd_if.sink dec_cmd,
     hps_core_result_if.source result0,
     hps_core_result_if.source result1,
+    hps_missing_if.source missing_out,
     output int commands,
     output int results,
     output int all_failed,  // results with every path failed
@@ -86,6 +87,11 @@ module srch_stub_dec
     input int h,
     input int block,
     input int word
+  );
+
+  import "DPI-C" function int srch_uci_missing(
+    input int h,
+    input int block
   );
 
   function automatic int uci_job_of(input dec_cmd_t cmd);
@@ -199,6 +205,19 @@ module srch_stub_dec
   dec_cmd_t rr_cmd;
   int rr_countdown;
 
+  // The LLRs-missing flag of a UCI block is the testbench's choice for its
+  // job, and a PDCCH flag is random, because the controller must ignore it.
+  function automatic logic missing_of(input dec_cmd_t cmd);
+    int handle;
+    if (cmd.kind != KindUci) return 1'($urandom_range(1));
+    handle = uci_job_of(cmd);
+    return handle >= 0 && srch_uci_missing(handle, int'(cmd.uci.block)) != 0;
+  endfunction
+
+  logic flag_pending;
+  logic [DecIdxW-1:0] flag_entry;
+  logic flag_value;
+
   // CORES
   logic [1:0] core_busy;
   dec_cmd_t core_cmd[2];
@@ -215,6 +234,8 @@ module srch_stub_dec
     if (!rst_n) begin
       rr_busy <= 1'b0;
       core_busy <= '0;
+      missing_out.valid <= 1'b0;
+      flag_pending <= 1'b0;
       result0.valid <= 1'b0;
       result1.valid <= 1'b0;
       commands <= 0;
@@ -252,7 +273,12 @@ module srch_stub_dec
         end
       end
 
-      // hand-off to a free core
+      // hand-off to a free core, with the flag one cycle after the core has
+      // the command, as rate recovery gives it
+      missing_out.valid <= flag_pending;
+      missing_out.entry <= flag_entry;
+      missing_out.missing <= flag_value;
+      flag_pending <= 1'b0;
       if (rr_busy) begin
         if (killed(rr_cmd)) begin
           rr_busy <= 1'b0;
@@ -271,6 +297,9 @@ module srch_stub_dec
           if (pick >= 0) begin
             core_busy[pick] <= 1'b1;
             core_cmd[pick] <= rr_cmd;
+            flag_pending <= 1'b1;
+            flag_entry <= rr_cmd.entry;
+            flag_value <= missing_of(rr_cmd);
             core_countdown[pick] <= core_delay_min + $urandom_range(
                 core_delay_max - core_delay_min
             );

@@ -88,6 +88,10 @@ module tb;
     input int n
   );
   import "DPI-C" function int srch_uci_recovered(input int h);
+  import "DPI-C" function void srch_uci_set_missing(
+    input int h,
+    input int block
+  );
   import "DPI-C" function int srch_uci_check(
     input int a,
     input int e,
@@ -142,21 +146,23 @@ module tb;
   hps_dec_cmd_if dec_cmd ();
   hps_core_result_if result0 ();
   hps_core_result_if result1 ();
+  hps_missing_if missing ();
   hps_rpt_if rpt ();
   hps_stop_if stop_rd ();
 
   // DUT
   hps_srch u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot_bus(slot_bus.sink),
-      .job_in  (job_in.sink),
-      .cons    (cons.client),
-      .dec_cmd (dec_cmd.source),
-      .stop_rd (stop_rd.reader),
-      .result0 (result0.sink),
-      .result1 (result1.sink),
-      .rpt     (rpt.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_bus  (slot_bus.sink),
+      .job_in    (job_in.sink),
+      .cons      (cons.client),
+      .dec_cmd   (dec_cmd.source),
+      .stop_rd   (stop_rd.reader),
+      .result0   (result0.sink),
+      .result1   (result1.sink),
+      .missing_in(missing.sink),
+      .rpt       (rpt.source)
   );
 
   // STAND-INS
@@ -193,6 +199,7 @@ module tb;
       .dec_cmd       (dec_cmd.sink),
       .result0       (result0.source),
       .result1       (result1.source),
+      .missing_out   (missing.source),
       .commands      (stub_commands),
       .results       (stub_results),
       .all_failed    (stub_all_failed),
@@ -536,6 +543,7 @@ module tb;
   int uci_reports;
   int uci_recovered;
   int uci_failed_blocks;
+  int uci_missing_blocks;
 
   function automatic bit uci_invalid(input srch_job_t job);
     return !job.meta.cfg.valid || srch_uci_check(
@@ -577,7 +585,8 @@ module tb;
       if (packet.size() == 2) info = rpt_udec_t'(packet[1]);
       if (packet.size() != 2 || info.a != rec.job.desc.a || info.e != rec.job.desc.e
           || info.llr_word != rec.job.desc.llr_word || info.two_blocks != uci_two_blocks(rec.job)
-          || info.pass0 || info.pass1 || info.reserved != '0) begin
+          || info.pass0 || info.pass1 || info.missing0 || info.missing1
+          || info.reserved != '0) begin
         $display("ERROR %s job %0d: UCI report with status %0d has %0d beats, beat 1 %h",
                  phase_name, report_index, status, packet.size(),
                  packet.size() > 1 ? packet[1] : '0);
@@ -603,6 +612,7 @@ module tb;
       info = rpt_udec_t'(packet[1]);
       uci_recovered += srch_uci_recovered(rec.uci_handle);
       uci_failed_blocks += int'(!info.pass0) + int'(info.two_blocks && !info.pass1);
+      uci_missing_blocks += int'(info.missing0) + int'(info.missing1);
     end
 
     if (ok) begin
@@ -828,6 +838,11 @@ module tb;
     seq_next++;
     recs.push_back(rec);
   endtask
+
+  // Marks block r of the last UCI job added as read with a word not valid.
+  function automatic void uci_missing(input int block);
+    srch_uci_set_missing(recs[$].uci_handle, block);
+  endfunction
 
   // Encodes a payload for the last UCI job added.
   function automatic void uci_place(input int flips = 0);
@@ -1613,6 +1628,48 @@ module tb;
     end_phase();
   endtask
 
+  // Blocks that rate recovery flags for a word not valid: clean payloads whose
+  // decode passes, so the report must clear PASS only for the flag. One
+  // block, two blocks with either or both flagged, and clean jobs between.
+  task automatic phase_uci_missing();
+    int reports_before;
+    int recovered_before;
+    int missing_before;
+    start_phase("UCI LLRs missing");
+    reports_before = uci_reports;
+    recovered_before = uci_recovered;
+    missing_before = uci_missing_blocks;
+    uci_ues();
+    srch_bank_noise(0, 26, 6);
+    add_uci_job(530, 1, 200, 1728, 0);
+    uci_place();
+    uci_missing(0);
+    add_uci_job(530, 2, 19, 64, 440);
+    uci_place();
+    add_uci_job(530, 1, 360, 1088, 460);
+    uci_place();
+    uci_missing(1);
+    add_uci_job(530, 2, 1013, 2200, 740);
+    uci_place();
+    uci_missing(0);
+    uci_missing(1);
+    add_uci_job(530, 1, 400, 1090, 1300);
+    uci_place();
+    uci_missing(0);
+    add_uci_job(530, 2, 12, 36, 1600);
+    uci_place();
+    wait_reports(PhaseTimeout);
+    // only the two clean jobs recover their payload
+    uci_summary(reports_before, recovered_before, 2);
+    if (uci_recovered - recovered_before != 2 || uci_missing_blocks - missing_before != 5) begin
+      $display("ERROR %s: %0d jobs recovered and %0d blocks flagged, expected 2 and 5",
+               phase_name, uci_recovered - recovered_before, uci_missing_blocks - missing_before);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
   task automatic phase_uci_invalid();
     int reports_before;
     start_phase("UCI INVALID");
@@ -2015,7 +2072,7 @@ module tb;
                        "kill_intake", "kill_cores", "kill_edges", "ranking", "early_end",
                        "reset", "random", "uci_single", "uci_two", "uci_invalid",
                        "uci_store_full", "uci_mixed", "uci_abort", "uci_overrun",
-                       "uci_reset"})) begin
+                       "uci_reset", "uci_missing"})) begin
       only = "all";
     end
 
@@ -2033,6 +2090,7 @@ module tb;
     if (only == "all" || only == "reset") phase_reset();
     if (only == "all" || only == "uci_single") phase_uci_single();
     if (only == "all" || only == "uci_two") phase_uci_two();
+    if (only == "all" || only == "uci_missing") phase_uci_missing();
     if (only == "all" || only == "uci_invalid") phase_uci_invalid();
     if (only == "all" || only == "uci_store_full") phase_uci_store_full();
     if (only == "all" || only == "uci_mixed") phase_uci_mixed();
