@@ -662,7 +662,8 @@ model's block results and the LLRs-missing flags that the testbench chose for
 each block, and the payload of a job whose blocks pass is also compared with
 the payload placed. The rate recovery stand-in gives each UCI entry the flag
 of its block one cycle after the core has taken it, and each PDCCH entry a
-random flag, which must change nothing in the PDCCH reports. A model of
+random flag, which must change nothing in the PDCCH reports. Between flags
+it drives a random entry and flag with valid low. A model of
 the threshold table answers ``stop_rd`` one cycle after the address. Bank 0
 holds the reset thresholds and bank 1 a looser set with some checkpoints
 off, and every slot gets a random epoch, so both banks are used. Every

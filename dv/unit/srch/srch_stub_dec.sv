@@ -274,10 +274,11 @@ module srch_stub_dec
       end
 
       // hand-off to a free core, with the flag one cycle after the core has
-      // the command, as rate recovery gives it
+      // the command, as rate recovery gives it; entry and flag are random
+      // while valid is low
       missing_out.valid <= flag_pending;
-      missing_out.entry <= flag_entry;
-      missing_out.missing <= flag_value;
+      missing_out.entry <= flag_pending ? flag_entry : DecIdxW'($urandom);
+      missing_out.missing <= flag_pending ? flag_value : 1'($urandom);
       flag_pending <= 1'b0;
       if (rr_busy) begin
         if (killed(rr_cmd)) begin
