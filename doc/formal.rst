@@ -227,7 +227,11 @@ report stream are free within these rules:
   either kind, with any A, E, W and UE record, so one and two blocks, INVALID
   jobs and reports of up to 27 payload beats are all covered. The winner's
   bits and metric of a UCI result are held at zero, because they are only
-  stored and sent.
+  stored and sent. The kind field has two bits, and its PBCH value and the
+  reserved one are never pushed, because the search controller takes no
+  PBCH job yet;
+- the LLRs-missing flags from rate recovery are free inputs. They only
+  reach the verdicts of the result store, which no property here reads.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -322,6 +326,9 @@ harness carries lemmas (``l_*``) that make them inductive:
   (``l_uci_store``, ``l_uci_owner``);
 - the walk is in its UCI states exactly when its entry has a UCI key
   (``l_walk_kind``);
+- every held job and every open entry is a PDCCH or UCI job or key
+  (``l_kinds``). Without it, induction starts from a head job of another
+  kind, which report assembly frames as neither;
 - with PDCCH jobs only, the enumerator, the walk and report assembly stay in
   their PDCCH states, every live key, held job and stage carries KIND 0, the
   store is empty, and the model holds no UCI framing or INVALID expectation
@@ -355,7 +362,9 @@ lemmas state the following:
   lookups of its job with a higher ordinal; an end marker travels with the
   last lookup of its job;
 - a key match carried by stage 1, stage 2 or the allocation bypass still
-  names an open entry with the key of the lookup;
+  names an open entry with the key of the lookup, and the early key compare
+  of the bypass (``s2_repeat``) equals the compare of stage 2's key with the
+  key of the last allocation whenever there was one (``l_reuse_repeat``);
 - a marked record belongs to a job that is held and OK, sits on an entry
   with the slot of that job and has an ordinal below the floor of the job,
   so a new lookup never takes the place of a marked record;
@@ -461,8 +470,10 @@ under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
 (``uci``), 2 minutes (``uci_reuse``) and 2 minutes (``uci_cover``) of
 processor time, and 2.5, 3.5 and 2 minutes of wall time. All nine tasks of
 hps_srch took 9.5 minutes of wall time and 12 minutes of processor time,
-with two solvers at a time under a load of about 16. A single task runs as
-shown below.
+with two solvers at a time under a load of about 16. After the LLRs-missing
+flag, the kind lemma and the early compare of the commit bypass, all nine
+tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 2.5 minutes of
+wall time under a load of about 7. A single task runs as shown below.
 
 .. code-block:: none
 

@@ -38,10 +38,25 @@ Missed targets
 Failing tests
 -------------
 
-No test of the CI set fails, and no row of the mutant table (deliberate
-test bugs, ``make mutants``) is waived. Every row that survives its test is
-proved equivalent by the tool proof named in its row, and ``make mutants``
-runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
+Four top-level lines of the CI set fail and are marked known in the list:
+``uloop`` with seeds 1 and 2, ``udec_store`` and ``uci_invalid``. Each holds
+a UCI decode job that reads words nothing wrote in the slot (in ``uloop`` a
+random decode over a range of a job that only sent symbols, in the other
+two a job that reads unwritten words on purpose). The RTL now fails such a
+block with MISSING set, as the Interface note requires, while the top-level
+model still predicts the old rule (zero LLRs that pass the CRC, MISSING
+clear). They will pass once the model predicts the flag, and the top-level
+case of a decode after an aborted loopback job (``udec_missing``) is not in
+the list yet. These lines, the other top-level lines with UCI decode jobs
+(``reconfig``, ``udec_corners``, ``udec_mixed``, ``udec_abort`` and
+``udec_reset``, which pass) and ``uci_abort`` (passes) were run in
+Verilator only after the change. The long run ``make reconfig-long``, whose
+random decodes can read such ranges too, was not rerun.
+
+No row of the mutant table (deliberate test bugs, ``make mutants``) is
+waived. Every row that survives its test is proved equivalent by the tool
+proof named in its row, and ``make mutants`` runs all of them (Mutant
+testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by
 hand (each task's result is an assumption of the next), and m20 assumes
 that a beat without a symbol is the last of its job, which the rate-matching
@@ -94,7 +109,9 @@ Features not fully built or checked
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
-  and verdict values, which only the unit test checks.
+  and verdict values, which only the unit test checks. The LLRs-missing
+  flags enter the formal wrapper as free inputs, and no formal property
+  covers them.
 
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
@@ -119,6 +136,10 @@ Weaknesses
   to 19.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
+- The result walk reads an entry's LLRs-missing flag when the walk of its
+  result begins and relies on rate recovery having written it in the cycle
+  after the hand-off, long before a core can finish. Only the inner checker
+  of hps_srch asserts this, in simulation (``a_missing_flag_written``).
 
 - False hits: every survivor satisfies the eight unmasked CRC bits, so only
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false

@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 168 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 174 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -120,6 +120,14 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
+- m217 to m222 were drawn with ``-f 1`` from the lines of the LLRs-missing
+  flag, each changed block a group of its own: the valid-bit register of
+  the read ports of ``hps_llrbuf`` (line 227) and their outputs (lines 237
+  to 240), the running flag and its hand-off in ``hps_rr`` (lines 639 to
+  674), and the flag array of ``hps_srch_walk`` (lines 123 to 137) and its
+  read (line 350). The two changed lines of ``hps_srch_rpt`` are fields of
+  a structure literal, which the script does not take as candidates, so
+  that group got no row.
 
 Fault operators
 ---------------
@@ -266,7 +274,9 @@ The table above is the CI run of the release RTL, before m106 to m110 were
 drawn. Those five rows, and m15 and m31 on their new lines, were run one at a
 time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
 killed, m110 in 144 s (the unchanged copy took 50 s) and the others in 2 to
-29 s. The inner checker's assertions on the dispatch order kill the new rows:
+29 s. m217 to m222 were run the same way and killed, the rows of ``llrbuf``
+and ``rr`` in under 2 s and those of ``srch`` in 40 s (m218) and 68 s
+(m217). The inner checker's assertions on the dispatch order kill the new rows:
 m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
@@ -274,7 +284,7 @@ m106 and m108 by the model of the order (``a_order_head``), m107 by
 Results
 -------
 
-Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
+Of the 174 rows, 161 are killed, 13 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -305,8 +315,8 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 1 (m24)
      - 0
    * - llrbuf
-     - 6
-     - 6
+     - 8
+     - 8
      - 0
      - 0
    * - regs
@@ -315,8 +325,8 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 2 (m27, m40)
      - 0
    * - rr
-     - 9
-     - 9
+     - 11
+     - 11
      - 0
      - 0
    * - scl
@@ -340,8 +350,8 @@ Of the 168 rows, 155 are killed, 13 are proven equivalent and none is waived.
      - 0
      - 0
    * - srch
-     - 31
-     - 30
+     - 33
+     - 32
      - 1 (m180)
      - 0
    * - top_regs
@@ -385,6 +395,12 @@ Killed by checks added for them
   was waived until the inner checker of the core asserted the unit's
   window timing, a load in the cycle after a final step is read and no
   change in any other cycle (``a_window_hold``).
+- m217 (``hps_srch_walk``) writes the LLRs-missing flag array in every
+  cycle without a flag instead of with one. Rate recovery holds the entry
+  and flag of its last hand-off, so the array only took each flag a cycle
+  late, and the search test's stand-in held them too. The stand-in now
+  drives a random entry and flag while valid is low, as the interface
+  allows, and the test fails on the corrupted flags.
 - m198 (``hps_scl_ctrl``) takes a kill without valid, or one of generate
   jobs only, as a kill of the core's slot. The core test's part kill_other
   sends both during a decode of the killed slot and checks that the decode

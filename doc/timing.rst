@@ -215,12 +215,12 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
    "hps_rm", "11,950", "23", "15,128", "395.0", "864.1", "33.9", "22.3", "port ``sym.ready`` into ``col_q`` (estimate)"
    "hps_chan", "19,438", "10.7", "21,363", "97.0", "633.5", "20.5", "13.1", "``u_amp.fine_factor_s5`` into ``u_amp.product_s6`` (estimate)"
-   "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
-   into ``word_valid_q``"
-   "hps_rr", "15,663", "9.2", "21,932", "278.9", "619.7", "23.2", "15.1", "``rd0.data_valid``
+   "hps_llrbuf", "28,187", "7.5", "43,330", "190.1", "723.5", "22.8", "19.0", "port
+   ``slot_bus.slot`` into ``packet_word``"
+   "hps_rr", "15,718", "8.3", "22,032", "269.9", "610.2", "28.6", "17.9", "``rd2.data_valid``
    into ``write_data``"
-   "hps_srch", "108,207", "5.4", "137,170", "166.6", "739.1", "21.2", "14.5", "the commit path
-   of the decode table (estimate)"
+   "hps_srch", "107,002", "1.4", "133,899", "227.0", "758.0", "21.7", "15.3", "``u_table.order_read``
+   into ``u_table.head_live``"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
    "hps_scl_path", "155,776", "6.4", "190,813", "12.7", "133.8", "28.4", "16.4", "``step_output``
@@ -248,10 +248,15 @@ proved every routed netlist equal to the RTL of its unit.
 
 The units that the UCI mode changed (hps_regs, hps_slot, hps_dci, hps_cons,
 hps_enc, hps_rm, hps_chan) were laid out again on their final RTL, and
-hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
-hps_sort on their RTL with the UCI decode direction. The rows of hps_llrbuf
-and hps_sort were taken on the release RTL, that of hps_sort with the splits
-above and the normalised path metrics. hps_rr takes a utilisation of 28
+hps_regs, hps_cons and every unit of the decoder core but hps_sort on their
+RTL with the UCI decode direction. hps_llrbuf, hps_rr and hps_srch were laid
+out again on their RTL with the LLRs-missing flag (the read ports' valid bit,
+the running flag of rate recovery and the flags of the result walk), with
+``make pnr PNR_TOP=UNIT PNR_CORES=2 SYN_THREADS=2`` for the first two and
+``PNR_CORES=4 SYN_THREADS=4`` for hps_srch, whose RTL also holds the decode
+table's commit bypass with its key compare a stage early. The row
+of hps_sort was taken on the release RTL, with the splits above and the
+normalised path metrics. hps_rr takes a utilisation of 28
 percent and hps_scl_ctrl one of 34, because their pins (the decode command in
 and out) do not fit the edge of a die at 40. The layout of hps_sort predates
 the corner hook, so its corners come from ``make pnr-corners``, and

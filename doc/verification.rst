@@ -356,7 +356,7 @@ Results
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 168 rows: 155 killed, 13 proven equivalent by proofs that the run
+     - 174 rows: 161 killed, 13 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

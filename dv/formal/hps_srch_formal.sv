@@ -351,8 +351,9 @@ module hps_srch_formal
     a_result1_cycles : assume (result1_data.cycles == '0);
 
     // UCI jobs only in the UCI tasks. The winner's bits and metric are only
-    // stored.
-    a_job_kind : assume (Uci || job.desc.kind == KindPdcch);
+    // stored. The search controller takes no PBCH job yet, so the two other
+    // values of the kind are left out.
+    a_job_kind : assume (job.desc.kind == KindPdcch || (Uci && job.desc.kind == KindUci));
     a_result0_uci : assume (result0_data.uci_bits == '0 && result0_data.uci_metric == '0);
     a_result1_uci : assume (result1_data.uci_bits == '0 && result1_data.uci_metric == '0);
   end
@@ -919,6 +920,10 @@ module hps_srch_formal
               u_dut.u_table.key[u_dut.u_table.s2_entry] == u_dut.u_table.s2_key);
       l_reuse_bypass :
       assert (!last_alloc_valid || u_dut.u_table.key[last_alloc_entry] == u_dut.u_table.last_alloc_key);
+      // The commit bypass compares the key with the item ahead a stage early
+      l_reuse_repeat :
+      assert (!last_alloc_valid ||
+              u_dut.u_table.s2_repeat == (u_dut.u_table.s2_key == u_dut.u_table.last_alloc_key));
 
       // Ordinals rise along the pipeline
       l_reuse_order_s1 :
@@ -1383,6 +1388,33 @@ module hps_srch_formal
                  u_dut.u_jobs.kind[owner] == KindUci &&
                  u_dut.u_jobs.uci[owner].store == UciStoreIdxW'(entry)));
       end
+    end
+  end
+
+  // KINDS
+  // Only PDCCH and UCI jobs are taken, so no job or open entry holds another
+  // kind. Induction needs this since the kind has two bits.
+  logic kinds_known;
+
+  always_comb begin
+    kinds_known = 1'b1;
+    for (int job_index = 0; job_index < Jobs; job_index++) begin
+      if (u_dut.u_jobs.occupied[job_index]
+          && !(u_dut.u_jobs.kind[job_index] inside {KindPdcch, KindUci})) begin
+        kinds_known = 1'b0;
+      end
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (u_dut.ent_state[entry] != EntFree
+          && !(u_dut.u_table.key[entry].kind inside {KindPdcch, KindUci})) begin
+        kinds_known = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      l_kinds : assert (kinds_known);
     end
   end
 

@@ -70,7 +70,9 @@ figures in `doc/known_issues.rst`.
   parity-check leaves, per-path parity and CRC registers and the winner's
   payload recovered by the polar transform, the two blocks of a segmented
   job on both cores at once, and a result store of four jobs that keeps
-  reports in job order
+  reports in job order; a block that reads an LLR word not valid (cleared
+  by an aborted loopback job, never written or read after a reset) never
+  passes and is flagged LLRs missing in its report
 
 The ports, registers and packet formats, the UCI mode included, are in `doc/interface.rst`, the
 design in `doc/design.rst` and `doc/design/`, and the verification note in
@@ -126,13 +128,13 @@ produced it. Missed targets are marked.
 | whole design, synthesis estimate at 600 MHz | no negative slack | -2.0 ps (1,449,847 cells) on the angle generator of the noise source of hps_chan (missed); the tool's second timing of the whole netlist misses by 121 ps on `u_chan.pipe_tag` into `u_chan.product_i_s15` (missed) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries | `make formal` |
-| mutants (deliberate test bugs), 168 rows, every RTL file with logic at least two and every file the UCI mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 155 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`) |
+| mutants (deliberate test bugs), 174 rows, every RTL file with logic at least two and every file the UCI mode and the LLRs-missing flag changed with rows on its changed lines (but for the two changed lines of hps_srch_rpt, which the draw does not take) | every row killed or proved equivalent, at most two waived with reasons | 161 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, run case by case; the core case starts the channel memory of its RTL from random contents | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | fails: unknown values of the channel memory, which a plain write keeps in a four-state run, reach the result valid of core 0 at the end of the first decode (cycle 4,334, missed, see known issues); 1,417,315 cells with both cores, synthesis 24 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
-| UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | pass (7 top-level lines, both simulators) | `make test` |
+| UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | passed (7 top-level lines, both simulators) before the LLRs-missing flag; `uloop` (both seeds), `udec_store` and `uci_invalid` now fail (known) until the top-level model predicts the flag, the others pass in Verilator | `make test` |
 | UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
 | UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.945e-2 / 1.030e-2, LLRs quantized at 10 steps of noise rms (see known issues) | `make study` |
