@@ -350,8 +350,7 @@ was accepted.
 
 The testbench in ``dv/unit/rr`` has a stand-in LLR buffer with the two-cycle
 read latency, valid bits and zero data for words that are not valid, and two
-stand-in cores whose spare halves are busy for random
-times. Each stand-in channel memory is a model of the write contract of
+stand-in cores whose spare halves are busy for random times. Each stand-in channel memory is a model of the write contract of
 ``hps_chbuf_if``. At every hand-off the testbench compares all N addresses of
 the written spare half with the rate recovery of the C model, and for UCI
 also checks that the half was cleared after the command was accepted and
