@@ -120,7 +120,7 @@ took their place. The later rows were drawn per file.
   redrawn and no fault was rewritten. Only the result texts of the rows
   that survive changed, from an argument or a waiver to the proof that now
   settles them.
-- m217 to m222 were drawn with ``-f 1`` from the lines of the LLRs-missing
+- m263 to m268 were drawn with ``-f 1`` from the lines of the LLRs-missing
   flag, each changed block a group of its own: the valid-bit register of
   the read ports of ``hps_llrbuf`` (line 227) and their outputs (lines 237
   to 240), the running flag and its hand-off in ``hps_rr`` (lines 639 to
@@ -274,9 +274,9 @@ The table above is the CI run of the release RTL, before m106 to m110 were
 drawn. Those five rows, and m15 and m31 on their new lines, were run one at a
 time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
 killed, m110 in 144 s (the unchanged copy took 50 s) and the others in 2 to
-29 s. m217 to m222 were run the same way and killed, the rows of ``llrbuf``
-and ``rr`` in under 2 s and those of ``srch`` in 40 s (m218) and 68 s
-(m217). The inner checker's assertions on the dispatch order kill the new rows:
+29 s. m263 to m268 were run the same way and killed, the rows of ``llrbuf``
+and ``rr`` in under 2 s and those of ``srch`` in 40 s (m264) and 68 s
+(m263). The inner checker's assertions on the dispatch order kill the new rows:
 m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
@@ -395,7 +395,7 @@ Killed by checks added for them
   was waived until the inner checker of the core asserted the unit's
   window timing, a load in the cycle after a final step is read and no
   change in any other cycle (``a_window_hold``).
-- m217 (``hps_srch_walk``) writes the LLRs-missing flag array in every
+- m263 (``hps_srch_walk``) writes the LLRs-missing flag array in every
   cycle without a flag instead of with one. Rate recovery holds the entry
   and flag of its last hand-off, so the array only took each flag a cycle
   late, and the search test's stand-in held them too. The stand-in now
