@@ -347,17 +347,27 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - top tests ``uci_coding`` and ``udec_corners`` (both decoded);
        ``make test UNIT=uci_spec``, ``UNIT=model_uci``, ``UNIT=cons``
    * - B1
-     - A PBCH decode of a range whose words are not valid (cleared by an
-       aborted loopback job, never written, or read after a reset) reads 864
-       zero LLRs. The CRC starts from zero with no leading ones, so the
-       all-zero word passes and the report gives a made-up MIB. The same
-       holds for UCI, whose CRC6 and CRC11 also start from zero.
+     - A UCI loopback job (``ugen ... loop=1``) is aborted, so the valid bits
+       of its range are cleared, and a ``udec`` of that range reads zero
+       LLRs. CRC6 and CRC11 start from zero, so the all-zero word is a
+       codeword: the decode ends with metric 0 on the all-zero payload and
+       the block passes. The same holds for a range never written in the
+       slot and for one read after a reset. (The PBCH case of the finding,
+       ``bgen ... loop=1`` aborted and a ``bdec`` of the 864 zero LLRs
+       passing every hypothesis, is handled with the PBCH mode.)
      - high
-     - Rate recovery ANDs the valid bits of every word it reads for a PBCH
-       or UCI entry, and an entry with any word not valid never passes and
-       is reported FAIL with an LLRs-missing flag.
-     - not yet built: the decode direction of the PBCH mode and the rule in
-       rate recovery land with those units
+     - The LLR buffer returns each word's valid bit on its read ports. hps_rr
+       ORs the bits that are clear over every word it reads for an entry, a
+       running flag, and hands the flag to hps_srch per decode-table entry.
+       A UCI block with the flag set never passes: its report has PASS0 or
+       PASS1 clear and MISSING0 or MISSING1 set. PDCCH keeps its rule, since
+       the 24 leading ones make the all-zero word no codeword.
+     - ``make test UNIT=llrbuf`` (the valid bit of every read against the
+       reference); ``UNIT=rr`` case missing words (a word not valid at the
+       first, last and a middle word of a block, a word shared by the two
+       blocks, PDCCH candidates, each flag against the reference);
+       ``UNIT=srch`` case ``uci_missing`` (PASS clear and MISSING set for
+       one block and for either or both of two); top test ``udec_missing``
    * - B2
      - A generate job with ``mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are
        001101, so the block sends SFN 218 while the command reads as SFN 10.

@@ -56,15 +56,6 @@ Failing tests
 
 These cases of the CI set fail, each marked known in its line:
 
-- The generate front test (``gen_front``) fails in the team's simulator
-  since the descriptor gained the PBCH fields, and passes in Verilator. Its
-  testbench leaves those fields of its job records unassigned, so in a
-  four-state run they are unknown, and a held job with unknown bits fails
-  the held-job assertions, now that of the rate-matching checker
-  (``a_job_steady``). The DCI checker compares held jobs with case
-  equality and no longer fails on them. The line is marked known in the
-  test list until the testbench assigns the fields.
-
 - ``bgen``, ``bgen_corners``, ``bgen_abort``, ``bgen_reset`` and
   ``bgen_invalid``: the PBCH generate direction is specified but the RTL
   does not build it yet, and the top model's command parser does not take
@@ -76,13 +67,6 @@ These cases of the CI set fail, each marked known in its line:
   payload that the rule exists to refuse. The command parser does not take
   the ``missing`` key of ``expect`` yet either, with which the case counts
   the flagged reports itself.
-
-- The task ``uci`` of the formal proof of hps_srch (``make formal``) fails
-  since the descriptor kind grew to two bits: its harness leaves the kind of a
-  search job free in the UCI tasks, so a PBCH or reserved kind, which the
-  register file refuses at the push, reaches the enumerator and breaks
-  ``l_enum_kind`` at step 3. The other tasks of hps_srch pass, ``reuse`` and
-  ``uci_reuse`` with the lemma on the repeat bit of the commit stage.
 
 No row of the mutant table (deliberate test bugs, ``make mutants``) is
 waived. Every row that survives its test is
@@ -138,7 +122,9 @@ Features not fully built or checked
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
-  and verdict values, which only the unit test checks.
+  and verdict values, which only the unit test checks. The LLRs-missing
+  flags enter the formal wrapper as free inputs, and no formal property
+  covers them.
 
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
@@ -180,6 +166,10 @@ Weaknesses
   checked against the job that the model's generate side coded.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
+- The result walk reads an entry's LLRs-missing flag when the walk of its
+  result begins and relies on rate recovery having written it in the cycle
+  after the hand-off, long before a core can finish. Only the inner checker
+  of hps_srch asserts this, in simulation (``a_missing_flag_written``).
 
 - False hits: every survivor satisfies the eight unmasked CRC bits, so only
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false

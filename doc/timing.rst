@@ -245,11 +245,11 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
    "hps_rm", "12,657", "2.0", "15,965", "401.2", "874.0", "32.6", "20.8", "``step_q`` into ``rows_q``"
    "hps_chan", "19,851", "8.6", "21,919", "129.9", "629.2", "16.9", "13.6", "``gain_s19`` into ``low_q_s20``"
-   "hps_llrbuf", "28,434", "7", "43,908", "255.7", "760.3", "26.2", "17.5", "``rd2.addr``
-   into ``word_valid_q``"
-   "hps_rr", "15,663", "9.2", "21,932", "278.9", "619.7", "23.2", "15.1", "``rd0.data_valid``
+   "hps_llrbuf", "28,187", "7.5", "43,330", "190.1", "723.5", "22.8", "19.0", "port
+   ``slot_bus.slot`` into ``packet_word``"
+   "hps_rr", "15,718", "8.3", "22,032", "269.9", "610.2", "28.6", "17.9", "``rd2.data_valid``
    into ``write_data``"
-   "hps_srch", "106,296", "7.3", "132,304", "196.9", "755.5", "18.6", "12.2", "``u_table.order_read``
+   "hps_srch", "107,002", "1.4", "133,899", "227.0", "758.0", "21.7", "15.3", "``u_table.order_read``
    into ``u_table.head_live``"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
@@ -299,12 +299,17 @@ routes clean. A utilisation of 36, 38 or 42 percent at the common halo left
 hundreds of faults, and the flow's seed changed nothing.
 
 The other units that the UCI mode changed (hps_cons, hps_enc) were laid
-out again on their final RTL, and
-hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
-hps_sort on their RTL with the UCI decode direction. hps_scl_chmem was laid
-out again once a plain write took its value without the old word. The rows of hps_llrbuf
-and hps_sort were taken on the release RTL, that of hps_sort with the splits
-above and the normalised path metrics. hps_rr takes a utilisation of 28
+out again on their final RTL, and hps_cons and every unit of the decoder
+core but hps_sort on their RTL with the UCI decode direction. hps_scl_chmem
+was laid out again once a plain write took its value without the old word.
+hps_llrbuf, hps_rr and hps_srch were laid out again on their RTL with the
+LLRs-missing flag (the read ports' valid bit, the running flag of rate
+recovery and the flags of the result walk), with ``make pnr PNR_TOP=UNIT
+PNR_CORES=2 SYN_THREADS=2`` for the first two and ``PNR_CORES=4
+SYN_THREADS=4`` for hps_srch, whose RTL also holds the decode table's commit
+bypass with its key compare a stage early. The row
+of hps_sort was taken on the release RTL, with the splits above and the
+normalised path metrics. hps_rr takes a utilisation of 28
 percent and hps_scl_ctrl one of 34, because their pins (the decode command in
 and out) do not fit the edge of a die at 40. The layout of hps_sort predates
 the corner hook, so its corners come from ``make pnr-corners``, and

@@ -404,7 +404,7 @@ Results
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 202 rows: 188 killed, 14 proven equivalent by proofs that the run
+     - 219 rows: 205 killed, 14 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

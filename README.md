@@ -70,7 +70,9 @@ figures in `doc/known_issues.rst`.
   parity-check leaves, per-path parity and CRC registers and the winner's
   payload recovered by the polar transform, the two blocks of a segmented
   job on both cores at once, and a result store of four jobs that keeps
-  reports in job order
+  reports in job order; a block that reads an LLR word not valid (cleared
+  by an aborted loopback job, never written or read after a reset) never
+  passes and is flagged LLRs missing in its report
 - PBCH generate jobs (TS 38.212, 7.1 and TS 38.211, 7.3.3.1): a descriptor
   with the MIB, the SFN's four LSBs, the half-frame bit, the SSB index,
   k_SSB, L_max and the cell, checked at dispatch without a UE record, coded
@@ -138,7 +140,7 @@ produced it. Missed targets are marked.
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
-| UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | pass (7 top-level lines, both simulators) | `make test` |
+| UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | passed (7 top-level lines, both simulators) before the LLRs-missing flag; `uloop` (both seeds), `udec_store` and `uci_invalid` now fail (known) until the top-level model predicts the flag, the others pass in Verilator | `make test` |
 | UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
 | UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.945e-2 / 1.030e-2, LLRs quantized at 10 steps of noise rms (see known issues) | `make study` |
