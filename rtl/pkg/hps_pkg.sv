@@ -399,13 +399,16 @@ package hps_pkg;
   } dec_uci_t;
 
   // A UCI command uses entry, generation, slot, bank, kind, c_init, uci and
-  // cons; al, cce, a and stop are PDCCH fields.
+  // cons; al, cce, a and stop are PDCCH fields. A PBCH hypothesis is a PDCCH
+  // command of A 32 at AL 8 with c_init = N_ID^cell, its LLRs from bank LLR
+  // uci.llr_start (4W) and its Gold sequence from index 864 nu.
   typedef struct packed {
     logic [DecIdxW-1:0] entry;
     logic generation;
     logic [SlotW-1:0] slot;  // search window slot, for flush by tag
     logic bank;
     kind_e kind;
+    logic [PbchNuW-1:0] nu;  // PBCH only
     al_code_t al;
     logic [CceW-1:0] cce;
     logic [AW-1:0] a;
