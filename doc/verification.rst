@@ -368,7 +368,13 @@ Results
 
 The CI set, coverage, ``make cycles``, the mutant run, ``make fer``,
 ``make et``, ``make reconfig-long`` and the gate-level runs were run on the
-present RTL.
+RTL before the LLRs-missing flag. With the flag we ran the unit tests of
+hps_llrbuf, hps_rr and hps_srch in both simulators, the top-level lines
+with UCI decode jobs in Verilator (``udec_corners``, ``udec_abort`` and
+``udec_reset`` also in the event simulator), ``make formal-hps_srch``, the
+six mutant rows of the flag, the gate-level cases hps_llrbuf and hps_srch,
+and line and branch coverage of the three unit tests, which reach every
+changed line. The rest of the CI set was not rerun.
 
 Simulation speed of the whole block with the full testbench, for reconfig
 (184,199 cycles): 37 s in Verilator on one thread, about 5,000 cycles a
@@ -414,20 +420,20 @@ signals a netlist does not have).
      - 4
      - pass, 558,643 checks
    * - hps_llrbuf
-     - hps_llrbuf (28,434)
-     - 37
-     - 4
-     - pass, 16,443 words and 89,448 reads
+     - hps_llrbuf (28,187)
+     - 16
+     - 2
+     - pass, 16,443 words and 89,448 reads, each with its valid bit
    * - hps_slot
      - hps_slot (32,637), hps_regs in RTL
      - 32
      - 8
      - pass, 818,343 checks
    * - hps_srch
-     - hps_srch (107,787)
-     - 89
+     - hps_srch (107,002)
+     - 31
      - 18
-     - pass, 24 phases, 192 reports
+     - pass, 25 phases, 198 reports
    * - hps_scl_units
      - hps_scl_ctrl and hps_scl_path (162,767)
      - 235
