@@ -40,5 +40,10 @@ bind hps_scl hps_scl_inner_chk u_inner_chk (
     .window_load  (u_crc.window_load),
     .window       (window),
     .pick_begin   (u_result.pick_begin),
-    .pick_done    (pick_done)
+    .pick_done    (pick_done),
+    .start_kind   (start_cmd.kind),
+    .start_a      (start_cmd.a),
+    .start_n_log2 (start_cmd.cons.n_log2),
+    .store        (store),
+    .syndrome     (syndrome)
 );

@@ -49,7 +49,13 @@ module hps_scl_inner_chk
     input logic                                    pick_begin,
     input logic                                    pick_done,
     input logic                                    window_load,  // final step read by the CRC unit
-    input window_t                                 window
+    input window_t                                 window,
+    // PBCH MODE
+    input kind_e                                   start_kind,
+    input logic     [          AW-1:0]             start_a,
+    input logic     [      NLog2W-1:0]             start_n_log2,
+    input store_t   [    ListSize-1:0]             store,
+    input logic     [    ListSize-1:0][CrcW-1:0]   syndrome
 );
 
   // BUFFER HALVES AND LIFECYCLE
@@ -232,5 +238,39 @@ module hps_scl_inner_chk
   a_walk_length :
   assert property (@(posedge clk) disable iff (!checking)
       walking && pick_done |-> walk_cycles + 1 == 4 + (1 << (int'(n_log2) - LaneLog2)));
+
+  // PBCH MODE
+  // A PBCH command is the PDCCH code of A 32 at N = 512. Its CRC starts from
+  // zero, so a path whose decided bits are all zero has a zero syndrome,
+  // while the 24 leading ones of PDCCH keep that word from ever checking.
+  // The syndrome trees register the store once.
+  localparam int unsigned PbchA = 32;
+  localparam int unsigned PbchNLog2 = 9;
+
+  kind_e decode_kind;
+  logic  kind_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) kind_known <= 1'b0;
+    else if (start) kind_known <= 1'b1;
+    if (start) decode_kind <= start_kind;
+  end
+
+  a_pbch_code :
+  assert property (@(posedge clk) disable iff (!checking)
+      start && start_kind == KindPbch |-> start_a == AW'(PbchA)
+      && start_n_log2 == NLog2W'(PbchNLog2));
+
+  for (genvar path = 0; path < ListSize; path++) begin : g_zero_word
+    a_pbch_zero_word :
+    assert property (@(posedge clk) disable iff (!checking)
+        kind_known && decode_kind == KindPbch && $past(store[path]) == '0
+        |-> syndrome[path] == '0);
+
+    a_pdcch_zero_word :
+    assert property (@(posedge clk) disable iff (!checking)
+        kind_known && decode_kind == KindPdcch && $past(store[path]) == '0
+        |-> syndrome[path] != '0);
+  end
 
 endmodule

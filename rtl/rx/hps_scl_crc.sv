@@ -45,7 +45,7 @@ module hps_scl_crc
       uci <= start_kind == KindUci;
       a_q <= start_a;
       offset_q <= KW'(KMaxIl) - KW'(start_a) - KW'(CrcW);
-      crc_const <= StartConstants[start_a];
+      crc_const <= (start_kind == KindPbch) ? '0 : StartConstants[start_a];
     end
   end
 
