@@ -29,13 +29,13 @@ sort: $(SORT_BIN)
 	cd $(ROOT) && $(SORT_BIN) $(RUN_FLAGS) +cases=$(SORT_CASES)
 
 # Every A from 12 to 140 at AL 4, 8 and 16, then UCI decodes at N = 1,024 in
-# every K_r bin. The testbench fails a PDCCH decode of N = 512 past 1,000
-# cycles, and prints the UCI figures against the plan without failing on
-# them. The log keeps every line.
+# every K_r bin, then PBCH hypotheses. The testbench fails a PDCCH or PBCH
+# decode of N = 512 past 1,000 cycles, and prints the UCI figures against
+# the plan without failing on them. The log keeps every line.
 cycles: $(SCL_BIN)
 	mkdir -p $(BUILD)
 	cd $(ROOT) && $(SCL_BIN) $(RUN_FLAGS) +test=cycles > $(BUILD)/cycles.log 2>&1; \
-	  status=$$?; grep -E '^(worst|decode cycles|uci (decode )?cycles|ERROR|.*Assertion)|passed' $(BUILD)/cycles.log; \
+	  status=$$?; grep -E '^(worst|decode cycles|uci (decode )?cycles|pbch decode cycles|ERROR|.*Assertion)|passed' $(BUILD)/cycles.log; \
 	  [ $$status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' $(BUILD)/cycles.log
 
 $(SCL_BIN): $(SOURCES) $(ROOT)/dv/scl/hps_scl_tb.f

@@ -42,6 +42,7 @@ typedef struct {
   uint8_t node_crc[HPS_M_N_MAX];  /* node decides an unmasked CRC bit */
   int issue[HPS_M_N_MAX];
   int final[HPS_M_N_MAX];
+  int bch;  /* a PBCH hypothesis, see PBCH CASES */
 } tb_case_t;
 
 static tb_case_t cases[CASE_SLOTS];
@@ -220,7 +221,7 @@ static void default_stop(tb_case_t *t) {
   }
 }
 
-static int finish_case(tb_case_t *t) {
+static void case_nodes(tb_case_t *t) {
   uint8_t pattern[HPS_M_K_MAX];
   hps_m_crc_il_pattern(t->K, pattern);
   t->node_count = hps_m_scl_classify(&t->cons, HPS_M_NODES_FAST, t->node);
@@ -232,6 +233,10 @@ static int finish_case(tb_case_t *t) {
       if (pattern[q] >= t->A && pattern[q] < t->A + HPS_M_CRC_UNMASKED) t->node_crc[k] = 1;
     j += count;
   }
+}
+
+static int finish_case(tb_case_t *t) {
+  case_nodes(t);
   if (hps_m_scl_decode_split(t->llr, &t->cons, t->A, &t->stop, t->mark, &t->ref) < 0) return -1;
   t->valid = 1;
   return t->cons.n;
@@ -359,6 +364,7 @@ int tb_case_stop(int id, int point, int index, int threshold) {
   tb_case_t *t = case_of(id);
   t->stop.after[point] = (uint16_t)index;
   t->stop.threshold[point] = (uint16_t)threshold;
+  if (t->bch) return hps_m_scl_decode_bch(t->llr, &t->cons, &t->stop, &t->ref);
   return hps_m_scl_decode_split(t->llr, &t->cons, t->A, &t->stop, t->mark, &t->ref);
 }
 
@@ -427,6 +433,98 @@ void tb_sort_run(void) { hps_m_sort16(sort_in, sort_out); }
 int tb_sort_live(int rank) { return sort_out[rank].live; }
 int tb_sort_index(int rank) { return sort_out[rank].index; }
 int tb_sort_metric(int rank) { return sort_out[rank].metric; }
+
+/* PBCH CASES
+   A job of random cell, L_max, SSB index, SFN bits and payload is coded by
+   the model's generate side into the 864 LLRs of a bank range, and one
+   hypothesis nu is rate recovered from them into the case's decoder LLRs.
+   style 0 sends no noise, style 1 adds noise at snr_centi (hundredths of a
+   dB, sigma and GAIN as in the decoder study), style 2 leaves every LLR of
+   the range zero. The GAIN of every style follows snr_centi. With wrong set
+   nu is another hypothesis that L_max has. The case decodes with the reset
+   stop table of AL 8, K 56, or with no stop. The model's job decode gives
+   the hypothesis verdict. */
+enum { BCH_CLEAN = 0, BCH_NOISE = 1, BCH_ZERO = 2 };
+
+typedef struct {
+  hps_m_bch_t job;
+  hps_m_bch_code_t coded;
+  int nu;
+  int8_t bank[HPS_M_BCH_E];
+  hps_m_bch_result_t verdict;
+} tb_bch_t;
+
+static tb_bch_t bch_cases[CASE_SLOTS];
+
+static tb_bch_t *bch_of(int id) { return &bch_cases[id % CASE_SLOTS]; }
+
+int tb_bch_case(int id, int lmax, int style, int snr_centi, int wrong, int stop_on) {
+  tb_case_t *t = case_of(id);
+  tb_bch_t *b = bch_of(id);
+  memset(t, 0, sizeof(*t));
+  memset(b, 0, sizeof(*b));
+  b->job.mib = (uint32_t)rng_below(1 << 24);
+  b->job.sfn4 = rng_below(16);
+  b->job.hrf = rng_below(2);
+  b->job.lmax = lmax;
+  b->job.ssb = rng_below(lmax);
+  b->job.kssb = lmax == 64 ? 0 : rng_below(2);
+  b->job.cell = rng_below(HPS_M_BCH_CELL_MAX + 1);
+  if (hps_m_encode_bch(&b->job, &b->coded) != HPS_M_BCH_VALID) return -1;
+
+  int hypotheses = lmax == 4 ? 4 : HPS_M_BCH_NU_COUNT;
+  b->nu = b->coded.nu;
+  if (wrong) b->nu = (b->coded.nu + 1 + rng_below(hypotheses - 1)) % hypotheses;
+
+  double sigma = HPS_M_SYMBOL_AMPLITUDE * pow(10.0, -snr_centi / 2000.0);
+  long gain = lround(4.0 * 65536.0 / sigma);
+  if (gain < 1) gain = 1;
+  if (gain > 65535) gain = 65535;
+  for (int k = 0; k < HPS_M_BCH_E; k++) {
+    double x = b->coded.iq[k];
+    if (style == BCH_NOISE) x += sigma * rng_gauss();
+    b->bank[k] = style == BCH_ZERO ? 0 : hps_m_quantize((int32_t)lround(x), (uint16_t)gain);
+  }
+
+  t->bch = 1;
+  t->A = HPS_M_BCH_A;
+  t->K = HPS_M_BCH_K;
+  t->E = HPS_M_BCH_E;
+  t->cons = b->coded.cons;
+  memcpy(t->c, b->coded.c, sizeof(b->coded.c));
+  if (hps_m_bch_rate_recover(b->bank, 0, b->job.cell, b->nu, &t->cons, t->llr) != 0) return -1;
+  if (stop_on) {
+    hps_m_stop_setup(hps_m_stop_reset, HPS_M_BCH_AL, HPS_M_BCH_K, &t->stop);
+  } else {
+    default_stop(t);
+  }
+  case_nodes(t);
+  if (hps_m_scl_decode_bch(t->llr, &t->cons, &t->stop, &t->ref) < 0) return -1;
+  if (hps_m_bch_decode(b->bank, b->job.cell, lmax, 1u << b->nu, 0, &t->stop, &b->verdict) != 0)
+    return -1;
+  t->valid = 1;
+  return t->cons.n;
+}
+
+int tb_bch_nu(int id) { return bch_of(id)->nu; }
+int tb_bch_true_nu(int id) { return bch_of(id)->coded.nu; }
+int tb_bch_sent(int id) { return (int)bch_of(id)->coded.scrambled; }
+int tb_bch_check(int id) {
+  tb_bch_t *b = bch_of(id);
+  return b->verdict.hypothesis[b->nu].check;
+}
+int tb_bch_winner(int id) {
+  tb_bch_t *b = bch_of(id);
+  return b->verdict.hypothesis[b->nu].winner;
+}
+int tb_bch_metric(int id) {
+  tb_bch_t *b = bch_of(id);
+  return b->verdict.hypothesis[b->nu].metric;
+}
+int tb_bch_scrambled(int id) {
+  tb_bch_t *b = bch_of(id);
+  return (int)b->verdict.hypothesis[b->nu].scrambled;
+}
 
 /* UCI CASES */
 

@@ -197,6 +197,21 @@ module hps_scl_tb;
   );
   import "DPI-C" function int tb_uci_cycles(input int id);
   import "DPI-C" function int tb_uci_tie(input int id);
+  import "DPI-C" function int tb_bch_case(
+    input int id,
+    input int lmax,
+    input int style,
+    input int snr_centi,
+    input int wrong,
+    input int stop_on
+  );
+  import "DPI-C" function int tb_bch_nu(input int id);
+  import "DPI-C" function int tb_bch_true_nu(input int id);
+  import "DPI-C" function int tb_bch_sent(input int id);
+  import "DPI-C" function int tb_bch_check(input int id);
+  import "DPI-C" function int tb_bch_winner(input int id);
+  import "DPI-C" function int tb_bch_metric(input int id);
+  import "DPI-C" function int tb_bch_scrambled(input int id);
 
   localparam int unsigned CaseSlots = 128;
   localparam int unsigned Watchdog = 20_000_000;
@@ -208,6 +223,10 @@ module hps_scl_tb;
   localparam int unsigned KBins = 6;
   localparam int KBinLow[KBins] = '{18, 26, 64, 128, 256, 512};
   localparam int KBinHigh[KBins] = '{25, 63, 127, 255, 511, 1023};
+  localparam int unsigned PbchA = 32;
+  localparam int unsigned PbchE = 864;
+  localparam int PbchSnrCenti = -799;  // FER 1e-2 point of the floating-point model
+  localparam int PbchLmax[3] = '{4, 8, 64};
 
   typedef enum int {
     KindRandom    = 0,
@@ -233,6 +252,20 @@ module hps_scl_tb;
     StopRandom = 1,
     StopTable  = 2
   } stop_style_e;
+
+  // PBCH channel of a hypothesis, numbered as the harness takes them
+  typedef enum int {
+    BchClean = 0,
+    BchNoise = 1,
+    BchZero  = 2
+  } bch_style_e;
+
+  // Decode kinds for the switch counts
+  typedef enum int {
+    RunPdcch = 0,
+    RunPbch  = 1,
+    RunUci   = 2
+  } run_kind_e;
 
   // How the channel half is written before a decode
   typedef enum int {
@@ -260,6 +293,11 @@ module hps_scl_tb;
     int fill;
     int sweep_bin;  // K_r bin of the UCI cycle sweep, or -1
     logic bank;
+    logic bch;  // PBCH only from here
+    int lmax;
+    int bch_style;
+    int snr;  // hundredths of a dB
+    logic wrong;
   } case_t;
 
   // CLOCK, RESET AND DUT
@@ -329,6 +367,25 @@ module hps_scl_tb;
   int uci_after_pdcch = 0;  // results that follow one of the other kind
   int pdcch_after_uci = 0;
   logic last_uci = 1'b0;
+
+  // PBCH COVER COUNTS
+  int bch_passed = 0;
+  int bch_lmax[3];
+  int bch_style_count[3];
+  int bch_true = 0;
+  int bch_wrong = 0;
+  int bch_check = 0;  // hypotheses with a live path of zero syndrome
+  int bch_no_check = 0;
+  int bch_wrong_check = 0;
+  int bch_clean_sent = 0;  // clean true hypotheses that give the sent word
+  int bch_zero_check = 0;  // zero LLRs that check, the all-zero word
+  int bch_accuracy = 0;  // noisy hypotheses at the accuracy point
+  int bch_early = 0;  // ended before the last leaf
+  int bch_stop_off = 0;
+  int bch_worst_cycles = 0;
+  int bch_full_cycles = 0;  // the longest decode that ran to the end
+  int kind_switch[3][3];  // results by kind of the one before and of this one
+  int last_kind = -1;
   int sweep_worst[2][KBins];  // standard and random sets, by K_r bin
   int sweep_worst_k[2][KBins];
   longint sweep_sum[2][KBins];
@@ -465,6 +522,7 @@ module hps_scl_tb;
       word.stop.index[point] = KW'(tb_case_stop_index(one.id, point));
       word.stop.threshold[point] = PmBaseW'(tb_case_stop_threshold(one.id, point));
     end
+    if (one.bch) word.kind = KindPbch;
     if (one.uci) word = uci_command(one);
     if (verbose) $display("offer %0d: %s", one.id, describe(one.id));
     cmd.cmd   = word;
@@ -500,6 +558,11 @@ module hps_scl_tb;
     one.fill = FillPlain;
     one.sweep_bin = -1;
     one.bank = 1'($urandom_range(0, 1));
+    one.bch = 1'b0;
+    one.lmax = 0;
+    one.bch_style = BchClean;
+    one.snr = 0;
+    one.wrong = 1'b0;
     return one;
   endfunction
 
@@ -715,6 +778,10 @@ module hps_scl_tb;
     string ending;
     int model_cycles;
     if (one.uci) return describe_uci(id);
+    if (one.bch) begin
+      code = $sformatf("PBCH L_max %0d nu %0d (sent %0d) style %0d SNR %0d cdB stop %0d,", one.lmax,
+                       tb_bch_nu(id), tb_bch_true_nu(id), one.bch_style, one.snr, one.stop);
+    end
     nodes = node_summary(id);
     held = table_wait(id);
     ending = tb_ref_terminated(id) != 0 ? "ends early" : "ends";
@@ -777,6 +844,11 @@ module hps_scl_tb;
       else pdcch_after_uci++;
     end
     last_uci = one.uci;
+    begin
+      int run_kind = one.uci ? RunUci : one.bch ? RunPbch : RunPdcch;
+      if (last_kind >= 0) kind_switch[last_kind][run_kind]++;
+      last_kind = run_kind;
+    end
     if (one.uci) begin
       mismatches = compare_uci(id, one, got);
       if (mismatches != 0) begin
@@ -795,7 +867,8 @@ module hps_scl_tb;
                got.uci_pass, got.uci_metric, $countones(got.uci_bits));
       mismatches++;
     end
-    clean = (one.kind == KindCodeword || one.kind == KindSaturated) && one.noise == 0;
+    if (one.bch) mismatches += compare_bch(id, one, got);
+    clean = (one.kind == KindCodeword || one.kind == KindSaturated) && one.noise == 0 && !one.bch;
     if (clean && tb_ref_terminated(id) == 0 && !sent_on_list(id, one, got)) begin
       $display("  noiseless codeword not on the list");
       mismatches++;
@@ -822,8 +895,10 @@ module hps_scl_tb;
       fail($sformatf("decode %0d differs from the model: %s", id, describe(id)));
     end else begin
       passed++;
+      if (one.bch) bch_passed++;
     end
     count_covers(id, one, got);
+    if (one.bch) count_bch(id, one, got);
   endtask
 
   always @(negedge clk) begin
@@ -1648,6 +1723,184 @@ module hps_scl_tb;
     end
   endtask
 
+  // PBCH HYPOTHESES
+  // The verdict of a hypothesis from the core's result: the live path of
+  // least full metric whose syndrome is zero (an RNTI of 0), the lower path
+  // on a tie. It must be the model's, and a clean true hypothesis must give
+  // the word that was sent.
+  function automatic int compare_bch(input int id, input case_t one, input core_result_t got);
+    int mismatches = 0;
+    int winner = -1;
+    logic [PbchA-1:0] word = '0;
+    for (int path = 0; path < ListSize; path++) begin
+      if (got.failed[path] || got.syndrome[path] != '0) continue;
+      if (winner < 0 || got.metric[path] < got.metric[winner]) winner = path;
+    end
+    if (winner >= 0) begin
+      for (int position = 0; position < PbchA; position++) begin
+        word[PbchA-1-position] = got.bits[winner][position];
+      end
+    end
+    if (int'(winner >= 0) != tb_bch_check(id) || winner != tb_bch_winner(id)) begin
+      $display("  hypothesis winner %0d, model %0d (check %0d)", winner, tb_bch_winner(id),
+               tb_bch_check(id));
+      mismatches++;
+    end else if (winner >= 0) begin
+      if (int'(got.metric[winner]) != tb_bch_metric(id)) begin
+        $display("  hypothesis metric %0d, model %0d", got.metric[winner], tb_bch_metric(id));
+        mismatches++;
+      end
+      if (word != PbchA'(tb_bch_scrambled(id))) begin
+        $display("  hypothesis word %08h, model %08h", word, PbchA'(tb_bch_scrambled(id)));
+        mismatches++;
+      end
+    end
+    if (one.bch_style == BchClean && !one.wrong && (winner < 0 || word != PbchA'(tb_bch_sent(id))))
+    begin
+      $display("  clean true hypothesis gives %08h, sent %08h", word, PbchA'(tb_bch_sent(id)));
+      mismatches++;
+    end
+    return mismatches;
+  endfunction
+
+  task automatic count_bch(input int id, input case_t one, input core_result_t got);
+    logic check = tb_bch_check(id) != 0;
+    for (int index = 0; index < 3; index++) begin
+      if (one.lmax == PbchLmax[index]) bch_lmax[index]++;
+    end
+    bch_style_count[one.bch_style]++;
+    if (one.wrong) bch_wrong++;
+    else bch_true++;
+    if (check) bch_check++;
+    else bch_no_check++;
+    if (check && one.wrong) bch_wrong_check++;
+    if (one.bch_style == BchClean && !one.wrong && check
+        && tb_bch_scrambled(id) == tb_bch_sent(id)) begin
+      bch_clean_sent++;
+    end
+    if (one.bch_style == BchZero && check) bch_zero_check++;
+    if (one.bch_style == BchNoise && one.snr == PbchSnrCenti) bch_accuracy++;
+    if (tb_ref_terminated(id) != 0) bch_early++;
+    else if (int'(got.cycles) > bch_full_cycles) bch_full_cycles = int'(got.cycles);
+    if (one.stop == StopNone) bch_stop_off++;
+    if (int'(got.cycles) > bch_worst_cycles) bch_worst_cycles = int'(got.cycles);
+  endtask
+
+  // One hypothesis of a random job. The channel is clean, noisy at or near
+  // the accuracy point, noisy at a higher SNR, or zero, and a third of the
+  // hypotheses take a wrong nu.
+  function automatic case_t make_bch(input int id, input int style, input int snr,
+                                     input logic wrong, input int lmax = 0,
+                                     input logic stop_on = 1'b1);
+    case_t one;
+    int n_log2;
+    one = blank_case(id, KindCodeword);
+    one.bch = 1'b1;
+    one.lmax = (lmax > 0) ? lmax : PbchLmax[$urandom_range(0, 2)];
+    one.bch_style = style;
+    one.snr = snr;
+    one.wrong = wrong;
+    one.noise = 0;
+    n_log2 = tb_bch_case(id, one.lmax, style, snr, int'(wrong), int'(stop_on));
+    if (n_log2 < 0) $fatal(1, "pbch: no case for L_max %0d", one.lmax);
+    one.a = PbchA;
+    one.k = PbchA + CrcW;
+    one.e = PbchE;
+    one.n_log2 = n_log2;
+    one.stop = stop_on ? StopTable : StopNone;
+    return one;
+  endfunction
+
+  function automatic case_t draw_bch(input int id);
+    int pick = $urandom_range(0, 19);
+    logic wrong = $urandom_range(0, 2) == 0;
+    logic stop_on = $urandom_range(0, 4) != 0;
+    if (pick < 4) return make_bch(id, BchClean, $urandom_range(0, 2300) - 800, wrong, 0, stop_on);
+    if (pick < 10) return make_bch(id, BchNoise, PbchSnrCenti, wrong, 0, stop_on);
+    if (pick < 16) return make_bch(id, BchNoise, $urandom_range(0, 400) - 1000, wrong, 0, stop_on);
+    if (pick < 18) return make_bch(id, BchNoise, $urandom_range(0, 1600) - 600, wrong, 0, stop_on);
+    return make_bch(id, BchZero, $urandom_range(0, 2300) - 800, wrong, 0, stop_on);
+  endfunction
+
+  // Every L_max with the true and a wrong nu on each channel, then random
+  // hypotheses among PDCCH and UCI decodes, back to back on one core
+  task automatic test_pbch(input int count);
+    for (int index = 0; index < 3; index++) begin
+      for (int style = BchClean; style <= BchZero; style++) begin
+        for (int wrong = 0; wrong < 2; wrong++) begin
+          run_case(make_bch(new_id(), style, (style == BchNoise) ? PbchSnrCenti : 1000, 1'(wrong),
+                            PbchLmax[index]));
+        end
+      end
+    end
+    for (int index = 0; index < count; index++) begin
+      case_t one;
+      int id = new_id();
+      int pick = $urandom_range(0, 9);
+      if (pick < 6) begin
+        one = draw_bch(id);
+      end else if (pick < 8) begin
+        one = ($urandom_range(0, 1) == 0) ? make_case(id, $urandom_range(0, 4), 0, 0) :
+            make_free(id, $urandom_range(0, 4), 0, $urandom_range(0, 3) == 0);
+        if ($urandom_range(0, 3) == 0) add_stop(one, StopTable);
+      end else begin
+        case_t draw = uci_kind_noise(blank_case(id, KindCodeword));
+        one = make_uci(id, draw.kind, 0, 0);
+      end
+      run_case(one);
+    end
+    wait_results();
+  endtask
+
+  // Clean and noisy true hypotheses and wrong ones at L_max 8 with the stop
+  // table, held to the latency bound by the result check
+  task automatic test_pbch_cycles(input int rounds);
+    longint sum = 0;
+    int count = 0;
+    bch_worst_cycles = 0;
+    bch_full_cycles = 0;
+    for (int round = 0; round < rounds; round++) begin
+      run_case(make_bch(new_id(), BchClean, 1000, 1'b0, 8));
+      run_case(make_bch(new_id(), BchNoise, PbchSnrCenti, 1'b0, 8));
+      run_case(make_bch(new_id(), BchNoise, PbchSnrCenti, 1'b1, 8));
+    end
+    wait_results();
+    $display("pbch decode cycles: worst %0d over %0d hypotheses (L_max 8, clean, at %0d cdB, wrong nu), %0d for a decode that runs to the end, bound %0d",
+             bch_worst_cycles, 3 * rounds, PbchSnrCenti, bch_full_cycles, CycleBound);
+  endtask
+
+  task automatic report_bch_covers(input logic enforce);
+    $display("pbch cover: L_max 4:%0d 8:%0d 64:%0d, clean %0d noise %0d zero %0d, true %0d wrong %0d",
+             bch_lmax[0], bch_lmax[1], bch_lmax[2], bch_style_count[BchClean],
+             bch_style_count[BchNoise], bch_style_count[BchZero], bch_true, bch_wrong);
+    $display("pbch cover: %0d check, %0d do not, %0d wrong nu that check, %0d clean true that give the sent word, %0d zero that check",
+             bch_check, bch_no_check, bch_wrong_check, bch_clean_sent, bch_zero_check);
+    $display("pbch cover: %0d at the accuracy point, %0d end early, %0d without the stop, worst cycles %0d",
+             bch_accuracy, bch_early, bch_stop_off, bch_worst_cycles);
+    $display("pbch cover: switches PDCCH to PBCH %0d, PBCH to PDCCH %0d, UCI to PBCH %0d, PBCH to UCI %0d",
+             kind_switch[RunPdcch][RunPbch], kind_switch[RunPbch][RunPdcch],
+             kind_switch[RunUci][RunPbch], kind_switch[RunPbch][RunUci]);
+    if (enforce) begin
+      for (int index = 0; index < 3; index++) begin
+        if (bch_lmax[index] == 0) fail($sformatf("pbch cover: no L_max %0d", PbchLmax[index]));
+      end
+      for (int style = BchClean; style <= BchZero; style++) begin
+        if (bch_style_count[style] == 0) fail($sformatf("pbch cover: no channel style %0d", style));
+      end
+      if (bch_true == 0 || bch_wrong == 0) fail("pbch cover: no true or no wrong nu");
+      if (bch_check == 0 || bch_no_check == 0) fail("pbch cover: no check or no failed check");
+      if (bch_clean_sent == 0) fail("pbch cover: no clean decode of the sent word");
+      if (bch_zero_check == 0) fail("pbch cover: zero LLRs never gave the all-zero word");
+      if (bch_accuracy == 0 || bch_early == 0 || bch_stop_off == 0) begin
+        fail("pbch cover: no decode at the accuracy point, no early end or none without the stop");
+      end
+      if (kind_switch[RunPdcch][RunPbch] == 0 || kind_switch[RunPbch][RunPdcch] == 0
+          || kind_switch[RunUci][RunPbch] == 0 || kind_switch[RunPbch][RunUci] == 0) begin
+        fail("pbch cover: the kind never switched between PBCH and another kind");
+      end
+    end
+  endtask
+
   // UCI COVER REPORT
   function automatic string uci_kind_name(input int kind);
     return (kind == NodePc) ? "pc" : kind_name(kind);
@@ -1743,12 +1996,15 @@ module hps_scl_tb;
   task automatic finish_run();
     logic run_pdcch = test_name == "all" || test_name == "pdcch";
     logic run_uci = test_name == "all" || test_name == "uci";
+    logic run_pbch = test_name == "all" || test_name == "pbch";
     $display("decodes per N: 64:%0d 128:%0d 256:%0d 512:%0d", per_n[6], per_n[7], per_n[8],
              per_n[9]);
     report_covers(test_name == "random" || run_pdcch, test_name == "stop" || run_pdcch,
                   test_name == "flush_nodes" || run_pdcch);
     if (uci_passed != 0 || run_uci || test_name == "uci_random") report_uci_covers(run_uci);
     if (uci_passed != 0) $display("%0d UCI decodes passed", uci_passed);
+    if (bch_passed != 0 || run_pbch) report_bch_covers(run_pbch);
+    if (bch_passed != 0) $display("%0d PBCH hypotheses passed", bch_passed);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("hps_scl_tb: %0d failures", failed);
     $finish;
@@ -1759,12 +2015,16 @@ module hps_scl_tb;
     automatic int   count = 200;
     automatic int   uci_count = 200;
     automatic int   uci_per_bin = 30;
+    automatic int   pbch_count = 200;
+    automatic int   pbch_rounds = 20;
     automatic logic run_pdcch;
     automatic logic run_uci;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cases=%d", count));
     void'($value$plusargs("uci_cases=%d", uci_count));
     void'($value$plusargs("uci_per_bin=%d", uci_per_bin));
+    void'($value$plusargs("pbch_cases=%d", pbch_count));
+    void'($value$plusargs("pbch_rounds=%d", pbch_rounds));
     verbose = $test$plusargs("verbose");
     model_only = $test$plusargs("model_only");
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -1789,9 +2049,11 @@ module hps_scl_tb;
     if (test_name == "metric" || run_pdcch) test_metric(4);
     if (test_name == "uci_random" || run_uci) test_uci_random(uci_count);
     if (test_name == "uci_directed" || run_uci) test_uci_directed();
+    if (test_name == "pbch" || test_name == "all") test_pbch(pbch_count);
     if (test_name == "cycles") begin
       test_cycles();
       test_uci_cycles(uci_per_bin);
+      test_pbch_cycles(pbch_rounds);
     end
 
     finish_run();
