@@ -61,6 +61,18 @@ These cases of the CI set fail, each marked known in its line:
   ``bgen_invalid``: the PBCH generate direction is specified but the RTL
   does not build it yet, and the top model's command parser does not take
   ``bgen`` yet, so each case stops at its first ``bgen`` line.
+- ``scl_pbch`` seed 3 (the core test's PBCH part): Verilator stops at the
+  early-end assertion ``a_dead_complete`` during a PDCCH decode that the
+  part mixes in (A 106, N 512, a random information set with random
+  checkpoints, an early end by the model), before its result is compared.
+  The assertion also stops ``+test=random +cases=1500`` at seed 4 of the
+  same testbench built on the RTL before the PBCH mode, again on a random
+  set with random checkpoints, so the PBCH change is not its cause. Every
+  result compared before the stop matched the model, and the event
+  simulator runs the line, and 1,500 such decodes of its own random draw,
+  with no assertion failure. Whether the RTL completes such a decode late
+  or the assertion is evaluated differently in Verilator has not been
+  settled. Seed 1 of the line passes in both simulators.
 - ``udec_missing``: the LLRs-missing rule of UCI decodes is not built in
   the RTL or in the top model. Both pass a block read from words that are
   not valid: the range that an aborted loopback job cleared decodes to the

@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 186 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 187 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -137,6 +137,13 @@ took their place. The later rows were drawn per file.
   the clamp gives the same value without the flag. The four rows were run
   one at a time with ``make mutants ID=ROW`` and were killed in 1 to 2 s
   each.
+- m400 was drawn with ``-f 2`` from the one line of ``hps_scl_crc`` that the
+  PBCH mode of the decoder core changed (line 48, where the CRC constant is
+  registered at the start). The line is the only candidate of its group, so
+  the draw gave one row. It names ``scl_pbch``, the PBCH line of the core
+  test. It was run with ``make mutants ID=m400`` and was killed in 1 s by
+  the checker's assertion that the all-zero word checks in PBCH mode. The
+  older rows of the file (m72, m73) were not run again on this RTL.
 
 Fault operators
 ---------------
@@ -296,7 +303,7 @@ rows were not run again, because their files did not change.
 Results
 -------
 
-Of the 186 rows, 173 are killed, 13 are proven equivalent and none is waived.
+Of the 187 rows, 174 are killed, 13 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1

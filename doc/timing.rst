@@ -236,8 +236,8 @@ proved every routed netlist equal to the RTL of its unit.
    into ``head`` (split 350)"
    "hps_scl_seq", "715", "22.5", "1,042", "136.8", "214.0", "44.2", "21.5", "``step_sum``
    to its port (split 280)"
-   "hps_scl_crc", "29,552", "5.7", "35,238", "193.3", "274.0", "13.1", "11.7", "``table_ready``
-   to its port (split 350)"
+   "hps_scl_crc", "29,550", "9.5", "35,087", "131.2", "283.5", "14.1", "14.5", "``walk_count``
+   into ``kept_count``"
    "hps_scl_ctrl", "6,991", "4.7", "12,373", "111.9", "256.4", "20.3", "12.8", "port
    to port, ``store_change`` into ``start``, both split"
    "hps_scl_ps", "62,701", "10.3", "74,277", "245.6", "752.8", "71.2", "23.0", "port
@@ -253,7 +253,8 @@ changed (hps_regs, hps_slot, hps_cons, hps_enc, hps_rm, hps_chan) were laid
 out again on their final RTL, and
 hps_regs, hps_cons, hps_rr, hps_srch and every unit of the decoder core but
 hps_sort on their RTL with the UCI decode direction. hps_scl_chmem was laid
-out again once a plain write took its value without the old word. The rows of hps_llrbuf
+out again once a plain write took its value without the old word, and
+hps_scl_crc once it took the zero CRC constant of the PBCH mode. The rows of hps_llrbuf
 and hps_sort were taken on the release RTL, that of hps_sort with the splits
 above and the normalised path metrics. hps_rr takes a utilisation of 28
 percent and hps_scl_ctrl one of 34, because their pins (the decode command in

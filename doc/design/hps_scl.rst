@@ -2,7 +2,7 @@ hps_scl
 =======
 
 hps_scl is one SC list decoder core. It decodes a PDCCH candidate of N = 32
-to 512 or a UCI code block of N = 32 to 1,024 with eight paths, each with 32 min-sum f and g elements, following the
+to 512, a PBCH hypothesis or a UCI code block of N = 32 to 1,024 with eight paths, each with 32 min-sum f and g elements, following the
 decoder rules of the Coding conventions note bit for bit. The tree is cut into
 Rate-0, REP, Rate-1 and SPC nodes and single bits. Every stage below the root has eight physical
 LLR arrays and eight partial-sum arrays, and a path reaches its parent's data
@@ -399,7 +399,7 @@ of every store bit is a constant, S^z(poly) for z < 140 (S being one register
 shift with a zero input) and bit 23 - i for CRC bit p_i. Each syndrome bit is a
 fixed XOR tree over the store, registered after groups of 28 bits. It is
 XORed with the constant S^A applied to the register after the 24 leading ones,
-which a constant table gives by A. The syndrome is valid two cycles after a
+which a constant table gives by A, or with zero in PBCH mode. The syndrome is valid two cycles after a
 store change. The result register takes the store reversed and shifted into
 CRC order.
 
@@ -537,8 +537,39 @@ generation and the cycle count. Its ``failed``, ``metric``, ``syndrome`` and
 ``bits`` are zero. A PDCCH result has its UCI fields zero. The result carries
 no kind, because the search controller knows the kind of every entry it
 dispatched.
-Every unit registers the kind at the start, so decodes of the two kinds can
-follow each other back to back.
+Every unit registers the kind at the start, so decodes of different kinds
+can follow each other back to back.
+
+PBCH mode
+---------
+
+A command of kind PBCH carries one hypothesis of a PBCH decode job. It is a
+PDCCH command of A 32 at AL 8 (K 56, N 512 with repetition), with the CRC
+interleaving of K 56 and the stop field that the search controller fills
+from the AL 8 row of the table for K bin 0. The core decodes it as a PDCCH
+candidate, with one difference. The PBCH CRC starts from a zero register
+and has no leading ones, so ``hps_scl_crc`` registers a zero constant at the
+start in place of the table entry for A. A path's syndrome is then the
+CRC24C of its decided bits alone, and it is zero exactly when they form a
+codeword.
+
+- The eight unmasked CRC bits are checked during the decode as for PDCCH,
+  with the same hard decision rule at a single bit or a REP node and the
+  same split rule inside a Rate-1 or SPC node.
+- The other sixteen are reported in the syndrome. The search controller
+  takes them as a PDCCH check with RNTI 0, so a hypothesis checks when a
+  path that has not failed has a zero syndrome.
+- The result is a PDCCH result. The node list, the schedule and the cycle
+  count do not depend on the constant.
+
+The zero is selected in front of the constant's start register, behind the
+table lookup, so the syndrome trees still read a flop and their timing does
+not change.
+
+Note that the all-zero word checks in this mode. Every path of a decode of
+zero LLRs keeps metric 0, and the all-zero path passes, so a hypothesis read
+from words that are not valid must be refused before it reaches the core's
+verdict (see the Broadcast channel part of the interface specification).
 
 Flush and reset
 ---------------
@@ -742,6 +773,11 @@ register and the payload walk (see UCI mode). Over a grid of 25,588 valid
 (A, E) pairs the worst count of one block is 2,119 cycles (A 1,552, E 2,042,
 two blocks of K_r 787 at N = 1,024 with shortening).
 
+A PBCH hypothesis has the node list of A 32 at AL 8, so it takes the count of
+that PDCCH code, 398 cycles when it runs to the end, and fewer when every
+path fails first. ``make cycles`` measured 398 cycles at most over 60 clean,
+noisy (-7.99 dB) and wrong-nu hypotheses at L_max 8.
+
 Decisions
 ---------
 
@@ -804,3 +840,19 @@ or a parity correction. For a UCI decode they also assert that a
 parity-check node is a single leaf, that no path is lost, that the path
 state stays settled during the payload walk, and that the walk takes
 4 + N / 32 cycles.
+
+The PBCH part (``+test=pbch``) draws jobs of random cell, L_max (4, 8 and 64),
+SSB index, SFN bits, half-frame bit, k_SSB bit and MIB through the model's
+generate side (``hps_m_encode_bch``), adds noise at the accuracy point of
+-7.99 dB, near it (-10 to -6 dB) or at higher SNR, or sends the range clean
+or as zero LLRs, and rate recovers one hypothesis with the true or a wrong
+nu (``hps_m_bch_rate_recover``). Most decodes take the stop table and some
+run without it. Each result is checked path by path against
+``hps_m_scl_decode_bch``, and the hypothesis verdict taken from the result
+(the least-metric live path with a zero syndrome) against the model's job
+decode ``hps_m_bch_decode`` with that one nu in the mask. A clean true
+hypothesis must give the scrambled payload that was sent. PDCCH and UCI
+decodes are mixed in, so the kind changes between decodes in every
+direction. The checker asserts that a PBCH command is A 32 at N = 512, that
+in PBCH mode a path of all-zero decided bits has a zero syndrome, and that
+in PDCCH mode it never has.

@@ -89,7 +89,7 @@ make test TEST=ugen SEED=1      # random UCI generate jobs among PDCCH traffic
 make test UNIT=uci_spec         # UCI coding of the model against TS 38.212 and py3gpp
 make elab                       # structural lint by the synthesis tool
 make study                      # decoder study (long)
-make cycles                     # decode cycles of every A at N = 512, then UCI at N = 1,024
+make cycles                     # decode cycles of every A at N = 512, UCI at N = 1,024, PBCH
 make test TEST=uloop SEED=1     # UCI generate then decode in loopback
 make et                         # noise-only decode time in the RTL (long)
 make fer                        # RTL FER, 2,000 frames per pair (long)
@@ -115,6 +115,7 @@ produced it. Missed targets are marked.
 | item | target | measured | make target |
 |---|---|---|---|
 | decode cycles, N = 512, every A from 12 to 140 at AL 4 / 8 / 16 (worst) | 1,000 | 798 / 813 / 813 | `make cycles` |
+| PBCH decode cycles of one hypothesis (A 32 at AL 8, N = 512), worst of 60 clean, noisy and wrong-nu hypotheses | 1,000 | 398, the count of a decode that runs to the end | `make cycles` |
 | 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,037 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
 | bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 on the present models, whose PDCCH study output is the release models' line for line | `make study` |
 | RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 2,000), every report and hit checked against the model | `make fer` |
@@ -126,7 +127,7 @@ produced it. Missed targets are marked.
 | whole design, synthesis estimate at 600 MHz | no negative slack | -2.0 ps (1,449,847 cells) on the angle generator of the noise source of hps_chan (missed); the tool's second timing of the whole netlist misses by 121 ps on `u_chan.pipe_tag` into `u_chan.product_i_s15` (missed) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included; measured before five further exclusions and the line `scl_unknown`, not rerun since | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries | `make formal` |
-| mutants (deliberate test bugs), 186 rows, every RTL file with logic at least two and every file the UCI mode and the PBCH generate path and the plain write of the channel memory changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 173 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived; the rows of hps_bch, hps_dci and the channel memory were run on the RTL with the PBCH generate path or the new channel memory one at a time, the others before them | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
+| mutants (deliberate test bugs), 186 rows, every RTL file with logic at least two and every file the UCI mode, the PBCH generate path, the plain write of the channel memory and the PBCH mode of the decoder core changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 174 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived; the rows of hps_bch, hps_dci, the channel memory and the new row of the core's CRC unit were run on the RTL with the PBCH generate path, the new channel memory or the PBCH core mode one at a time, the others before them | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, the channel memory of the core case unknown at the start like every other register | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes: loopback seed 1, 30,995 cycles, 192,285 checks; 1,425,563 cells with both cores, synthesis 9 minutes, simulation 2 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
