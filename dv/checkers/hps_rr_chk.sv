@@ -198,12 +198,35 @@ module hps_rr_chk
                    rd0.en |-> rd0.bank == cmd.bank && (!rd1.en || rd1.bank == cmd.bank)
                    && (!rd2.en || rd2.bank == cmd.bank) && (!rd3.en || rd3.bank == cmd.bank));
 
+  // A PDCCH candidate reads the words of its CCEs, a PBCH hypothesis the 216
+  // words from word W.
+  logic pbch;
+  int window_low;
+  int window_high;
+
+  assign pbch = cmd.kind == KindPbch;
+  assign window_low = pbch ? int'(cmd.uci.llr_start) / LlrsPerWord
+      : int'(cmd.cce) * (LlrPerCce / LlrsPerWord);
+  assign window_high = pbch ? window_low + PbchWords
+      : (int'(cmd.cce) + int'(al_of_code(cmd.al))) * (LlrPerCce / LlrsPerWord);
+
+  function automatic logic in_window(input logic enable, input logic [WordAddrW-1:0] word,
+                                     input int low, input int high);
+    return !enable || (int'(word) >= low && int'(word) < high);
+  endfunction
+
   a_read_window :
   assert property (@(posedge clk) disable iff (!checking)
-                   rd0.en && !uci |-> int'(rd0.addr) >= int'(cmd.cce) * (LlrPerCce / LlrsPerWord)
-                   && int'(rd0.addr) < (int'(cmd.cce) + int'(al_of_code(
-      cmd.al
-  ))) * (LlrPerCce / LlrsPerWord));
+                   !uci |-> in_window(rd0.en, rd0.addr, window_low, window_high)
+                   && in_window(rd1.en, rd1.addr, window_low, window_high)
+                   && in_window(rd2.en, rd2.addr, window_low, window_high)
+                   && in_window(rd3.en, rd3.addr, window_low, window_high));
+
+  // Copy j of a PBCH hypothesis reads words W + 128 j on, and only copies 0 and 1 exist.
+  a_pbch_copies :
+  assert property (@(posedge clk) disable iff (!checking)
+                   pbch |-> !rd2.en && !rd3.en
+                   && (!rd1.en || int'(rd1.addr) >= window_low + PdcchNMax / LlrsPerWord));
 
   // A UCI block reads the words that hold bank LLRs llr_start to llr_start + e - 1.
   function automatic logic in_block(input logic [WordAddrW-1:0] word, input dec_uci_t block);
@@ -262,6 +285,18 @@ module hps_rr_chk
                    cmd_in.valid && cmd_in.ready && cmd_in.cmd.kind == KindPdcch
                    && cmd_in.cmd.cons.mode == RmRepeat
                    |-> cmd_in.cmd.cons.n_log2 == NLog2W'(PdcchNLog2Max));
+
+  // A PBCH hypothesis is the AL 8 repetition geometry from a whole word, and
+  // its cell fits the ten columns of the PBCH Gold matrices.
+  a_pbch_command :
+  assert property (@(posedge clk) disable iff (!checking)
+                   cmd_in.valid && cmd_in.ready && cmd_in.cmd.kind == KindPbch
+                   |-> cmd_in.cmd.al == al_code_t'(PbchAlCode)
+                   && cmd_in.cmd.cons.mode == RmRepeat
+                   && cmd_in.cmd.cons.n_log2 == NLog2W'(PdcchNLog2Max)
+                   && cmd_in.cmd.uci.llr_start[1:0] == '0
+                   && int'(cmd_in.cmd.uci.llr_start) + PbchE <= BankLlrs
+                   && int'(cmd_in.cmd.c_init) <= PbchCellMax);
 
   // Generator 0 reaches block 1 by jumps of up to 4,096 steps.
   a_uci_block_start :

@@ -66,10 +66,15 @@ module hps_rr
 
   logic [WordAddrW-1:0] base_word;
 
+  // A PBCH hypothesis reads its LLRs from word W, which need not be on a CCE.
   always_ff @(posedge clk) begin
     if (cmd_in.valid && cmd_in.ready) begin
       cmd <= cmd_in.cmd;
-      base_word <= WordAddrW'(cmd_in.cmd.cce) * WordAddrW'(WordsPerCce);
+      if (cmd_in.cmd.kind == KindPbch) begin
+        base_word <= cmd_in.cmd.uci.llr_start[BankLlrW-1:2];
+      end else begin
+        base_word <= WordAddrW'(cmd_in.cmd.cce) * WordAddrW'(WordsPerCce);
+      end
     end
   end
 
@@ -376,6 +381,8 @@ module hps_rr
       .clk     (clk),
       .load    (state == Setup),
       .c_init  (cmd.c_init),
+      .pbch    (cmd.kind == KindPbch),
+      .nu      (cmd.nu),
       .jump    (gold_jump),
       .jump_bit(step[3:0]),
       .advance (gold_advance),

@@ -8,8 +8,10 @@ module hps_rr_gold
 ) (
     input logic clk,
 
-    input logic              load,
-    input logic [CinitW-1:0] c_init,
+    input logic               load,
+    input logic [ CinitW-1:0] c_init,
+    input logic               pbch,
+    input logic [PbchNuW-1:0] nu,
 
     // generator 0 moves on by 2^jump_bit steps
     input logic                        jump,
@@ -88,6 +90,15 @@ module hps_rr_gold
     return apply(power(step_matrix(TapsX1), GoldOffset + copy * Stride), GoldW'(1));
   endfunction
 
+  // PBCH START
+  // Hypothesis nu starts at index 1,600 + 864 nu, and copy j 512 j further.
+  // The cell fits in ten bits, so the PBCH x2 matrices shrink to ten columns.
+  localparam int unsigned PbchCopies = (PbchE + Stride - 1) / Stride;
+
+  function automatic int unsigned pbch_offset(input int unsigned nu_index, input int unsigned copy);
+    return GoldOffset + nu_index * PbchE + copy * Stride;
+  endfunction
+
   // FOUR STEPS A CYCLE
   function automatic gold_t step4_x1(input gold_t x);
     return {x[3] ^ x[6], x[2] ^ x[5], x[1] ^ x[4], x[0] ^ x[3], x[GoldW-1:4]};
@@ -124,10 +135,34 @@ module hps_rr_gold
     localparam gold_matrix_t JumpX2 = jump_x2(copy);
     localparam gold_t StartX1 = start_x1(copy);
 
+    gold_t load_x1;
+    gold_t load_x2;
+
+    if (copy < PbchCopies) begin : g_pbch
+      gold_t [PbchNuNum-1:0] pbch_x1;
+      gold_t [PbchNuNum-1:0] pbch_x2;
+
+      for (genvar nu_index = 0; nu_index < PbchNuNum; nu_index++) begin : g_nu
+        localparam gold_matrix_t PbchX2 = power(step_matrix(TapsX2), pbch_offset(nu_index, copy));
+        localparam gold_t PbchX1 = apply(
+            power(step_matrix(TapsX1), pbch_offset(nu_index, copy)), GoldW'(1)
+        );
+
+        assign pbch_x1[nu_index] = PbchX1;
+        assign pbch_x2[nu_index] = apply(PbchX2, GoldW'(c_init[PbchCellW-1:0]));
+      end
+
+      assign load_x1 = pbch ? pbch_x1[nu] : StartX1;
+      assign load_x2 = pbch ? pbch_x2[nu] : apply(JumpX2, c_init);
+    end else begin : g_pdcch
+      assign load_x1 = StartX1;
+      assign load_x2 = apply(JumpX2, c_init);
+    end
+
     always_ff @(posedge clk) begin
       if (load) begin
-        x1[copy] <= StartX1;
-        x2[copy] <= apply(JumpX2, c_init);
+        x1[copy] <= load_x1;
+        x2[copy] <= load_x2;
       end else if (copy == 0 && jump) begin
         x1[copy] <= jumped_x1[jump_bit];
         x2[copy] <= jumped_x2[jump_bit];

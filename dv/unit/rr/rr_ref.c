@@ -75,6 +75,15 @@ int rr_expect(int b, int al_code, int cce, int a, int c_init) {
   return cons.N;
 }
 
+/* Expected channel memory of PBCH hypothesis nu from word W; returns N or -1. */
+int rr_bch_expect(int b, int w, int cell, int nu) {
+  hps_m_cons_t cons;
+  if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &cons) != 0) return -1;
+  memset(expected, 0, sizeof(expected));
+  if (hps_m_bch_rate_recover(bank[b], w, cell, nu, &cons, expected) != 0) return -1;
+  return cons.N;
+}
+
 int rr_expect_llr(int i) { return expected[i]; }
 
 int rr_cons_n_log2(int k, int e) {

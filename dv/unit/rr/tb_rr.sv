@@ -19,6 +19,12 @@ module tb;
     input int a,
     input int c_init
   );
+  import "DPI-C" function int rr_bch_expect(
+    input int b,
+    input int w,
+    input int cell_id,
+    input int nu
+  );
   import "DPI-C" function int rr_expect_llr(input int i);
   import "DPI-C" function void rr_bank_invalidate(
     input int b,
@@ -185,6 +191,8 @@ module tb;
   int delivered;
   int killed;
   int latency_max[NLog2Max+1];
+  int pbch_latency_max;
+  int pbch_seen;
   int cmd_gap_max;
   int spare_busy_max;
   int core_ready_percent;
@@ -354,6 +362,9 @@ module tb;
         errors++;
         return;
       end
+    end else if (cmd.kind == KindPbch) begin
+      n_size = rr_bch_expect(int'(cmd.bank), int'(cmd.uci.llr_start) / LlrsPerWord,
+                             int'(cmd.c_init), int'(cmd.nu));
     end else begin
       n_size = rr_expect(int'(cmd.bank), int'(cmd.al), int'(cmd.cce), int'(cmd.a),
                          int'(cmd.c_init));
@@ -366,7 +377,7 @@ module tb;
     end
     for (int position = 0; position < NMax; position++) begin
       if (position < n_size) begin
-        if ((cmd.kind == KindPdcch && !written[core][position])
+        if ((cmd.kind != KindUci && !written[core][position])
             || buffer[core][position] != LlrW'(rr_expect_llr(position))) begin
           if (cmd.kind == KindUci) begin
             $display(
@@ -374,6 +385,12 @@ module tb;
                 phase_name, recs[expect_index].job_a, recs[expect_index].job_e,
                 recs[expect_index].job_w, cmd.uci.block, cmd.cons.mode, position,
                 int'($signed(buffer[core][position])), rr_expect_llr(position));
+          end else if (cmd.kind == KindPbch) begin
+            $display(
+                "ERROR %s: PBCH W %0d cell %0d nu %0d: address %0d holds %0d (written %0d), expected %0d",
+                phase_name, cmd.uci.llr_start / LlrsPerWord, cmd.c_init, cmd.nu, position,
+                int'($signed(buffer[core][position])), written[core][position],
+                rr_expect_llr(position));
           end else begin
             $display(
                 "ERROR %s: AL code %0d CCE %0d A %0d mode %0d: address %0d holds %0d (written %0d), expected %0d",
@@ -400,6 +417,10 @@ module tb;
                  recs[expect_index].job_a, recs[expect_index].job_e, cmd.uci.block, cmd.uci.e,
                  n_size, mode_name(cmd.cons.mode), latency);
       end
+    end else if (cmd.kind == KindPbch) begin
+      pbch_seen++;
+      if (check_latency && latency > pbch_latency_max) pbch_latency_max = latency;
+      bound = n_size / 4 + OverheadCycles;
     end else begin
       if (latency > latency_max[cmd.cons.n_log2]) latency_max[cmd.cons.n_log2] = latency;
       bound = n_size / 4 + OverheadCycles;
@@ -465,6 +486,9 @@ module tb;
     if (cmd.kind == KindUci) begin
       return rr_expect_missing(int'(cmd.bank), int'(cmd.uci.llr_start), int'(cmd.uci.e)) != 0;
     end
+    if (cmd.kind == KindPbch) begin
+      return rr_expect_missing(int'(cmd.bank), int'(cmd.uci.llr_start), PbchE) != 0;
+    end
     return rr_expect_missing(int'(cmd.bank), LlrPerCce * int'(cmd.cce), int'(e_of_al(cmd.al)))
         != 0;
   endfunction
@@ -524,6 +548,35 @@ module tb;
     rec.cmd.cons.info = {NMax{1'b1}};  // unused by rate recovery
     entry_next++;
     recs.push_back(rec);
+  endtask
+
+  // A PBCH hypothesis carries a random CCE, which rate recovery must ignore.
+  task automatic add_pbch(input int slot, input int w, input int cell_id, input int nu);
+    cmd_rec_t rec;
+    rec = '{default: 0};
+    rec.cmd = '0;
+    rec.cmd.entry = DecIdxW'(entry_next);
+    rec.cmd.generation = entry_next[DecIdxW];
+    rec.cmd.slot = SlotW'(slot);
+    rec.cmd.bank = slot[0];
+    rec.cmd.kind = KindPbch;
+    rec.cmd.nu = PbchNuW'(nu);
+    rec.cmd.al = al_code_t'(PbchAlCode);
+    rec.cmd.cce = CceW'($urandom_range(CceNum - 1));
+    rec.cmd.a = AW'(PbchA);
+    rec.cmd.c_init = CinitW'(cell_id);
+    rec.cmd.uci.e = UciEW'(PbchE);
+    rec.cmd.uci.llr_start = BankLlrW'(LlrsPerWord * w);
+    rec.cmd.cons.n_log2 = NLog2W'(rr_cons_n_log2(PbchK, PbchE));
+    rec.cmd.cons.mode = rm_mode_e'(rr_cons_mode(PbchK, PbchE));
+    rec.cmd.cons.info = {NMax{1'b1}};  // unused by rate recovery
+    entry_next++;
+    recs.push_back(rec);
+  endtask
+
+  task automatic add_random_pbch(input int slot);
+    add_pbch(slot, $urandom_range(BankWords - PbchWords), $urandom_range(PbchCellMax),
+             $urandom_range(PbchNuNum - 1));
   endtask
 
   // Adds the commands of a UCI job, one a block; returns 0 when the model
@@ -835,6 +888,89 @@ module tb;
     end_phase();
   endtask
 
+  // Every nu at cells 0, 1,007 and random and at W 0, 1,832 and random, back
+  // to back with PDCCH candidates and UCI blocks between them.
+  task automatic phase_pbch_cases();
+    int cells[3];
+    int words[3];
+    start_phase("PBCH cases");
+    rr_bank_fill(0, 91, 0);
+    rr_bank_fill(1, 92, 0);
+    load_banks();
+    for (int nu = 0; nu < PbchNuNum; nu++) begin
+      cells = '{0, PbchCellMax, $urandom_range(PbchCellMax)};
+      words = '{0, BankWords - PbchWords, $urandom_range(BankWords - PbchWords)};
+      foreach (cells[c]) begin
+        foreach (words[w]) begin
+          add_pbch(840 + (c + w) % 2, words[w], cells[c], nu);
+        end
+      end
+      add_cmd(840 + nu % 2, 3, $urandom_range(CceNum - 8), 32, $urandom & 32'h7FFF_FFFF);
+      add_random_uci(841 - nu % 2);
+    end
+    wait_done(PhaseTimeout * 4);
+    end_phase();
+  endtask
+
+  task automatic phase_pbch_saturation();
+    start_phase("PBCH saturated LLRs");
+    for (int fill = 1; fill <= 4; fill++) begin
+      rr_bank_fill(0, 95 + fill, fill);
+      rr_bank_fill(1, 99 + fill, 3 - fill % 3);
+      load_banks();
+      recs = {};
+      push_index = 0;
+      accept_index = 0;
+      deliver_index = 0;
+      for (int nu = 0; nu < PbchNuNum; nu++) begin
+        add_pbch(850 + nu % 2, nu * 37, nu == 0 ? 0 : nu * 143, nu);
+      end
+      add_pbch(851, BankWords - PbchWords, PbchCellMax, PbchNuNum - 1);
+      wait_done(PhaseTimeout);
+    end
+    end_phase();
+  endtask
+
+  // PBCH, PDCCH and UCI commands in random order, with backpressure, busy
+  // spares, kills of random slots and random words not valid
+  task automatic phase_pbch_mixed(input int seed);
+    start_phase($sformatf("PBCH, PDCCH and UCI random seed %0d", seed));
+    void'($urandom(seed));
+    check_latency = 0;
+    cmd_gap_max = 40;
+    spare_busy_max = 300;
+    core_ready_percent = 60;
+    rr_bank_fill(0, seed + 400, 0);
+    rr_bank_fill(1, seed + 500, 3);
+    for (int word = 0; word < 8; word++) rr_bank_invalidate(word % 2, $urandom_range(BankWords - 1));
+    load_banks();
+    for (int i = 0; i < 48; i++) begin
+      case ($urandom_range(3))
+        0: begin
+          int code;
+          int a;
+          code = $urandom_range(4);
+          a = 12 + $urandom_range(128);
+          if (a + CrcW > (LlrPerCce << code)) a = (LlrPerCce << code) - CrcW - $urandom_range(4);
+          add_cmd(860 + $urandom_range(2), code, $urandom_range(CceNum - (1 << code)), a,
+                  $urandom & 32'h7FFF_FFFF);
+        end
+        1: add_random_uci(860 + $urandom_range(2));
+        default: add_random_pbch(860 + $urandom_range(2));
+      endcase
+    end
+    fork
+      begin
+        for (int i = 0; i < 6; i++) begin
+          repeat ($urandom_range(4000)) @(posedge clk);
+          kill_slot(860 + $urandom_range(2));
+        end
+      end
+      wait_done(PhaseTimeout * 8);
+    join
+    end_phase();
+  endtask
+
   // A word not valid at the first, last or a middle word of a UCI block or a
   // PDCCH candidate sets the flag of that command alone. Word 153 of bank 0
   // ends block 0 and starts block 1 of one job.
@@ -868,9 +1004,15 @@ module tb;
     add_cmd(830, 4, 59, 140, 32'h0000_010A);  // middle word
     add_cmd(830, 0, 0, 12, 32'h0000_010B);  // all valid
     add_cmd(831, 4, 59, 140, 32'h0000_010C);  // all valid
+    add_pbch(830, 600, 301, 2);  // first word
+    add_pbch(830, 1800 - (PbchWords - 1), 1007, 7);  // last word, 1800
+    add_pbch(830, 1000, 0, 5);  // middle word of copy 0, 1080
+    add_pbch(830, 1415, 77, 1);  // middle word of copy 1, 1565
+    add_pbch(830, 200, 512, 0);  // all valid
+    add_pbch(831, BankWords - PbchWords, 1006, 6);  // all valid, ends at the bank's last LLR
     wait_done(PhaseTimeout);
-    if (flags_set - set_before != 10 || flags_clear - clear_before != 5) begin
-      $display("ERROR %s: %0d flags set and %0d clear, expected 10 and 5", phase_name,
+    if (flags_set - set_before != 14 || flags_clear - clear_before != 7) begin
+      $display("ERROR %s: %0d flags set and %0d clear, expected 14 and 7", phase_name,
                flags_set - set_before, flags_clear - clear_before);
       errors++;
     end
@@ -896,11 +1038,13 @@ module tb;
     spare_busy_max = 0;
     core_ready_percent = 100;
     for (int n = 0; n <= NLog2Max; n++) latency_max[n] = 0;
+    pbch_latency_max = 0;
+    pbch_seen = 0;
     for (int mode = 0; mode < 3; mode++) mode_seen[mode] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "all";
     // a name that is not one of the cases below runs them all
-    if (!(only inside {"sweep", "extremes", "random", "uci", "missing"})) only = "all";
+    if (!(only inside {"sweep", "extremes", "random", "uci", "missing", "pbch"})) only = "all";
 
     if (only == "all" || only == "sweep") phase_sweep();
     if (only == "all" || only == "extremes") phase_extremes();
@@ -922,11 +1066,25 @@ module tb;
         end
       end
     end
+    if (only == "all" || only == "pbch") begin
+      phase_pbch_cases();
+      phase_pbch_saturation();
+      phase_pbch_mixed(seed);
+      phase_pbch_mixed(seed + 1);
+      if (pbch_seen == 0) begin
+        $display("ERROR: no PBCH hypothesis delivered");
+        phases_failed++;
+      end
+    end
 
     for (int n = NLog2Min; n <= NLog2Max; n++) begin
       if (latency_max[n] != 0) begin
         $display("N %0d: at most %0d cycles from command to hand-off", 1 << n, latency_max[n]);
       end
+    end
+    if (pbch_seen != 0) begin
+      $display("PBCH: %0d hypotheses, at most %0d cycles from command to hand-off", pbch_seen,
+               pbch_latency_max);
     end
     $display("commands delivered %0d, killed %0d", delivered, killed);
     $display("missing flags %0d set, %0d clear", flags_set, flags_clear);
