@@ -135,12 +135,14 @@ module hps_rr_gold
     localparam gold_matrix_t JumpX2 = jump_x2(copy);
     localparam gold_t StartX1 = start_x1(copy);
 
-    gold_t load_x1;
-    gold_t load_x2;
+    logic  pbch_load;
+    gold_t pbch_x1;
+    gold_t pbch_x2;
 
+    // Copies past the PBCH repetition are never read for PBCH.
     if (copy < PbchCopies) begin : g_pbch
-      gold_t [PbchNuNum-1:0] pbch_x1;
-      gold_t [PbchNuNum-1:0] pbch_x2;
+      gold_t [PbchNuNum-1:0] nu_x1;
+      gold_t [PbchNuNum-1:0] nu_x2;
 
       for (genvar nu_index = 0; nu_index < PbchNuNum; nu_index++) begin : g_nu
         localparam gold_matrix_t PbchX2 = power(step_matrix(TapsX2), pbch_offset(nu_index, copy));
@@ -148,21 +150,26 @@ module hps_rr_gold
             power(step_matrix(TapsX1), pbch_offset(nu_index, copy)), GoldW'(1)
         );
 
-        assign pbch_x1[nu_index] = PbchX1;
-        assign pbch_x2[nu_index] = apply(PbchX2, GoldW'(c_init[PbchCellW-1:0]));
+        assign nu_x1[nu_index] = PbchX1;
+        assign nu_x2[nu_index] = apply(PbchX2, GoldW'(c_init[PbchCellW-1:0]));
       end
 
-      assign load_x1 = pbch ? pbch_x1[nu] : StartX1;
-      assign load_x2 = pbch ? pbch_x2[nu] : apply(JumpX2, c_init);
+      assign pbch_load = pbch;
+      assign pbch_x1   = nu_x1[nu];
+      assign pbch_x2   = nu_x2[nu];
     end else begin : g_pdcch
-      assign load_x1 = StartX1;
-      assign load_x2 = apply(JumpX2, c_init);
+      assign pbch_load = 1'b0;
+      assign pbch_x1   = '0;
+      assign pbch_x2   = '0;
     end
 
     always_ff @(posedge clk) begin
-      if (load) begin
-        x1[copy] <= load_x1;
-        x2[copy] <= load_x2;
+      if (load && pbch_load) begin
+        x1[copy] <= pbch_x1;
+        x2[copy] <= pbch_x2;
+      end else if (load) begin
+        x1[copy] <= StartX1;
+        x2[copy] <= apply(JumpX2, c_init);
       end else if (copy == 0 && jump) begin
         x1[copy] <= jumped_x1[jump_bit];
         x2[copy] <= jumped_x2[jump_bit];
