@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 219 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 222 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -175,6 +175,17 @@ took their place. The later rows were drawn per file.
   read (line 350). The two changed lines of ``hps_srch_rpt`` are fields of
   a structure literal, which the script does not take as candidates, so
   that group got no row.
+- m450 to m452 were drawn with ``-f 2`` from the lines that the PBCH decode
+  direction changed in ``hps_rr`` (the first bank word of a command, lines
+  69 to 77, and the PBCH ports of the Gold unit, lines 384 and 385) and
+  ``hps_rr_gold`` (the PBCH start offsets, lines 93 to 101, and the PBCH
+  start of each generator, lines 138 to 174), each block a group of its
+  own. The port connections and the offset function hold no candidate
+  line, and the last group already held m193. Their ids start at m450
+  because the draw ran on a copy of the table whose last id was m449. The
+  eleven older rows of the two files moved to the new lines of their
+  identical text. Six of them (m12, m67 and m189 to m192) had been one line
+  above their text since the LLRs-missing flag was added.
 
 Fault operators
 ---------------
@@ -323,7 +334,10 @@ time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
 killed, m110 in 144 s (the unchanged copy took 50 s) and the others in 2 to
 29 s. m263 to m268 were run the same way and killed, the rows of ``llrbuf``
 and ``rr`` in under 2 s and those of ``srch`` in 40 s (m264) and 68 s
-(m263). The inner checker's assertions on the dispatch order kill the new rows:
+(m263). m450 to m452 and the eleven moved rows of ``rr`` were run the same
+way and killed in 1 to 9 s each: m450 and m451 by the checker's read window
+(``a_read_window``), m452 by the testbench's compare of a PBCH channel
+memory with the model. The inner checker's assertions on the dispatch order kill the new rows:
 m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.

@@ -5,16 +5,18 @@ hps_rr rate-recovers one decode command at a time. It takes the command from
 hps_srch, reads the command's LLRs from the search bank, descrambles them and
 places them in mother-code order in the spare half of a core's channel
 memory, at their sub-block deinterleaved addresses. It then hands the
-command to that core. A PDCCH command is one candidate. A UCI command is one
-code block, and the two blocks of a segmented job are two commands that can
-go to different cores.
+command to that core. A PDCCH command is one candidate, and a PBCH command
+is one nu hypothesis of a PBCH decode job. A UCI command is one code block,
+and the two blocks of a segmented job are two commands that can go to
+different cores.
 
-The two kinds share the read ports, the Gold generators, the write register
+The kinds share the read ports, the Gold generators, the write register
 and the hand-off, and differ in how they walk the LLRs:
 
 - A PDCCH candidate is worked in beats of four y positions. Each beat reads
   up to four repetition copies, one per read port, and writes four finished
-  values with plain writes.
+  values with plain writes. A PBCH hypothesis is worked the same way, as a
+  candidate of AL 8 whose LLRs start at bank word W.
 - A UCI block is worked in bank order, four LLRs a cycle. Each LLR is added
   into its position with an accumulate write, because its copies can arrive
   any number of cycles apart.
@@ -61,19 +63,20 @@ The unit has one state machine.
      - kinds
      - action
    * - idle
-     - both
-     - ``cmd_in.ready`` is high. The command is registered, and for PDCCH its
-       first bank word, 27 cce.
+     - all
+     - ``cmd_in.ready`` is high. The command is registered, and with it the
+       first bank word, 27 cce for PDCCH and W for PBCH.
    * - setup
-     - both
-     - The Gold generators are loaded from c_init. For PDCCH the read windows
-       of the four copies are computed from the mode, N and E.
+     - all
+     - The Gold generators are loaded from c_init, for PBCH at the start of
+       nu. For PDCCH and PBCH the read windows of the four copies are
+       computed from the mode, N and E.
    * - search
      - UCI
      - 18 cycles. The interleaver triangle is sized and generator 0 is moved
        to the block's start in the sequence.
    * - choose
-     - both
+     - all
      - The unit waits until a core's ``spare_free`` is high. When both are
        free it takes the core it did not take last time.
    * - clear
@@ -84,14 +87,14 @@ The unit has one state machine.
      - With shortening, plain writes of +127 are issued for buffer positions
        E_r to N - 1, four a cycle.
    * - stream
-     - both
+     - all
      - One beat or four LLRs are issued a cycle. The data returns two cycles
        later, is combined and written in the cycle after that.
    * - drain
-     - both
+     - all
      - The last writes leave the pipeline.
    * - offer
-     - both
+     - all
      - The command is offered to the chosen core until it is taken.
 
 The clear and the plain writes of a UCI block travel the same three
@@ -138,6 +141,24 @@ N), P from ``SUBBLOCK_PATTERN`` in ``hps_rom_pkg``, so the four addresses of a
 beat are computed independently for any N from 32 to 1,024. A copy whose read
 port does not return ``data_valid`` two cycles after its address contributes
 zero, and the checker asserts that this never happens.
+
+PBCH hypotheses
+---------------
+
+A PBCH hypothesis carries K 56, E 864 and N 512 with repetition, AL code 3,
+c_init = N_ID^cell, its nu (0 to 7) and uci.llr_start = 4W. Its cce field is
+ignored. Coded bit i is bank LLR 4W + i, so the command's first bank word is
+W instead of 27 cce, and the geometry is that of a PDCCH candidate of AL 8:
+
+- copy 0 reads words W to W + 127 in beats 0 to 127,
+- copy 1 reads words W + 128 to W + 215 in beats 0 to 87,
+- each position n is the saturated sum of its descrambled copies, written
+  to J(n).
+
+W can be any word from 0 to 1,832, which is why the first word is taken
+from the command and not from a CCE. Only generators 0 and 1 are read. The
+checker asserts that a PBCH command has AL code 3, N 512 with repetition, a
+whole-word start, 4W + 864 within the bank and a cell of 1,007 or less.
 
 UCI blocks
 ----------
@@ -201,8 +222,17 @@ state after 1600 + 512 j steps: x1 is a constant, and x2 is a fixed 31 x 31
 matrix over GF(2) applied to c_init. The matrices are computed at elaboration
 by repeated squaring of the one-step matrix.
 
-A PDCCH candidate uses generator j for copy j. A UCI block uses generator 0
-alone. For block 1, the search state moves it on by E_r steps, one
+A PBCH hypothesis starts at index 1,600 + 864 nu, so generator j of
+hypothesis nu is loaded with the state after 1,600 + 864 nu + 512 j steps,
+for j = 0 and 1. The unit holds these 16 starts as constants: eight x1
+states and eight x2 matrices per generator, selected by nu. Because the cell
+fits in ten bits, each x2 matrix has ten columns, so the load is a small
+XOR network and a multiplexer in the setup state. The largest offset is
+1,600 + 7 x 864 + 512 = 8,160 steps. Generators 2 and 3 keep the PDCCH load,
+and a PBCH hypothesis never reads them.
+
+A PDCCH candidate uses generator j for copy j, and so does a PBCH
+hypothesis. A UCI block uses generator 0 alone. For block 1, the search state moves it on by E_r steps, one
 power-of-two jump a cycle for each set bit of E_r, with jump matrices for
 1 to 4,096 steps. The checker asserts that block 1 has E_r of 4,096 or less,
 which the segmentation rule ensures.
@@ -211,7 +241,10 @@ Cycles
 ------
 
 From acceptance to hand-off with a free core, a PDCCH candidate takes
-N/4 + 7 cycles (39, 71 and 135 cycles for N = 128, 256 and 512). A UCI block
+N/4 + 7 cycles (39, 71 and 135 cycles for N = 128, 256 and 512). A PBCH
+hypothesis takes 135 cycles, as a candidate of N = 512, which hides behind
+a decode of about 800 cycles on the other core. The case "PBCH cases" of
+the testbench measures it (the line ``PBCH: ... at most 135 cycles``). A UCI block
 takes ceil(E_r/4) + 26 cycles with repetition or puncturing, and
 ceil((N - E_r)/4) + ceil(E_r/4) + 26 with shortening. The next command is
 accepted in the cycle after the hand-off.
@@ -289,9 +322,10 @@ In the cycle after a core takes the command, ``missing_out`` carries the
 command's entry and the flag for one cycle. The last read returns before the
 drain ends, so the flag covers every word the command read. For a UCI block
 these are the words that hold bank LLRs llr_start to llr_start + E_r - 1, and
-for a PDCCH candidate the words of its CCEs. The unit sets the flag for both
-kinds alike. hps_srch applies it to UCI entries only, because PDCCH keeps the
-rule that a word not valid reads as zero LLRs.
+for a PDCCH candidate the words of its CCEs. A PBCH hypothesis reads all 216
+words W to W + 215, copy 1 from word W + 128. The unit sets the flag for
+every kind alike. hps_srch applies it to UCI and PBCH entries, because PDCCH
+keeps the rule that a word not valid reads as zero LLRs.
 
 A kill can leave up to two reads in flight. They return before the next
 command reaches its setup state, where the flag is cleared, so they never
@@ -305,8 +339,8 @@ is broadcast. Reads already issued are ignored, no further writes or clears
 are made, and a command being offered is withdrawn. A command accepted in
 the kill cycle is dropped. The partial contents of the spare half are left
 behind. They are harmless, because the spare half is used only with a
-command. The next PDCCH command writes every position below its own N, and
-the next UCI command clears the half first.
+command. The next PDCCH or PBCH command writes every position below its
+own N, and the next UCI command clears the half first.
 
 Reset returns the state machine to idle and clears the pipeline valid bits.
 From the first reset edge the read enables, the clears, the write enables,
@@ -336,10 +370,12 @@ Verification
 outputs, that the hand-off is held until taken except after a kill, that only
 one core is written and offered at a time, that writes go only to a free
 spare half, and that every read returns data two cycles later from the
-command's bank. For PDCCH it checks that every position below N is written
+command's bank. For PDCCH and PBCH it checks that every position below N is written
 exactly once with plain writes and nothing at or above N before the hand-off,
-that reads stay in the candidate's CCE range, and that repetition comes with
-N = 512. For UCI it checks one clear before any write and no write in the
+and that reads on every port stay in the candidate's CCE range or the
+hypothesis's 216 words. It checks that PDCCH repetition comes with N = 512,
+that a PBCH hypothesis reads only ports 0 and 1 with copy 1 from word
+W + 128 on, and the PBCH command fields given above. For UCI it checks one clear before any write and no write in the
 clear cycle, plain writes on distinct positions and before the first
 accumulate write, no position at or above N, reads inside the block's words,
 and block 1 within reach of the Gold jumps. For the LLRs-missing flag it
@@ -371,12 +407,21 @@ the command's LLR range is not valid. Its cases are:
   with both blocks of segmented jobs.
 - PDCCH and UCI commands back to back, with backpressure, busy spares and
   kills of random slots, and eight random words of the banks not valid.
+- PBCH (``+test=pbch``): every nu at cells 0, 1,007 and random and at W 0,
+  1,832 and random, back to back with PDCCH candidates of AL 8 and UCI
+  blocks between them, each hypothesis with a random cce field. Then all
+  eight nu on banks of all +31, all -31, all -32 and random +-31, and two
+  random runs of PBCH, PDCCH and UCI commands with backpressure, busy
+  spares, kills of random slots and eight random words not valid. The
+  expected channel half is ``hps_m_bch_rate_recover`` of the C model.
 - Missing words (``+test=missing``): UCI blocks with a word not valid at
   their first, last and a middle word and one with all words valid, a
   two-block job whose shared word is not valid (both blocks flagged), two
   two-block jobs with one block flagged each, and PDCCH candidates flagged
   at their first word, the last word of the second repetition copy and a
-  middle word, beside two that are not. The case also checks the count of
-  flags set and clear.
+  middle word, beside two that are not, and PBCH hypotheses flagged at
+  their first word, their last word and a middle word of each copy, beside
+  two that are not (one of them at W 1,832). The case also checks the count
+  of flags set and clear.
 
 A run fails when a rate-matching mode has no UCI block.
