@@ -247,7 +247,7 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_chan", "19,851", "8.6", "21,919", "129.9", "629.2", "16.9", "13.6", "``gain_s19`` into ``low_q_s20``"
    "hps_llrbuf", "28,187", "7.5", "43,330", "190.1", "723.5", "22.8", "19.0", "port
    ``slot_bus.slot`` into ``packet_word``"
-   "hps_rr", "15,718", "8.3", "22,032", "269.9", "610.2", "28.6", "17.9", "``rd2.data_valid``
+   "hps_rr", "16,411", "1.3", "22,874", "286.6", "609.2", "26.0", "14.8", "``rd2.data_valid``
    into ``write_data``"
    "hps_srch", "107,002", "1.4", "133,899", "227.0", "758.0", "21.7", "15.3", "``u_table.order_read``
    into ``u_table.head_live``"
@@ -315,6 +315,17 @@ and out) do not fit the edge of a die at 40. The layout of hps_sort predates
 the corner hook, so its corners come from ``make pnr-corners``, and
 ``make pnr-table`` checks that they agree with the worst slack of its final
 report.
+
+hps_rr was laid out again on its RTL with PBCH rate recovery (the first
+bank word of a hypothesis from the command and the PBCH Gold starts
+selected by nu), with ``make pnr PNR_TOP=hps_rr PNR_CORES=2
+SYN_THREADS=2`` at the utilisation of 28. It routed with no violation and
+the routed netlist was proved equal to the RTL. The PBCH starts added
+about 700 cells to synthesis. The worst path after layout is the one of
+the earlier RTL. The synthesis estimate's worst path runs through the
+interleaver walk of UCI blocks (``rem`` into ``step_ahead``, 1.3 ps,
+against 8.3 ps before the change), which the change did not touch. Once
+placed, that path has more than the worst slack of 286.6 ps.
 
 hps_scl_llr keeps each path's two stage arrays, 64 rows of 256 bits, in four
 fakeregfile_64x64 macros each, 64 macros in all. They take 14,981 um2 of a
