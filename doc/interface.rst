@@ -833,12 +833,11 @@ Search descriptor, PBCH decode form
 A PBCH decode job is INVALID when CELL exceeds 1,007, LMAX is 3, MASK is
 zero or names a nu of 4 or more with L_max 4, or 4W + 864 exceeds 8,192. The
 search controller makes the checks when it takes the job in, as for UCI
-decode jobs.
-
-The decode direction is not yet built: a ``SRCH_PUSH`` whose staged KIND is
-1 completes with ``pslverr``, queues nothing and sets
-``IRQ_STATUS.ADDR_ERROR``. The decode form, its report and its rules below
-are the specification it will be built to.
+decode jobs. A ``SRCH_PUSH`` whose staged KIND is 1 queues a PBCH decode job
+under the same full-queue rule as a PDCCH search push, and the register file
+checks none of its fields. A kill that reaches the job in the cycle of the
+check or before it ends the job ABORTED or OVERRUN, and a later one finds it
+INVALID. A PBCH decode job holds no store entry and never waits for one.
 
 Each hypothesis takes one decode-table entry, never shared with another
 candidate or job and never found by a lookup. A hypothesis that finds no
@@ -1070,7 +1069,9 @@ produced, 25:16 CELL, 27:26 LMAX, 33:28 SSB, 44:34 W, and zero above, with
 A PBCH decode report has no hits. Beat 1 gives 9:0 CELL, 11:10 LMAX, 19:12
 MASK, 30:20 W, 31 PASS (a hypothesis passed), 34:32 NU (the winner's nu),
 38:35 PASSED (the number of hypotheses that passed), 39 MISSING (a word of
-the range was not valid, so no hypothesis passed), and zero above. A report
+the range was not valid, so no hypothesis passed), and zero above. MISSING
+is known only from hypotheses that were decoded, so it stays clear when a
+full decode table skipped every hypothesis of the job. A report
 that is not OK ends at beat 1 with PASS, NU, PASSED and MISSING zero. An OK
 report has beat 2: 15:0 the winner's full path metric, 31:16 its decode
 cycles, and 63:32 the 32 payload bits in payload order (a_0 at bit 63, the
@@ -1181,8 +1182,7 @@ When requests meet
    * - push to a full queue
      - ``pslverr``, nothing queued, ``IRQ_STATUS.PUSH_FULL`` set; a dispatch in
        the same cycle does not make room for it
-   * - push of a refused kind (KIND 3, or KIND 1 on ``SRCH_PUSH``) to a
-       full queue
+   * - push of the refused kind (KIND 3) to a full queue
      - ``pslverr``, nothing queued, ``IRQ_STATUS.ADDR_ERROR`` set and
        ``PUSH_FULL`` not set
    * - ``ABORT`` write and strobe

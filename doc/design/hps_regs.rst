@@ -68,10 +68,9 @@ threshold tables and the threshold addresses with an AL code above 4 (0x940
 to 0x9FF and 0xB40 to 0xBFF) are outside the map. A push to a queue whose
 count (as reported by hps_slot) is ``QueueDepth`` completes with ``pslverr``,
 queues nothing and sets ``PUSH_FULL``. The same happens to a ``GEN_PUSH`` of
-the UCI form while ``host.pay_free`` is low. A push whose staged kind is not
-built (KIND 3 on either queue, and KIND 1 on the search queue, whose PBCH
-decode direction is not built yet) completes with ``pslverr``, queues
-nothing and sets ``ADDR_ERROR``. That refusal is judged before the queue
+the UCI form while ``host.pay_free`` is low. A push whose staged kind is
+reserved (KIND 3 on either queue) completes with ``pslverr``, queues nothing
+and sets ``ADDR_ERROR``. That refusal is judged before the queue
 count, so such a push to a full queue sets ``ADDR_ERROR`` and not
 ``PUSH_FULL``. Writes to read-only registers complete without error and
 change nothing.
@@ -180,8 +179,7 @@ of its fields. The INVALID rules of the form are applied by hps_slot.
 The PBCH decode form takes CELL, LMAX and MASK from word 1 and W from word 2
 into ``srch_desc.pbch`` and ``srch_desc.llr_word``, with the UE, counts and
 CCE starts zero. The form is unpacked on ``host.srch_push_desc`` as the
-others are, but its push is refused (see Errors) until the search side of
-PBCH is built.
+others are, and its push is taken under the full-queue rule alone.
 
 A staged KIND 3 unpacks in the PDCCH form and carries the kind as written,
 which no push lets through.
@@ -386,9 +384,10 @@ The directed part covers:
   the first access after reset;
 - both PBCH forms with every unused bit set and their staging words read
   back, a PBCH generate push without a free payload entry and during a copy
-  (neither refused nor held) and to a full queue, and pushes of KIND 3 on
-  both queues and of KIND 1 on the search queue, with and without room in
-  the queue, each refused with ``ADDR_ERROR`` alone;
+  (neither refused nor held) and to a full queue, a PBCH decode push taken
+  with room and refused with ``PUSH_FULL`` alone without, and pushes of
+  KIND 3 on both queues, with and without room in the queue, each refused
+  with ``ADDR_ERROR`` alone;
 - random traffic with strobes, events, payload writes, pushes of every kind
   on both queues and random ``pay_free`` and ``pay_busy``, and a reset in
   random traffic. The test fails with fewer than 10 PBCH generate pushes or

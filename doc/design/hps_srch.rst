@@ -13,7 +13,9 @@ job order once all of a job's decodes have been walked.
 UCI decode jobs share the queue, the job table, the decode table, the
 dispatch and the report order. Each of their code blocks gets a table entry
 of its own, and the winner of each block goes to a result store instead of
-the hit memory (see UCI decode jobs below).
+the hit memory (see UCI decode jobs below). PBCH decode jobs do the same
+with one entry per SSB hypothesis, and their running winner is kept in the
+job table (see PBCH decode jobs below).
 
 The unit is split into eight parts, one module each.
 
@@ -565,6 +567,116 @@ are freed in any state and a walk of them stops. The store entry stays with
 the job until its report (header and beat 1) has left. Reset frees every
 store entry. The payload RAM is not reset.
 
+PBCH decode jobs
+----------------
+
+A PBCH decode job tries the nu hypotheses of its mask, each as a PDCCH
+decode of A 32 at AL 8 over the job's 864 LLRs. Nothing of the job waits
+for a shared resource: its descriptor fields and its running winner live in
+its slot of the job table, and its hypotheses compete for table entries as
+PDCCH candidates do.
+
+Intake and enumeration
+~~~~~~~~~~~~~~~~~~~~~~
+
+The enumerator registers CELL, LMAX, MASK and W at intake and checks the
+INVALID rules of the Interface note in the next cycle:
+
+- CELL above 1,007;
+- LMAX code 3;
+- MASK zero, or any of bits 7 to 4 set with L_max 4;
+- W above 1,832 (4W + 864 past the bank).
+
+A job that is INVALID, or was not OK when it arrived, sends its end marker
+and nothing else, and a kill in the cycle of the check wins over INVALID.
+An OK job then issues one lookup a cycle, for the lowest hypothesis still
+in its mask, with the ordinals 0 upward, and the last carries the end
+marker. The key of a hypothesis has KIND 1, the job's slot, AL code 3,
+A 32, c_init = CELL and the job index and nu in the CCE field. The compare
+stage never matches a key that is not PDCCH and the commit stage never
+appends to one, so each hypothesis has its own entry with a single consumer
+record. When the table is full the job's TABLE_FULL flag is set and the
+rest of its lookups are dropped, exactly as for PDCCH candidates, so the
+hypotheses decoded are always a prefix of the mask in nu order.
+
+Dispatch
+~~~~~~~~
+
+PBCH entries leave in allocation order with the others. The construction
+request is the PDCCH one for K 56 and E 864, and the command carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``entry``, ``generation``, ``slot``, ``bank``
+     - as for a PDCCH entry
+   * - ``kind``, ``nu``
+     - KindPbch and the hypothesis
+   * - ``al``, ``a``, ``c_init``
+     - 3, 32 and CELL, from the key
+   * - ``stop``
+     - checkpoints of K 56 and the thresholds of AL code 3 and the K bin of
+       56, read from the window's bank as for PDCCH
+   * - ``uci.llr_start``, ``uci.e``
+     - 4W and 864, with ``uci.block`` and ``uci.long_crc`` zero
+   * - ``cce``
+     - zero
+   * - ``cons``
+     - the construction response
+
+Result walk
+~~~~~~~~~~~
+
+A current PBCH result is walked like a PDCCH result, with Begin marking the
+entry Walking and ranking the paths. In the next cycle (BchPick) the walk
+looks for live paths whose 24-bit syndrome is zero. The core reports the
+syndrome against the PBCH constant, so this is the PDCCH check with RNTI 0.
+The best of them in the ranking gives the hypothesis metric and its first
+32 decided bits in CRC order, reversed so that a'_0 is bit 31. The
+hypothesis passes when such a path exists and the entry's LLRs-missing
+flag is clear. In BchDone the walk hands the hypothesis to the job table,
+counts the record as walked and holds the job index, and then releases the
+result and frees the entry. A hypothesis takes three cycles after Begin.
+
+The job table keeps per job a pass bit, a count of passing hypotheses, a
+missing bit and the winner's nu, metric, cycles and 32 bits. A hypothesis
+that passes replaces the winner when there is none yet, when its metric is
+smaller, or when the metrics are equal and its nu is lower. The last rule is
+needed because the two cores can finish hypotheses out of nu order. The
+count and the missing bit (an OR over the hypotheses walked) are updated
+for every hypothesis. A killed walk hands nothing over.
+
+Report
+~~~~~~
+
+Report assembly builds the header with KIND 1, UE zero, no hits and, for an
+OK job, the TABLE_FULL flag. Beat 1 (``rpt_bdec_t``) carries CELL, LMAX,
+MASK and W, and PASS, NU, PASSED and MISSING when the status is OK. A
+report that is not OK ends there. For an OK report, assembly asks the
+search side's own hps_bch instance for the payload mask while the header
+and beat 1 wait on the stream. The instance is the generate side's unit
+type: it takes the winner's 32 scrambled bits, CELL and LMAX, reads v from
+the two unscrambled SFN positions of the word and answers one cycle later.
+In BchMask the answer is XORed onto the winner's bits and bit G(j) of the
+result is placed at payload bit i, with j the position of payload bit i in
+the interleaving order (``pbch_position``), so that a_0 lands at bit 31.
+Beat 2 (``rpt_bdec_result_t``) then gives metric, cycles and payload, or
+zero without a pass, and carries ``tlast``. A report is offered at the
+earliest two cycles after beat 1 has left.
+
+Abort, overrun and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A kill acts on PBCH jobs as on PDCCH jobs: the job takes the kill's status,
+the enumerator drops its lookups, its entries are freed in any state and a
+walk of one of them stops before it reaches the job table. A result that
+arrives for a freed entry is dropped by its generation bit. Reset clears
+the pass bits, counts and missing bits of every job and the report
+assembly's request state. The winner's nu, metric, cycles and bits are
+data and are read only behind a set pass bit.
+
 Abort and overrun
 -----------------
 
@@ -653,7 +765,13 @@ SVA, is bound as well (see the Formal verification note).
 The testbench in ``dv/unit/srch`` drives the unit with a construction
 stand-in, a rate recovery stand-in and two core stand-ins that decode with
 the C model and the thresholds of each command, and checks every report
-against a reference written in the testbench from the rules above. For UCI
+against a reference written in the testbench from the rules above. For PBCH
+jobs the stand-ins find the job of each command by bank, first LLR and
+cell, check its fields and construction, and decode the hypothesis with the
+model's PBCH rate recovery and list decoder, or from a plan (see
+``bch_winners``). Every PBCH report is compared with beats built in
+``srch_ref.c`` from those results, the flags chosen per hypothesis and the
+model's descrambling and de-interleaving. For UCI
 jobs the stand-ins find the job of each command by bank, first LLR, E_r and
 c_init, check the command's sizes and construction against the model, and
 decode the block with the model's rate recovery and UCI list decoder. Every
@@ -731,6 +849,39 @@ its window's epoch. Its cases are:
    * - ``uci_reset``
      - reset while a UCI block is decoding, and a job taken in the first
        cycle after it
+   * - ``bch_masks``
+     - real blocks placed with the model's PBCH encoder for every mask size
+       from one to eight, L_max 4, 8 and 64, the true nu inside the mask,
+       then outside it, a range with noise alone, and the range ending at
+       the bank's last LLR with SSB index 63; every passing job must return
+       the payload placed
+   * - ``bch_winners``
+     - planned hypothesis results under three core timings: the least
+       metric wins, equal metrics go to the lowest nu, no hypothesis passes,
+       hypotheses flagged for missing LLRs never pass whatever their metric,
+       a job with every hypothesis flagged, and one hypothesis alone; the
+       planned paths include decoys (a failed path with a zero syndrome and
+       a live one with the late bits set, both of smaller metric) and an
+       equal metric on a higher path
+   * - ``bch_invalid``
+     - each PBCH INVALID rule once, the valid jobs at the edges (CELL 1,007,
+       W 1,832, nu 3 with L_max 4), and a LATE job; no job that does not
+       run is decoded
+   * - ``bch_table_full``
+     - a PDCCH job of 80 candidates and PBCH jobs take the table while
+       construction is held, so one job fills it part way through its mask
+       and a later one gets no entry; each report must be that of exactly
+       the hypotheses decoded, and a job after the drain decodes all eight
+   * - ``bch_abort``
+     - an abort while both cores hold hypotheses of one job, with jobs of
+       another window around it and a later job of the aborted slot
+   * - ``bch_overrun``
+     - an overrun at a random time over PBCH, UCI and PDCCH jobs of two
+       windows
+   * - ``bch_mixed``
+     - PBCH, UCI and PDCCH jobs in one window on real blocks, and two PBCH
+       jobs on one range with different cells, of which only the placed one
+       passes
    * - ``random``
      - random UEs, placements, candidate lists, tokens, kills, backpressure
        and decode latencies, two heavy runs (the table may fill) and two

@@ -65,7 +65,7 @@ module hps_srch_formal_chk
     input logic    [   Jobs-1:0][OrdinalW-1:0] job_walked,
     input logic    [JobIdxW-1:0]               head_index,
     input logic    [   Jobs-1:0]               walk_held,
-    input logic    [        3:0]               rpt_state,
+    input logic    [        4:0]               rpt_state,
 
     // UCI RESULT STORE
     input logic                                      store_take,
@@ -318,6 +318,8 @@ module hps_srch_formal_chk
   localparam logic [3:0] WalkRelease = 4'd9;
   localparam logic [3:0] WalkUciWord = 4'd10;
   localparam logic [3:0] WalkUciDone = 4'd11;
+  localparam logic [3:0] WalkBchPick = 4'd12;
+  localparam logic [3:0] WalkBchDone = 4'd13;
 
   logic [Nodes-1:0] member;
   logic [Nodes-1:0][EntIdxW-1:0] member_entry;
@@ -347,7 +349,8 @@ module hps_srch_formal_chk
   assign cursor_job = walk_node[NodeW-1:OrdinalW];
   assign walk_active = !walk_idle;
   assign walk_on_member = walk_state >= WalkEval && walk_state <= WalkList
-      || walk_state == WalkUciWord || walk_state == WalkUciDone;
+      || walk_state == WalkUciWord || walk_state == WalkUciDone
+      || walk_state == WalkBchPick || walk_state == WalkBchDone;
   assign walk_past_member = walk_state == WalkNext || walk_state == WalkRelease;
   assign walk_reading = walk_state > WalkEval && walk_state < WalkRelease;
   assign cand_any = cand_valid || cand_end;
@@ -372,7 +375,8 @@ module hps_srch_formal_chk
       .commit_entry (commit_alloc ? alloc_entry : commit_entry),
       .commit_node  (commit_node),
       .freed        (freed_now),
-      .walk_list    (walk_state == WalkList || walk_state == WalkUciDone),
+      .walk_list    (walk_state == WalkList || walk_state == WalkUciDone
+                     || walk_state == WalkBchDone),
       .walk_entry   (walk_entry),
       .walk_node    (walk_node),
       .member       (member),
@@ -673,7 +677,7 @@ module hps_srch_formal_chk
   assert property (link_write && walk_active |-> walk_node != link_write_node);
 
   l_reuse_report :
-  assert property (rpt_state != 4'd0 |-> job_records[head_index] == '0 && job_enum_done[head_index]);
+  assert property (rpt_state != 5'd0 |-> job_records[head_index] == '0 && job_enum_done[head_index]);
 
   function automatic logic records_owned();
     for (int record = 0; record < Records; record++) begin

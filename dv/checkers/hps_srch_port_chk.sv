@@ -50,7 +50,9 @@ module hps_srch_port_chk
   logic [HitCountW+2:0] beats_left;
   logic uci_info;  // beat 1 of a UCI report is next
   logic uci_ok;
+  logic bch_info;  // beat 1 of a PBCH report is next
   rpt_udec_t info;
+  rpt_bdec_t bdec;
   logic accept;
   logic beat;
   logic header_beat;
@@ -61,6 +63,7 @@ module hps_srch_port_chk
   assign header_beat = beat && !in_packet;
   assign header = rpt_header_t'(rpt.data);
   assign info = rpt_udec_t'(rpt.data);
+  assign bdec = rpt_bdec_t'(rpt.data);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,6 +74,7 @@ module hps_srch_port_chk
       beats_left <= '0;
       uci_info <= 1'b0;
       uci_ok <= 1'b0;
+      bch_info <= 1'b0;
     end else begin
       if (accept) begin
         intake_seq[intake_write] <= job_in.job.meta.seq;
@@ -86,9 +90,14 @@ module hps_srch_port_chk
       if (beat) begin
         in_packet <= !rpt.last;
         uci_info  <= header_beat && header.kind == KindUci;
+        bch_info  <= header_beat && header.kind == KindPbch;
         if (header_beat) begin
           uci_ok <= header.status == StOk;
-          beats_left <= (HitCountW + 3)'(header.hit_count) * 4;
+          if (header.kind == KindPbch) begin
+            beats_left <= header.status == StOk ? (HitCountW + 3)'(2) : (HitCountW + 3)'(1);
+          end else begin
+            beats_left <= (HitCountW + 3)'(header.hit_count) * 4;
+          end
         end else if (uci_info) begin
           beats_left <= (HitCountW + 3)'((info.a + UciAW'(RptW - 1)) / RptW) + 1'b1;
         end else begin
@@ -201,6 +210,22 @@ module hps_srch_port_chk
                    && !(info.missing1 && info.pass1)
                    && (uci_ok || (!info.missing0 && !info.missing1))
                    && (info.two_blocks || !info.missing1));
+
+  // A PBCH report flags only a full table, and its beat 1 counts the
+  // passing hypotheses of its own mask, with the winner among them
+  a_bch_header :
+  assert property (@(posedge clk) disable iff (!checking)
+                   header_beat && header.kind == KindPbch |-> header.hit_count == '0
+                   && !header.flags.skipped && !header.flags.hits_dropped && !header.flags.truncated
+                   && header.ue == '0);
+
+  a_bch_info :
+  assert property (@(posedge clk) disable iff (!checking)
+                   beat && bch_info |-> bdec.reserved == '0
+                   && (uci_ok ? bdec.pass == (bdec.passed != '0)
+                       && 32'(bdec.passed) <= $countones(bdec.mask)
+                       && (!bdec.pass || bdec.mask[bdec.nu])
+                       : !bdec.pass && bdec.nu == '0 && bdec.passed == '0 && !bdec.missing));
 
   a_jobs_bounded :
   assert property (@(posedge clk) disable iff (!checking) intake_count <= (JobIdxW + 1)'(Jobs));

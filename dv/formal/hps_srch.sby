@@ -64,8 +64,10 @@ hps_srch_formal.f
 ../../rtl/if/hps_core_result_if.sv
 ../../rtl/if/hps_rpt_if.sv
 ../../rtl/if/hps_stop_if.sv
+../../rtl/if/hps_bch_if.sv
 ../../rtl/common/hps_ram_sp.sv
 ../../rtl/common/hps_ram_tp.sv
+../../rtl/gen/hps_bch.sv
 ../../rtl/ctl/hps_srch_pkg.sv
 ../../rtl/ctl/hps_srch_jobs.sv
 ../../rtl/ctl/hps_srch_enum.sv

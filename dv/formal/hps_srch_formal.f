@@ -7,8 +7,10 @@ hps_missing_if.sv
 hps_core_result_if.sv
 hps_rpt_if.sv
 hps_stop_if.sv
+hps_bch_if.sv
 hps_ram_sp.sv
 hps_ram_tp.sv
+hps_bch.sv
 hps_srch_pkg.sv
 hps_srch_jobs.sv
 hps_srch_enum.sv

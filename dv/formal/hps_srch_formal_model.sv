@@ -95,11 +95,12 @@ module hps_srch_formal_model
       if (header) begin
         reported <= reported + 1'b1;
       end
-      // A UCI report has beat 1, and when OK beat 2 and ceil(A / 64) payload beats.
+      // A UCI report has beat 1, and when OK beat 2 and ceil(A / 64) payload
+      // beats. A PBCH report has beat 1, and when OK beat 2.
       if (beat) begin
         open <= !rpt_last;
         uci_info <= header && header_fields.kind == KindUci && header_fields.status == StOk;
-        if (header && header_fields.kind == KindUci) begin
+        if (header && header_fields.kind != KindPdcch) begin
           beats_left <= header_fields.status == StOk ? 12'd2 : 12'd1;
         end else if (header) begin
           beats_left <= 12'(header_fields.hit_count) * 12'd4;
@@ -141,7 +142,16 @@ module hps_srch_formal_model
         || 4 * int'(uci_job.desc.llr_word) + e > 8192 || k + pc > e / blocks;
   endfunction
 
-  assign job_invalid = job.desc.kind == KindUci && uci_invalid(job);
+  // PBCH DESCRIPTOR RULES
+  function automatic logic pbch_invalid(input srch_job_t pbch_job);
+    return pbch_job.desc.pbch.cell_id > PbchCellW'(PbchCellMax)
+        || pbch_job.desc.pbch.lmax == LmaxReserved || pbch_job.desc.pbch.mask == '0
+        || (pbch_job.desc.pbch.lmax == Lmax4 && pbch_job.desc.pbch.mask[7:4] != '0)
+        || 4 * int'(pbch_job.desc.llr_word) + PbchE > BankLlrs;
+  endfunction
+
+  assign job_invalid = job.desc.kind == KindUci && uci_invalid(job)
+      || job.desc.kind == KindPbch && pbch_invalid(job);
 
   assign job_killed = kill_hits(kill, job.desc.slot);
 

@@ -156,8 +156,7 @@ module hps_regs
 
   // Kinds not built are refused as an address error, whatever the queue count
   assign gen_kind_refused = host.gen_push_desc.kind == KindReserved;
-  assign srch_kind_refused = host.srch_push_desc.kind == KindReserved ||
-                             host.srch_push_desc.kind == KindPbch;
+  assign srch_kind_refused = host.srch_push_desc.kind == KindReserved;
   assign kind_refused = req_write && ((req_area == AreaGenPush && gen_kind_refused) ||
                                       (req_area == AreaSrchPush && srch_kind_refused));
   assign push_full = req_write && !kind_refused &&

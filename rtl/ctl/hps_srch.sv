@@ -76,6 +76,11 @@ module hps_srch
   kind_e head_kind;
   uci_job_t head_uci;
   logic head_store_held;
+  logic bch_valid;
+  logic [JobIdxW-1:0] bch_job;
+  bch_hypothesis_t bch_hypothesis;
+  pbch_dec_t head_pbch;
+  bch_verdict_t head_bch;
 
   hps_srch_jobs #(
       .Jobs    (Jobs),
@@ -111,6 +116,9 @@ module hps_srch
       .store_take   (store_take),
       .store_job    (store_job),
       .store_index  (store_index),
+      .bch_valid    (bch_valid),
+      .bch_job      (bch_job),
+      .bch_hypothesis(bch_hypothesis),
       .status       (job_status),
       .table_full   (job_table_full),
       .rnti_valid   (job_rnti_valid),
@@ -129,6 +137,8 @@ module hps_srch
       .head_kind    (head_kind),
       .head_uci     (head_uci),
       .head_store_held(head_store_held),
+      .head_pbch    (head_pbch),
+      .head_bch     (head_bch),
       .release_valid(release_valid)
   );
 
@@ -339,7 +349,10 @@ module hps_srch
       .verdict_write (verdict_write),
       .verdict_index (verdict_index),
       .verdict_block (verdict_block),
-      .verdict_data  (verdict_data)
+      .verdict_data  (verdict_data),
+      .bch_valid     (bch_valid),
+      .bch_job       (bch_job),
+      .bch_hypothesis(bch_hypothesis)
   );
 
   // HIT MEMORY
@@ -410,6 +423,15 @@ module hps_srch
       .verdict       (verdict)
   );
 
+  // PBCH PAYLOAD MASK
+  hps_bch_if bch ();
+
+  hps_bch u_bch (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .port (bch)
+  );
+
   // REPORTS
   hps_srch_rpt #(
       .Jobs    (Jobs),
@@ -430,6 +452,8 @@ module hps_srch
       .head_kind     (head_kind),
       .head_uci      (head_uci),
       .head_store_held(head_store_held),
+      .head_pbch     (head_pbch),
+      .head_bch      (head_bch),
       .release_valid (release_valid),
       .word_read     (word_read),
       .word_read_addr(word_read_addr),
@@ -447,6 +471,7 @@ module hps_srch
       .rec_read_data (rec_read_data),
       .free_valid    (free_valid),
       .free_owner    (free_owner),
+      .bch           (bch),
       .rpt           (rpt)
   );
 

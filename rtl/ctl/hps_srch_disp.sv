@@ -51,6 +51,11 @@ module hps_srch_disp
   logic [WordAddrW-1:0] llr_word;
   logic block;
   logic [BankLlrW-1:0] llr_start;
+  logic [JobIdxW-1:0] owner;
+
+  // A UCI key holds its job above the block, a PBCH key above nu
+  assign owner = disp_key.kind == KindPbch ? disp_key.cce[PbchNuW+:JobIdxW]
+      : disp_key.cce[JobIdxW:1];
 
   assign disp_take = state == Idle && disp_valid;
 
@@ -98,11 +103,11 @@ module hps_srch_disp
       generation <= disp_generation;
       key <= disp_key;
       parity <= disp_parity;
-      uci_k <= job_uci[disp_key.cce[JobIdxW:1]].blk.k;
-      uci_e <= job_uci[disp_key.cce[JobIdxW:1]].blk.e;
-      uci_long_crc <= job_uci[disp_key.cce[JobIdxW:1]].blk.long_crc;
-      llr_word <= job_uci[disp_key.cce[JobIdxW:1]].llr_word;
-      block <= disp_key.cce[0];
+      uci_k <= job_uci[owner].blk.k;
+      uci_e <= job_uci[owner].blk.e;
+      uci_long_crc <= job_uci[owner].blk.long_crc;
+      llr_word <= job_uci[owner].llr_word;
+      block <= disp_key.kind == KindUci && disp_key.cce[0];
     end
   end
 
@@ -157,6 +162,22 @@ module hps_srch_disp
             c_init: key.c_init,
             stop: '0,
             uci: '{block: block, long_crc: uci_long_crc, e: uci_e, llr_start: llr_start},
+            cons: cons.rsp
+        };
+      end else if (key.kind == KindPbch) begin
+        dec_cmd.cmd <= '{
+            entry: entry,
+            generation: generation,
+            slot: key.slot,
+            bank: key.slot[0],
+            kind: KindPbch,
+            nu: key.cce[PbchNuW-1:0],
+            al: key.al,
+            cce: '0,
+            a: key.a,
+            c_init: key.c_init,
+            stop: '{index: stop_index, threshold: stop_rd.threshold},
+            uci: '{block: 1'b0, long_crc: 1'b0, e: UciEW'(PbchE), llr_start: llr_start},
             cons: cons.rsp
         };
       end else begin

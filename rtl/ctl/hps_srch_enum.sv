@@ -52,7 +52,9 @@ module hps_srch_enum
     UciSize,
     UciCheck,
     UciWait,
-    UciIssue
+    UciIssue,
+    BchCheck,
+    BchIssue
   } enum_state_e;
 
   // CURRENT JOB
@@ -80,6 +82,16 @@ module hps_srch_enum
   logic uci_bad;
   logic uci_block;
 
+  // PBCH JOB
+  localparam int unsigned PbchLastWord = (BankLlrs - PbchE) / LlrsPerWord;  // 1,832
+
+  logic [PbchCellW-1:0] bch_cell;
+  lmax_e bch_lmax;
+  logic [PbchNuNum-1:0] bch_left;  // hypotheses not yet issued
+  logic [PbchNuW-1:0] bch_nu;
+  logic bch_last;
+  logic bch_bad;
+
   // INTAKE
   logic [AlNum-1:0][CandCountW-1:0] in_count;
   logic [AlNum-1:0] in_present;
@@ -101,7 +113,7 @@ module hps_srch_enum
       end
     end
     intake_live = job_in.job.meta.status == StOk && !kill_hits(kill, job_in.job.desc.slot)
-        && (job_in.job.desc.kind == KindUci || in_present != '0);
+        && (job_in.job.desc.kind != KindPdcch || in_present != '0);
   end
 
   // ITERATION
@@ -142,6 +154,20 @@ module hps_srch_enum
     uci_room = store_space && (uci_blk.two_blocks ? table_room_two : table_room);
   end
 
+  // PBCH CHECKS AND HYPOTHESES
+  always_comb begin
+    bch_bad = bch_cell > PbchCellW'(PbchCellMax) || bch_lmax == LmaxReserved || bch_left == '0
+        || (bch_lmax == Lmax4 && bch_left[PbchNuNum-1:PbchNuNum/2] != '0)
+        || uci_w > WordAddrW'(PbchLastWord);
+    bch_nu = '0;
+    for (int nu = PbchNuNum - 1; nu >= 0; nu--) begin
+      if (bch_left[nu]) begin
+        bch_nu = PbchNuW'(nu);
+      end
+    end
+    bch_last = (bch_left & (bch_left - 1'b1)) == '0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= Idle;
@@ -150,8 +176,12 @@ module hps_srch_enum
       case (state)
         Idle: begin
           if (accept_valid) begin
-            state <= job_in.job.desc.kind == KindUci ? UciSize : Run;
-            live  <= intake_live;
+            case (job_in.job.desc.kind)
+              KindUci: state <= UciSize;
+              KindPbch: state <= BchCheck;
+              default: state <= Run;
+            endcase
+            live <= intake_live;
           end
         end
         Run: begin
@@ -182,6 +212,16 @@ module hps_srch_enum
             live  <= 1'b0;
           end
         end
+        BchCheck: begin
+          state <= BchIssue;
+          live  <= !stop && !bch_bad;
+        end
+        BchIssue: begin
+          if (stop || bch_last) begin
+            state <= Idle;
+            live  <= 1'b0;
+          end
+        end
         default: state <= Idle;
       endcase
     end
@@ -193,9 +233,12 @@ module hps_srch_enum
         job <= tail_index;
         job_slot <= job_in.job.desc.slot;
         job_parity <= job_in.job.meta.epoch[0];
-        job_c_init <= job_in.job.desc.kind == KindUci ?
-            uci_c_init_of(job_in.job.meta.cfg.uci_rnti, job_in.job.meta.cfg.uci_nid) :
-            c_init_of(job_in.job.meta.cfg.n_rnti, job_in.job.meta.cfg.n_id);
+        case (job_in.job.desc.kind)
+          KindUci:
+          job_c_init <= uci_c_init_of(job_in.job.meta.cfg.uci_rnti, job_in.job.meta.cfg.uci_nid);
+          KindPbch: job_c_init <= CinitW'(job_in.job.desc.pbch.cell_id);
+          default: job_c_init <= c_init_of(job_in.job.meta.cfg.n_rnti, job_in.job.meta.cfg.n_id);
+        endcase
         job_size <= job_in.job.meta.cfg.size;
         job_count <= (AlCodes * CandCountW)'(in_count);
         job_cce <= (AlCodes * CandPerAl * CceW)'(job_in.job.desc.cce);
@@ -207,6 +250,9 @@ module hps_srch_enum
         uci_w <= job_in.job.desc.llr_word;
         uci_ue_valid <= job_in.job.meta.cfg.valid;
         uci_block <= 1'b0;
+        bch_cell <= job_in.job.desc.pbch.cell_id;
+        bch_lmax <= job_in.job.desc.pbch.lmax;
+        bch_left <= job_in.job.desc.pbch.mask;
       end
     end else if (state == Run) begin
       if (!size_index) begin
@@ -222,6 +268,8 @@ module hps_srch_enum
       end
     end else if (state == UciIssue) begin
       uci_block <= 1'b1;
+    end else if (state == BchIssue) begin
+      bch_left <= bch_left & (bch_left - 1'b1);
     end
     if (state == UciSize) begin
       uci_blk <= uci_blk_of(uci_a, uci_e);
@@ -232,7 +280,7 @@ module hps_srch_enum
   assign blk_valid = state == UciCheck;
   assign blk_job = job;
   assign blk_out = uci_blk;
-  assign invalid_valid = state == UciCheck && live && uci_bad;
+  assign invalid_valid = (state == UciCheck && live && uci_bad) || (state == BchCheck && live && bch_bad);
   assign invalid_job = job;
   assign store_take = state == UciWait && !stop && uci_room;
   assign store_job = job;
@@ -243,7 +291,7 @@ module hps_srch_enum
   logic cand_end;  // last item of the job
   logic cand_first;
   logic cand_repeat;  // size 1 equal to size 0
-  logic cand_uci;
+  logic cand_uci;  // UCI or PBCH, no skip rules
   logic [JobIdxW-1:0] cand_job;
   dec_key_t cand_key;
   logic cand_parity;
@@ -255,12 +303,13 @@ module hps_srch_enum
       cand_end <= 1'b0;
       first_pending <= 1'b0;
     end else begin
-      cand_valid <= (state == Run || state == UciIssue) && !stop;
+      cand_valid <= (state == Run || state == UciIssue || state == BchIssue) && !stop;
       cand_end <= state == Run && (stop || last_candidate)
-          || state == UciWait && stop || state == UciIssue && (stop || uci_last_block);
+          || state == UciWait && stop || state == UciIssue && (stop || uci_last_block)
+          || state == BchIssue && (stop || bch_last);
       if (accept_valid) begin
         first_pending <= 1'b1;
-      end else if (state == Run || state == UciIssue) begin
+      end else if (state == Run || state == UciIssue || state == BchIssue) begin
         first_pending <= 1'b0;
       end
     end
@@ -280,6 +329,15 @@ module hps_srch_enum
             al: al,
             cce: job_cce[al][index[CandCountW-2:0]],
             a: job_size[size_index],
+            c_init: job_c_init
+        };
+      end else if (state == BchIssue) begin
+        cand_key <= '{
+            kind: KindPbch,
+            slot: job_slot,
+            al: al_code_t'(PbchAlCode),
+            cce: CceW'({job, bch_nu}),
+            a: AW'(PbchA),
             c_init: job_c_init
         };
       end else begin

@@ -41,6 +41,9 @@ module hps_srch_jobs
     input logic               store_take,
     input logic [JobIdxW-1:0] store_job,
     input logic [UciStoreIdxW-1:0] store_index,
+    input logic               bch_valid,
+    input logic [JobIdxW-1:0] bch_job,
+    input bch_hypothesis_t    bch_hypothesis,
 
     // STATE FOR THE OTHER PARTS
     output status_e [Jobs-1:0]                         status,
@@ -63,6 +66,8 @@ module hps_srch_jobs
     output kind_e                      head_kind,
     output uci_job_t                   head_uci,
     output logic                       head_store_held,
+    output pbch_dec_t                  head_pbch,
+    output bch_verdict_t               head_bch,
     input  logic                       release_valid
 );
 
@@ -83,6 +88,16 @@ module hps_srch_jobs
   logic [JobIdxW-1:0] head;
   logic [JobIdxW-1:0] tail;
 
+  // PBCH JOB STATE
+  pbch_dec_t [Jobs-1:0] pbch;
+  logic [Jobs-1:0] bch_pass;
+  logic [Jobs-1:0] bch_missing;
+  logic [Jobs-1:0][PbchHypCountW-1:0] bch_passed;
+  logic [Jobs-1:0][PbchNuW-1:0] bch_nu;
+  logic [Jobs-1:0][PmBaseW-1:0] bch_metric;
+  logic [Jobs-1:0][CycleW-1:0] bch_cycles;
+  logic [Jobs-1:0][PbchA-1:0] bch_bits;
+
   assign space = !occupied[tail] && !walk_held[tail];
   assign tail_index = tail;
 
@@ -94,6 +109,18 @@ module hps_srch_jobs
     if (accept_status == StOk && kill_hits(kill, accept_job.desc.slot)) begin
       accept_status = kill.status;
     end
+  end
+
+  // PBCH WINNER
+  // A hypothesis replaces the job's best when it passes with a smaller metric,
+  // or an equal one and a lower nu, because the two cores can finish out of
+  // nu order.
+  logic bch_better;
+
+  always_comb begin
+    bch_better = bch_hypothesis.pass && (!bch_pass[bch_job]
+        || bch_hypothesis.metric < bch_metric[bch_job]
+        || (bch_hypothesis.metric == bch_metric[bch_job] && bch_hypothesis.nu < bch_nu[bch_job]));
   end
 
   // CONTROL
@@ -108,6 +135,9 @@ module hps_srch_jobs
       walked <= '0;
       hits <= '0;
       store_held <= '0;
+      bch_pass <= '0;
+      bch_missing <= '0;
+      bch_passed <= '0;
       status <= '{default: StOk};
       head <= '0;
       tail <= '0;
@@ -147,6 +177,15 @@ module hps_srch_jobs
       if (store_take) begin
         store_held[store_job] <= 1'b1;
       end
+      if (bch_valid) begin
+        bch_passed[bch_job] <= bch_passed[bch_job] + PbchHypCountW'(bch_hypothesis.pass);
+        if (bch_hypothesis.missing) begin
+          bch_missing[bch_job] <= 1'b1;
+        end
+        if (bch_better) begin
+          bch_pass[bch_job] <= 1'b1;
+        end
+      end
 
       if (release_valid) begin
         occupied[head] <= 1'b0;
@@ -164,6 +203,9 @@ module hps_srch_jobs
         walked[tail] <= '0;
         hits[tail] <= '0;
         store_held[tail] <= 1'b0;
+        bch_pass[tail] <= 1'b0;
+        bch_missing[tail] <= 1'b0;
+        bch_passed[tail] <= '0;
         tail <= tail + 1'b1;
       end
     end
@@ -190,6 +232,15 @@ module hps_srch_jobs
     if (store_take) begin
       uci[store_job].store <= store_index;
     end
+    if (accept_valid) begin
+      pbch[tail] <= accept_job.desc.pbch;
+    end
+    if (bch_valid && bch_better) begin
+      bch_nu[bch_job] <= bch_hypothesis.nu;
+      bch_metric[bch_job] <= bch_hypothesis.metric;
+      bch_cycles[bch_job] <= bch_hypothesis.cycles;
+      bch_bits[bch_job] <= bch_hypothesis.bits;
+    end
   end
 
   // HEAD
@@ -203,6 +254,16 @@ module hps_srch_jobs
   assign head_kind = kind[head];
   assign head_uci = uci[head];
   assign head_store_held = store_held[head];
+  assign head_pbch = pbch[head];
+  assign head_bch = '{
+          pass: bch_pass[head],
+          missing: bch_missing[head],
+          passed: bch_passed[head],
+          nu: bch_nu[head],
+          metric: bch_metric[head],
+          cycles: bch_cycles[head],
+          bits: bch_bits[head]
+      };
   assign head_flags = '{
           truncated: 1'b0,
           hits_dropped: hits_dropped[head],

@@ -14,8 +14,9 @@ package hps_srch_pkg;
   } entry_state_e;
 
   // DECODE KEY
-  // A UCI key has al and a zero and holds the job index and block in cce, so
-  // it is never equal to another open key.
+  // A UCI key has al and a zero and holds the job index and block in cce, and
+  // a PBCH key holds the job index and nu there, so neither is ever equal to
+  // another open key.
   typedef struct packed {
     kind_e kind;
     logic [SlotW-1:0] slot;
@@ -45,6 +46,27 @@ package hps_srch_pkg;
     uci_blk_t blk;
     logic [UciStoreIdxW-1:0] store;
   } uci_job_t;
+
+  // PBCH HYPOTHESIS, as walked
+  typedef struct packed {
+    logic pass;  // a live path with a zero syndrome, and no LLRs missing
+    logic missing;
+    logic [PbchNuW-1:0] nu;
+    logic [PmBaseW-1:0] metric;
+    logic [CycleW-1:0] cycles;
+    logic [PbchA-1:0] bits;  // scrambled payload as decoded, a'_0 at bit 31
+  } bch_hypothesis_t;
+
+  // PBCH JOB RESULT, the best passing hypothesis so far
+  typedef struct packed {
+    logic pass;
+    logic missing;
+    logic [PbchHypCountW-1:0] passed;
+    logic [PbchNuW-1:0] nu;
+    logic [PmBaseW-1:0] metric;
+    logic [CycleW-1:0] cycles;
+    logic [PbchA-1:0] bits;
+  } bch_verdict_t;
 
   // HIT RECORD
   typedef struct packed {

@@ -25,6 +25,8 @@ module hps_srch_rpt
     input  kind_e                      head_kind,
     input  uci_job_t                   head_uci,
     input  logic                       head_store_held,
+    input  pbch_dec_t                  head_pbch,
+    input  bch_verdict_t               head_bch,
     output logic                       release_valid,
 
     // UCI RESULT STORE
@@ -47,10 +49,11 @@ module hps_srch_rpt
     output logic                    free_valid,
     output logic      [JobIdxW-1:0] free_owner,
 
+    hps_bch_if.client bch,
     hps_rpt_if.source rpt
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     Idle,
     Header,
     Scan,
@@ -65,7 +68,10 @@ module hps_srch_rpt
     PayHigh,
     PayCapture,
     PayForm,
-    PayBeat
+    PayBeat,
+    BchInfo,
+    BchMask,
+    BchResult
   } rpt_state_e;
 
   rpt_state_e state;
@@ -93,7 +99,7 @@ module hps_srch_rpt
         reserved: '0,
         kind: head_kind,
         hit_count: header_ok && head_kind == KindPdcch ? head_hits : '0,
-        flags: header_ok && head_kind == KindPdcch ? head_flags : '0,
+        flags: header_ok && head_kind != KindUci ? head_flags : '0,
         epoch: head_epoch,
         reserved_ue: 1'b0,
         ue: head_ue,
@@ -206,6 +212,46 @@ module hps_srch_rpt
     end
   end
 
+  // PBCH BEATS
+  // The mask is asked for while the header waits, and only for an OK report,
+  // so every answer is taken in BchMask. The descrambled word is then
+  // de-interleaved by G into payload order.
+  logic bch_ok;
+  logic bch_asked;
+  rpt_bdec_t bch_info_beat;
+  rpt_bdec_result_t bch_result_beat;
+  logic [PbchA-1:0] bch_interleaved;
+  logic [PbchA-1:0] bch_payload;
+
+  assign bch.req_valid = (state == Header || state == BchInfo || state == BchMask)
+      && head_kind == KindPbch && bch_ok && !bch_asked;
+  assign bch.req_bits = head_bch.bits;
+  assign bch.req_cell = head_pbch.cell_id;
+  assign bch.req_lmax = head_pbch.lmax;
+  assign bch.rsp_ready = state == BchMask;
+
+  always_comb begin
+    bch_interleaved = head_bch.bits ^ bch.rsp_mask;
+    for (int unsigned index = 0; index < PbchA; index++) begin
+      bch_payload[PbchA-1-index] = bch_interleaved[PbchA-1-int'(pbch_position(index))];
+    end
+    bch_info_beat = '{
+        reserved: '0,
+        missing: bch_ok && head_bch.missing,
+        passed: bch_ok ? head_bch.passed : '0,
+        nu: bch_ok && head_bch.pass ? head_bch.nu : '0,
+        pass: bch_ok && head_bch.pass,
+        llr_word: head_uci.llr_word,
+        mask: head_pbch.mask,
+        lmax: head_pbch.lmax,
+        cell_id: head_pbch.cell_id
+    };
+    bch_result_beat = '0;
+    if (head_bch.pass) begin
+      bch_result_beat = '{payload: bch_payload, cycles: head_bch.cycles, metric: head_bch.metric};
+    end
+  end
+
   // BEAT LAYOUT
   function automatic logic [RptW-1:0] hit_beat(input hit_rec_t rec, input logic [1:0] index);
     case (index)
@@ -221,7 +267,16 @@ module hps_srch_rpt
       state <= Idle;
       out_valid <= 1'b0;
       rpt.last <= 1'b0;
+      bch_ok <= 1'b0;
+      bch_asked <= 1'b0;
     end else begin
+      if (state == Idle) begin
+        bch_ok <= header_ok;
+        bch_asked <= 1'b0;
+      end else if (bch.req_valid && bch.req_ready) begin
+        bch_asked <= 1'b1;
+      end
+
       case (state)
         Idle: begin
           if (head_ready) begin
@@ -235,6 +290,9 @@ module hps_srch_rpt
             if (head_kind == KindUci) begin
               state <= UciInfo;
               rpt.last <= !uci_ok;
+            end else if (head_kind == KindPbch) begin
+              state <= BchInfo;
+              rpt.last <= !bch_ok;
             end else begin
               out_valid <= 1'b0;
               state <= rpt.last ? Finish : Scan;
@@ -255,6 +313,25 @@ module hps_srch_rpt
           if (rpt.ready) begin
             out_valid <= 1'b0;
             state <= PayLow;
+          end
+        end
+        BchInfo: begin
+          if (rpt.ready) begin
+            out_valid <= 1'b0;
+            state <= rpt.last ? Finish : BchMask;
+          end
+        end
+        BchMask: begin
+          if (bch.rsp_valid) begin
+            state <= BchResult;
+            out_valid <= 1'b1;
+            rpt.last <= 1'b1;
+          end
+        end
+        BchResult: begin
+          if (rpt.ready) begin
+            out_valid <= 1'b0;
+            state <= Finish;
           end
         end
         PayLow: state <= PayHigh;
@@ -334,6 +411,14 @@ module hps_srch_rpt
       Header: begin
         if (rpt.ready && head_kind == KindUci) begin
           rpt.data <= RptW'(info_beat);
+        end
+        if (rpt.ready && head_kind == KindPbch) begin
+          rpt.data <= RptW'(bch_info_beat);
+        end
+      end
+      BchMask: begin
+        if (bch.rsp_valid) begin
+          rpt.data <= RptW'(bch_result_beat);
         end
       end
       UciInfo: begin

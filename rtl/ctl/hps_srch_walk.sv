@@ -66,7 +66,12 @@ module hps_srch_walk
     output logic                       verdict_write,
     output logic [     UciStoreIdxW-1:0] verdict_index,
     output logic                       verdict_block,
-    output uci_verdict_t               verdict_data
+    output uci_verdict_t               verdict_data,
+
+    // PBCH HYPOTHESIS
+    output logic                       bch_valid,
+    output logic         [JobIdxW-1:0] bch_job,
+    output bch_hypothesis_t            bch_hypothesis
 );
 
   typedef enum logic [3:0] {
@@ -81,7 +86,9 @@ module hps_srch_walk
     Next,
     Release,
     UciWord,
-    UciDone
+    UciDone,
+    BchPick,
+    BchDone
   } walk_state_e;
 
   walk_state_e state;
@@ -226,6 +233,26 @@ module hps_srch_walk
     end
   end
 
+  // PBCH CHECK
+  // A hypothesis checks on a live path whose whole syndrome is zero, the
+  // PDCCH check with RNTI 0. Ranking and the eight late bits come from begin.
+  logic [ListSize-1:0] bch_zero;
+  logic [ListSize-1:0] bch_best;
+
+  always_comb begin
+    for (int unsigned path = 0; path < ListSize; path++) begin
+      bch_zero[path] = path_ok[path] && result_syndrome[path][RntiW-1:0] == '0;
+    end
+    for (int unsigned path = 0; path < ListSize; path++) begin
+      bch_best[path] = bch_zero[path];
+      for (int unsigned other = 0; other < ListSize; other++) begin
+        if (other != path && bch_zero[other] && !beats[path][other]) begin
+          bch_best[path] = 1'b0;
+        end
+      end
+    end
+  end
+
   // NEXT RNTI WITH A HIT
   logic more;
   logic [1:0] more_position;
@@ -293,7 +320,11 @@ module hps_srch_walk
           if (killed || !begin_current) begin
             state <= Idle;
           end else begin
-            state <= walk_kind == KindUci ? UciWord : Eval;
+            case (walk_kind)
+              KindUci: state <= UciWord;
+              KindPbch: state <= BchPick;
+              default: state <= Eval;
+            endcase
           end
         end
         UciWord: begin
@@ -302,6 +333,8 @@ module hps_srch_walk
           end
         end
         UciDone: state <= Release;
+        BchPick: state <= BchDone;
+        BchDone: state <= Release;
         Eval: begin
           state <= Find;
           link_pending <= node != tail;
@@ -362,6 +395,22 @@ module hps_srch_walk
         list <= '0;
       end
       Find: selected <= more_position;
+      BchPick: begin
+        bch_hypothesis.pass <= bch_best != '0 && !missing;
+        bch_hypothesis.missing <= missing;
+        bch_hypothesis.nu <= cce[PbchNuW-1:0];
+        bch_hypothesis.cycles <= result_cycles;
+        bch_hypothesis.metric <= '0;
+        bch_hypothesis.bits <= '0;
+        for (int unsigned path = 0; path < ListSize; path++) begin
+          if (bch_best[path]) begin
+            bch_hypothesis.metric <= result_metric[path];
+            for (int unsigned index = 0; index < PbchA; index++) begin
+              bch_hypothesis.bits[PbchA-1-index] <= result_bits[path][index];
+            end
+          end
+        end
+      end
       Select: begin
         path_bits   <= '0;
         path_metric <= '0;
@@ -418,7 +467,7 @@ module hps_srch_walk
       walk_held <= '0;
     end else if (state == Idle || state == Release || killed) begin
       walk_held <= '0;
-    end else if (state == List || state == UciDone) begin
+    end else if (state == List || state == UciDone || state == BchDone) begin
       walk_held[job] <= 1'b1;
     end
   end
@@ -431,7 +480,7 @@ module hps_srch_walk
   assign list_write = state == List;
   assign list_node = node;
   assign list_data = list;
-  assign walked_valid = state == List || state == UciDone;
+  assign walked_valid = state == List || state == UciDone || state == BchDone;
   assign walked_job = job;
   assign hit_valid = rec_write;
   assign hit_job = job;
@@ -455,6 +504,8 @@ module hps_srch_walk
   assign verdict_write = state == UciDone && !killed;
   assign verdict_index = job_uci[job].store;
   assign verdict_block = uci_block;
+  assign bch_valid = state == BchDone && !killed;
+  assign bch_job = job;
   assign verdict_data = '{
           missing: missing,
           pass: result_uci_pass && !missing,

@@ -113,13 +113,13 @@ package regs_tb_pkg;
       return srch_kind() == 2;
     endfunction
 
-    // A push of the reserved kind, or a PBCH decode push, is refused as an
-    // address error before the queue count is looked at
+    // A push of the reserved kind is refused as an address error before the
+    // queue count is looked at
     function bit kind_refused(input bit [11:0] addr, input bit write);
       addr[1:0] = 0;
       if (!write) return 0;
       if (addr == 12'h120) return gen_kind() == 3;
-      if (addr == 12'h170) return srch_kind() == 3 || srch_kind() == 1;
+      if (addr == 12'h170) return srch_kind() == 3;
       return 0;
     endfunction
 

@@ -182,6 +182,7 @@ module tb;
   int unsigned uci_search_pushes = 0;
   int unsigned pbch_pushes = 0;
   int unsigned kind_refusals = 0;
+  int unsigned pbch_search_pushes = 0;
 
   function automatic void fail(input string what);
     errors++;
@@ -283,7 +284,7 @@ module tb;
       expect_eq("gen push", host.gen_push_valid && host.gen_push_ready, push_gen);
       expect_eq("srch push", host.srch_push_valid && host.srch_push_ready, push_srch);
       // The unpacked descriptors are checked in every cycle, not only at a
-      // push, because a PBCH decode form is staged but never pushed
+      // push
       expect_eq("gen descriptor", host.gen_push_desc, model.gen_desc());
       expect_eq("srch descriptor", host.srch_push_desc, model.srch_desc());
       if (push_gen) begin
@@ -292,6 +293,7 @@ module tb;
       end
       if (push_srch) begin
         if (model.srch_uci()) uci_search_pushes++;
+        if (model.srch_kind() == 2'd1) pbch_search_pushes++;
       end
       expect_eq("abort", host.abort_valid && host.abort_ready, take && pwrite && paddr == RegAbort);
       if (host.abort_valid && host.abort_ready) begin
@@ -1167,7 +1169,7 @@ module tb;
     wr(RegIrqStatus, IrqAll);
     stub_gen_count = '0;
 
-    // Decode form: staged and unpacked, but its push is refused
+    // Decode form: staged, unpacked and pushed like a UCI decode job
     for (int word = 3; word < int'(SrchDescWords); word++) begin
       wr(RegSrchDesc + ApbAddrW'(4 * word), 32'hFFFF_FFFF);
     end
@@ -1185,15 +1187,24 @@ module tb;
     expect_eq("PBCH decode descriptor", host.srch_push_desc, want_srch);
     expect_read("SRCH_DESC1 of the PBCH form", RegSrchDesc + 12'h004, 32'hFFA5_DD2D);
 
-    // Refused kinds: PBCH decode and reserved pushes, with and without room
+    // A PBCH decode push, then the reserved kinds, with and without room
     pushes_before = kind_refusals;
     for (int full = 0; full < 2; full++) begin
+      int unsigned decode_pushes;
       stub_gen_count  = full ? 7'(QueueDepth) : '0;
       stub_srch_count = full ? 7'(QueueDepth) : '0;
+      decode_pushes = pbch_search_pushes;
       wr(RegSrchPush, 0);
-      if (!last_err) fail("no pslverr on a PBCH decode push");
-      expect_read("ADDR_ERROR alone after a PBCH decode push", RegIrqStatus,
-                  32'd1 << IrqAddrError);
+      if (full) begin
+        if (!last_err || pbch_search_pushes != decode_pushes) begin
+          fail("PBCH decode push to a full queue taken");
+        end
+        expect_read("PUSH_FULL alone after a PBCH decode push to a full queue", RegIrqStatus,
+                    32'd1 << IrqPushFull);
+      end else begin
+        if (last_err || pbch_search_pushes != decode_pushes + 1) fail("PBCH decode push refused");
+        expect_read("no status bit after a PBCH decode push", RegIrqStatus, 32'd0);
+      end
       wr(RegIrqStatus, IrqAll);
       wr(RegSrchDesc, {2'b11, 14'h0000, 16'h0003});
       wr(RegSrchPush, 0);
@@ -1214,7 +1225,7 @@ module tb;
     end
     stub_gen_count  = '0;
     stub_srch_count = '0;
-    if (kind_refusals != pushes_before + 6) fail("refused pushes not seen by the model");
+    if (kind_refusals != pushes_before + 4) fail("refused pushes not seen by the model");
     rd(RegSequence);
 
     // The kinds that are built still push afterwards
@@ -1269,9 +1280,9 @@ module tb;
             wr(RegGenDesc + 12'h01C, {random_gen_kind(), 30'($urandom())});
             addr = RegGenPush;
           end else if (pick < 97) begin
-            // A push of a refused kind, on either queue
+            // A push of the refused kind, on either queue
             if ($urandom_range(0, 1) != 0) begin
-              wr(RegSrchDesc, {$urandom_range(0, 1) != 0 ? 2'd1 : 2'd3, 30'($urandom())});
+              wr(RegSrchDesc, {2'd3, 30'($urandom())});
               addr = RegSrchPush;
             end else begin
               wr(RegGenDesc + 12'h01C, {2'd3, 30'($urandom())});
@@ -1382,7 +1393,7 @@ module tb;
     check_report_counters();
     $display("uci staging and pushes");
     check_uci();
-    $display("pbch staging and refused kinds");
+    $display("pbch staging, pushes and refused kinds");
     check_pbch();
     $display("reset in traffic");
     check_reset();
@@ -1405,8 +1416,9 @@ module tb;
       fail($sformatf("only %0d copy waits, %0d UCI pushes and %0d UCI decode pushes", pay_waits,
                      uci_pushes, uci_search_pushes));
     end
-    if (pbch_pushes < 10 || kind_refusals < 20) begin
-      fail($sformatf("only %0d PBCH pushes and %0d refused pushes", pbch_pushes, kind_refusals));
+    if (pbch_pushes < 10 || pbch_search_pushes < 10 || kind_refusals < 20) begin
+      fail($sformatf("only %0d PBCH pushes, %0d PBCH decode pushes and %0d refused pushes",
+                     pbch_pushes, pbch_search_pushes, kind_refusals));
     end
     if (errors == 0) begin
       $display("PASS tb_regs: %0d checks, %0d accesses, seed %0d", checks, completions, seed);

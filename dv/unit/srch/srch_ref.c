@@ -451,6 +451,236 @@ int srch_uci_check(int a, int e, int w) {
   return hps_m_uci_sizes(a, e, w, &sizes);
 }
 
+/* PBCH DECODE JOBS
+   A hypothesis decode is matched to its job by bank, first LLR and cell, and
+   takes nu from the command. Its result comes from the model's PBCH rate
+   recovery and list decoder on the bank, or, for a job in synthetic mode,
+   from a plan per nu: the paths are drawn from a hash, and a passing plan
+   puts one live path of the planned metric with a zero syndrome among
+   decoys that must not win (a failed path with a zero syndrome, a live one
+   with the eight late bits set, and a live one with a nonzero low part, all
+   of smaller metric). */
+
+#define BCH_JOBS 64
+
+typedef struct {
+  int b;
+  int w;
+  int cell;
+  int lmax_code;
+  int mask;
+  int missing[HPS_M_BCH_NU_COUNT];
+  int synthetic;
+  int plan_pass[HPS_M_BCH_NU_COUNT];
+  int plan_metric[HPS_M_BCH_NU_COUNT];
+  int placed;
+  uint32_t payload;
+  int nu;
+  uint64_t beat[3];
+} bch_job_t;
+
+static bch_job_t bch_jobs[BCH_JOBS];
+static int bch_count;
+
+static int lmax_of(int code) { return code == 0 ? 4 : code == 1 ? 8 : code == 2 ? 64 : 0; }
+
+void srch_bch_clear(void) { bch_count = 0; }
+
+int srch_bch_job(int b, int cell, int lmax_code, int mask, int w) {
+  if (bch_count == BCH_JOBS) return -1;
+  bch_job_t *job = &bch_jobs[bch_count];
+  memset(job, 0, sizeof(*job));
+  job->b = b;
+  job->cell = cell;
+  job->lmax_code = lmax_code;
+  job->mask = mask;
+  job->w = w;
+  return bch_count++;
+}
+
+/* INVALID rules of the model: 0 valid, else the first rule broken. */
+int srch_bch_check(int h) {
+  const bch_job_t *job = &bch_jobs[h];
+  return hps_m_bch_dec_check(job->cell, lmax_of(job->lmax_code), job->mask, job->w);
+}
+
+void srch_bch_set_missing(int h, int nu) { bch_jobs[h].missing[nu] = 1; }
+
+void srch_bch_plan(int h, int nu, int pass, int metric) {
+  bch_jobs[h].synthetic = 1;
+  bch_jobs[h].plan_pass[nu] = pass;
+  bch_jobs[h].plan_metric[nu] = metric;
+}
+
+/* Encodes a random MIB with the given SSB index at LLR 4W; every flips-th
+   LLR is negated and halved. */
+int srch_bch_place(int h, int seed, int ssb, int flips) {
+  static hps_m_bch_code_t code;
+  int8_t llr[HPS_M_BCH_E];
+  bch_job_t *job = &bch_jobs[h];
+  hps_m_bch_t bch;
+  noise_state = (uint32_t)seed * 2654435761u + 11u;
+  bch.mib = next_random() & 0xFFFFFFu;
+  bch.sfn4 = (int)(next_random() & 15u);
+  bch.hrf = (int)(next_random() & 1u);
+  bch.lmax = lmax_of(job->lmax_code);
+  bch.ssb = ssb;
+  bch.kssb = bch.lmax == 64 ? 0 : (int)(next_random() & 1u);
+  bch.cell = job->cell;
+  if (hps_m_encode_bch(&bch, &code) != HPS_M_BCH_VALID) return -1;
+  hps_m_demap(code.iq, HPS_M_BCH_E, HPS_M_GAIN_RESET, llr);
+  for (int k = 0; k < HPS_M_BCH_E; k++) {
+    int value = llr[k];
+    if (flips > 0 && (int)(next_random() % (uint32_t)flips) == 0) value = -value / 2;
+    bank[job->b][4 * job->w + k] = (int8_t)value;
+  }
+  cache_drop_bank(job->b);
+  job->placed = 1;
+  job->payload = code.payload;
+  job->nu = code.nu;
+  return 0;
+}
+
+int srch_bch_find(int b, int llr_start, int c_init) {
+  for (int h = bch_count - 1; h >= 0; h--)
+    if (bch_jobs[h].b == b && 4 * bch_jobs[h].w == llr_start && bch_jobs[h].cell == c_init) return h;
+  return -1;
+}
+
+int srch_bch_missing(int h, int nu) { return bch_jobs[h].missing[nu]; }
+
+static void bch_synthesize(const bch_job_t *job, int nu, hps_m_scl_result_t *out, int *cycles) {
+  noise_state = (uint32_t)(job->b * 7919 + job->w * 104729 + nu * 1299709) ^ (uint32_t)job->cell;
+  if (noise_state == 0) noise_state = 1;
+  memset(out, 0, sizeof(*out));
+  int metric = job->plan_metric[nu];
+  for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+    hps_m_scl_path_t *path = &out->path[l];
+    uint32_t draw = next_random();
+    path->failed = (draw & 3u) == 0;
+    path->metric = (uint16_t)(metric + 1 + (int)((draw >> 2) % 200u));
+    path->syndrome = (next_random() & 0xFFFFFEu) | 1u;
+    for (int i = 0; i < HPS_M_BCH_K; i++) path->bits[i] = (uint8_t)(next_random() & 1u);
+  }
+  int winner = (int)(next_random() & 7u);
+  int decoy = (winner + 1 + (int)(next_random() % 7u)) & 7;
+  out->path[decoy].failed = 1;
+  out->path[decoy].syndrome = 0;
+  out->path[decoy].metric = (uint16_t)(metric > 0 ? metric - 1 : 0);
+  decoy = (decoy + 1) & 7;
+  if (decoy != winner) {
+    out->path[decoy].failed = 0;
+    out->path[decoy].syndrome = (next_random() & 0xFF0000u) | 0x10000u;
+    out->path[decoy].metric = (uint16_t)(metric > 0 ? metric - 1 : 0);
+  }
+  if (job->plan_pass[nu]) {
+    out->path[winner].failed = 0;
+    out->path[winner].syndrome = 0;
+    out->path[winner].metric = (uint16_t)metric;
+    /* an equal metric on a higher path must lose to the lower index */
+    int twin = (int)(next_random() & 7u);
+    if (twin > winner && (next_random() & 1u)) {
+      out->path[twin].failed = 0;
+      out->path[twin].syndrome = 0;
+      out->path[twin].metric = (uint16_t)metric;
+    }
+  }
+  *cycles = (int)(100 + nu * 37 + (next_random() & 0x3FFu));
+}
+
+/* One hypothesis as a cache entry, so that srch_res_* read it. */
+int srch_bch_decode(int b, int llr_start, int cell, int nu, int t0, int t1, int t2) {
+  uint16_t threshold[HPS_M_STOP_POINTS] = {(uint16_t)t0, (uint16_t)t1, (uint16_t)t2};
+  int h = srch_bch_find(b, llr_start, cell);
+  if (h < 0 || nu < 0 || nu >= HPS_M_BCH_NU_COUNT) return -1;
+  const bch_job_t *job = &bch_jobs[h];
+  int al_code = -1 - nu;
+  for (int i = 0; i < cache_count; i++) {
+    cached_t *entry = &cache[i];
+    if (entry->used && entry->bank == b && entry->al_code == al_code && entry->cce == llr_start &&
+        entry->c_init == (uint32_t)cell &&
+        (job->synthetic || memcmp(entry->threshold, threshold, sizeof(threshold)) == 0))
+      return i;
+  }
+  int slot = -1;
+  for (int i = 0; i < cache_count; i++)
+    if (!cache[i].used) slot = i;
+  if (slot < 0) {
+    if (cache_count == CACHE_SIZE) return -1;
+    slot = cache_count++;
+  }
+  cached_t *entry = &cache[slot];
+  memcpy(entry->threshold, threshold, sizeof(threshold));
+  if (job->synthetic) {
+    bch_synthesize(job, nu, &entry->result, &entry->cycles);
+  } else {
+    hps_m_cons_t cons;
+    int8_t llr[HPS_M_N_MAX];
+    if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &cons) != 0) return -1;
+    if (hps_m_bch_rate_recover(bank[b], llr_start / 4, cell, nu, &cons, llr) != 0) return -1;
+    hps_m_scl_stop_t stop;
+    stop.count = HPS_M_STOP_POINTS;
+    for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+      stop.after[c] = (uint16_t)((HPS_M_BCH_K * hps_m_stop_sixteenths[c]) >> 4);
+      stop.threshold[c] = threshold[c];
+    }
+    if (hps_m_scl_decode_bch(llr, &cons, &stop, &entry->result) < 0) return -1;
+    entry->cycles = entry->result.leaves;
+  }
+  entry->used = 1;
+  entry->bank = b;
+  entry->al_code = al_code;
+  entry->cce = llr_start;
+  entry->a = HPS_M_BCH_A;
+  entry->c_init = (uint32_t)cell;
+  return slot;
+}
+
+/* The expected beats 1 and 2 of an OK report whose first tried hypotheses
+   in nu order are the ones decoded (all of them unless the table filled).
+   Returns the number of hypotheses in the mask, or -1. */
+int srch_bch_expect(int h, int tried, int t0, int t1, int t2) {
+  bch_job_t *job = &bch_jobs[h];
+  int pass = 0, nu_best = 0, passed = 0, missing = 0, count = 0;
+  int metric_best = 0, cycles_best = 0;
+  uint32_t bits_best = 0;
+  for (int nu = 0; nu < HPS_M_BCH_NU_COUNT; nu++) {
+    if (!((job->mask >> nu) & 1)) continue;
+    if (count++ >= tried) continue;
+    int c = srch_bch_decode(job->b, 4 * job->w, job->cell, nu, t0, t1, t2);
+    if (c < 0) return -1;
+    const hps_m_scl_result_t *out = &cache[c].result;
+    missing |= job->missing[nu];
+    int best = -1;
+    for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+      if (out->path[l].failed || out->path[l].syndrome != 0) continue;
+      if (best < 0 || out->path[l].metric < out->path[best].metric) best = l;
+    }
+    if (best < 0 || job->missing[nu]) continue;
+    passed++;
+    if (!pass || out->path[best].metric < metric_best) {
+      pass = 1;
+      nu_best = nu;
+      metric_best = out->path[best].metric;
+      cycles_best = cache[c].cycles & 0xFFFF;
+      bits_best = 0;
+      for (int i = 0; i < HPS_M_BCH_A; i++)
+        bits_best |= (uint32_t)(out->path[best].bits[i] & 1u) << (HPS_M_BCH_A - 1 - i);
+    }
+  }
+  uint32_t payload = pass ? hps_m_bch_unscramble(bits_best, job->cell, lmax_of(job->lmax_code)) : 0;
+  job->beat[1] = (uint64_t)job->cell | (uint64_t)job->lmax_code << 10 | (uint64_t)job->mask << 12 |
+                 (uint64_t)job->w << 20 | (uint64_t)pass << 31 | (uint64_t)nu_best << 32 |
+                 (uint64_t)passed << 35 | (uint64_t)missing << 39;
+  job->beat[2] = pass ? (uint64_t)metric_best | (uint64_t)cycles_best << 16 | (uint64_t)payload << 32 : 0;
+  job->beat[0] = pass && job->placed && nu_best == job->nu && payload == job->payload;
+  return count;
+}
+
+/* Beat 1 or 2 from the last srch_bch_expect, or with n = 0 whether the
+   winner is the placed hypothesis with the placed payload. */
+int64_t srch_bch_beat(int h, int n) { return (int64_t)bch_jobs[h].beat[n]; }
+
 int srch_c_init(int n_rnti, int n_id) { return (int)hps_m_c_init((uint16_t)n_rnti, (uint16_t)n_id); }
 
 #ifdef __cplusplus

@@ -94,6 +94,38 @@ module srch_stub_dec
     input int block
   );
 
+  import "DPI-C" function int srch_bch_find(
+    input int b,
+    input int llr_start,
+    input int c_init
+  );
+  import "DPI-C" function int srch_bch_decode(
+    input int b,
+    input int llr_start,
+    input int cell_id,
+    input int nu,
+    input int t0,
+    input int t1,
+    input int t2
+  );
+  import "DPI-C" function int srch_bch_missing(
+    input int h,
+    input int nu
+  );
+
+  function automatic int bch_job_of(input dec_cmd_t cmd);
+    return srch_bch_find(int'(cmd.bank), int'(cmd.uci.llr_start), int'(cmd.c_init));
+  endfunction
+
+  // A PBCH command is a PDCCH command of A 32 at AL 8 that names a job of
+  // the testbench by its first LLR and cell.
+  function automatic logic bch_matches(input dec_cmd_t cmd);
+    if (bch_job_of(cmd) < 0) return 1'b0;
+    if (cmd.al != al_code_t'(PbchAlCode) || cmd.a != AW'(PbchA) || cmd.cce != '0) return 1'b0;
+    if (cmd.uci.block || cmd.uci.long_crc || cmd.uci.e != UciEW'(PbchE)) return 1'b0;
+    return cons_matches(cmd);
+  endfunction
+
   function automatic int uci_job_of(input dec_cmd_t cmd);
     return srch_uci_find(int'(cmd.bank), int'(cmd.uci.llr_start), int'(cmd.uci.block),
                          int'(cmd.uci.e), int'(cmd.c_init));
@@ -165,16 +197,28 @@ module srch_stub_dec
     core_result_t result;
     int handle;
     if (cmd.kind == KindUci) return decode_uci(cmd);
-    handle = srch_decode(
-        int'(cmd.bank),
-        int'(cmd.al),
-        int'(cmd.cce),
-        int'(cmd.a),
-        int'(cmd.c_init),
-        int'(cmd.stop.threshold[0]),
-        int'(cmd.stop.threshold[1]),
-        int'(cmd.stop.threshold[2])
-    );
+    if (cmd.kind == KindPbch) begin
+      handle = srch_bch_decode(
+          int'(cmd.bank),
+          int'(cmd.uci.llr_start),
+          int'(cmd.c_init),
+          int'(cmd.nu),
+          int'(cmd.stop.threshold[0]),
+          int'(cmd.stop.threshold[1]),
+          int'(cmd.stop.threshold[2])
+      );
+    end else begin
+      handle = srch_decode(
+          int'(cmd.bank),
+          int'(cmd.al),
+          int'(cmd.cce),
+          int'(cmd.a),
+          int'(cmd.c_init),
+          int'(cmd.stop.threshold[0]),
+          int'(cmd.stop.threshold[1]),
+          int'(cmd.stop.threshold[2])
+      );
+    end
     result = '0;
     result.entry = cmd.entry;
     result.generation = cmd.generation;
@@ -209,6 +253,10 @@ module srch_stub_dec
   // job, and a PDCCH flag is random, because the controller must ignore it.
   function automatic logic missing_of(input dec_cmd_t cmd);
     int handle;
+    if (cmd.kind == KindPbch) begin
+      handle = bch_job_of(cmd);
+      return handle >= 0 && srch_bch_missing(handle, int'(cmd.nu)) != 0;
+    end
     if (cmd.kind != KindUci) return 1'($urandom_range(1));
     handle = uci_job_of(cmd);
     return handle >= 0 && srch_uci_missing(handle, int'(cmd.uci.block)) != 0;
@@ -252,6 +300,13 @@ module srch_stub_dec
             $error("bad UCI decode command: entry %0d slot %0d block %0d LLR %0d E_r %0d",
                    dec_cmd.cmd.entry, dec_cmd.cmd.slot, dec_cmd.cmd.uci.block,
                    dec_cmd.cmd.uci.llr_start, dec_cmd.cmd.uci.e);
+            errors <= errors + 1;
+          end
+        end else if (dec_cmd.cmd.kind == KindPbch) begin
+          if (dec_cmd.cmd.bank != dec_cmd.cmd.slot[0] || !bch_matches(dec_cmd.cmd)) begin
+            $error("bad PBCH decode command: entry %0d slot %0d nu %0d LLR %0d cell %0d",
+                   dec_cmd.cmd.entry, dec_cmd.cmd.slot, dec_cmd.cmd.nu,
+                   dec_cmd.cmd.uci.llr_start, dec_cmd.cmd.c_init);
             errors <= errors + 1;
           end
         end else if (dec_cmd.cmd.bank != dec_cmd.cmd.slot[0] || !cons_matches(

@@ -98,6 +98,43 @@ module tb;
     input int w
   );
 
+  import "DPI-C" function void srch_bch_clear();
+  import "DPI-C" function int srch_bch_job(
+    input int b,
+    input int cell_id,
+    input int lmax_code,
+    input int mask,
+    input int w
+  );
+  import "DPI-C" function int srch_bch_check(input int h);
+  import "DPI-C" function void srch_bch_set_missing(
+    input int h,
+    input int nu
+  );
+  import "DPI-C" function void srch_bch_plan(
+    input int h,
+    input int nu,
+    input int pass,
+    input int metric
+  );
+  import "DPI-C" function int srch_bch_place(
+    input int h,
+    input int seed,
+    input int ssb,
+    input int flips
+  );
+  import "DPI-C" function int srch_bch_expect(
+    input int h,
+    input int tried,
+    input int t0,
+    input int t1,
+    input int t2
+  );
+  import "DPI-C" function longint srch_bch_beat(
+    input int h,
+    input int n
+  );
+
   localparam int unsigned PhaseTimeout = 400000;
 
   // REFERENCE TYPES
@@ -115,6 +152,8 @@ module tb;
   typedef struct {
     srch_job_t job;
     int uci_handle;
+    int bch_handle;
+    int bch_tried;  // hypotheses the report is built from
     bit accepted;
     longint accept_cycle;
     longint header_cycle;
@@ -350,13 +389,17 @@ module tb;
         text = $sformatf("uci/%0d/%0d/%0d", dec_cmd.cmd.slot, dec_cmd.cmd.uci.llr_start,
                          dec_cmd.cmd.uci.block);
       end
+      if (dec_cmd.cmd.kind == KindPbch) begin
+        text = $sformatf("bch/%0d/%0d/%0d/%0d", dec_cmd.cmd.slot, dec_cmd.cmd.uci.llr_start,
+                         dec_cmd.cmd.c_init, dec_cmd.cmd.nu);
+      end
       if (decode_count.exists(text)) begin
         decode_count[text] = decode_count[text] + 1;
       end else begin
         decode_count[text] = 1;
       end
       decode_order.push_back(text);
-      if (dec_cmd.cmd.kind == KindPdcch) check_stop(dec_cmd.cmd);
+      if (dec_cmd.cmd.kind != KindUci) check_stop(dec_cmd.cmd);
     end
   end
 
@@ -622,6 +665,96 @@ module tb;
     end
   endtask
 
+  // PBCH REPORT CHECK
+  // With TABLE_FULL set, the hypotheses decoded are the first ones of the
+  // mask in nu order, as many as the table took, so the report must match
+  // one such prefix.
+  int bch_reports;
+  int bch_passed_jobs;
+  int bch_recovered;
+  int bch_table_full;
+  int bch_missing_jobs;
+
+  task automatic check_bch_packet(input job_rec_t rec);
+    rpt_header_t header;
+    status_e status;
+    rpt_bdec_t info;
+    bit ok;
+    ok = 1;
+    header = rpt_header_t'(packet[0]);
+    status = rec.job.meta.status;
+    if (status == StOk && srch_bch_check(rec.bch_handle) != 0) status = StInvalid;
+    if (status == StOk) status = expected_status(rec);
+    checks++;
+    bch_reports++;
+
+    if (header.is_search != 1'b1 || header.kind != KindPbch || header.seq != rec.job.meta.seq
+        || header.slot != rec.job.desc.slot || header.ue != '0
+        || header.epoch != rec.job.meta.epoch || header.status != status
+        || header.hit_count != '0 || header.flags.skipped || header.flags.hits_dropped
+        || header.flags.truncated || (status != StOk && header.flags.table_full)
+        || header.reserved != '0 || header.reserved_ue != 1'b0) begin
+      $display("ERROR %s job %0d: PBCH header %h, expected status %0d seq %0d slot %0d",
+               phase_name, report_index, packet[0], status, rec.job.meta.seq, rec.job.desc.slot);
+      ok = 0;
+    end
+
+    if (status != StOk) begin
+      killed_seen += int'(status inside {StAborted, StOverrun});
+      info = '0;
+      if (packet.size() == 2) info = rpt_bdec_t'(packet[1]);
+      if (packet.size() != 2 || info.cell_id != rec.job.desc.pbch.cell_id
+          || info.lmax != rec.job.desc.pbch.lmax || info.mask != rec.job.desc.pbch.mask
+          || info.llr_word != rec.job.desc.llr_word || info.pass || info.nu != '0
+          || info.passed != '0 || info.missing || info.reserved != '0) begin
+        $display("ERROR %s job %0d: PBCH report with status %0d has %0d beats, beat 1 %h",
+                 phase_name, report_index, status, packet.size(),
+                 packet.size() > 1 ? packet[1] : '0);
+        ok = 0;
+      end
+    end else if (packet.size() != 3) begin
+      $display("ERROR %s job %0d: PBCH report of %0d beats", phase_name, report_index,
+               packet.size());
+      ok = 0;
+    end else begin
+      stop_set_t threshold;
+      int count;
+      bit found;
+      threshold = stop_expected(int'(rec.job.desc.slot), al_code_t'(PbchAlCode), AW'(PbchA));
+      count = srch_bch_expect(rec.bch_handle, PbchNuNum, int'(threshold[0]), int'(threshold[1]),
+                              int'(threshold[2]));
+      found = 0;
+      for (int tried = header.flags.table_full ? 0 : count; tried <= count && !found; tried++) begin
+        if (header.flags.table_full && tried == count) break;
+        void'(srch_bch_expect(rec.bch_handle, tried, int'(threshold[0]), int'(threshold[1]),
+                              int'(threshold[2])));
+        found = packet[1] === RptW'(srch_bch_beat(rec.bch_handle, 1))
+            && packet[2] === RptW'(srch_bch_beat(rec.bch_handle, 2));
+        if (found) recs[report_index].bch_tried = tried;
+      end
+      if (!found) begin
+        void'(srch_bch_expect(rec.bch_handle, PbchNuNum, int'(threshold[0]), int'(threshold[1]),
+                              int'(threshold[2])));
+        $display("ERROR %s job %0d (mask %h): PBCH beats %h %h, expected %h %h%s", phase_name,
+                 report_index, rec.job.desc.pbch.mask, packet[1], packet[2],
+                 RptW'(srch_bch_beat(rec.bch_handle, 1)), RptW'(srch_bch_beat(rec.bch_handle, 2)),
+                 header.flags.table_full ? " or a shorter prefix" : "");
+        ok = 0;
+      end
+      info = rpt_bdec_t'(packet[1]);
+      bch_passed_jobs += int'(info.pass);
+      bch_recovered += int'(srch_bch_beat(rec.bch_handle, 0) != 0);
+      bch_table_full += int'(header.flags.table_full);
+      bch_missing_jobs += int'(info.missing);
+    end
+
+    if (ok) begin
+      reports_ok++;
+    end else begin
+      errors++;
+    end
+  endtask
+
   int hits_full_total;
   int hits_full_dropped_jobs;
 
@@ -638,6 +771,10 @@ module tb;
     rec = recs[report_index];
     if (rec.job.desc.kind == KindUci) begin
       check_uci_packet(rec);
+      return;
+    end
+    if (rec.job.desc.kind == KindPbch) begin
+      check_bch_packet(rec);
       return;
     end
     header = rpt_header_t'(packet[0]);
@@ -795,6 +932,7 @@ module tb;
     job_rec_t rec;
     rec = '{default: 0};
     rec.uci_handle = -1;
+    rec.bch_handle = -1;
     rec.job = '0;
     rec.job.meta.seq = SeqW'(seq_next);
     rec.job.meta.epoch = epoch_of(slot);
@@ -838,6 +976,46 @@ module tb;
     seq_next++;
     recs.push_back(rec);
   endtask
+
+  // Adds a PBCH decode job reading bank slot mod 2 at word w. The UE field and
+  // the PDCCH fields are set to show that they are ignored.
+  task automatic add_bch_job(input int slot, input int cell_id, input int lmax_code, input int mask,
+                             input int w, input status_e status = StOk);
+    job_rec_t rec;
+    rec = '{default: 0};
+    rec.uci_handle = -1;
+    rec.job = '0;
+    rec.job.meta.seq = SeqW'(seq_next);
+    rec.job.meta.epoch = epoch_of(slot);
+    rec.job.meta.status = status;
+    rec.job.desc.slot = SlotW'(slot);
+    rec.job.desc.kind = KindPbch;
+    rec.job.desc.llr_word = WordAddrW'(w);
+    rec.job.desc.pbch.cell_id = PbchCellW'(cell_id);
+    rec.job.desc.pbch.lmax = lmax_e'(lmax_code);
+    rec.job.desc.pbch.mask = PbchNuNum'(mask);
+    rec.job.desc.count[2] = CandCountW'(2);
+    rec.job.desc.cce[2][0] = CceW'(8);
+    rec.bch_handle = srch_bch_job(slot % 2, cell_id, lmax_code, mask, w);
+    seq_next++;
+    recs.push_back(rec);
+  endtask
+
+  // Places a PBCH block with SSB index ssb for the last PBCH job added.
+  function automatic void bch_place(input int ssb, input int flips = 0);
+    if (srch_bch_place(recs[$].bch_handle, $urandom, ssb, flips) != 0) begin
+      $display("ERROR %s: PBCH placement failed", phase_name);
+      errors++;
+    end
+  endfunction
+
+  function automatic void bch_plan(input int nu, input int pass, input int metric);
+    srch_bch_plan(recs[$].bch_handle, nu, pass, metric);
+  endfunction
+
+  function automatic void bch_missing(input int nu);
+    srch_bch_set_missing(recs[$].bch_handle, nu);
+  endfunction
 
   // Marks block r of the last UCI job added as read with a word not valid.
   function automatic void uci_missing(input int block);
@@ -955,6 +1133,7 @@ module tb;
     hits_full_mode = 0;
     slot_epoch.delete();
     srch_uci_clear();
+    srch_bch_clear();
     load_stop_tables(100);
     cons_hold <= 1'b0;
     cons_delay_max = 8;
@@ -1906,6 +2085,343 @@ module tb;
     end_phase();
   endtask
 
+  // PBCH PHASES
+  function automatic int random_mask(input int size, input int lmax_code);
+    int mask;
+    int width;
+    width = lmax_code == 0 ? 4 : 8;
+    mask = 0;
+    while ($countones(mask) < size) mask |= 1 << $urandom_range(width - 1);
+    return mask;
+  endfunction
+
+  task automatic bch_summary(input int passed_before, input int recovered_before,
+                             input int min_recovered);
+    $display("  %0d PBCH jobs passed, %0d recovered the block placed",
+             bch_passed_jobs - passed_before, bch_recovered - recovered_before);
+    if (bch_recovered - recovered_before < min_recovered) begin
+      $display("ERROR %s: %0d PBCH jobs recovered their block, expected at least %0d",
+               phase_name, bch_recovered - recovered_before, min_recovered);
+      errors++;
+    end
+  endtask
+
+  // Hypotheses of one job decoded, from the decode log.
+  function automatic int bch_decoded(input job_rec_t rec);
+    int count;
+    count = 0;
+    for (int nu = 0; nu < PbchNuNum; nu++) begin
+      count += count_of($sformatf("bch/%0d/%0d/%0d/%0d", rec.job.desc.slot,
+                                  4 * int'(rec.job.desc.llr_word), rec.job.desc.pbch.cell_id, nu));
+    end
+    return count;
+  endfunction
+
+  // Every mask size from one to eight on real blocks, L_max 4, 8 and 64, the
+  // true nu inside and outside the mask, a range with no block, and the
+  // range that ends at the bank's last LLR.
+  task automatic phase_bch_masks();
+    int passed_before;
+    int recovered_before;
+    int expected;
+    start_phase("PBCH every mask size");
+    passed_before = bch_passed_jobs;
+    recovered_before = bch_recovered;
+    srch_bank_noise(0, 40, 6);
+    srch_bank_noise(1, 41, 6);
+    expected = 0;
+    for (int size = 1; size <= PbchNuNum; size++) begin
+      int lmax_code;
+      int mask;
+      int nu;
+      int slot;
+      int w;
+      int ssb;
+      lmax_code = size <= 4 && size % 2 == 1 ? 0 : (size % 3 == 0 ? 2 : 1);
+      mask = random_mask(size, lmax_code);
+      slot = 540 + size % 2;
+      w = 216 * (size / 2) + 4;
+      do nu = $urandom_range(lmax_code == 0 ? 3 : 7); while (!mask[nu]);
+      ssb = lmax_code == 2 ? 8 * $urandom_range(7) + nu : nu;
+      add_bch_job(slot, 7 * size + 100, lmax_code, mask, w);
+      bch_place(ssb);
+      expected++;
+    end
+    // the true nu outside the mask, and a range with noise alone
+    add_bch_job(540, 77, 1, 8'h0F, 1100);
+    bch_place(6);
+    add_bch_job(541, 78, 1, 8'hFF, 1300);
+    // the last range of the bank, with L_max 64 and SSB index 63
+    add_bch_job(541, 1007, 2, 8'hFF, 1832);
+    bch_place(63);
+    expected++;
+    wait_reports(PhaseTimeout);
+    bch_summary(passed_before, recovered_before, expected);
+    if (bch_passed_jobs - passed_before > expected + 1) begin
+      $display("ERROR %s: %0d PBCH jobs passed with %0d blocks placed in their masks", phase_name,
+               bch_passed_jobs - passed_before, expected);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // Planned results: winners by metric, by the nu tie rule, no pass, and
+  // hypotheses flagged for missing LLRs, under three core timings so that
+  // hypotheses finish out of nu order.
+  task automatic phase_bch_winners();
+    int passed_before;
+    start_phase("PBCH winners");
+    passed_before = bch_passed_jobs;
+    core_delay_min = 5;
+    core_delay_max = 300;
+    for (int round = 0; round < 3; round++) begin
+      int slot;
+      slot = 550 + round;
+      // the least metric wins
+      add_bch_job(slot, 10 + round, 1, 8'hFF, 0);
+      bch_plan(2, 1, 300);
+      bch_plan(5, 1, 200);
+      bch_plan(6, 1, 250);
+      // equal metrics, the lowest nu wins
+      add_bch_job(slot, 20 + round, 1, 8'hFF, 216);
+      bch_plan(7, 1, 200);
+      bch_plan(3, 1, 200);
+      bch_plan(1, 1, 200);
+      bch_plan(4, 1, 201);
+      add_bch_job(slot, 30 + round, 2, 8'h81, 432);
+      bch_plan(0, 1, 90);
+      bch_plan(7, 1, 90);
+      // no hypothesis passes
+      add_bch_job(slot, 40 + round, 0, 8'h0F, 648);
+      bch_plan(0, 0, 10);
+      // flagged hypotheses never pass, whatever their metric
+      add_bch_job(slot, 50 + round, 1, 8'hFF, 864);
+      for (int nu = 0; nu < PbchNuNum; nu++) bch_plan(nu, 1, 400 - 30 * nu);
+      bch_missing(7);
+      bch_missing(6);
+      bch_missing(2);
+      add_bch_job(slot, 60 + round, 1, 8'h3C, 1080);
+      for (int nu = 2; nu < 6; nu++) begin
+        bch_plan(nu, 1, 100);
+        bch_missing(nu);
+      end
+      // one hypothesis
+      add_bch_job(slot, 70 + round, 2, 8'h10, 1296);
+      bch_plan(4, 1, 1);
+      core_delay_max = round == 0 ? 40 : 600;
+    end
+    wait_reports(PhaseTimeout);
+    if (bch_passed_jobs - passed_before != 15 || bch_missing_jobs == 0) begin
+      $display("ERROR %s: %0d PBCH jobs passed, expected 15", phase_name,
+               bch_passed_jobs - passed_before);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // Each INVALID rule once, the valid jobs at the edges of the rules, and a
+  // job that arrives LATE.
+  task automatic phase_bch_invalid();
+    start_phase("PBCH invalid");
+    add_bch_job(560, 1007, 1, 8'h01, 0);
+    bch_plan(0, 1, 5);
+    add_bch_job(560, 1008, 1, 8'h01, 0);
+    add_bch_job(560, 5, 3, 8'h01, 0);
+    add_bch_job(560, 5, 1, 8'h00, 0);
+    add_bch_job(560, 6, 0, 8'h10, 0);
+    add_bch_job(560, 7, 0, 8'h0F, 216);
+    bch_plan(3, 1, 5);
+    add_bch_job(560, 8, 1, 8'h80, 1832);
+    bch_plan(7, 1, 5);
+    add_bch_job(560, 9, 1, 8'h80, 1833);
+    add_bch_job(560, 9, 2, 8'hFF, 2047);
+    add_bch_job(560, 11, 1, 8'hFF, 400, StLate);
+    add_bch_job(560, 12, 2, 8'hF0, 600);
+    bch_plan(5, 1, 5);
+    wait_reports(PhaseTimeout);
+    for (int job = 0; job < recs.size(); job++) begin
+      if (bch_decoded(recs[job]) != 0 && (srch_bch_check(recs[job].bch_handle) != 0
+          || recs[job].job.meta.status != StOk)) begin
+        $display("ERROR %s: job %0d that does not run was decoded", phase_name, job);
+        errors++;
+      end
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // The table fills part way through a mask: a PDCCH job of 80 candidates
+  // and PBCH jobs take it while construction is held. Metrics fall with nu,
+  // so each prefix of the mask gives its own report, which must be the one
+  // of the hypotheses decoded.
+  task automatic phase_bch_table_full();
+    int starts[5][$];
+    int partial;
+    start_phase("PBCH table full");
+    cons_hold <= 1'b1;
+    ues[6] = make_ue(16'h0101, 1, 4'b0001, {16'h0, 16'h0, 16'h0, 16'h7777}, 20, 30);
+    srch_bank_noise(1, 42, 16);
+    starts = '{
+        '{0, 1, 2, 3, 4, 5, 6, 7},
+        '{8, 10, 12, 14, 16, 18, 20, 22},
+        '{24, 28, 32, 36, 40, 44, 48, 52},
+        '{0, 8, 16, 24, 32, 40, 48, 56},
+        '{0, 8, 16, 24, 32, 40, 48, 56}
+    };
+    add_job(571, 6, starts);
+    for (int job = 0; job < 8; job++) begin
+      add_bch_job(571, 200 + job, 1, job == 5 ? 8'h0F : job == 7 ? 8'h40 : 8'hFF, 216 * job);
+      for (int nu = 0; nu < PbchNuNum; nu++) bch_plan(nu, 1, 500 - 20 * nu - job);
+    end
+    wait_accepted(recs.size() - 1);
+    repeat (300) @(posedge clk);
+    cons_hold <= 1'b0;
+    wait_reports(PhaseTimeout);
+    partial = 0;
+    for (int job = 1; job < recs.size(); job++) begin
+      int decoded;
+      int size;
+      decoded = bch_decoded(recs[job]);
+      size = $countones(recs[job].job.desc.pbch.mask);
+      if (decoded > 0 && decoded < size) partial++;
+      if (decoded != recs[job].bch_tried) begin
+        $display("ERROR %s: job %0d decoded %0d hypotheses and reports on %0d", phase_name, job,
+                 decoded, recs[job].bch_tried);
+        errors++;
+      end
+    end
+    if (partial == 0 || bch_table_full < 2) begin
+      $display("ERROR %s: %0d jobs full part way, %0d with TABLE_FULL", phase_name, partial,
+               bch_table_full);
+      errors++;
+    end
+    check_idle();
+    // a later job runs whole once the table has drained
+    add_bch_job(571, 300, 1, 8'hFF, 0);
+    for (int nu = 0; nu < PbchNuNum; nu++) bch_plan(nu, 1, 100 + nu);
+    wait_reports(PhaseTimeout);
+    if (bch_decoded(recs[$]) != PbchNuNum) begin
+      $display("ERROR %s: the job after the drain decoded %0d hypotheses", phase_name,
+               bch_decoded(recs[$]));
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // An abort while both cores hold hypotheses of one job, a job of another
+  // window around it, and a later job of the aborted slot.
+  task automatic phase_bch_abort();
+    longint start;
+    bit both;
+    start_phase("PBCH abort with hypotheses in both cores");
+    core_delay_min = 400;
+    core_delay_max = 500;
+    rr_delay_max = 2;
+    add_bch_job(581, 33, 1, 8'hFF, 0);
+    for (int nu = 0; nu < PbchNuNum; nu++) bch_plan(nu, nu % 2, 100 + nu);
+    add_bch_job(580, 34, 1, 8'hFF, 216);
+    for (int nu = 0; nu < PbchNuNum; nu++) bch_plan(nu, 1, 300 - nu);
+    add_bch_job(581, 35, 1, 8'hF0, 432);
+    for (int nu = 4; nu < PbchNuNum; nu++) bch_plan(nu, 1, 50);
+    start = cycle;
+    both = 0;
+    while (!both && cycle - start < 20000) begin
+      @(posedge clk);
+      both = u_dec.core_busy == 2'b11 && u_dec.core_cmd[0].kind == KindPbch
+          && u_dec.core_cmd[1].kind == KindPbch && u_dec.core_cmd[0].slot == 580
+          && u_dec.core_cmd[1].slot == 580;
+    end
+    if (!both) begin
+      $display("ERROR %s: the hypotheses were never in both cores at once", phase_name);
+      errors++;
+    end
+    kill_slot(580, StAborted);
+    add_bch_job(580, 36, 1, 8'h03, 648);
+    bch_plan(1, 1, 7);
+    wait_reports(PhaseTimeout);
+    if (expected_status(recs[0]) != StOk || expected_status(recs[1]) != StAborted
+        || expected_status(recs[2]) != StOk || expected_status(recs[3]) != StOk) begin
+      $display("ERROR %s: the abort did not end exactly the job in flight", phase_name);
+      errors++;
+    end
+    check_idle();
+    end_phase();
+  endtask
+
+  // An overrun at a random time over PBCH, UCI and PDCCH jobs of two windows.
+  task automatic phase_bch_overrun();
+    int starts[5][$];
+    start_phase("PBCH overrun");
+    core_delay_min = 50;
+    core_delay_max = 300;
+    uci_ues();
+    srch_bank_noise(0, 43, 8);
+    srch_bank_noise(1, 44, 8);
+    void'(place(0, 1, 4, 39, 16'h4E21, 2));
+    starts = '{'{}, '{4}, '{}, '{}, '{}};
+    for (int job = 0; job < 12; job++) begin
+      int slot;
+      slot = 590 + job % 2;
+      if (job % 4 == 3) begin
+        add_job(slot, 2, starts);
+      end else if (job % 4 == 1) begin
+        add_uci_job(slot, 2, 200, 2400, 1000 + 10 * job);
+      end else begin
+        add_bch_job(slot, 90 + job, 1, 8'hFF, 216 * (job / 4));
+        for (int nu = 0; nu < PbchNuNum; nu++) bch_plan(nu, int'(nu == job % 8), 60 + nu);
+      end
+    end
+    fork
+      begin
+        repeat (200 + $urandom_range(2500)) @(posedge clk);
+        kill_slot(590, StOverrun);
+      end
+      wait_reports(PhaseTimeout);
+    join
+    check_idle();
+    end_phase();
+  endtask
+
+  // PBCH, UCI and PDCCH jobs in one window on real blocks, and two PBCH jobs
+  // on one range with different cells, of which only the placed one passes.
+  task automatic phase_bch_mixed();
+    int starts[5][$];
+    int passed_before;
+    int recovered_before;
+    int hits_before;
+    start_phase("PBCH, UCI and PDCCH in one window");
+    passed_before = bch_passed_jobs;
+    recovered_before = bch_recovered;
+    hits_before = hits_seen;
+    uci_ues();
+    ues[3] = make_ue(16'h0000, 500, 4'b0011, {16'h0, 16'h0, 16'h1111, 16'hFFFF}, 40, 60);
+    srch_bank_noise(0, 45, 8);
+    void'(place(0, 2, 8, 40, 16'hFFFF, 3));
+    void'(place(0, 1, 4, 39, 16'h4E21, 2));
+    starts = '{'{}, '{4}, '{8}, '{}, '{}};
+    add_job(600, 3, starts);
+    add_bch_job(600, 301, 1, 8'hFF, 1024);
+    bch_place(5);
+    add_uci_job(600, 1, 60, 300, 500);
+    uci_place();
+    add_bch_job(600, 302, 1, 8'hFF, 1024);
+    add_job(600, 2, starts);
+    add_bch_job(600, 303, 0, 8'h0F, 1300);
+    bch_place(2, 40);
+    add_job(600, 3, starts);
+    wait_reports(PhaseTimeout);
+    if (hits_seen - hits_before < 2) begin
+      $display("ERROR %s: %0d PDCCH hits beside the PBCH jobs", phase_name, hits_seen - hits_before);
+      errors++;
+    end
+    bch_summary(passed_before, recovered_before, 2);
+    check_idle();
+    end_phase();
+  endtask
+
   task automatic phase_random(input int seed, input bit heavy);
     int placements;
     int slots[2];
@@ -2072,7 +2588,8 @@ module tb;
                        "kill_intake", "kill_cores", "kill_edges", "ranking", "early_end",
                        "reset", "random", "uci_single", "uci_two", "uci_invalid",
                        "uci_store_full", "uci_mixed", "uci_abort", "uci_overrun",
-                       "uci_reset", "uci_missing"})) begin
+                       "uci_reset", "uci_missing", "bch_masks", "bch_winners", "bch_invalid",
+                       "bch_table_full", "bch_abort", "bch_overrun", "bch_mixed"})) begin
       only = "all";
     end
 
@@ -2097,6 +2614,13 @@ module tb;
     if (only == "all" || only == "uci_abort") phase_uci_abort();
     if (only == "all" || only == "uci_overrun") phase_uci_overrun();
     if (only == "all" || only == "uci_reset") phase_uci_reset();
+    if (only == "all" || only == "bch_masks") phase_bch_masks();
+    if (only == "all" || only == "bch_winners") phase_bch_winners();
+    if (only == "all" || only == "bch_invalid") phase_bch_invalid();
+    if (only == "all" || only == "bch_table_full") phase_bch_table_full();
+    if (only == "all" || only == "bch_abort") phase_bch_abort();
+    if (only == "all" || only == "bch_overrun") phase_bch_overrun();
+    if (only == "all" || only == "bch_mixed") phase_bch_mixed();
     if (only == "all" || only == "random") begin
       phase_random(seed, 1);
       phase_random(seed + 1, 1);
@@ -2110,6 +2634,8 @@ module tb;
         all_failed_total);
     $display("UCI reports %0d, payloads recovered %0d, blocks failed %0d", uci_reports,
              uci_recovered, uci_failed_blocks);
+    $display("PBCH reports %0d, passed %0d, blocks recovered %0d, table full %0d", bch_reports,
+             bch_passed_jobs, bch_recovered, bch_table_full);
     $display("%0d passed, %0d failed", phases_passed, phases_failed);
     if (phases_failed != 0 || phases_passed == 0) begin
       $error("search controller testbench failed");
