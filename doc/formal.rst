@@ -235,8 +235,8 @@ report stream are free within these rules:
   jobs and reports of up to 27 payload beats are all covered. The winner's
   bits and metric of a UCI result are held at zero, because they are only
   stored and sent. The kind field has two bits, and its PBCH value and the
-  reserved one are never pushed, because the search controller takes no
-  PBCH job yet;
+  reserved one are never pushed. PBCH decode jobs are therefore not covered
+  by this proof (see Known issues);
 - the LLRs-missing flags from rate recovery are free inputs. They only
   reach the verdicts of the result store, which no property here reads.
 
@@ -336,6 +336,9 @@ harness carries lemmas (``l_*``) that make them inductive:
 - every held job and every open entry is a PDCCH or UCI job or key
   (``l_kinds``). Without it, induction starts from a head job of another
   kind, which report assembly frames as neither;
+- without PBCH jobs, the enumerator, the walk and report assembly never
+  enter their PBCH states, report assembly has no mask request pending and
+  the search side's hps_bch holds no answer (``l_no_bch``);
 - with PDCCH jobs only, the enumerator, the walk and report assembly stay in
   their PDCCH states, every live key, held job and stage carries KIND 0, the
   store is empty, and the model holds no UCI framing or INVALID expectation

@@ -84,11 +84,19 @@ is read from the RTL, not proved.
 Features not fully built or checked
 -----------------------------------
 
-- PBCH decode jobs are not built. A ``SRCH_PUSH`` of KIND 1 completes with
-  ``pslverr``, queues nothing and sets ``ADDR_ERROR`` (Interface, PBCH
-  jobs). The slot sequencer already passes a PBCH search job without a UE
-  check or snapshot, which the formal proof of hps_slot covers, but no
-  simulation pushes one.
+- The formal proof of the search controller (``make formal-hps_srch``)
+  does not cover PBCH decode jobs. Its harness never offers one and proves
+  that the PBCH states are then never reached (``l_no_bch``). One report per
+  PBCH job with its epoch, hypotheses that are never shared and entries that
+  are freed are checked in simulation only: by the bound checkers
+  (``a_bch_header``, ``a_bch_info``, the report framing and the key
+  invariant of the decode table) and by the PBCH cases of the search unit
+  test (Search controller note, Verification).
+- A PBCH report's MISSING bit is the OR of the LLRs-missing flags of the
+  hypotheses that were decoded. When a full decode table skips every
+  hypothesis of a job, MISSING stays clear whatever the range holds.
+- hps_regs was not laid out again after the change that takes a PBCH
+  decode push, which removes one term from the kind refusal (Timing).
 - The coverage figures below predate the PBCH generate direction. For the
   files it changed in the register file, the slot sequencer and the rate
   matcher, the Verilator counters of their unit tests (``regs``, ``slot``,

@@ -339,10 +339,26 @@ m235 to m251, and the rows of the same files that moved, were run with
 0.1 to 1.5 s each and the search rows 2 to 61 s. m235 survived and its
 proof passed, and every other row was killed.
 
+- m500 to m507 were drawn with ``-f 1`` from the lines that the PBCH
+  decode direction changed, each changed block a group of its own: the kind
+  refusal of ``hps_regs`` (line 159), the construction fields of
+  ``hps_srch_disp`` (lines 106 to 110), the PBCH checks of
+  ``hps_srch_enum`` (lines 157 to 170), its intake and state changes (lines
+  179 to 255) and candidate stage (lines 271 to 296), the winner compare
+  and updates of ``hps_srch_jobs`` (lines 114 to 188) and its head outputs
+  (lines 235 to 266), the mask request of ``hps_srch_rpt`` (lines 215 to
+  276) and its states (lines 318 to 422), and the PBCH check of
+  ``hps_srch_walk`` (lines 236 to 255) and its states (lines 323 to 508).
+  Groups that already held a row got none. Some drawn lines sit between
+  the changed ones (m504, m505), and m502 is a UCI line that the change
+  rewrote. 25 older rows of the changed files moved to the new lines of
+  their identical text, m179 to the one of eight identical lines that
+  holds its original place.
+
 Results
 -------
 
-Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
+Of the 227 rows, 213 are killed, 14 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -383,8 +399,8 @@ Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - regs
-     - 17
-     - 15
+     - 23
+     - 21
      - 2 (m27, m40)
      - 0
    * - rr
@@ -408,8 +424,8 @@ Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - slot
+     - 16
      - 13
-     - 10
      - 3 (m48, m80, m131)
      - 0
    * - sort
@@ -418,8 +434,8 @@ Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - srch
-     - 33
-     - 33
+     - 42
+     - 40
      - 2 (m180, m235)
      - 0
    * - top_regs
@@ -438,6 +454,13 @@ and m27, m48, m80 and m131 survive as before and are proved equivalent again
 by their proofs (``make mutant-proofs``), m48 and m80 with the miter that
 carries the new flag ports of the job queue. The rows of the other files and
 the table counts above were not rerun.
+
+With the PBCH decode direction, the eight new rows m500 to m507 were run on
+their own (``make mutants`` with a table of those rows, two at a time). All
+are killed: m500 by ``regs`` and the others by ``srch``, m506 by the
+testbench's report time-out, because the mask is never asked for and the
+first PBCH report never leaves. The older rows of the changed files were not
+rerun.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -249,8 +249,8 @@ proved every routed netlist equal to the RTL of its unit.
    ``slot_bus.slot`` into ``packet_word``"
    "hps_rr", "15,718", "8.3", "22,032", "269.9", "610.2", "28.6", "17.9", "``rd2.data_valid``
    into ``write_data``"
-   "hps_srch", "107,002", "1.4", "133,899", "227.0", "758.0", "21.7", "15.3", "``u_table.order_read``
-   into ``u_table.head_live``"
+   "hps_srch", "114,862", "6.4", "142,376", "234.5", "678.6", "25.1", "15.2", "``u_table.link_write_next``
+   into the link RAM macro"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
    "hps_scl_path", "155,776", "6.4", "190,813", "12.7", "133.8", "28.4", "16.4", "``step_output``
@@ -297,6 +297,18 @@ end-of-line faults on M5 between the wires of two tied write-mask pins of a
 payload tile. Its layout takes a halo of 4 um (``syn/config.mk``), which
 routes clean. A utilisation of 36, 38 or 42 percent at the common halo left
 hundreds of faults, and the flow's seed changed nothing.
+
+hps_srch was laid out again on its RTL with the PBCH decode direction
+(``make pnr PNR_TOP=hps_srch PNR_CORES=4 SYN_THREADS=4``), and its row above
+is that layout. It routed with no violation, and ``make pnr-eq`` proved the
+routed netlist equal to the RTL. It now holds its own hps_bch for the payload mask of the
+report. In ``make synth-hps_srch`` the worst path by ideal clocks before
+repair runs from ``u_table.last_alloc_valid`` into the ``changed`` flags of
+the decode table (-344.3 ps), which repair closes. No path through the job table, the walk, report assembly or hps_bch
+(where the PBCH winner compare, the zero-syndrome pick and the
+de-interleave sit) is among the 20 worst endpoints that it lists. hps_regs, whose change for the
+PBCH decode push removes one term from the kind refusal, was not laid out
+again.
 
 The other units that the UCI mode changed (hps_cons, hps_enc) were laid
 out again on their final RTL, and hps_cons and every unit of the decoder

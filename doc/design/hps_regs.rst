@@ -390,8 +390,8 @@ The directed part covers:
   with ``ADDR_ERROR`` alone;
 - random traffic with strobes, events, payload writes, pushes of every kind
   on both queues and random ``pay_free`` and ``pay_busy``, and a reset in
-  random traffic. The test fails with fewer than 10 PBCH generate pushes or
-  20 refused pushes.
+  random traffic. The test fails with fewer than 10 PBCH generate pushes, 2
+  PBCH decode pushes or 20 refused pushes.
 
 The model checks ``host.uci_payload`` against the staging words in every
 cycle. The bound port checker asserts that a UCI push is raised only with a

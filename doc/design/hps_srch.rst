@@ -43,7 +43,9 @@ The unit is split into eight parts, one module each.
    * - ``hps_srch_store``
      - UCI result store of 4 entries, payload words and block verdicts
 
-Shared types are in ``hps_srch_pkg``. The number of jobs held, the width of
+An instance of hps_bch, the generate side's unit type, gives report
+assembly the payload mask of PBCH reports. Shared types are in
+``hps_srch_pkg``. The number of jobs held, the width of
 the candidate ordinal, the number of table entries and the number of hit
 records are parameters, so the control can be proved at small sizes.
 

@@ -47,9 +47,13 @@ module hps_regs_inner_chk
   assert property (disable iff (!checking) srch_push && srch_desc.kind == KindPdcch |->
                    srch_desc.a == '0 && srch_desc.e == '0 && srch_desc.llr_word == '0);
 
-  pbch_search_push_refused :
-  assert property (disable iff (!checking) srch_push |-> srch_desc.kind != KindPbch &&
-                   srch_desc.kind != KindReserved);
+  reserved_search_push_refused :
+  assert property (disable iff (!checking) srch_push |-> srch_desc.kind != KindReserved);
+
+  pbch_search_push_no_other_fields :
+  assert property (disable iff (!checking) srch_push && srch_desc.kind == KindPbch |->
+                   srch_desc.ue == '0 && srch_desc.a == '0 && srch_desc.e == '0 &&
+                   srch_desc.count == '0 && srch_desc.cce == '0);
 
   // GENERATE PUSH FORMS
   reserved_generate_push_refused :

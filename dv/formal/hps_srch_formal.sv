@@ -351,8 +351,8 @@ module hps_srch_formal
     a_result1_cycles : assume (result1_data.cycles == '0);
 
     // UCI jobs only in the UCI tasks. The winner's bits and metric are only
-    // stored. The search controller takes no PBCH job yet, so the two other
-    // values of the kind are left out.
+    // stored. PBCH jobs are not offered to this harness, and the reserved
+    // kind never reaches the unit.
     a_job_kind : assume (job.desc.kind == KindPdcch || (Uci && job.desc.kind == KindUci));
     a_result0_uci : assume (result0_data.uci_bits == '0 && result0_data.uci_metric == '0);
     a_result1_uci : assume (result1_data.uci_bits == '0 && result1_data.uci_metric == '0);
@@ -451,7 +451,7 @@ module hps_srch_formal
   // LEMMAS ON REPORT ASSEMBLY
   // White-box facts that tie the report stage to the framing model, so that
   // the framing properties are inductive.
-  logic [3:0] rpt_state;
+  logic [4:0] rpt_state;
   logic rpt_idle;
   logic rpt_header;
   logic rpt_beat;
@@ -469,12 +469,12 @@ module hps_srch_formal
   rpt_udec_t rpt_out_info;
 
   assign rpt_state = u_dut.u_rpt.state;
-  assign rpt_idle = rpt_state == 4'd0 || rpt_state == 4'd7;
-  assign rpt_header = rpt_state == 4'd1;
-  assign rpt_beat = rpt_state == 4'd6;
-  assign rpt_between = rpt_state inside {4'd2, 4'd3, 4'd4, 4'd5};
-  assign rpt_uci = rpt_state >= 4'd8;
-  assign rpt_payload = rpt_state >= 4'd10;
+  assign rpt_idle = rpt_state == 5'd0 || rpt_state == 5'd7;
+  assign rpt_header = rpt_state == 5'd1;
+  assign rpt_beat = rpt_state == 5'd6;
+  assign rpt_between = rpt_state inside {5'd2, 5'd3, 5'd4, 5'd5};
+  assign rpt_uci = rpt_state >= 5'd8 && rpt_state <= 5'd14;
+  assign rpt_payload = rpt_state >= 5'd10 && rpt_state <= 5'd14;
   assign rpt_uci_left = 12'(u_dut.u_rpt.beats_left);
   assign head_uci_beats = 12'((u_dut.u_jobs.uci[u_dut.u_jobs.head].a + UciAW'(RptW - 1)) >> 6);
   assign rpt_out_info = rpt.data;
@@ -488,7 +488,7 @@ module hps_srch_formal
     if (checking) begin
       l_rpt_valid :
       assert (u_dut.u_rpt.out_valid ==
-              (rpt_header || rpt_beat || rpt_state inside {4'd8, 4'd9, 4'd14}));
+              (rpt_header || rpt_beat || rpt_state inside {5'd8, 5'd9, 5'd14}));
       l_rpt_open : assert (open == (rpt_beat || rpt_between || rpt_uci));
       l_rpt_header :
       assert (!(rpt_header && rpt_out_header.kind == KindPdcch) ||
@@ -508,22 +508,22 @@ module hps_srch_formal
               (!rpt.last && rpt_out_header.hit_count == '0 &&
                u_dut.u_rpt.uci_ok == (rpt_out_header.status == StOk) &&
                (!u_dut.u_rpt.uci_ok || (rpt_uci_left == head_uci_beats && rpt_uci_left != '0))));
-      l_rpt_uci_flag : assert (u_model.uci_info == (rpt_state == 4'd8 && u_dut.u_rpt.uci_ok));
+      l_rpt_uci_flag : assert (u_model.uci_info == (rpt_state == 5'd8 && u_dut.u_rpt.uci_ok));
       l_rpt_uci_info :
-      assert (rpt_state != 4'd8 ||
+      assert (rpt_state != 5'd8 ||
               (rpt.last == !u_dut.u_rpt.uci_ok &&
                beats_left == (u_dut.u_rpt.uci_ok ? 12'd2 : 12'd1) &&
                (!u_dut.u_rpt.uci_ok ||
                 (rpt_uci_left == 12'((rpt_out_info.a + UciAW'(RptW - 1)) >> 6) &&
                  rpt_uci_left != '0))));
       l_rpt_uci_times :
-      assert (rpt_state != 4'd9 ||
+      assert (rpt_state != 5'd9 ||
               (!rpt.last && u_dut.u_rpt.uci_ok && rpt_uci_left != '0 &&
                beats_left == rpt_uci_left + 12'd1));
       l_rpt_uci_payload :
       assert (!rpt_payload ||
               (u_dut.u_rpt.uci_ok && rpt_uci_left != '0 && beats_left == rpt_uci_left &&
-               (rpt_state != 4'd14 || rpt.last == (rpt_uci_left == 12'd1))));
+               (rpt_state != 5'd14 || rpt.last == (rpt_uci_left == 12'd1))));
     end
   end
 
@@ -537,7 +537,7 @@ module hps_srch_formal
   logic [JobIdxW-1:0] watch_index;
   status_e watch_status;
 
-  assign rpt_after_header = !(rpt_state == 3'd0 || rpt_header);
+  assign rpt_after_header = !(rpt_state == 5'd0 || rpt_header);
   assign watch_offset = watch - reported;
   assign watch_in_flight = watch_offset < SeqW'(accepted - reported);
   assign watch_index = u_dut.u_jobs.head + JobIdxW'(watch_offset) + JobIdxW'(rpt_after_header);
@@ -560,7 +560,7 @@ module hps_srch_formal
       end
       l_jobs_tail : assert (u_dut.u_jobs.tail == u_dut.u_jobs.head + JobIdxW'(held_count));
       l_jobs_head :
-      assert (rpt_state == 4'd0 ||
+      assert (rpt_state == 5'd0 ||
               (u_dut.u_jobs.occupied[u_dut.u_jobs.head] &&
                u_dut.u_jobs.enum_done[u_dut.u_jobs.head]));
       l_watch_pending : assert (u_model.pending[0] == watch_in_flight);
@@ -1181,7 +1181,7 @@ module hps_srch_formal
       assert (!(u_dut.u_table.link_write && walk_active) ||
               cursor_node != u_dut.u_table.link_write_node);
       l_reuse_report :
-      assert (rpt_state == 3'd0 ||
+      assert (rpt_state == 5'd0 ||
               (job_records[u_dut.u_jobs.head] == '0 && u_dut.u_jobs.enum_done[u_dut.u_jobs.head]));
     end
   end
@@ -1418,6 +1418,16 @@ module hps_srch_formal
     end
   end
 
+  // NO PBCH
+  // No PBCH job is offered, so none of the PBCH states can be reached.
+  always_comb begin
+    if (checking) begin
+      l_no_bch :
+      assert (u_dut.u_enum.state <= 3'd5 && u_dut.u_walk.state <= 4'd11 &&
+              u_dut.u_rpt.state <= 5'd14 && !u_dut.u_rpt.bch_asked && !u_dut.u_bch.rsp_valid_q);
+    end
+  end
+
   // PDCCH ONLY
   // Without UCI jobs none of their states can be reached.
   always_comb begin
@@ -1427,7 +1437,7 @@ module hps_srch_formal
               (!(u_dut.u_enum.cand_valid || u_dut.u_enum.cand_end) ||
                (!u_dut.u_enum.cand_uci && u_dut.u_enum.cand_key.kind == KindPdcch)));
       l_pdcch_walk : assert (u_dut.u_walk.state <= 4'd9);
-      l_pdcch_rpt : assert (u_dut.u_rpt.state <= 4'd7);
+      l_pdcch_rpt : assert (u_dut.u_rpt.state <= 5'd7);
       l_pdcch_store : assert (store_used == '0 && u_dut.u_store.used == '0);
       l_pdcch_model : assert (!u_model.uci_info && u_model.invalid_rec == '0);
       l_pdcch_header : assert (!rpt_header || rpt_out_header.kind == KindPdcch);
@@ -1467,7 +1477,7 @@ module hps_srch_formal
       cover (Uci && header && header_fields.kind == KindUci && header_fields.status == StInvalid);
       c_uci_release : cover (Uci && store_release);
       c_uci_two : cover (Uci && u_dut.u_enum.state == 3'd5 && u_dut.u_enum.uci_block);
-      c_uci_ok : cover (Uci && rpt.valid && rpt.ready && rpt.last && rpt_state == 4'd14);
+      c_uci_ok : cover (Uci && rpt.valid && rpt.ready && rpt.last && rpt_state == 5'd14);
     end
   end
 

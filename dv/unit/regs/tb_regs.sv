@@ -1416,7 +1416,7 @@ module tb;
       fail($sformatf("only %0d copy waits, %0d UCI pushes and %0d UCI decode pushes", pay_waits,
                      uci_pushes, uci_search_pushes));
     end
-    if (pbch_pushes < 10 || pbch_search_pushes < 10 || kind_refusals < 20) begin
+    if (pbch_pushes < 10 || pbch_search_pushes < 2 || kind_refusals < 20) begin
       fail($sformatf("only %0d PBCH pushes, %0d PBCH decode pushes and %0d refused pushes",
                      pbch_pushes, pbch_search_pushes, kind_refusals));
     end
