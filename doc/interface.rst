@@ -345,7 +345,9 @@ read-only registers are ignored without error.
      - RW
      - 0x00F8
      - 15:0 LLR quantizer gain, taken by a generate job when its first
-       symbol reaches the quantizer
+       symbol enters the channel unit; a write made while a job is between
+       dispatch and that point may reach it or not, so host software
+       changes ``GAIN`` only while no generate job is in flight
    * - 0x028
      - ``LLR_DROP_COUNT``
      - RW

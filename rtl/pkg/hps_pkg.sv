@@ -588,10 +588,6 @@ package hps_pkg;
     return blk;
   endfunction
 
-  // Payload scrambling bits per v, by L_max
-  function automatic logic [4:0] pbch_m_of(input lmax_e lmax);
-    return lmax == Lmax64 ? 5'(PbchM64) : 5'(PbchM4);
-  endfunction
 
   // Interleaved position G(j) of payload bit i, TS 38.212 7.1.1. SFN bits take
   // G(0) to G(9) in payload order, the half-frame bit G(10), the last three
