@@ -2,43 +2,43 @@
 module hps_top
   import hps_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          slot_strobe,
+    input logic clk,
+    input logic rst_n,
+    input logic slot_strobe,
 
     // APB4
-    input  logic                          psel,
-    input  logic                          penable,
-    input  logic                          pwrite,
-    input  logic [ApbAddrW-1:0]           paddr,
-    input  logic [ApbDataW-1:0]           pwdata,
-    input  logic [ApbDataW/8-1:0]         pstrb,
-    input  logic [2:0]                    pprot,
-    output logic [ApbDataW-1:0]           prdata,
-    output logic                          pready,
-    output logic                          pslverr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [  ApbAddrW-1:0] paddr,
+    input  logic [  ApbDataW-1:0] pwdata,
+    input  logic [ApbDataW/8-1:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic [  ApbDataW-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
 
     // LLR STREAM IN
-    input  logic                          s_axis_llr_tvalid,
-    output logic                          s_axis_llr_tready,
-    input  logic [LlrTdataW-1:0]          s_axis_llr_tdata,
-    input  logic [LlrTuserW-1:0]          s_axis_llr_tuser,
-    input  logic                          s_axis_llr_tlast,
+    input  logic                 s_axis_llr_tvalid,
+    output logic                 s_axis_llr_tready,
+    input  logic [LlrTdataW-1:0] s_axis_llr_tdata,
+    input  logic [LlrTuserW-1:0] s_axis_llr_tuser,
+    input  logic                 s_axis_llr_tlast,
 
     // SYMBOL STREAM OUT
-    output logic                          m_axis_sym_tvalid,
-    input  logic                          m_axis_sym_tready,
-    output logic [SymTdataW-1:0]          m_axis_sym_tdata,
-    output logic [SymTuserW-1:0]          m_axis_sym_tuser,
-    output logic                          m_axis_sym_tlast,
+    output logic                 m_axis_sym_tvalid,
+    input  logic                 m_axis_sym_tready,
+    output logic [SymTdataW-1:0] m_axis_sym_tdata,
+    output logic [SymTuserW-1:0] m_axis_sym_tuser,
+    output logic                 m_axis_sym_tlast,
 
     // REPORT STREAM OUT
-    output logic                          m_axis_rpt_tvalid,
-    input  logic                          m_axis_rpt_tready,
-    output logic [RptW-1:0]               m_axis_rpt_tdata,
-    output logic                          m_axis_rpt_tlast,
+    output logic            m_axis_rpt_tvalid,
+    input  logic            m_axis_rpt_tready,
+    output logic [RptW-1:0] m_axis_rpt_tdata,
+    output logic            m_axis_rpt_tlast,
 
-    output logic                          irq
+    output logic irq
 );
 
   // RESET

@@ -36,8 +36,8 @@ module hps_slot
                                             input logic [WordAddrW-1:0] llr_word);
     logic ssb_out;
     unique case (lmax)
-      Lmax4: ssb_out = ssb >= PbchSsbW'(4);
-      Lmax8: ssb_out = ssb >= PbchSsbW'(8);
+      Lmax4:   ssb_out = ssb >= PbchSsbW'(4);
+      Lmax8:   ssb_out = ssb >= PbchSsbW'(8);
       default: ssb_out = 1'b0;
     endcase
     return cell_id > PbchCellW'(PbchCellMax) || lmax == LmaxReserved || ssb_out ||

@@ -15,7 +15,7 @@ module hps_slot_queue
     input  logic [DescW-1:0] push_desc,
     input  logic [SlotW-1:0] push_slot,
     input  logic [  UeW-1:0] push_ue,
-    input  logic             push_no_ue,  // the job reads no UE record
+    input  logic             push_no_ue,    // the job reads no UE record
     input  logic             push_invalid,  // the descriptor fails its own field checks
     output logic             push_late,
     output logic [   IdxW:0] count,

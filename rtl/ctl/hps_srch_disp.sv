@@ -62,7 +62,8 @@ module hps_srch_disp
   assign k = KW'(key.a) + KW'(CrcW);
   assign llr_start = {llr_word, 2'b00} + (block ? BankLlrW'(uci_e) : '0);
   assign cons.req_valid = state == Request;
-  assign cons.req = key.kind == KindUci ? '{kind: KindUci, k: uci_k, e: uci_e}
+  assign cons.req = key.kind == KindUci ?
+      '{kind: KindUci, k: uci_k, e: uci_e}
       : '{kind: KindPdcch, k: UciKW'(k), e: UciEW'(e_of_al(key.al))};
   assign cons.rsp_ready = state == Wait && (!cmd_valid || dec_cmd.ready);
   assign cons.flush = state == Flush;

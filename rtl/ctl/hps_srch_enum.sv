@@ -27,13 +27,13 @@ module hps_srch_enum
     output uci_blk_t                blk_out,
 
     // UCI RESULT STORE AND TABLE ROOM
-    input  logic                          store_space,
-    input  logic [UciStoreIdxW-1:0]       store_free,
-    output logic                          store_take,
-    output logic [JobIdxW-1:0]            store_job,
-    output logic [UciStoreIdxW-1:0]       store_index,
-    input  logic                          table_room,
-    input  logic                          table_room_two,
+    input  logic                    store_space,
+    input  logic [UciStoreIdxW-1:0] store_free,
+    output logic                    store_take,
+    output logic [     JobIdxW-1:0] store_job,
+    output logic [UciStoreIdxW-1:0] store_index,
+    input  logic                    table_room,
+    input  logic                    table_room_two,
 
     // LOOKUPS, one a cycle
     output logic                    look_valid,
@@ -112,8 +112,8 @@ module hps_srch_enum
         in_first_al = al_code_t'(code);
       end
     end
-    intake_live = job_in.job.meta.status == StOk && !kill_hits(kill, job_in.job.desc.slot)
-        && (job_in.job.desc.kind != KindPdcch || in_present != '0);
+    intake_live = job_in.job.meta.status == StOk && !kill_hits(kill, job_in.job.desc.slot) &&
+        (job_in.job.desc.kind != KindPdcch || in_present != '0);
   end
 
   // ITERATION
@@ -177,9 +177,9 @@ module hps_srch_enum
         Idle: begin
           if (accept_valid) begin
             case (job_in.job.desc.kind)
-              KindUci: state <= UciSize;
+              KindUci:  state <= UciSize;
               KindPbch: state <= BchCheck;
-              default: state <= Run;
+              default:  state <= Run;
             endcase
             live <= intake_live;
           end

@@ -13,29 +13,29 @@ module hps_srch_rpt
     input kill_t kill,
 
     // JOB TABLE HEAD
-    input  logic                       head_ready,
-    input  logic       [  JobIdxW-1:0] head_index,
-    input  status_e                    head_status,
-    input  logic       [     SeqW-1:0] head_seq,
-    input  logic       [    SlotW-1:0] head_slot,
-    input  logic       [      UeW-1:0] head_ue,
-    input  logic       [   EpochW-1:0] head_epoch,
-    input  rpt_flags_t                 head_flags,
-    input  logic       [HitCountW-1:0] head_hits,
-    input  kind_e                      head_kind,
-    input  uci_job_t                   head_uci,
-    input  logic                       head_store_held,
-    input  pbch_dec_t                  head_pbch,
-    input  bch_verdict_t               head_bch,
-    output logic                       release_valid,
+    input  logic                         head_ready,
+    input  logic         [  JobIdxW-1:0] head_index,
+    input  status_e                      head_status,
+    input  logic         [     SeqW-1:0] head_seq,
+    input  logic         [    SlotW-1:0] head_slot,
+    input  logic         [      UeW-1:0] head_ue,
+    input  logic         [   EpochW-1:0] head_epoch,
+    input  rpt_flags_t                   head_flags,
+    input  logic         [HitCountW-1:0] head_hits,
+    input  kind_e                        head_kind,
+    input  uci_job_t                     head_uci,
+    input  logic                         head_store_held,
+    input  pbch_dec_t                    head_pbch,
+    input  bch_verdict_t                 head_bch,
+    output logic                         release_valid,
 
     // UCI RESULT STORE
-    output logic                                                  word_read,
-    output logic         [                     StoreAddrW-1:0] word_read_addr,
-    input  logic         [                UciPayloadWordW-1:0] word_read_data,
+    output logic                                              word_read,
+    output logic         [     StoreAddrW-1:0]                word_read_addr,
+    input  logic         [UciPayloadWordW-1:0]                word_read_data,
     input  uci_verdict_t [UciStoreEntries-1:0][UciBlocks-1:0] verdict,
-    output logic                                                  store_release,
-    output logic         [                   UciStoreIdxW-1:0] store_release_index,
+    output logic                                              store_release,
+    output logic         [   UciStoreIdxW-1:0]                store_release_index,
 
     // HIT MEMORY
     output logic                    list_read,
@@ -144,9 +144,9 @@ module hps_srch_rpt
   logic [UciPayloadWordW-1:0] high_mask;
   logic [UciPayloadWordW-1:0] payload_beat;
 
-  function automatic logic [UciPayloadWordW-1:0] window(
-      input logic [UciPayloadWordW-1:0] upper, input logic [UciPayloadWordW-1:0] lower,
-      input logic [5:0] shift);
+  function automatic logic [UciPayloadWordW-1:0] window(input logic [UciPayloadWordW-1:0] upper,
+                                                        input logic [UciPayloadWordW-1:0] lower,
+                                                        input logic [5:0] shift);
     logic [UciPayloadWordW-1:0] picked;
     logic [UciPayloadWordW-1:0] flipped;
     picked = UciPayloadWordW'({upper, lower} >> shift);
@@ -195,8 +195,8 @@ module hps_srch_rpt
       high_mask &= ~('1 << mask_to[5:0]);
     end
 
-    payload_beat = window(low_prev, low_new, low_shift)
-        | (window(high_prev, high_new, high_shift) & high_mask);
+    payload_beat = window(low_prev, low_new, low_shift) |
+        (window(high_prev, high_new, high_shift) & high_mask);
   end
 
   assign word_read = (state == PayLow || state == PayHigh) && !read_zero;
@@ -248,7 +248,11 @@ module hps_srch_rpt
     };
     bch_result_beat = '0;
     if (head_bch.pass) begin
-      bch_result_beat = '{payload: bch_payload, cycles: head_bch.cycles, metric: head_bch.metric};
+      bch_result_beat = '{
+          payload: bch_payload,
+          cycles: head_bch.cycles,
+          metric: head_bch.metric
+      };
     end
   end
 
@@ -384,7 +388,7 @@ module hps_srch_rpt
             end
           end
         end
-        default:  state <= Idle;
+        default: state <= Idle;
       endcase
     end
   end

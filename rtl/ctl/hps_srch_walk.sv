@@ -37,17 +37,17 @@ module hps_srch_walk
     input  logic         [  NodeW-1:0] link_next,
 
     // JOB TABLE
-    input  logic [   Jobs-1:0][RntiNum-1:0]            job_rnti_valid,
-    input  logic [   Jobs-1:0][RntiNum-1:0][RntiW-1:0] job_rnti,
-    input  logic [   Jobs-1:0][     AW-1:0]            job_size0,
-    input  uci_job_t [Jobs-1:0]                        job_uci,
-    output logic                                       walked_valid,
-    output logic [JobIdxW-1:0]                         walked_job,
-    output logic [   Jobs-1:0]                         walk_held,
-    output logic                                       hit_valid,
-    output logic [JobIdxW-1:0]                         hit_job,
-    output logic                                       drop_valid,
-    output logic [JobIdxW-1:0]                         drop_job,
+    input  logic     [   Jobs-1:0][RntiNum-1:0]            job_rnti_valid,
+    input  logic     [   Jobs-1:0][RntiNum-1:0][RntiW-1:0] job_rnti,
+    input  logic     [   Jobs-1:0][     AW-1:0]            job_size0,
+    input  uci_job_t [   Jobs-1:0]                         job_uci,
+    output logic                                           walked_valid,
+    output logic     [JobIdxW-1:0]                         walked_job,
+    output logic     [   Jobs-1:0]                         walk_held,
+    output logic                                           hit_valid,
+    output logic     [JobIdxW-1:0]                         hit_job,
+    output logic                                           drop_valid,
+    output logic     [JobIdxW-1:0]                         drop_job,
 
     // HIT MEMORY
     input  logic                    rec_space,
@@ -60,18 +60,18 @@ module hps_srch_walk
     output hit_list_t               list_data,
 
     // UCI RESULT STORE
-    output logic                       word_write,
-    output logic [       StoreAddrW-1:0] word_addr,
-    output logic [  UciPayloadWordW-1:0] word_data,
-    output logic                       verdict_write,
-    output logic [     UciStoreIdxW-1:0] verdict_index,
-    output logic                       verdict_block,
-    output uci_verdict_t               verdict_data,
+    output logic                               word_write,
+    output logic         [     StoreAddrW-1:0] word_addr,
+    output logic         [UciPayloadWordW-1:0] word_data,
+    output logic                               verdict_write,
+    output logic         [   UciStoreIdxW-1:0] verdict_index,
+    output logic                               verdict_block,
+    output uci_verdict_t                       verdict_data,
 
     // PBCH HYPOTHESIS
-    output logic                       bch_valid,
-    output logic         [JobIdxW-1:0] bch_job,
-    output bch_hypothesis_t            bch_hypothesis
+    output logic                          bch_valid,
+    output logic            [JobIdxW-1:0] bch_job,
+    output bch_hypothesis_t               bch_hypothesis
 );
 
   typedef enum logic [3:0] {
@@ -321,9 +321,9 @@ module hps_srch_walk
             state <= Idle;
           end else begin
             case (walk_kind)
-              KindUci: state <= UciWord;
+              KindUci:  state <= UciWord;
               KindPbch: state <= BchPick;
-              default: state <= Eval;
+              default:  state <= Eval;
             endcase
           end
         end

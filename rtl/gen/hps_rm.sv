@@ -210,9 +210,9 @@ module hps_rm
       nu_q <= codeword.job.desc.pbch.lmax == Lmax4 ? {1'b0, codeword.job.desc.pbch.ssb[1:0]} :
           codeword.job.desc.pbch.ssb[PbchNuW-1:0];
       unique case (codeword.job.desc.kind)
-        KindUci: e_block_q <= codeword.blk.e;
+        KindUci:  e_block_q <= codeword.blk.e;
         KindPbch: e_block_q <= UciEW'(PbchE);
-        default: e_block_q <= e_pdcch_in;
+        default:  e_block_q <= e_pdcch_in;
       endcase
     end else if (kill_job) begin
       job_q.meta.status <= slot_bus.kill.status;

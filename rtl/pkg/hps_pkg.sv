@@ -94,10 +94,38 @@ package hps_pkg;
   localparam int unsigned PbchIdxW = 5;  // payload bit index
   // Payload interleaver pattern G(0) to G(31), TS 38.212 Table 7.1.1-1
   localparam logic [PbchIdxW-1:0] PbchG[PbchA] = '{
-      5'd16, 5'd23, 5'd18, 5'd17, 5'd8, 5'd30, 5'd10, 5'd6,
-      5'd24, 5'd7, 5'd0, 5'd5, 5'd3, 5'd2, 5'd1, 5'd4,
-      5'd9, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15, 5'd19, 5'd20,
-      5'd21, 5'd22, 5'd25, 5'd26, 5'd27, 5'd28, 5'd29, 5'd31
+      5'd16,
+      5'd23,
+      5'd18,
+      5'd17,
+      5'd8,
+      5'd30,
+      5'd10,
+      5'd6,
+      5'd24,
+      5'd7,
+      5'd0,
+      5'd5,
+      5'd3,
+      5'd2,
+      5'd1,
+      5'd4,
+      5'd9,
+      5'd11,
+      5'd12,
+      5'd13,
+      5'd14,
+      5'd15,
+      5'd19,
+      5'd20,
+      5'd21,
+      5'd22,
+      5'd25,
+      5'd26,
+      5'd27,
+      5'd28,
+      5'd29,
+      5'd31
   };
 
   // LLR BUFFER
@@ -203,11 +231,11 @@ package hps_pkg;
 
   // STATUS CODES
   typedef enum logic [2:0] {
-    StOk       = 3'd0,
-    StAborted  = 3'd1,
-    StOverrun  = 3'd2,
-    StLate     = 3'd3,
-    StInvalid  = 3'd4
+    StOk      = 3'd0,
+    StAborted = 3'd1,
+    StOverrun = 3'd2,
+    StLate    = 3'd3,
+    StInvalid = 3'd4
   } status_e;
 
   typedef enum logic [1:0] {
@@ -322,7 +350,7 @@ package hps_pkg;
   } gen_job_t;
 
   typedef struct packed {
-    job_meta_t meta;
+    job_meta_t  meta;
     srch_desc_t desc;
   } srch_job_t;
 
@@ -370,16 +398,36 @@ package hps_pkg;
 
   // Reset thresholds by AL code, K bin and checkpoint
   localparam logic [PmBaseW-1:0] StopReset[AlNum][StopKBins][StopPoints] = '{
-      '{'{16'd50, 16'd69, 16'd69}, '{16'd35, 16'd36, 16'd36},
-        '{16'd12, 16'd13, 16'd13}, '{StopOff, StopOff, StopOff}},
-      '{'{16'd159, 16'd174, 16'd191}, '{16'd121, 16'd125, 16'd133},
-        '{16'd75, 16'd76, 16'd76}, '{16'd54, 16'd56, 16'd57}},
-      '{'{16'd427, 16'd451, 16'd471}, '{16'd309, 16'd365, 16'd379},
-        '{16'd259, 16'd259, 16'd297}, '{16'd216, 16'd229, 16'd250}},
-      '{'{16'd658, 16'd681, 16'd710}, '{16'd509, 16'd590, 16'd613},
-        '{16'd438, 16'd438, 16'd490}, '{16'd370, 16'd388, 16'd415}},
-      '{'{16'd943, 16'd968, 16'd1007}, '{16'd743, 16'd872, 16'd897},
-        '{16'd633, 16'd633, 16'd705}, '{16'd529, 16'd552, 16'd596}}
+      '{
+          '{16'd50, 16'd69, 16'd69},
+          '{16'd35, 16'd36, 16'd36},
+          '{16'd12, 16'd13, 16'd13},
+          '{StopOff, StopOff, StopOff}
+      },
+      '{
+          '{16'd159, 16'd174, 16'd191},
+          '{16'd121, 16'd125, 16'd133},
+          '{16'd75, 16'd76, 16'd76},
+          '{16'd54, 16'd56, 16'd57}
+      },
+      '{
+          '{16'd427, 16'd451, 16'd471},
+          '{16'd309, 16'd365, 16'd379},
+          '{16'd259, 16'd259, 16'd297},
+          '{16'd216, 16'd229, 16'd250}
+      },
+      '{
+          '{16'd658, 16'd681, 16'd710},
+          '{16'd509, 16'd590, 16'd613},
+          '{16'd438, 16'd438, 16'd490},
+          '{16'd370, 16'd388, 16'd415}
+      },
+      '{
+          '{16'd943, 16'd968, 16'd1007},
+          '{16'd743, 16'd872, 16'd897},
+          '{16'd633, 16'd633, 16'd705},
+          '{16'd529, 16'd552, 16'd596}
+      }
   };
 
   typedef struct packed {
@@ -501,9 +549,9 @@ package hps_pkg;
   } rpt_udec_t;
 
   typedef struct packed {
-    logic [CycleW-1:0] cycles1;
+    logic [CycleW-1:0]  cycles1;
     logic [PmBaseW-1:0] metric1;
-    logic [CycleW-1:0] cycles0;
+    logic [CycleW-1:0]  cycles0;
     logic [PmBaseW-1:0] metric0;
   } rpt_udec_blocks_t;
 
@@ -531,8 +579,8 @@ package hps_pkg;
   } rpt_bdec_t;
 
   typedef struct packed {
-    logic [PbchA-1:0] payload;  // payload order, a_0 at bit 31
-    logic [CycleW-1:0] cycles;
+    logic [PbchA-1:0]   payload;  // payload order, a_0 at bit 31
+    logic [CycleW-1:0]  cycles;
     logic [PmBaseW-1:0] metric;
   } rpt_bdec_result_t;
 
@@ -557,13 +605,13 @@ package hps_pkg;
   endfunction
 
   function automatic logic [CinitW-1:0] c_init_of(input logic [RntiW-1:0] n_rnti,
-                                                    input logic [NidW-1:0] n_id);
+                                                  input logic [NidW-1:0] n_id);
     return {n_rnti[14:0], 6'd0, n_id};
   endfunction
 
   // PUCCH scrambling seed, n_RNTI 2^15 + n_ID
   function automatic logic [CinitW-1:0] uci_c_init_of(input logic [RntiW-1:0] n_rnti,
-                                                        input logic [NidW-1:0] n_id);
+                                                      input logic [NidW-1:0] n_id);
     return {n_rnti, 5'd0, n_id};
   endfunction
 
@@ -615,7 +663,7 @@ package hps_pkg;
 
   // Signed distance of slot a after slot b, modulo 2^16
   function automatic logic signed [SlotW-1:0] slot_diff(input logic [SlotW-1:0] a,
-                                                         input logic [SlotW-1:0] b);
+                                                        input logic [SlotW-1:0] b);
     return $signed(a - b);
   endfunction
 

@@ -415,7 +415,7 @@ module hps_rr
       read_addr[copy] = copy_base[copy] + WordAddrW'(beat);
     end
     if (issue_uci) begin
-      read_en[0]   = !killed;
+      read_en[0] = !killed;
       read_addr[0] = uci_word;
       read_en[1]   = !killed && word_offset != '0
           && left > (PosW + 1)'(LlrsPerWord - int'(word_offset));
@@ -479,7 +479,7 @@ module hps_rr
     uci_issue_mask = '0;
     uci_issue_pos  = lane_pos;
     case (state)
-      Clear:  uci_issue_op = OpClear;
+      Clear:   uci_issue_op = OpClear;
       Fill: begin
         uci_issue_op = OpPlain;
         for (int unsigned lane = 0; lane < LlrsPerWord; lane++) begin
@@ -674,7 +674,7 @@ module hps_rr
 
   always_ff @(posedge clk) begin
     if (handoff) begin
-      missing_out.entry <= cmd.entry;
+      missing_out.entry   <= cmd.entry;
       missing_out.missing <= any_missing;
     end
   end

@@ -115,8 +115,8 @@ module hps_rr_gold
   endfunction
 
   // GENERATORS
-  gold_t [Copies-1:0] x1;
-  gold_t [Copies-1:0] x2;
+  gold_t [  Copies-1:0] x1;
+  gold_t [  Copies-1:0] x2;
 
   // A UCI block starts at its own index of the job's sequence. Generator 0
   // gets there by power-of-two jumps, one a cycle.

@@ -35,8 +35,8 @@ module hps_scl_crc
   localparam int unsigned TreeGroups = 5;
   localparam int unsigned TreeGroupW = (AMax + TreeGroups - 1) / TreeGroups;
 
-  logic [  AW-1:0] a_q;
-  logic [  KW-1:0] offset_q;  // 164 - K
+  logic [AW-1:0] a_q;
+  logic [KW-1:0] offset_q;  // 164 - K
   logic [CrcW-1:0] crc_const;
   logic uci;
 
