@@ -835,11 +835,6 @@ zero or names a nu of 4 or more with L_max 4, or 4W + 864 exceeds 8,192. The
 search controller makes the checks when it takes the job in, as for UCI
 decode jobs.
 
-The decode direction is not yet built: a ``SRCH_PUSH`` whose staged KIND is
-1 completes with ``pslverr``, queues nothing and sets
-``IRQ_STATUS.ADDR_ERROR``. The decode form, its report and its rules below
-are the specification it will be built to.
-
 Each hypothesis takes one decode-table entry, never shared with another
 candidate or job and never found by a lookup. A hypothesis that finds no
 free entry is skipped with every later one of the job, and TABLE_FULL is

@@ -13,6 +13,8 @@
 #define CMD_FER 100
 #define CMD_UFER 102
 #define CMD_NOISE_SEARCH 101
+#define CMD_BFER 103
+#define CMD_BNOISE 104
 
 typedef struct {
   const char *name;
@@ -32,23 +34,25 @@ static const cmd_spec_t specs[] = {
     {"bgen", HPS_CMD_BGEN, " slot pci lmax ssb llr mib sfn4 hrf kssb snr_db loop sym count err ",
      " slot pci lmax ssb llr "},
     {"bdec", HPS_CMD_BDEC, " slot pci lmax ssb llr count err ", " slot pci lmax ssb llr "},
-    {"abort", HPS_CMD_ABORT, " slot busy udec pair ", " slot "},
+    {"abort", HPS_CMD_ABORT, " slot busy udec pair bch ", " slot "},
     {"slot_load", HPS_CMD_SLOT_LOAD, " slot arm ", " slot "},
     {"strobe", HPS_CMD_STROBE, " count every after on lead measure ", ""},
     {"run", HPS_CMD_RUN, " cycles idle sym_stall rpt_stall llr_gap ", ""},
     {"llr", HPS_CMD_LLR,
      " slot ue rnti a al cce dci snr_db nid nrnti send gap first last words reset at tag noise stop ",
      " slot "},
-    {"reset", HPS_CMD_RESET, " cycles busy udec pair ", ""},
+    {"reset", HPS_CMD_RESET, " cycles busy udec pair bch ", ""},
     {"apb", HPS_CMD_APB, " read write addr data expect mask err strb busy ", " addr "},
     {"expect", HPS_CMD_EXPECT,
      " decodes table_full hits_dropped both_finish budget after_reset hits uci_found missing ", ""},
     {"random", HPS_CMD_RANDOM,
      " slots first ues gen search period commit abort load measure uci uci_e uci_snr uci_db udec "
-     "pbch pbch_snr pbch_bad ",
+     "pbch pbch_snr pbch_bad bdec ",
      " slots first "},
     {"fer", CMD_FER, " slots first ue rnti nid a al snr_db ", " slots first a al snr_db "},
     {"ufer", CMD_UFER, " slots first ue a e jobs snr_db ", " slots first a e snr_db "},
+    {"bfer", CMD_BFER, " slots first jobs snr_db ", " slots first snr_db "},
+    {"bnoise", CMD_BNOISE, " slots first jobs snr_db ", " slots first snr_db "},
     {"noise_search", CMD_NOISE_SEARCH, " slots first ue rnti nid a al snr_db signal noise stop ",
      " slots first a al snr_db "},
 };
@@ -517,11 +521,19 @@ static void emit_udec(int slot, int index, int ues, int max_e, const uci_job_t *
 
 #define BCH_WORDS 216
 
+typedef struct {
+  int cell;
+  int lmax;
+  int ssb;
+  int w;
+  int loop;
+} bch_job_t;
+
 /* One PBCH generate job of the slot with random fields. A loopback job takes
    words clear of the slot's CCEs and earlier loopback words, as a UCI job
    does. A job drawn bad breaks one INVALID rule. */
-static void emit_bch(int slot, int snr_percent, int bad_percent, int load, uint8_t *words_used,
-                     int *cce_used) {
+static bch_job_t emit_bch(int slot, int snr_percent, int bad_percent, int load, uint8_t *words_used,
+                          int *cce_used) {
   static const int lmax_values[3] = {4, 8, 64};
   char text[HPS_CMD_TEXT_LEN];
   int lmax = lmax_values[draw_below(3)];
@@ -574,6 +586,50 @@ static void emit_bch(int slot, int snr_percent, int bad_percent, int load, uint8
   if (noisy)
     snprintf(text + length, sizeof text - (size_t)length, " snr_db=%d.%02d", draw_below(10),
              draw_below(100));
+  hps_cmd_push_text(text);
+  bch_job_t job = {cell, lmax, ssb, w, loop};
+  return job;
+}
+
+/* A random mask of the nu values that L_max has, never empty */
+static int draw_mask(int lmax) {
+  int all = lmax == 4 ? 0x0F : 0xFF;
+  int mask = 0;
+  while (!mask) mask = (int)(draw() & (unsigned)all);
+  return mask;
+}
+
+/* PBCH decode job number index of the slot: the first ones take the words of
+   the slot's loopback PBCH jobs in turn with their cell and L_max and a mask
+   that is full, the true nu alone, random with the true nu or random; later
+   ones such a job again or random fields over random words */
+static void emit_bdec(int slot, int index, const bch_job_t *jobs, int count) {
+  static const int lmax_values[3] = {4, 8, 64};
+  char text[HPS_CMD_TEXT_LEN];
+  int looped[8];
+  int loops = 0;
+  for (int j = 0; j < count && loops < 8; j++)
+    if (jobs[j].loop) looped[loops++] = j;
+  int cell, lmax, w, mask;
+  if (index < loops || (loops && draw_below(2))) {
+    const bch_job_t *job = &jobs[looped[index < loops ? index : draw_below(loops)]];
+    int nu = job->lmax == 4 ? job->ssb & 3 : job->ssb & 7;
+    cell = job->cell;
+    lmax = job->lmax;
+    w = job->w;
+    switch (draw_below(4)) {
+      case 0: mask = lmax == 4 ? 0x0F : 0xFF; break;
+      case 1: mask = 1 << nu; break;
+      case 2: mask = draw_mask(lmax) | 1 << nu; break;
+      default: mask = draw_mask(lmax); break;
+    }
+  } else {
+    lmax = lmax_values[draw_below(3)];
+    cell = draw_below(1008);
+    w = draw_below(2048 - BCH_WORDS + 1);
+    mask = draw_mask(lmax);
+  }
+  snprintf(text, sizeof text, "bdec slot=%d pci=%d lmax=%d ssb=0x%02x llr=%d", slot, cell, lmax, mask, w);
   hps_cmd_push_text(text);
 }
 
@@ -649,6 +705,7 @@ static void expand_random(const hps_cmd_t *cmd) {
   int bchs = (int)hps_cmd_int(cmd, "pbch", 0);
   int bch_snr = (int)hps_cmd_int(cmd, "pbch_snr", 0);
   int bch_bad = (int)hps_cmd_int(cmd, "pbch_bad", 0);
+  int bdecs = (int)hps_cmd_int(cmd, "bdec", 0);
   if (ues < 1) ues = 1;
   if (ues > 8) ues = 8;
 
@@ -732,12 +789,20 @@ static void expand_random(const hps_cmd_t *cmd) {
     for (int x = 0; x < ucis_later && uci_count < 16; x++)
       uci_jobs[uci_count++] =
           emit_uci(slot, draw_below(ues), uci_max_e, uci_snr, uci_db, load, words_used, used);
-    for (int x = 0; x < bchs; x++) emit_bch(slot, bch_snr, bch_bad, load, words_used, used);
+    bch_job_t bch_jobs[16];
+    int bch_count = 0;
+    for (int x = 0; x < bchs; x++) {
+      bch_job_t job = emit_bch(slot, bch_snr, bch_bad, load, words_used, used);
+      if (bch_count < 16) bch_jobs[bch_count++] = job;
+    }
 
     if (load) emit_load(slot, load, ue, ues);
 
     /* UCI decode jobs of this slot, run in the next one beside its searches */
     for (int x = 0; x < udecs; x++) emit_udec(slot, x, ues, uci_max_e, uci_jobs, uci_count);
+
+    /* PBCH decode jobs of this slot, run in the next one */
+    for (int x = 0; x < bdecs; x++) emit_bdec(slot, x, bch_jobs, bch_count);
 
     /* search jobs of this slot, run in the next one */
     for (int s = 0; s < searches && !load; s++) {
@@ -935,6 +1000,93 @@ static void expand_ufer(const hps_cmd_t *cmd) {
   }
 }
 
+/* PBCH jobs of a frame run sit side by side from word 0, at most nine to a
+   bank; every decode tries all eight nu of L_max 8 */
+#define BCH_RUN_JOBS 9
+
+static int bch_run_jobs(const hps_cmd_t *cmd) {
+  int jobs = (int)hps_cmd_int(cmd, "jobs", 8);
+  return jobs < 1 ? 1 : jobs > BCH_RUN_JOBS ? BCH_RUN_JOBS : jobs;
+}
+
+/* The quantizer step of the PDCCH runs, which the decoder study used for
+   PBCH, and a strobe that opens the slot once the previous slot's decode jobs
+   are pushed */
+static void bch_run_setup(int centi) {
+  char text[HPS_CMD_TEXT_LEN];
+  snprintf(text, sizeof text, "apb write addr=0x024 data=%d", gain_for_snr(centi, PDCCH_NOISE_RMS));
+  hps_cmd_push_text(text);
+}
+
+static void bch_run_decodes(int slot, int jobs, const int *cells) {
+  char text[HPS_CMD_TEXT_LEN];
+  for (int j = 0; j < jobs; j++) {
+    snprintf(text, sizeof text, "bdec slot=%d pci=%d lmax=8 ssb=0xff llr=%d", slot & 0xFFFF, cells[j],
+             j * BCH_WORDS);
+    hps_cmd_push_text(text);
+  }
+}
+
+/* bfer: loopback PBCH generate jobs of L_max 8 with the channel unit's noise,
+   random fields and a random SSB index, so a random true nu, each decoded in
+   the next slot with the full mask */
+static void expand_bfer(const hps_cmd_t *cmd) {
+  int slots = (int)hps_cmd_int(cmd, "slots", 1);
+  int first = (int)hps_cmd_int(cmd, "first", 0);
+  int jobs = bch_run_jobs(cmd);
+  int centi = hps_cmd_centi(cmd, "snr_db", 0);
+  char text[HPS_CMD_TEXT_LEN];
+  int cells[2][BCH_RUN_JOBS];
+  bch_run_setup(centi);
+  for (int i = 0; i <= slots; i++) {
+    int slot = (first + i) & 0xFFFF;
+    for (int j = 0; i < slots && j < jobs; j++) {
+      int cell = draw_below(1008);
+      cells[i & 1][j] = cell;
+      snprintf(text, sizeof text,
+               "bgen slot=%d pci=%d lmax=8 ssb=%d llr=%d mib=0x%06x sfn4=%d hrf=%d kssb=%d snr_db=%.2f "
+               "loop=1 sym=0",
+               slot, cell, draw_below(8), j * BCH_WORDS, (unsigned)(draw() & 0xFFFFFFu), draw_below(16),
+               draw_below(2), draw_below(2), centi / 100.0);
+      hps_cmd_push_text(text);
+    }
+    hps_cmd_push_text("run cycles=64");
+    hps_cmd_push_text("strobe");
+    if (i > 0) bch_run_decodes(slot - 1, jobs, cells[(i - 1) & 1]);
+    hps_cmd_push_text("run cycles=8");
+    hps_cmd_push_text("run idle");
+  }
+}
+
+/* bnoise: PBCH decode jobs over noise-only LLRs that the stream fills, each
+   with the full mask of L_max 8 and a random cell */
+static void expand_bnoise(const hps_cmd_t *cmd) {
+  int slots = (int)hps_cmd_int(cmd, "slots", 1);
+  int first = (int)hps_cmd_int(cmd, "first", 0);
+  int jobs = bch_run_jobs(cmd);
+  int centi = hps_cmd_centi(cmd, "snr_db", 0);
+  char text[HPS_CMD_TEXT_LEN];
+  int cells[2][BCH_RUN_JOBS];
+  bch_run_setup(centi);
+  for (int i = 0; i <= slots; i++) {
+    int slot = (first + i) & 0xFFFF;
+    for (int j = 0; i < slots && j < jobs; j++) {
+      cells[i & 1][j] = draw_below(1008);
+      snprintf(text, sizeof text, "llr slot=%d al=8 cce=%d noise snr_db=%.2f", slot, 8 * j, centi / 100.0);
+      hps_cmd_push_text(text);
+    }
+    if (i < slots) {
+      snprintf(text, sizeof text, "llr slot=%d send", slot);
+      hps_cmd_push_text(text);
+    }
+    hps_cmd_push_text("run cycles=64");
+    hps_cmd_push_text("strobe");
+    if (i > 0) bch_run_decodes(slot - 1, jobs, cells[(i - 1) & 1]);
+    hps_cmd_push_text("run cycles=8");
+    hps_cmd_push_text("run idle");
+  }
+}
+
 /* noise_search: LLR packets with signal candidates at the first positions and
    noise-only candidates after them, all searched together. With stop the
    run fails unless the stop ends at least one noise-only decode. */
@@ -984,12 +1136,17 @@ int hps_cmd_next(void) {
       continue;
     }
     if (script.current.kind == CMD_FER || script.current.kind == CMD_UFER ||
+        script.current.kind == CMD_BFER || script.current.kind == CMD_BNOISE ||
         script.current.kind == CMD_NOISE_SEARCH) {
       hps_cmd_t directive = script.current;
       if (directive.kind == CMD_FER)
         expand_fer(&directive);
       else if (directive.kind == CMD_UFER)
         expand_ufer(&directive);
+      else if (directive.kind == CMD_BFER)
+        expand_bfer(&directive);
+      else if (directive.kind == CMD_BNOISE)
+        expand_bnoise(&directive);
       else
         expand_noise_search(&directive);
       continue;

@@ -329,6 +329,7 @@ static int total_noise_stops;
 static int noise_stop_wanted;      /* a noise-only candidate was staged with stop */
 static int total_udec_status[8];
 static int total_udec_found;       /* UCI loopback payloads decoded again */
+static int total_bdec_status[8];
 
 /* COVER POINTS, printed one a line as "cover NAME COUNT" */
 enum {
@@ -439,7 +440,21 @@ enum {
   COVER_PBCH_BANK_END,
   COVER_PBCH_LOOP_ABORTED,
   COVER_PBCH_LOOP_OVERRUN,
-  COVER_PBCH_DEC_REFUSED,
+  COVER_BDEC_OK,
+  COVER_BDEC_ABORTED,
+  COVER_BDEC_OVERRUN,
+  COVER_BDEC_LATE,
+  COVER_BDEC_INVALID,
+  COVER_BDEC_LMAX4,
+  COVER_BDEC_LMAX8,
+  COVER_BDEC_LMAX64,
+  COVER_BDEC_FULL_MASK,
+  COVER_BDEC_SINGLE_MASK,
+  COVER_BDEC_PASS,
+  COVER_BDEC_FAIL,
+  COVER_BDEC_MISSING,
+  COVER_BDEC_TABLE_FULL,
+  COVER_BDEC_LOOPBACK,
   COVER_POINTS
 };
 
@@ -551,7 +566,21 @@ static const char *const cover_names[COVER_POINTS] = {
     "pbch_bank_end",
     "pbch_loop_aborted",
     "pbch_loop_overrun",
-    "pbch_dec_refused",
+    "bdec_ok",
+    "bdec_aborted",
+    "bdec_overrun",
+    "bdec_late",
+    "bdec_invalid",
+    "bdec_lmax4",
+    "bdec_lmax8",
+    "bdec_lmax64",
+    "bdec_full_mask",
+    "bdec_single_mask",
+    "bdec_pass",
+    "bdec_fail",
+    "bdec_missing",
+    "bdec_table_full",
+    "bdec_loopback_found",
 };
 
 static long long cover_count[COVER_POINTS];
@@ -796,6 +825,28 @@ static int bch_rule(const job_t *job) {
   return hps_m_bch_check(&fields, bch_w(job));
 }
 
+/* PBCH DECODE FORM */
+static int bdec(const job_t *job) { return job->is_search && job->kind == KIND_PBCH; }
+static int bdec_cell(const job_t *job) { return (int)(job->desc[1] & 0x3FFu); }
+static int bdec_lmax_code(const job_t *job) { return (int)((job->desc[1] >> 12) & 3u); }
+static int bdec_lmax(const job_t *job) { return lmax_of_code[bdec_lmax_code(job)]; }
+static unsigned bdec_mask(const job_t *job) { return (job->desc[1] >> 16) & 0xFFu; }
+static int bdec_w(const job_t *job) { return (int)(job->desc[2] & 0x7FFu); }
+
+static int bdec_rule(const job_t *job) {
+  return hps_m_bch_dec_check(bdec_cell(job), bdec_lmax(job), (int)bdec_mask(job), bdec_w(job));
+}
+
+static int bdec_descriptor_ok(const job_t *job) { return bdec_rule(job) == HPS_M_BCH_VALID; }
+
+/* Decode-table entries of a PBCH decode job, one per hypothesis */
+static int bdec_entries(const job_t *job) {
+  if (!bdec_descriptor_ok(job)) return 0;
+  int count = 0;
+  for (unsigned mask = bdec_mask(job); mask; mask >>= 1) count += (int)(mask & 1u);
+  return count;
+}
+
 /* LLRs, symbols and loopback words of a generate job of any kind */
 static int gen_e(const job_t *job) {
   if (gen_bch(job)) return HPS_M_BCH_E;
@@ -914,6 +965,7 @@ void hps_top_init(int seed) {
   noise_stop_wanted = 0;
   memset(total_udec_status, 0, sizeof total_udec_status);
   total_udec_found = 0;
+  memset(total_bdec_status, 0, sizeof total_bdec_status);
   memset(cover_count, 0, sizeof cover_count);
   top->random_state = 0xA5A5000000000000ull ^ (uint64_t)(uint32_t)seed;
   for (int i = 0; i < IMAGES; i++) top->eq[i].used = 0;
@@ -998,6 +1050,7 @@ static int epoch_choices(const job_t *job, int *epochs) {
 static int base_status(const job_t *job, int epoch) {
   if (job->late) return HPS_TOP_LATE;
   if (gen_bch(job)) return gen_descriptor_ok(job) ? HPS_TOP_OK : HPS_TOP_INVALID;
+  if (bdec(job)) return bdec_descriptor_ok(job) ? HPS_TOP_OK : HPS_TOP_INVALID;
   ue_t ue = ue_of_epoch(epoch, job->ue);
   if (!ue.valid) return HPS_TOP_INVALID;
   if (!job->is_search && !gen_descriptor_ok(job)) return HPS_TOP_INVALID;
@@ -1026,9 +1079,10 @@ static unsigned status_choices(const job_t *job, int epoch) {
   if (base == HPS_TOP_LATE) return 1u << HPS_TOP_LATE;
   if (base != HPS_TOP_INVALID) return kill_choices(job, base, job->unit_cycle);
   unsigned allowed = kill_choices(job, base, job->dispatch_cycle);
-  /* The field checks of a UCI decode job may sit anywhere from the dispatch
-     register to the search unit's output, so kills up to its report count. */
-  if (udec(job) && ue_of_epoch(epoch, job->ue).valid)
+  /* The field checks of a UCI or PBCH decode job may sit anywhere from the
+     dispatch register to the search unit's output, so kills up to its report
+     count. */
+  if ((udec(job) && ue_of_epoch(epoch, job->ue).valid) || bdec(job))
     allowed |= kill_choices(job, base, job->unit_cycle);
   return allowed;
 }
@@ -1179,12 +1233,12 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   const char *name = is_search ? "search" : "generate";
   int kind = (int)(((is_search ? top->srch_desc[0] : top->gen_desc[7]) >> KIND_SHIFT) & 3u);
 
-  /* KIND 3, and the PBCH decode form until it is built, are refused whatever
-     the queue holds. Whether a full queue also sets PUSH_FULL is not stated. */
-  if (kind == KIND_RESERVED || (is_search && kind == KIND_PBCH)) {
+  /* KIND 3 is refused whatever the queue holds. Whether a full queue also
+     sets PUSH_FULL is not stated. */
+  if (kind == KIND_RESERVED) {
     check(pslverr, "%s push of KIND %d completed without pslverr", name, kind);
     if (!pslverr) return 0;
-    cover_count[kind == KIND_RESERVED ? COVER_KIND_RESERVED : COVER_PBCH_DEC_REFUSED]++;
+    cover_count[COVER_KIND_RESERVED]++;
     irq_set(IRQ_ADDR_ERROR, cycle, 0);
     if (low >= HPS_TOP_QUEUE_DEPTH || high >= HPS_TOP_QUEUE_DEPTH) irq_set(IRQ_PUSH_FULL, cycle, 1);
     return 0;
@@ -1230,7 +1284,7 @@ static int push_job(int is_search, long long cycle, int pslverr) {
   if (is_search) {
     memcpy(job->desc, top->srch_desc, sizeof top->srch_desc);
     job->slot = (int)(job->desc[0] & 0xFFFFu);
-    job->ue = (int)((job->desc[0] >> 16) & 7u);
+    job->ue = kind == KIND_PBCH ? 0 : (int)((job->desc[0] >> 16) & 7u);
     job->seq = top->srch_seq;
     top->srch_seq = (top->srch_seq + 1) & 0xFF;
     job->kind = kind;
@@ -2252,7 +2306,9 @@ static void loopback_invariant(const job_t *search, int epoch, const long long *
   uint32_t c_init = hps_m_c_init((uint16_t)ue.nrnti, (uint16_t)ue.nid);
   for (int i = 0; i < top->job_count; i++) {
     const job_t *gen = &top->jobs[i];
-    if (gen->is_search || gen_uci(gen) || gen->slot != search->slot || !gen_loop(gen)) continue;
+    if (gen->is_search || gen_uci(gen) || gen_bch(gen) || gen->slot != search->slot ||
+        !gen_loop(gen))
+      continue;
     int ran = gen->reported ? gen->status == HPS_TOP_OK
                             : gen->unit_cycle >= 0 && gen->unit_status == HPS_TOP_OK;
     if (!ran) continue;
@@ -2382,11 +2438,12 @@ static int compare_search_ok(job_t *job, int epoch, const long long *beats, int 
   window_t *window = window_of(job->slot);
   cover_count[COVER_SHARED_DECODE] += expect->shared;
   cover_count[COVER_RNTI_NOT_CONFIGURED] += expect->unconfigured;
-  /* each block of a UCI decode job of the window holds a table entry too */
+  /* each block of a UCI decode job and each PBCH hypothesis of the window
+     holds a table entry too */
   int uci_entries = 0;
   for (int i = 0; i < top->job_count; i++)
-    if (udec(&top->jobs[i]) && top->jobs[i].slot == job->slot)
-      uci_entries += udec_blocks(&top->jobs[i]);
+    if (top->jobs[i].slot == job->slot)
+      uci_entries += udec(&top->jobs[i]) ? udec_blocks(&top->jobs[i]) : bdec(&top->jobs[i]) ? bdec_entries(&top->jobs[i]) : 0;
   int table_unsure = window->count + uci_entries > HPS_TOP_DECODE_TABLE;
   if (table_unsure) note("slot %d window holds %d decodes, table capacity not predicted", job->slot,
                           window->count);
@@ -2718,6 +2775,187 @@ static void judge_udec(job_t *job, int epoch, int status, const long long *beats
   udec_loopback_invariant(job, beats, count, &expect);
 }
 
+/* PBCH DECODE EXPECTATIONS */
+
+/* Most decode-table entries the window's jobs can hold: the model's PDCCH
+   decodes so far, every candidate of a PDCCH job not yet judged counted as
+   its own decode, UCI blocks and PBCH hypotheses */
+static int window_entry_bound(int slot) {
+  int entries = window_of(slot)->count;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *job = &top->jobs[i];
+    if (!job->is_search || job->slot != slot || job->late) continue;
+    if (udec(job))
+      entries += udec_blocks(job);
+    else if (bdec(job))
+      entries += bdec_entries(job);
+    else if (!job->checked)
+      for (int code = 0; code < AL_CODES; code++) entries += 2 * srch_count(job, code);
+  }
+  return entries;
+}
+
+/* The first count hypotheses of a mask in nu order */
+static unsigned mask_prefix(unsigned mask, int count) {
+  unsigned prefix = 0;
+  for (int nu = 0; nu < HPS_M_BCH_NU_COUNT && count > 0; nu++)
+    if ((mask >> nu) & 1u) {
+      prefix |= 1u << nu;
+      count--;
+    }
+  return prefix;
+}
+
+/* Beat 1 bits 39:31 and beat 2 of an OK report for one decode result */
+static uint32_t bdec_verdict(const hps_m_bch_result_t *result) {
+  return (uint32_t)result->pass | (uint32_t)result->nu << 1 | (uint32_t)result->passed << 4 |
+         (uint32_t)result->missing << 8;
+}
+
+static uint64_t bdec_beat2(const hps_m_bch_result_t *result) {
+  if (!result->pass) return 0;
+  return (uint64_t)result->metric | (uint64_t)(result->cycles & 0xFFFF) << 16 |
+         (uint64_t)result->payload << 32;
+}
+
+/* A PBCH loopback job of the slot, the last one to write the words, decodes
+   at high SNR to its own payload and nu */
+static void bdec_loopback_invariant(const job_t *search, uint64_t beat1, uint64_t beat2) {
+  int W = bdec_w(search);
+  image_t *image = image_of(search->slot);
+  const job_t *source = NULL;
+  for (int i = 0; i < top->job_count; i++) {
+    const job_t *gen = &top->jobs[i];
+    if (gen->is_search || gen->slot != search->slot || !gen_loop(gen) || !gen_descriptor_ok(gen))
+      continue;
+    int first = gen_first_word(gen);
+    if (first > W + HPS_M_BCH_WORDS - 1 || first + gen_words(gen) - 1 < W) continue;
+    source = NULL;
+    if (!gen_bch(gen) || first != W) continue;
+    int ran = gen->reported ? gen->status == HPS_TOP_OK
+                            : gen->unit_cycle >= 0 && gen->unit_status == HPS_TOP_OK;
+    if (!ran || (!gen_noise_off(gen) && gen_snr(gen) < 300)) continue;
+    hps_m_bch_t fields = bch_fields(gen);
+    if (fields.cell != bdec_cell(search) || fields.lmax != bdec_lmax(search)) continue;
+    if (!((bdec_mask(search) >> hps_m_bch_nu(fields.ssb, fields.lmax)) & 1u)) continue;
+    source = gen;
+  }
+  if (!source || !image) return;
+  for (int w = W; w < W + HPS_M_BCH_WORDS; w++)
+    if (image->state[w] != WORD_LOOP) return;
+
+  hps_m_bch_t fields = bch_fields(source);
+  int nu = hps_m_bch_nu(fields.ssb, fields.lmax);
+  uint32_t payload = hps_m_bch_payload(&fields);
+  int same = ((beat1 >> 31) & 1) && (int)((beat1 >> 32) & 7) == nu && (uint32_t)(beat2 >> 32) == payload;
+  if (same) cover_count[COVER_BDEC_LOOPBACK]++;
+  check(same, "loopback invariant: bdec seq %d of slot %d gives nu %d payload 0x%08x, gen seq %d sent "
+        "nu %d payload 0x%08x", search->seq, search->slot, (int)((beat1 >> 32) & 7),
+        (unsigned)(beat2 >> 32), source->seq, nu, payload);
+}
+
+static void cover_bdec(const job_t *job, uint64_t beat1, int table_full) {
+  unsigned mask = bdec_mask(job);
+  cover_count[COVER_BDEC_LMAX4 + bdec_lmax_code(job)]++;
+  if (mask == (bdec_lmax(job) == 4 ? 0x0Fu : 0xFFu)) cover_count[COVER_BDEC_FULL_MASK]++;
+  if ((mask & (mask - 1u)) == 0) cover_count[COVER_BDEC_SINGLE_MASK]++;
+  cover_count[(beat1 >> 31) & 1 ? COVER_BDEC_PASS : COVER_BDEC_FAIL]++;
+  if ((beat1 >> 39) & 1) cover_count[COVER_BDEC_MISSING]++;
+  if (table_full) cover_count[COVER_BDEC_TABLE_FULL]++;
+}
+
+static void judge_bdec(job_t *job, int epoch, int status, const long long *beats, int count) {
+  uint64_t header = (uint64_t)beats[0];
+  int flags = (int)((header >> 48) & 0xF);
+  int hit_count = (int)((header >> 52) & 0x1FF);
+  int table_full = (flags >> 1) & 1;
+  int W = bdec_w(job);
+  total_bdec_status[status & 7]++;
+  check(hit_count == 0 && (flags & ~2) == 0 && (status == HPS_TOP_OK || !table_full),
+        "bdec seq %d: %s header with %d hits and flags 0x%x", job->seq, status_name(status), hit_count,
+        flags);
+
+  int wanted = status == HPS_TOP_OK ? 3 : 2;
+  check(count == wanted, "bdec seq %d: %s report of %d beats, expected %d", job->seq,
+        status_name(status), count, wanted);
+  uint64_t beat1 = count > 1 ? (uint64_t)beats[1] : 0;
+  uint64_t beat2 = count > 2 ? (uint64_t)beats[2] : 0;
+  check((int)(beat1 & 0x3FF) == bdec_cell(job) && (int)((beat1 >> 10) & 3) == bdec_lmax_code(job) &&
+            (unsigned)((beat1 >> 12) & 0xFF) == bdec_mask(job) && (int)((beat1 >> 20) & 0x7FF) == W &&
+            (beat1 >> 40) == 0,
+        "bdec seq %d: beat 1 0x%016llx does not echo CELL %d LMAX %d MASK 0x%02x W %d", job->seq,
+        (unsigned long long)beat1, bdec_cell(job), bdec_lmax_code(job), bdec_mask(job), W);
+  if (status != HPS_TOP_OK) {
+    check(((beat1 >> 31) & 0x1FF) == 0, "bdec seq %d: %s report with PASS, NU, PASSED or MISSING set",
+          job->seq, status_name(status));
+    return;
+  }
+
+  int8_t *bank = (int8_t *)malloc(BANK_LLRS);
+  hps_m_bch_result_t *result = (hps_m_bch_result_t *)malloc(sizeof(hps_m_bch_result_t));
+  int last_word = W + HPS_M_BCH_WORDS - 1;
+  if (bank_of_slot(job->slot, bank, W, last_word))
+    fail("bdec seq %d of slot %d reads LLR words whose contents the model cannot tell (case error)",
+         job->seq, job->slot);
+  int missing = words_missing(job->slot, W, last_word);
+  hps_m_scl_stop_t stop;
+  stop_of_epoch(epoch, hps_m_stop_al_code(HPS_M_BCH_AL), HPS_M_BCH_K, &stop);
+
+  int bound = window_entry_bound(job->slot);
+  if (bound <= HPS_TOP_DECODE_TABLE)
+    check(!table_full, "bdec seq %d: TABLE_FULL set with at most %d table entries in the window",
+          job->seq, bound);
+  else
+    note("slot %d window may hold %d table entries, capacity not predicted for bdec seq %d", job->slot,
+         bound, job->seq);
+
+  /* With TABLE_FULL the hypotheses that ran are a proper prefix of the mask */
+  unsigned mask = bdec_mask(job);
+  int tried = bdec_entries(job);
+  uint32_t seen = (uint32_t)((beat1 >> 31) & 0x1FF);
+  int matched = -1;
+  uint32_t first_verdict = 0;
+  uint64_t first_beat2 = 0;
+  for (int ran = table_full ? tried - 1 : tried; ran >= 0 && matched < 0; ran--) {
+    uint32_t verdict;
+    uint64_t expected2;
+    if (ran == 0) {
+      /* no hypothesis read the words, so either MISSING value is taken */
+      verdict = seen & 0x100u;
+      expected2 = 0;
+      if (missing == 0) verdict = 0;
+    } else {
+      if (hps_m_bch_decode(bank + 4 * W, bdec_cell(job), bdec_lmax(job), mask_prefix(mask, ran),
+                           missing, &stop, result) != 0) {
+        fail("model: bdec seq %d cannot be decoded", job->seq);
+        break;
+      }
+      verdict = bdec_verdict(result);
+      expected2 = bdec_beat2(result);
+    }
+    if (ran == (table_full ? tried - 1 : tried)) {
+      first_verdict = verdict;
+      first_beat2 = expected2;
+    }
+    if (verdict == seen && expected2 == beat2) matched = ran;
+  }
+  check(matched >= 0,
+        "bdec seq %d of slot %d%s: pass %d nu %d passed %d missing %d metric %d cycles %d payload "
+        "0x%08x, model%s pass %d nu %d passed %d missing %d metric %d cycles %d payload 0x%08x",
+        job->seq, job->slot, table_full ? " with TABLE_FULL" : "", (int)(seen & 1), (int)((seen >> 1) & 7),
+        (int)((seen >> 4) & 0xF), (int)((seen >> 8) & 1), (int)(beat2 & 0xFFFF), (int)((beat2 >> 16) & 0xFFFF),
+        (unsigned)(beat2 >> 32), table_full ? " (no prefix of the mask matches; longest)" : "",
+        (int)(first_verdict & 1), (int)((first_verdict >> 1) & 7), (int)((first_verdict >> 4) & 0xF),
+        (int)((first_verdict >> 8) & 1), (int)(first_beat2 & 0xFFFF), (int)((first_beat2 >> 16) & 0xFFFF),
+        (unsigned)(first_beat2 >> 32));
+  free(result);
+  free(bank);
+
+  if (table_full) total_flag_reports[1]++;
+  cover_bdec(job, beat1, table_full);
+  if (!table_full) bdec_loopback_invariant(job, beat1, beat2);
+}
+
 /* A report can be judged once the data it depends on is settled */
 static int report_ready(const job_t *job) {
   if (job->is_search) {
@@ -2739,8 +2977,8 @@ static int report_ready(const job_t *job) {
 static void tally_frames(const job_t *search, const long long *beats, int hit_count) {
   for (int i = 0; i < top->job_count; i++) {
     job_t *gen = &top->jobs[i];
-    if (gen->is_search || gen_uci(gen) || gen->framed || gen->slot != search->slot ||
-        gen->ue != search->ue)
+    if (gen->is_search || gen_uci(gen) || gen_bch(gen) || gen->framed ||
+        gen->slot != search->slot || gen->ue != search->ue)
       continue;
     if (!gen->checked || gen->status != HPS_TOP_OK || !gen_loop(gen) || gen_noise_off(gen)) continue;
     int code = gen_al_code(gen);
@@ -2915,7 +3153,7 @@ static void judge(job_t *job) {
         job->slot, status_name(status), text);
   job->status = status;
   job->checked = 1;
-  if (!udec(job)) total_status[job->is_search][status & 7]++;
+  if (!udec(job) && !bdec(job)) total_status[job->is_search][status & 7]++;
   if (job->is_search) total_hits += hit_count;
   if ((flags >> 3) & 1) total_truncated++;
   if ((flags >> 3) & 1 && status == HPS_TOP_ABORTED) cover_count[COVER_TRUNCATED_ABORTED]++;
@@ -2925,6 +3163,10 @@ static void judge(job_t *job) {
         kind, job->seq, (int)((header >> HEADER_KIND_SHIFT) & 3), job->kind);
   if (udec(job)) {
     judge_udec(job, epoch, status, beats, count);
+    return;
+  }
+  if (bdec(job)) {
+    judge_bdec(job, epoch, status, beats, count);
     return;
   }
 
@@ -3095,8 +3337,10 @@ int hps_top_finish(long long cycle) {
   cover_count[COVER_TABLE_FULL] = total_flag_reports[1];
   cover_count[COVER_HITS_DROPPED] = total_flag_reports[2];
   cover_count[COVER_BOTH_FINISH] = total_both_finish;
-  for (int s = HPS_TOP_OK; s <= HPS_TOP_INVALID; s++)
+  for (int s = HPS_TOP_OK; s <= HPS_TOP_INVALID; s++) {
     cover_count[COVER_UDEC_OK + s] = total_udec_status[s];
+    cover_count[COVER_BDEC_OK + s] = total_bdec_status[s];
+  }
   for (int q = 0; q < 2; q++)
     note("%s reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID", q ? "search" : "generate",
          total_status[q][0], total_status[q][1], total_status[q][2], total_status[q][3],
@@ -3104,6 +3348,8 @@ int hps_top_finish(long long cycle) {
   note("UCI decode reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID; %d loopback "
        "payloads decoded again", total_udec_status[0], total_udec_status[1], total_udec_status[2],
        total_udec_status[3], total_udec_status[4], total_udec_found);
+  note("PBCH decode reports: %d OK, %d ABORTED, %d OVERRUN, %d LATE, %d INVALID", total_bdec_status[0],
+       total_bdec_status[1], total_bdec_status[2], total_bdec_status[3], total_bdec_status[4]);
   note("%d hits, %d truncated symbol packets", total_hits, total_truncated);
   note("search flags: %d SKIPPED, %d TABLE_FULL, %d HITS_DROPPED; %d shared finishes of both cores",
        total_flag_reports[0], total_flag_reports[1], total_flag_reports[2], total_both_finish);

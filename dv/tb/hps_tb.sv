@@ -554,15 +554,16 @@ module hps_tb;
   endtask
 
   // Waits until both cores hold decodes of overlapping candidates (busy), a
-  // core decodes a UCI block (udec) or both cores decode the two blocks of one
-  // UCI job (pair)
+  // core decodes a UCI block (udec), both cores decode the two blocks of one
+  // UCI job (pair) or both cores decode PBCH hypotheses (bch)
   localparam int BusyWait = 20_000;
 
   task automatic expect_busy(string what);
     int waited = 0;
     string state = has_key("pair") ? "both cores on the two blocks of one UCI job" :
-        has_key("udec") ? "a core on a UCI block" : "both cores on overlapping candidates";
-    if (!has_key("busy") && !has_key("udec") && !has_key("pair")) return;
+        has_key("udec") ? "a core on a UCI block" :
+        has_key("bch") ? "both cores on PBCH hypotheses" : "both cores on overlapping candidates";
+    if (!has_key("busy") && !has_key("udec") && !has_key("pair") && !has_key("bch")) return;
     while (!core_state() && waited < BusyWait) begin
       @(posedge clk);
       waited++;
@@ -576,6 +577,7 @@ module hps_tb;
   function automatic bit core_state();
     if (has_key("pair")) return u_dut.u_core_mon.uci_pair === 1'b1;
     if (has_key("udec")) return u_dut.u_core_mon.uci_busy === 1'b1;
+    if (has_key("bch")) return u_dut.u_core_mon.bch_pair === 1'b1;
     return u_dut.u_core_mon.overlap === 1'b1;
   endfunction
 

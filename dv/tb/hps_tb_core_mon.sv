@@ -37,6 +37,7 @@ module hps_tb_core_mon
   bit uci_busy = 1'b0;  // a core decodes a UCI block
   bit uci_pair = 1'b0;  // the cores decode the two blocks of one UCI job
   int uci_pairs = 0;  // cycles in which uci_pair rose
+  bit bch_pair = 1'b0;  // both cores decode PBCH hypotheses
 
   // A decode waits for at most one decode ahead of it and for the walks of
   // both results, so these limits are far above any legal wait.
@@ -112,6 +113,7 @@ module hps_tb_core_mon
       overlap = 1'b0;
       uci_busy = 1'b0;
       uci_pair = 1'b0;
+      bch_pair = 1'b0;
     end else begin
       fresh[0] = new_result(0);
       fresh[1] = new_result(1);
@@ -175,6 +177,8 @@ module hps_tb_core_mon
           (outstanding[1] != 0 && running[1][0].kind == KindUci);
       if (!uci_pair && same_job(outstanding[0] != 0, outstanding[1] != 0)) uci_pairs++;
       uci_pair = same_job(outstanding[0] != 0, outstanding[1] != 0);
+      bch_pair = outstanding[0] != 0 && outstanding[1] != 0 && running[0][0].kind == KindPbch &&
+          running[1][0].kind == KindPbch;
       check_progress(0, cycle, result0_valid);
       check_progress(1, cycle, result1_valid);
       held[0] = result0_valid === 1'b1 && result0_ready !== 1'b1;
