@@ -20,7 +20,7 @@ include tools/tools.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint test coverage elab venv clean study study-quick cycles mutants mutant-proofs mutants-draw reconfig-long
+.PHONY: all lint test coverage elab venv clean study study-quick cycles mutants mutant-proofs mutants-draw reconfig-long pbch-noise
 
 all: lint test elab
 
@@ -152,11 +152,15 @@ clean:
 # Long top-level runs in Verilator, outside the CI set. et searches noise-only
 # candidates together with signal candidates and prints the mean decode cycles
 # of the noise-only ones over the longest decode of the same code. fer runs
-# 2,000 loopback frames or UCI jobs per pair and holds each to a FER of at most
-# 1.5e-2.
+# 2,000 loopback frames, UCI jobs or PBCH jobs per pair and holds each to a
+# FER of at most 1.5e-2. pbch-noise counts the false passes of 2,000
+# noise-only PBCH decode jobs and prints their mean decode cycles per
+# hypothesis; the requirements set no figure for either.
 ET_TESTS := et_reset et_above
 FER_TESTS := fer_a57_al4 fer_a39_al16
 FER_UCI_TESTS := fer_uci_a19_e320 fer_uci_a1013_e1728
+FER_PBCH_TESTS := fer_pbch
+PBCH_NOISE_TEST := noise_pbch
 FER_LIMIT := 0.015
 LONG_TIMEOUT := 21600
 TOP_LOG = $(BUILD)/ci/logs/top_$(1)_s$(SEED).log
@@ -225,6 +229,72 @@ END {
 endef
 export UCI_FER
 
+# A PBCH job is right when its decode report is OK, passed, and gives the nu
+# and the 32 payload bits of the bgen command with the same slot and start
+# word: the MIB, SFN4, the half-frame bit, then the SSB index's 6th to 4th
+# bits for L_max 64 or the k_SSB bit and two zeros
+define PBCH_FER
+function value(key) {
+  if (!match($$0, " " key "=[^ ]*")) return ""
+  return substr($$0, RSTART + length(key) + 2, RLENGTH - length(key) - 2)
+}
+function hex(text, digits) {
+  text = tolower(text)
+  sub(/^0x/, "", text)
+  while (length(text) < digits) text = "0" text
+  return substr(text, length(text) - digits + 1)
+}
+/^cycle [0-9]+ line [0-9]+: bgen / {
+  ssb = value("ssb") + 0
+  last = value("lmax") == 64 ? int(ssb / 8) % 8 : 4 * (value("kssb") + 0)
+  key = value("slot") " " value("llr")
+  sent[key] = hex(value("mib"), 6) sprintf("%02x", 16 * value("sfn4") + 8 * value("hrf") + last)
+  nu[key] = value("lmax") == 4 ? ssb % 4 : ssb % 8
+}
+/^cycle [0-9]+ line [0-9]+: bdec / { jobs++ }
+/^report .* kind=pbch .* mask=/ {
+  key = value("slot") " " value("llr")
+  if (!(key in sent) || (key in seen)) { print "  unexpected decode report: " $$0; stray++; next }
+  seen[key] = 1
+  reports++
+  right = value("status") == "OK" && value("pass") == 1 && value("nu") == nu[key] && hex(value("payload"), 8) == sent[key]
+  errors += !right
+  passed += value("passed") > 1
+}
+END {
+  printf "  %d PBCH decode jobs, %d decode reports, %d job errors, %d jobs with more than one hypothesis passing\n", jobs, reports, errors, passed
+  if (jobs == 0 || reports != jobs || stray) { print "  not every job gave exactly one decode report"; exit 1 }
+  printf "  FER %.4f, target at most %s: %s\n", errors / jobs, limit, errors / jobs <= limit ? "met" : "missed"
+  exit errors / jobs > limit
+}
+endef
+export PBCH_FER
+
+# Every decode of the noise-only run is a PBCH hypothesis, so the core trace
+# gives the cycles per hypothesis; a job that passes is a false pass
+define PBCH_NOISE
+function value(key) {
+  if (!match($$0, " " key "=[^ ]*")) return ""
+  return substr($$0, RSTART + length(key) + 2, RLENGTH - length(key) - 2)
+}
+/^cycle [0-9]+ line [0-9]+: bdec / { jobs++ }
+/^core [01] cycle [0-9]+: result of entry / { decodes++; cycles += $$10; if ($$10 > longest) longest = $$10 }
+/^report .* kind=pbch .* mask=/ {
+  reports++
+  if (value("status") != "OK") bad++
+  else if (value("pass") == 1) { false_passes++; print "  false pass: " $$0 }
+}
+END {
+  if (jobs == 0 || reports != jobs || bad || decodes == 0) {
+    printf "  %d jobs, %d decode reports, %d not OK, %d decodes traced\n", jobs, reports, bad, decodes
+    exit 1
+  }
+  printf "  %d noise-only PBCH decode jobs, %d false passes (%.2e)\n", jobs, false_passes, false_passes / jobs
+  printf "  %d hypotheses decoded, mean %.1f cycles, longest %d (%.1f hypotheses per job)\n", decodes, cycles / decodes, longest, decodes / jobs
+}
+endef
+export PBCH_NOISE
+
 .PHONY: et fer
 
 et:
@@ -253,4 +323,17 @@ fer:
 	  echo "$$test:"; \
 	  awk -v limit=$(FER_LIMIT) "$$UCI_FER" $(call TOP_LOG,$${test}) || status=1; \
 	done; \
+	for test in $(FER_PBCH_TESTS); do \
+	  $(MAKE) test TEST=$$test SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 PLUSARGS=+trace_cmd || status=1; \
+	  echo "$$test:"; \
+	  awk -v limit=$(FER_LIMIT) "$$PBCH_FER" $(call TOP_LOG,$${test}) || status=1; \
+	done; \
+	exit $$status
+
+pbch-noise:
+	status=0; \
+	$(MAKE) test TEST=$(PBCH_NOISE_TEST) SIMS=verilator TIMEOUT=$(LONG_TIMEOUT) COVERAGE=0 \
+	  PLUSARGS="+trace_cmd +trace_core" || status=1; \
+	echo "$(PBCH_NOISE_TEST):"; \
+	awk "$$PBCH_NOISE" $(call TOP_LOG,$(PBCH_NOISE_TEST)) || status=1; \
 	exit $$status

@@ -41,7 +41,10 @@ Missed targets
   0.994e-2, against the model target of 1.1e-2. The stop lost no job. The
   floating-point reference keeps the CRC rule of the cores, which makes it
   stronger than the PDCCH reference (decoder (b)), so the margin the PDCCH
-  pairs had is not there. The RTL run of 2,000 PBCH jobs has not been made.
+  pairs had is not there. The RTL run of 2,000 PBCH jobs (``make fer``)
+  and the noise-only run of 2,000 PBCH jobs (``make pbch-noise``) are
+  written but have not been made, because the decode direction is not in
+  the RTL.
 
 Failing tests
 -------------
@@ -61,6 +64,15 @@ These cases of the CI set fail, each marked known in its line:
   ``bgen_invalid``: the PBCH generate direction is specified but the RTL
   does not build it yet, and the top model's command parser does not take
   ``bgen`` yet, so each case stops at its first ``bgen`` line.
+- ``bdec``, ``bdec_corners``, ``bdec_load``, ``bdec_table``, ``bdec_abort``
+  and ``bdec_missing``, and the decode lines of ``bgen_invalid``: the top
+  model takes PBCH decode pushes and checks their reports, but the RTL
+  still refuses them with ``pslverr``, so each case fails at its first
+  ``bdec`` line. None of them has run against decode RTL, so their
+  expected outcomes rest on the model alone. The rate-recovery and search
+  monitors of the testbench take a decode command of any kind other than
+  UCI as a PDCCH command, so they must learn the PBCH command before these
+  cases can pass.
 - ``udec_missing``: the LLRs-missing rule of UCI decodes is not built in
   the RTL or in the top model. Both pass a block read from words that are
   not valid: the range that an aborted loopback job cleared decodes to the
@@ -147,6 +159,14 @@ Weaknesses
   is given the descrambled LLRs of the true nu, and it returns no SSB index
   or k_SSB bits, so the nu search and the last three payload bits are
   checked against the job that the model's generate side coded.
+- The report of a PBCH decode job whose every hypothesis was skipped for
+  a full decode table read no word, and the interface does not say whether
+  its MISSING bit then follows the words' valid bits. The top model takes
+  either value in that case.
+- The top model cannot tell how many hypotheses a full decode table let
+  run, so where the table may be full it accepts the result of any proper
+  prefix of the mask with ``TABLE_FULL``. ``bdec_table`` requires only that
+  one report is flagged.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
 

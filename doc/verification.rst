@@ -148,6 +148,15 @@ Testbenches
   the core monitor decodes every UCI result again from those LLRs. The
   result store is seen only as delay, so the reports are checked for order
   and content alone.
+- PBCH decode jobs: the top model reads the job's 216 words from its model
+  of the bank, takes the MISSING flag from their valid bits and decodes
+  every hypothesis of the mask with ``hps_m_bch_decode`` under the stop
+  table of AL 8, K 56 of the job's epoch, then checks both beats of the
+  report. Where the decode table may be full it accepts ``TABLE_FULL`` with
+  the result of any proper prefix of the mask in nu order, and only then.
+  A decode of the words of a PBCH loopback job at 3 dB or more, or without
+  noise, must return that job's payload and nu. The search unit's and the
+  rate-recovery monitors do not yet check PBCH hypothesis commands.
 - Both simulators start the block from a random state
   (``+verilator+rand+reset+2`` with ``--x-initial unique`` in Verilator, a
   random two-state start of the unit in the event simulator).
@@ -318,9 +327,10 @@ Tests
        nonzero, a job ending at the last LLR of the bank (W = 1,832)
    * - bgen_invalid
      - 1
-     - each INVALID rule of the PBCH generate form between valid jobs, LMAX
-       code 3, and the pushes refused with pslverr (KIND 3 on both queues and
-       a PBCH decode push)
+     - each INVALID rule of the PBCH generate and decode forms between valid
+       jobs, LMAX code 3 in both, the pushes refused with pslverr (KIND 3 on
+       both queues), a PBCH decode push that is taken, and a decode of words
+       nothing wrote
    * - bgen_abort
      - 1
      - aborts at three points of PBCH loopback jobs among PDCCH jobs, a push
@@ -331,6 +341,34 @@ Tests
      - reset while PBCH jobs send symbols and loopback LLRs and an LLR packet
        is under way, an access and a beat in the first cycle after it, then
        PBCH jobs from a new slot load
+   * - bdec
+     - 1
+     - PBCH loopback jobs with random cells, L_max, SSB indices, SFN values
+       and noise beside PDCCH jobs, decoded in the next slot with full,
+       single and random masks and over random words
+   * - bdec_corners
+     - 1
+     - the true nu at 7 with a full mask, a single wrong nu (FAIL), L_max 4
+       and 64, two jobs on one W with different cells in one window, a job
+       at the bank's last LLR and a noise-only job with a full mask
+   * - bdec_load
+     - 1
+     - two PBCH and two UCI decode jobs over the stream's bank beside the
+       96-decode PDCCH load, every report within one slot
+   * - bdec_table
+     - 1
+     - PBCH jobs behind 124 PDCCH decodes, so that a full decode table skips
+       hypotheses (``TABLE_FULL``), then the same jobs with the table free
+   * - bdec_abort
+     - 1
+     - abort while both cores decode PBCH hypotheses, a push after it, a
+       LATE push, eight full-mask jobs overrun by the window's end, and a
+       reset in mid-decode followed by PBCH jobs from a new slot load
+   * - bdec_missing
+     - 1
+     - PBCH decodes of a range cleared by an aborted PBCH loopback job, of a
+       range nothing wrote, of a range an aborted UCI job partly cleared and
+       of a range written before a reset, each MISSING with PASS clear
    * - reconfig_long
      - 1
      - 200 slots at full load with UCI jobs beside it; its own target,
@@ -376,6 +414,14 @@ Results
        22 of 2,000 at 4 steps too, and (A 1,013, E 1,728) 24 of 2,000 at
        4 steps, not yet rerun at 10; each below the limit of 1.5e-2
      - ``make fer``
+   * - PBCH FER, (A 32, E 864), 2,000 jobs with the full mask of L_max 8
+       at -7.99 dB
+     - not yet run, because the PBCH decode direction is not on main
+     - ``make fer``
+   * - PBCH false passes and decode cycles per hypothesis, 2,000 noise-only
+       jobs with the full mask
+     - not yet run, for the same reason
+     - ``make pbch-noise``
    * - noise-only mean decode time over the longest decode of the same
        code, (A 57, AL 4) / (A 39, AL 16), 512 and 501 noise-only decodes
        among signal ones
@@ -616,6 +662,19 @@ prints counts as unreached.
    * - ``udec_with_pdcch``, ``udec_loopback_found``
      - UCI decode jobs in a window with an OK PDCCH search, and UCI decodes
        that returned the payload of the loopback job in their words
+   * - ``bdec_ok``, ``bdec_aborted``, ``bdec_overrun``, ``bdec_late``,
+       ``bdec_invalid``
+     - PBCH decode reports with each status
+   * - ``bdec_lmax4``, ``bdec_lmax8``, ``bdec_lmax64``, ``bdec_full_mask``,
+       ``bdec_single_mask``
+     - OK PBCH decode reports of each L_max, with every nu of L_max in the
+       mask and with one nu
+   * - ``bdec_pass``, ``bdec_fail``, ``bdec_missing``, ``bdec_table_full``
+     - OK PBCH decode reports with PASS set, with PASS clear, with MISSING
+       set and with ``TABLE_FULL``
+   * - ``bdec_loopback_found``
+     - PBCH decodes that returned the payload and nu of the loopback job in
+       their words
 
 Coverage
 --------
