@@ -128,10 +128,13 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - A 16x16 multiply followed by an add does not fit 1.667 ns at the slow
        corner.
      - medium
-     - Every multiply in hps_chan has its own stage.
-     - layout of hps_chan at 600 MHz with positive slack (``make pnr
-       PNR_TOP=hps_chan``), run before the quantizer's split multiply was
-       added
+     - Every multiply in hps_chan has its own stage, and a job-level factor
+       that feeds one (sigma, shift, ``GAIN``) is read from the job table a
+       stage ahead, so no select over the jobs sits in front of it.
+     - layout of hps_chan at 600 MHz with 129.9 ps of setup slack at the
+       slow corner, routed netlist equal to the RTL (``make pnr
+       PNR_TOP=hps_chan``); the whole-netlist timing of ``make synth``
+       still misses by 86 to 116 ps on such a multiply (known issues)
    * - S1
      - At an unmasked CRC bit the hard-decision rule drops the correct path
        whenever that LLR has the wrong sign, and a floating-point reference
@@ -344,24 +347,36 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - top tests ``uci_coding`` and ``udec_corners`` (both decoded);
        ``make test UNIT=uci_spec``, ``UNIT=model_uci``, ``UNIT=cons``
    * - B1
-     - A PBCH decode of a range whose words are not valid (cleared by an
-       aborted loopback job, never written, or read after a reset) reads 864
-       zero LLRs. The CRC starts from zero with no leading ones, so the
-       all-zero word passes and the report gives a made-up MIB. The same
-       holds for UCI, whose CRC6 and CRC11 also start from zero.
+     - A UCI loopback job (``ugen ... loop=1``) is aborted, so the valid bits
+       of its range are cleared, and a ``udec`` of that range reads zero
+       LLRs. CRC6 and CRC11 start from zero, so the all-zero word is a
+       codeword: the decode ends with metric 0 on the all-zero payload and
+       the block passes. The same holds for a range never written in the
+       slot and for one read after a reset. (The PBCH case of the finding,
+       ``bgen ... loop=1`` aborted and a ``bdec`` of the 864 zero LLRs
+       passing every hypothesis, is handled with the PBCH mode.)
      - high
-     - Rate recovery ANDs the valid bits of every word it reads for a PBCH
-       or UCI entry, and an entry with any word not valid never passes and
-       is reported FAIL with an LLRs-missing flag.
-     - not yet built: the decode direction of the PBCH mode and the rule in
-       rate recovery land with those units
+     - The LLR buffer returns each word's valid bit on its read ports. hps_rr
+       ORs the bits that are clear over every word it reads for an entry, a
+       running flag, and hands the flag to hps_srch per decode-table entry.
+       A UCI block with the flag set never passes: its report has PASS0 or
+       PASS1 clear and MISSING0 or MISSING1 set. PDCCH keeps its rule, since
+       the 24 leading ones make the all-zero word no codeword.
+     - ``make test UNIT=llrbuf`` (the valid bit of every read against the
+       reference); ``UNIT=rr`` case missing words (a word not valid at the
+       first, last and a middle word of a block, a word shared by the two
+       blocks, PDCCH candidates, each flag against the reference);
+       ``UNIT=srch`` case ``uci_missing`` (PASS clear and MISSING set for
+       one block and for either or both of two); top test ``udec_missing``
    * - B2
-     - ``bgen ... mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are 001101, so the
-       block sends SFN 218 while the command reads as SFN 10.
+     - A generate job with ``mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are
+       001101, so the block sends SFN 218 while the command reads as SFN 10.
      - low
-     - The job carries the SFN's four LSBs only (SFN4), and the six MSBs
-       travel in the MIB as given.
-     - ``make test UNIT=dci`` (PBCH jobs whose MIB SFN bits are never all
-       zero, c' checked against the model); the top-level test of
-       ``bgen`` against the model and py3gpp lands with the rest of the
-       generate chain
+     - The job carries the SFN's four LSBs only (SFN4, 0 to 15, in
+       ``GEN_DESC5`` bits 19:16), and the six MSBs travel in the MIB as
+       given.
+     - ``make test UNIT=regs`` (the PBCH generate form unpacked field by
+       field); ``make test UNIT=gen_front`` (random MIB bits, every symbol
+       against the model); ``make test UNIT=dci`` (PBCH jobs whose MIB SFN
+       bits are never all zero, c' checked against the model); ``make test
+       UNIT=model_bch``

@@ -45,7 +45,7 @@ task. The environment it allows:
    * - UE snapshot
      - free in every cycle
    * - generate descriptor
-     - free, except that KIND is PDCCH and ``pay_entry`` is zero
+     - free, except that KIND is PDCCH or PBCH and ``pay_entry`` is zero
    * - UCI payload port
      - staging words zero, no read and no release
    * - pipelines
@@ -81,18 +81,21 @@ of the proof, from push to hand-over, so every job is covered.
    * - ``p_ok``
      - an OK job is handed over inside its window, with the epoch of its slot
        (generate) or of the slot before (search), no kill for it has gone out,
-       and its UE record is valid
+       and its UE record is valid, or for a PBCH job its fields pass the
+       generate checks (search: always)
    * - ``p_late``, ``p_overrun``, ``p_aborted``, ``p_invalid``
      - LATE exactly for a job pushed after its window closed; OVERRUN only
        for a job whose window closed while it was held; ABORTED only after an
        abort of its slot; INVALID only for a job that reached its window with
-       an invalid UE record
+       an invalid UE record, or for a PBCH generate job with fields that fail
+       its checks
    * - ``p_status_code``, ``p_held``
      - the status is one of the five codes; a job waiting for ``ready`` stays
        unchanged except OK turning into ABORTED or OVERRUN
    * - ``p_snapshot``
      - the UE record of an OK or INVALID job is the one read in the cycle
-       before it appeared, at its UE and epoch parity
+       before it appeared, at its UE and epoch parity, and zero for a PBCH
+       job
    * - ``p_no_push_in_strobe``, ``p_no_issue_in_strobe``
      - no push is taken and no entry leaves the ring in cycles 0 to 3 of
        strobe processing, so a push raised in the strobe cycle is judged
@@ -169,6 +172,10 @@ queue, a full queue with both dispatch stages loaded, the progress bound
 reached exactly, a merge turn, an OVERRUN report, a reload and a hand-over
 during strobe processing. The last one is allowed, because the pipeline that
 takes the job applies the kill of cycle 1 to it.
+It also reaches an OK PBCH job on each queue and a PBCH generate job handed
+over INVALID for its fields. The lemmas state that the two flags a push
+writes into the RAM word (no UE, fields failing) match the descriptor stored
+beside them, in the ring and in the read stage.
 
 Five one-line faults were put into copies of the RTL to see the properties
 fail: a search job pushed in its window taking the current epoch instead of
@@ -185,7 +192,7 @@ Not proved:
 - a slot load taken with jobs queued or in flight, which host software must
   not do;
 - anything about the descriptor RAM beyond its contents moving unchanged;
-- the UCI payload store. We push PDCCH jobs only and tie the ``pay`` port
+- the UCI payload store. We push PDCCH and PBCH jobs only and tie the ``pay`` port
   off, because the payload RAM adds 13,824 bits of state that the queue
   properties do not need, and because a copy holds generate issue for 27
   cycles, which no progress bound of depth 6 can span. The lemma
@@ -227,7 +234,11 @@ report stream are free within these rules:
   either kind, with any A, E, W and UE record, so one and two blocks, INVALID
   jobs and reports of up to 27 payload beats are all covered. The winner's
   bits and metric of a UCI result are held at zero, because they are only
-  stored and sent.
+  stored and sent. The kind field has two bits, and its PBCH value and the
+  reserved one are never pushed, because the search controller takes no
+  PBCH job yet;
+- the LLRs-missing flags from rate recovery are free inputs. They only
+  reach the verdicts of the result store, which no property here reads.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -322,6 +333,9 @@ harness carries lemmas (``l_*``) that make them inductive:
   (``l_uci_store``, ``l_uci_owner``);
 - the walk is in its UCI states exactly when its entry has a UCI key
   (``l_walk_kind``);
+- every held job and every open entry is a PDCCH or UCI job or key
+  (``l_kinds``). Without it, induction starts from a head job of another
+  kind, which report assembly frames as neither;
 - with PDCCH jobs only, the enumerator, the walk and report assembly stay in
   their PDCCH states, every live key, held job and stage carries KIND 0, the
   store is empty, and the model holds no UCI framing or INVALID expectation
@@ -355,7 +369,9 @@ lemmas state the following:
   lookups of its job with a higher ordinal; an end marker travels with the
   last lookup of its job;
 - a key match carried by stage 1, stage 2 or the allocation bypass still
-  names an open entry with the key of the lookup;
+  names an open entry with the key of the lookup, and the early key compare
+  of the bypass (``s2_repeat``) equals the compare of stage 2's key with the
+  key of the last allocation whenever there was one (``l_reuse_repeat``);
 - a marked record belongs to a job that is held and OK, sits on an entry
   with the slot of that job and has an ordinal below the floor of the job,
   so a new lookup never takes the place of a marked record;
@@ -461,8 +477,10 @@ under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
 (``uci``), 2 minutes (``uci_reuse``) and 2 minutes (``uci_cover``) of
 processor time, and 2.5, 3.5 and 2 minutes of wall time. All nine tasks of
 hps_srch took 9.5 minutes of wall time and 12 minutes of processor time,
-with two solvers at a time under a load of about 16. A single task runs as
-shown below.
+with two solvers at a time under a load of about 16. After the LLRs-missing
+flag, the kind lemma and the early compare of the commit bypass, all nine
+tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 2.5 minutes of
+wall time under a load of about 7. A single task runs as shown below.
 
 .. code-block:: none
 

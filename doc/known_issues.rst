@@ -17,18 +17,26 @@ Missed targets
   below 0.903 without passing the FER target. A table set 3 dB above the
   accuracy point meets the target at that operating point (0.343 and 0.385
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
-- Timing of the whole design by synthesis (``make synth``, 1,449,847 cells,
-  on the RTL with the UCI decode direction): the estimate misses by 2.0 ps
-  on the angle generator of the noise source of hps_chan, and the tool's
-  second timing of the whole netlist (estimated wires, ideal clocks) by
-  121 ps on a multiply of hps_chan (``u_chan.pipe_tag`` into
-  ``u_chan.product_i_s15``). Before the decoder core took the UCI mode the
-  two figures were +0.7 ps and -44 ps, after two attempts that moved the
-  worst path from hps_srch to hps_chan. hps_chan did not change with the
-  UCI decode direction, and every unit meets after its own layout at both
-  corners with no router violation and a routed netlist equal to its RTL,
-  hps_chan with 97.0 ps (``make pnr-table``, Timing note). Only a layout of
-  the whole design would settle it.
+- Timing of the whole design by synthesis (``make synth``). Two attempts
+  on the noise source of hps_chan and the commit of the decode table left
+  both figures negative. The best estimate was -7.7 ps (attempt 2,
+  1,427,758 cells, on the RTL with the PBCH loopback of hps_chan), on
+  ``u_scl1.u_path.fork_spc`` into ``u_scl1.u_path.norm_before`` of the
+  decoder core, and no path of hps_chan or hps_srch was among the worst.
+  Attempt 1 gave -20.0 ps on a 32-bit add of the noise generators, which
+  the whole run mapped as a ripple chain, and the RTL before the attempts
+  -2.0 ps. The tool's second timing of the whole netlist (estimated wires,
+  ideal clocks) gave -86 ps in attempt 1 and -116 ps in attempt 2, each on a
+  plain 16 x 16 multiply of hps_chan between flops (the quantizer's, then
+  the logarithm's slope multiply), against -121 ps before on the select of
+  a job's sigma in front of a multiply. Each
+  multiply has a stage of its own and takes about 1.5 ns of the period at
+  the slow corner, so this timing is cleared only by splitting every
+  multiply of hps_chan over two stages, which was not done. hps_chan meets
+  with 129.9 ps and hps_srch with 196.9 ps after their own layouts at both
+  corners, with no router violation and routed netlists equal to their RTL
+  (``make pnr-table``, Timing note). Only a layout of the whole design
+  would settle it.
 
 - UCI decode cycles at N = 1,024 (``make cycles``): the standard
   constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
@@ -50,15 +58,6 @@ Failing tests
 -------------
 
 These cases of the CI set fail, each marked known in its line:
-
-- The generate front test (``gen_front``) fails in the team's simulator
-  since the descriptor gained the PBCH fields, and passes in Verilator. Its
-  testbench leaves those fields of its job records unassigned, so in a
-  four-state run they are unknown, and a held job with unknown bits fails
-  the held-job assertions, now that of the rate-matching checker
-  (``a_job_steady``). The DCI checker compares held jobs with case
-  equality and no longer fails on them. The line is marked known in the
-  test list until the testbench assigns the fields.
 
 - ``bgen``, ``bgen_corners``, ``bgen_abort``, ``bgen_reset`` and
   ``bgen_invalid``: the PBCH generate direction is specified but the RTL
@@ -88,10 +87,26 @@ runs all of them (Mutant testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by
 hand (each task's result is an assumption of the next), and m20 assumes
 that a beat without a symbol is the last of its job, which the rate-matching
-checker asserts in simulation only.
+checker asserts in simulation only. m235 is chained the same way: its table
+task assumes, at 2 jobs and 4 decode entries, the form of the enumerator's
+rule that the table can see, and the step from the rule that its enum task
+proves to that form (a valid stage 1 holds the lookup of the cycle before)
+is read from the RTL, not proved.
 
 Features not fully built or checked
 -----------------------------------
+
+- PBCH decode jobs are not built. A ``SRCH_PUSH`` of KIND 1 completes with
+  ``pslverr``, queues nothing and sets ``ADDR_ERROR`` (Interface, PBCH
+  jobs). The slot sequencer already passes a PBCH search job without a UE
+  check or snapshot, which the formal proof of hps_slot covers, but no
+  simulation pushes one.
+- The coverage figures below predate the PBCH generate direction. For the
+  files it changed in the register file, the slot sequencer and the rate
+  matcher, the Verilator counters of their unit tests (``regs``, ``slot``,
+  ``gen_front``) show no new hole beyond the PBCH Gold tables of hps_rm,
+  which run at elaboration and are excluded. ``make coverage`` over the
+  whole CI set was not run.
 
 
 - Coverage (``make coverage``) gave 99.5 percent of lines (4,269 of 4,289)
@@ -105,8 +120,8 @@ Features not fully built or checked
   to any path metric (Coding conventions, List decoder). The CI set was not
   run again, so the figures above do not include them, nor the new line
   ``scl_unknown``. The holes that remain are one arm of the coded-bit
-  interleaver walk in hps_rm (lines 350 to 356), two arms of hps_scl_result
-  (lines 135 and 384), and one arm each of hps_dci (532) and hps_rm (343).
+  interleaver walk in hps_rm (lines 410 to 416), two arms of hps_scl_result
+  (lines 135 and 384), and one arm each of hps_dci (532) and hps_rm (403).
 - The CI run (``.ci/run``) took 46 minutes 16 seconds on the 8-core machine
   here (313 minutes of processor time, with a little other load in its first
   half), against the 40 minutes the team aims at. The test runner now keeps
@@ -119,7 +134,9 @@ Features not fully built or checked
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
-  and verdict values, which only the unit test checks.
+  and verdict values, which only the unit test checks. The LLRs-missing
+  flags enter the formal wrapper as free inputs, and no formal property
+  covers them.
 
 - The hps_scl unit test checks the 1,000-cycle bound on codes of the block's
   range only. Random information sets at N = 512, which no PDCCH code
@@ -169,6 +186,10 @@ Weaknesses
   one report is flagged.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
+- The result walk reads an entry's LLRs-missing flag when the walk of its
+  result begins and relies on rate recovery having written it in the cycle
+  after the hand-off, long before a core can finish. Only the inner checker
+  of hps_srch asserts this, in simulation (``a_missing_flag_written``).
 
 - False hits: every survivor satisfies the eight unmasked CRC bits, so only
   the sixteen masked bits reject a wrong path. ``make study`` counted 7 false
@@ -185,6 +206,14 @@ Weaknesses
   order in which shared decodes store their hits, which the interface leaves
   free, so the top-level test ``table_full`` compares that counter with the
   model's count of flagged headers rather than a fixed value.
+- The commit bypass of the decode table is never taken inside hps_srch,
+  because the enumerator never issues a PDCCH lookup with the key of the
+  lookup in the cycle before (m235, Mutant testing). It guards the table
+  alone, and no test of the CI set can reach it.
+- The header of a PBCH generate report carries the UE field of the
+  descriptor as hps_chan receives it, as for the other kinds. The PBCH form
+  of the descriptor names no UE, so that field holds whatever the staging
+  gives it, and the channel unit test only checks that it is repeated.
 - The free hit-record search works on indices two cycles old and skips the
   records written at the last two edges, so a record freed just before it is
   needed can cost a rare extra drop. The walk stores at most one hit in four

@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 186 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 219 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -112,6 +112,24 @@ took their place. The later rows were drawn per file.
   the UCI decode direction touched, the largest one or two changed blocks of
   each file a group of its own. The rows of the decoder core name the
   ``scl_uci`` line of the core test, which decodes both kinds.
+- When the per-job noise factors of ``hps_chan`` were read a stage ahead,
+  the noise generators were run a step ahead of their output sums and the
+  key compare of the decode table's commit bypass moved a stage early, 18
+  rows of those files moved to the new lines of their identical text, and
+  m21, m60 and m62 moved again when the output sums of the noise source were
+  split into halves. m61 (``hps_chan_xoshiro``) left the table because its
+  line is gone.
+- m235 to m251 were drawn with ``-f 1`` from the changed lines of
+  ``hps_chan``, ``hps_chan_amp``, ``hps_chan_noise``, ``hps_chan_xoshiro``
+  and ``hps_srch_table``, each changed block a group of its own (the noise
+  factors, the noise-off and gain reads, the first loopback word, the PBCH
+  fields and report beat, the word range of the amplitude unit, the split
+  output sums of the noise source, and the two commit lines of the table).
+  Two rows of that draw left the table before this numbering: one because
+  its fault does not build (``'0`` for an enum value), with m249 drawn with
+  ``-f 2`` from its group in its place, and one when the formatter rewrote
+  its line, with m250 and m251 drawn from the reworked generator lines in
+  its place.
 - m215 and m216 bring back the two rows that had survived when their lines
   left the table, m02 and m74 of ``hps_scl_llr``, each with its original
   fault on the line that now does the same job. m215 sets the read address
@@ -137,6 +155,26 @@ took their place. The later rows were drawn per file.
   the clamp gives the same value without the flag. The four rows were run
   one at a time with ``make mutants ID=ROW`` and were killed in 1 to 2 s
   each.
+- m252 to m262 were drawn with ``-f 1`` from the lines that the PBCH
+  generate direction changed in ``hps_regs`` (the kind refusal, lines 158,
+  198 and 294), ``hps_regs_stage`` (the PBCH forms, lines 101 to 110 and
+  138 to 143), ``hps_slot`` (the field checks, lines 31 to 45, and the push
+  flags, lines 305 to 315), ``hps_slot_queue`` (the dispatch register, lines
+  239 to 260) and ``hps_rm`` (the PBCH Gold tables, lines 83 to 133, the
+  accept, lines 209 to 216, and the prepare cycle, lines 268 to 301), each
+  block a group of its own, by the line numbers of the draw. 21 rows of
+  those files moved to the new lines of their identical text, three of them
+  (m29, m132 and m168) to the one of several identical lines that holds
+  their original place. The miter of m48 and m80 gained the two flag ports
+  of the job queue.
+- m263 to m268 were drawn with ``-f 1`` from the lines of the LLRs-missing
+  flag, each changed block a group of its own: the valid-bit register of
+  the read ports of ``hps_llrbuf`` (line 227) and their outputs (lines 237
+  to 240), the running flag and its hand-off in ``hps_rr`` (lines 639 to
+  674), and the flag array of ``hps_srch_walk`` (lines 123 to 137) and its
+  read (line 350). The two changed lines of ``hps_srch_rpt`` are fields of
+  a structure literal, which the script does not take as candidates, so
+  that group got no row.
 
 Fault operators
 ---------------
@@ -283,7 +321,9 @@ The table above is the CI run of the release RTL, before m106 to m110 were
 drawn. Those five rows, and m15 and m31 on their new lines, were run one at a
 time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
 killed, m110 in 144 s (the unchanged copy took 50 s) and the others in 2 to
-29 s. The inner checker's assertions on the dispatch order kill the new rows:
+29 s. m263 to m268 were run the same way and killed, the rows of ``llrbuf``
+and ``rr`` in under 2 s and those of ``srch`` in 40 s (m264) and 68 s
+(m263). The inner checker's assertions on the dispatch order kill the new rows:
 m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
@@ -293,10 +333,16 @@ with ``make mutants ID=ROW`` on the RTL with the PBCH generate path, on a
 loaded 8-core machine. All 23 were killed, each in 0.8 to 3.3 s. The other
 rows were not run again, because their files did not change.
 
+m235 to m251, and the rows of the same files that moved, were run with
+``make mutants`` on a copy of the table that held only those rows
+(``MUTANT_TABLE``), two at a time on a loaded machine. The channel rows took
+0.1 to 1.5 s each and the search rows 2 to 61 s. m235 survived and its
+proof passed, and every other row was killed.
+
 Results
 -------
 
-Of the 186 rows, 173 are killed, 13 are proven equivalent and none is waived.
+Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -307,8 +353,8 @@ Of the 186 rows, 173 are killed, 13 are proven equivalent and none is waived.
      - proven equivalent
      - waived
    * - chan
-     - 15
-     - 14
+     - 29
+     - 28
      - 1 (m20)
      - 0
    * - cons
@@ -332,8 +378,8 @@ Of the 186 rows, 173 are killed, 13 are proven equivalent and none is waived.
      - 1 (m24)
      - 0
    * - llrbuf
-     - 6
-     - 6
+     - 8
+     - 8
      - 0
      - 0
    * - regs
@@ -342,8 +388,8 @@ Of the 186 rows, 173 are killed, 13 are proven equivalent and none is waived.
      - 2 (m27, m40)
      - 0
    * - rr
-     - 9
-     - 9
+     - 11
+     - 11
      - 0
      - 0
    * - scl
@@ -372,15 +418,26 @@ Of the 186 rows, 173 are killed, 13 are proven equivalent and none is waived.
      - 0
      - 0
    * - srch
-     - 31
-     - 30
-     - 1 (m180)
+     - 33
+     - 33
+     - 2 (m180, m235)
      - 0
    * - top_regs
      - 4
      - 4
      - 0
      - 0
+
+With the PBCH generate direction, the rows of the files it changed in the
+register file, the slot sequencer and the rate matcher were run again on
+their own (``make mutants`` with a table of those rows, one or two rows at a
+time, in the team's simulator from a random start state of the unit). The
+11 new rows m252 to m262 are all killed (5 by ``regs``, 3 by ``slot`` and 3
+by ``gen_front``). Of the 24 older rows of those files, 20 are killed again
+and m27, m48, m80 and m131 survive as before and are proved equivalent again
+by their proofs (``make mutant-proofs``), m48 and m80 with the miter that
+carries the new flag ports of the job queue. The rows of the other files and
+the table counts above were not rerun.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,6 +481,12 @@ Killed by checks added for them
   was waived until the inner checker of the core asserted the unit's
   window timing, a load in the cycle after a final step is read and no
   change in any other cycle (``a_window_hold``).
+- m263 (``hps_srch_walk``) writes the LLRs-missing flag array in every
+  cycle without a flag instead of with one. Rate recovery holds the entry
+  and flag of its last hand-off, so the array only took each flag a cycle
+  late, and the search test's stand-in held them too. The stand-in now
+  drives a random entry and flag while valid is low, as the interface
+  allows, and the test fails on the corrupted flags.
 - m198 (``hps_scl_ctrl``) takes a kill without valid, or one of generate
   jobs only, as a kill of the core's slot. The core test's part kill_other
   sends both during a decode of the killed slot and checks that the decode
@@ -489,6 +552,11 @@ listed as equivalent.
      - ``m180.sby``
      - one-step induction, depth 2
      - 5 s
+   * - m235
+     - ``m235.sby``
+     - tasks enum (depth 4) and table (one-step induction, depth 2), smtbmc
+       with bitwuzla
+     - 4 s
    * - m199
      - ``m199.sby``
      - tasks llr and pe (depth 1) and seq (depth 3), induction
@@ -560,6 +628,34 @@ partial arm, and ``high_mask & ~('1 << 0)`` is zero too. The miter
 with the same inputs and the same, otherwise free, start state. It asserts
 that every register and every output of the two copies match, which is a
 one-step induction (smtbmc with bitwuzla, depth 2).
+
+m235 never takes the commit bypass of ``hps_srch_table``. The bypass serves
+a lookup one cycle behind the allocation of its own key, and the
+enumerator never issues such a pair for a PDCCH key, the only kind the
+commit stage appends to. Two lookups in consecutive cycles are the two
+sizes of one CCE start, which differ in A or else the second is dropped as a
+repeat, or the last size of one start and the first of the next, which
+differ in A, CCE or AL, and jobs are at least two cycles apart.
+``dv/mutants/m235.sby`` has two tasks.
+
+- enum: on ``hps_srch_enum`` with every input free
+  (``hps_srch_enum_look_check.sv``), a PDCCH lookup never carries the key
+  of a lookup in the cycle before (induction, depth 4).
+- table: a miter of ``hps_srch_table`` against the mutant at 2 jobs and 4
+  entries (``hps_srch_table_miter.sv``), reset in the first cycle and the
+  same start state in both copies, assuming that a valid PDCCH lookup never
+  repeats the key of a valid stage 1, which the enum task implies. Every
+  register must match, the link write address only in a cycle with a link
+  write, and every output from the second cycle on. Two lemmas close the
+  induction in one step: stage 2 never holds the PDCCH key of a valid
+  stage 1, and stage 2 with a PDCCH key never repeats the key of the
+  allocation made at the last edge. The start state must satisfy both,
+  because the reset clears no key, head or tail and the commit of the reset
+  cycle writes them.
+
+Without the assumption of the table task its state relation fails at the
+first edge, and with the enum check turned around a bounded run finds two
+consecutive PDCCH lookups at step 5, so neither task is vacuous.
 
 m72 sets ``write_valid`` of ``hps_scl_crc`` at a reset, flush or start, so
 the mutant writes its order table once, one cycle after, from lane

@@ -26,7 +26,8 @@ Everything else runs by hand.
    * - Verilator ``-Wall`` and slang on ``rtl/hps.f``
      - ``make lint``
      - CI
-   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm),
+   * - unit tests: cons, gen_front (hps_dci, hps_cons, hps_enc, hps_rm with
+       PDCCH, UCI and PBCH jobs),
        dci (hps_dci with hps_cons, PBCH jobs included), bch (the PBCH
        scrambling mask), regs, slot, scl (PDCCH decodes),
        scl_uci (UCI decodes mixed with PDCCH ones), scl_unknown (PDCCH
@@ -449,7 +450,7 @@ Results
        induction, and every UCI cover reached (Formal verification note)
      - ``make formal``
    * - mutants
-     - 186 rows: 173 killed, 13 proven equivalent by proofs that the run
+     - 219 rows: 205 killed, 14 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

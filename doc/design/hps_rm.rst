@@ -6,7 +6,9 @@ and hands them to hps_chan as QPSK bit pairs, one pair a cycle. It holds one
 job at a time, with up to two codewords in two 1,024-bit buffers, and takes
 the next job from hps_enc once the last beat of the current one has been
 taken. A PDCCH job has one codeword. A segmented UCI job has two, and block 1
-is taken while block 0 is read out.
+is taken while block 0 is read out. A PBCH job is rate matched as a PDCCH job
+of AL 8 (E 864, N 512 with repetition) and differs only in where its Gold
+sequence starts.
 
 Ports
 -----
@@ -118,13 +120,23 @@ reached from unit state j, and both constants are built at elaboration. The
 prepare cycle applies M to c_init from the job's UE snapshot,
 (n_RNTI 2^16 + n_ID) mod 2^31 for PDCCH and UCI_RNTI 2^15 + UCI_NID for UCI.
 The sequence runs over the whole job, so block 1 of a UCI job goes on where
-block 0 ended. Each pair then takes c(2i) from bit 0 and c(2i + 1) from
+block 0 ended.
+
+A PBCH job starts at index 1,600 + 864 nu with c_init = N_ID^cell, where nu
+is the two LSBs of the SSB index for L_max 4 and its three LSBs otherwise.
+nu is latched when the job is accepted. x1 then takes one of eight constant
+states, and x2 the product of one of eight jump matrices with the cell. The
+cell has ten bits, so each matrix has ten columns (31 x 10 over GF(2)), and
+both tables are built at elaboration by stepping the registers. The prepare
+cycle selects the matrix by nu, ANDs each column with its cell bit and XORs
+the ten columns, which is shallower than the 31-column product of the other
+kinds, so a PBCH job keeps the single prepare cycle. Each pair then takes c(2i) from bit 0 and c(2i + 1) from
 bit 1 of x1 XOR x2, and both registers step twice.
 
 Throughput
 ~~~~~~~~~~
 
-A PDCCH job occupies hps_rm for E/2 + 6 cycles with ``sym.ready`` high: one
+A PDCCH or PBCH job occupies hps_rm for E/2 + 6 cycles with ``sym.ready`` high: one
 to accept, one to prepare, E/2 issue cycles and four pipeline cycles, and its
 last beat must be taken before the next job is accepted. A UCI job adds the
 seven search cycles, E/2 + 13 in all, provided block 1 arrives before block 0
@@ -173,7 +185,8 @@ The testbench under ``dv/unit/dci`` connects hps_dci, hps_cons, hps_enc and
 hps_rm as in hps_top, and drives the second port of hps_cons with the client
 model of the hps_cons testbench. Expected values come from
 ``hps_m_encode_dci`` and ``hps_m_encode_uci`` of the C reference model over
-DPI. It checks c' and the construction at ``cbits``, d at ``codeword`` and
+DPI, and ``hps_m_encode_bch`` for PBCH jobs. It checks c' and the
+construction at ``cbits``, d at ``codeword`` and
 every beat at ``sym`` against f, block by block, plus the job fields, the
 status and the framing of every job. The testbench models the UCI payload
 memory of the slot sequencer, binds an entry to each UCI job as it is
@@ -196,9 +209,18 @@ offered, and checks that each UCI job frees its entry exactly once.
   at E 4,094), the puncturing and shortening boundary at N = 1,024 (A 426 and
   427 at E 1,000), the most repetition (A 12, E 8,192), A 1,706 at E 8,192, a
   job that ends at the last LLR of the bank and one invalid descriptor.
+- PBCH jobs back to back with a ready sink: every nu of L_max 4, 8 and 64,
+  each with cell 0, cell 1,007 and a random cell, and SSB 63 at L_max 64,
+  with random MIB, SFN4, half-frame and k_SSB bits. The gap between jobs is
+  measured as in the sweep, and the cycles from the codeword accept to the
+  first pair in hps_rm are measured for PDCCH and PBCH jobs. The test fails
+  if a PBCH job needs more of them than a PDCCH job, and unless every nu of
+  every L_max has been sent whole. Both take 6 cycles and the PBCH gap is 6
+  cycles, as for PDCCH (``make test UNIT=gen_front``).
 - A quarter of the random phase is UCI jobs, mostly short, a tenth with E up
   to 8,192, 5% with broken descriptors, under the same kills, resets and
-  backpressure.
+  backpressure. A further share of about 11% is PBCH jobs with random fields,
+  tokens of every status among them.
 - For a job killed in flight the testbench requires that at most one pair is
   taken after the kill, and only if it was waiting in the output register at
   the kill, that the job then ends with a closing beat carrying the kill

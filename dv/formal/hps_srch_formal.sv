@@ -32,6 +32,9 @@ module hps_srch_formal
     input core_result_t result0_data,
     input logic         result1_valid,
     input core_result_t result1_data,
+    input logic               missing_valid,
+    input logic [DecIdxW-1:0] missing_entry,
+    input logic               missing_flag,
 
     input logic rpt_ready,
     input logic [StopPoints-1:0][PmBaseW-1:0] stop_threshold,
@@ -81,6 +84,7 @@ module hps_srch_formal
   hps_dec_cmd_if dec_cmd ();
   hps_core_result_if result0 ();
   hps_core_result_if result1 ();
+  hps_missing_if missing_in ();
   hps_rpt_if rpt ();
   hps_stop_if stop_rd ();
 
@@ -109,6 +113,9 @@ module hps_srch_formal
   assign result0.result = result0_data;
   assign result1.valid = result1_valid;
   assign result1.result = result1_data;
+  assign missing_in.valid = missing_valid;
+  assign missing_in.entry = missing_entry;
+  assign missing_in.missing = missing_flag;
   assign rpt.ready = rpt_ready;
   assign stop_rd.threshold = stop_threshold;
 
@@ -118,16 +125,17 @@ module hps_srch_formal
       .Records (Records),
       .OrdinalW(OrdinalW)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .slot_bus(slot_bus.sink),
-      .job_in  (job_in.sink),
-      .cons    (cons.client),
-      .dec_cmd (dec_cmd.source),
-      .stop_rd (stop_rd.reader),
-      .result0 (result0.sink),
-      .result1 (result1.sink),
-      .rpt     (rpt.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot_bus  (slot_bus.sink),
+      .job_in    (job_in.sink),
+      .cons      (cons.client),
+      .dec_cmd   (dec_cmd.source),
+      .stop_rd   (stop_rd.reader),
+      .result0   (result0.sink),
+      .result1   (result1.sink),
+      .missing_in(missing_in.sink),
+      .rpt       (rpt.source)
   );
 
   // MODEL
@@ -343,8 +351,9 @@ module hps_srch_formal
     a_result1_cycles : assume (result1_data.cycles == '0);
 
     // UCI jobs only in the UCI tasks. The winner's bits and metric are only
-    // stored.
-    a_job_kind : assume (Uci || job.desc.kind == KindPdcch);
+    // stored. The search controller takes no PBCH job yet, so the two other
+    // values of the kind are left out.
+    a_job_kind : assume (job.desc.kind == KindPdcch || (Uci && job.desc.kind == KindUci));
     a_result0_uci : assume (result0_data.uci_bits == '0 && result0_data.uci_metric == '0);
     a_result1_uci : assume (result1_data.uci_bits == '0 && result1_data.uci_metric == '0);
   end
@@ -911,6 +920,10 @@ module hps_srch_formal
               u_dut.u_table.key[u_dut.u_table.s2_entry] == u_dut.u_table.s2_key);
       l_reuse_bypass :
       assert (!last_alloc_valid || u_dut.u_table.key[last_alloc_entry] == u_dut.u_table.last_alloc_key);
+      // The commit bypass compares the key with the item ahead a stage early
+      l_reuse_repeat :
+      assert (!last_alloc_valid ||
+              u_dut.u_table.s2_repeat == (u_dut.u_table.s2_key == u_dut.u_table.last_alloc_key));
 
       // Ordinals rise along the pipeline
       l_reuse_order_s1 :
@@ -1375,6 +1388,33 @@ module hps_srch_formal
                  u_dut.u_jobs.kind[owner] == KindUci &&
                  u_dut.u_jobs.uci[owner].store == UciStoreIdxW'(entry)));
       end
+    end
+  end
+
+  // KINDS
+  // Only PDCCH and UCI jobs are taken, so no job or open entry holds another
+  // kind. Induction needs this since the kind has two bits.
+  logic kinds_known;
+
+  always_comb begin
+    kinds_known = 1'b1;
+    for (int job_index = 0; job_index < Jobs; job_index++) begin
+      if (u_dut.u_jobs.occupied[job_index]
+          && !(u_dut.u_jobs.kind[job_index] inside {KindPdcch, KindUci})) begin
+        kinds_known = 1'b0;
+      end
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (u_dut.ent_state[entry] != EntFree
+          && !(u_dut.u_table.key[entry].kind inside {KindPdcch, KindUci})) begin
+        kinds_known = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      l_kinds : assert (kinds_known);
     end
   end
 

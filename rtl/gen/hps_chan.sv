@@ -1,4 +1,4 @@
-// AWGN channel, symbol stream, loopback quantizer and generate reports of both kinds.
+// AWGN channel, symbol stream, loopback quantizer and generate reports of every kind.
 module hps_chan
   import hps_pkg::*;
 (
@@ -22,6 +22,7 @@ module hps_chan
   localparam int unsigned Depth = 23;  // stage 0 at accept, retire at the last
   localparam int unsigned Last = Depth - 1;
   localparam int unsigned GaussStage = 14;
+  localparam int unsigned FactorStage = GaussStage - 1;  // per-job noise factors read
   localparam int unsigned GaussW = 16;
   localparam int unsigned SigmaW = 16;
   localparam int unsigned ShiftW = 5;
@@ -57,6 +58,9 @@ module hps_chan
     logic loopback;
     logic sym_out;
     logic [GainW-1:0] gain;
+    logic [PbchCellW-1:0] cell_id;
+    lmax_e lmax;
+    logic [PbchSsbW-1:0] ssb;
   } job_info_t;
 
   typedef struct packed {
@@ -174,7 +178,7 @@ module hps_chan
       .snr       ($signed(sym.beat.job.desc.snr)),
       .cce       (sym.beat.job.desc.cce),
       .al        (sym.beat.job.desc.al),
-      .uci       (sym.beat.job.desc.kind == KindUci),
+      .kind      (sym.beat.job.desc.kind),
       .llr_word  (sym.beat.job.desc.llr_word),
       .e         (sym.beat.job.desc.e),
       .done      (amp_done),
@@ -186,6 +190,10 @@ module hps_chan
   );
 
   // NOISE SCALING
+  // The job's noise factors are read a stage ahead, so that the multiply
+  // starts from flops and not from a select over the jobs in flight.
+  logic [SigmaW-1:0] sigma_s14;
+  logic [ShiftW-1:0] shift_s14;
   logic [NoiseProductW-1:0] product_i_s15;
   logic [NoiseProductW-1:0] product_q_s15;
   logic [ShiftW-1:0] shift_s15;
@@ -198,9 +206,11 @@ module hps_chan
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      product_i_s15 <= gauss_i * sigma[pipe_tag[GaussStage]];
-      product_q_s15 <= gauss_q * sigma[pipe_tag[GaussStage]];
-      shift_s15 <= shift[pipe_tag[GaussStage]];
+      sigma_s14 <= sigma[pipe_tag[FactorStage]];
+      shift_s14 <= shift[pipe_tag[FactorStage]];
+      product_i_s15 <= gauss_i * sigma_s14;
+      product_q_s15 <= gauss_q * sigma_s14;
+      shift_s15 <= shift_s14;
       shifted_i_s16 <= NoiseShiftedW'(product_i_s15 >> (shift_s15 - ShiftW'(1)));
       shifted_q_s16 <= NoiseShiftedW'(product_q_s15 >> (shift_s15 - ShiftW'(1)));
       noise_i_s17 <= NoiseW'(({1'b0, shifted_i_s16} + (NoiseShiftedW + 1)'(1)) >> 1);
@@ -231,6 +241,7 @@ module hps_chan
   logic signed [SymW-1:0] noisy_q_s19;
   logic signed [SumW-1:0] unclipped_i_s19;
   logic signed [SumW-1:0] unclipped_q_s19;
+  logic noise_off_s18;
 
   assign clean_i = clean(pipe_bits[17][1]);
   assign clean_q = clean(pipe_bits[17][0]);
@@ -241,7 +252,8 @@ module hps_chan
     if (advance) begin
       sum_i_s18 <= neg_i_delay[2] ? clean_i - noise_i : clean_i + noise_i;
       sum_q_s18 <= neg_q_delay[2] ? clean_q - noise_q : clean_q + noise_q;
-      if (info[pipe_tag[18]].noise_off) begin
+      noise_off_s18 <= info[pipe_tag[17]].noise_off;
+      if (noise_off_s18) begin
         noisy_i_s19 <= SymW'(clean(pipe_bits[18][1]));
         noisy_q_s19 <= SymW'(clean(pipe_bits[18][0]));
         unclipped_i_s19 <= clean(pipe_bits[18][1]);
@@ -286,16 +298,16 @@ module hps_chan
     return QuantW'(high) + QuantW'(low[LowProductW-1:QuantShift]) + QuantW'(low[QuantShift-1]);
   endfunction
 
-  logic [GainW-1:0] job_gain;
+  logic [GainW-1:0] gain_s19;
   logic signed [GainW:0] signed_gain;
 
-  assign job_gain = info[pipe_tag[19]].gain;
-  assign signed_gain = $signed({1'b0, job_gain});
+  assign signed_gain = $signed({1'b0, gain_s19});
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      low_i_s20 <= unclipped_i_s19[QuantShift-1:0] * job_gain;
-      low_q_s20 <= unclipped_q_s19[QuantShift-1:0] * job_gain;
+      gain_s19 <= info[pipe_tag[18]].gain;
+      low_i_s20 <= unclipped_i_s19[QuantShift-1:0] * gain_s19;
+      low_q_s20 <= unclipped_q_s19[QuantShift-1:0] * gain_s19;
       high_i_s20 <= $signed(unclipped_i_s19[SumW-1:QuantShift]) * signed_gain;
       high_q_s20 <= $signed(unclipped_q_s19[SumW-1:QuantShift]) * signed_gain;
       noisy_i_s20 <= noisy_i_s19;
@@ -342,6 +354,7 @@ module hps_chan
   logic packet_open;
   logic [SymIndexW-1:0] sym_index;
   logic [2*ChLlrW-1:0] pair_llr;
+  logic [WordAddrW-1:0] retire_first;
   logic [OutCountW-1:0] out_count;
   logic out_space;
 
@@ -379,6 +392,12 @@ module hps_chan
   end
 
   always_ff @(posedge clk) begin
+    if (advance) begin
+      retire_first <= word_first[pipe_tag[Last-1]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (retire && pipe_symbol[Last] && !sym_index[0]) begin
       pair_llr <= {llr_q_s22, llr_i_s22};
     end
@@ -388,7 +407,7 @@ module hps_chan
   // A UCI job with E / 2 odd ends on an even symbol, whose word is written
   // at once with zero in its upper two LLRs.
   assign loop_wr.valid = write_word;
-  assign loop_wr.addr = word_first[retire_tag] + WordAddrW'(sym_index >> 1);
+  assign loop_wr.addr = retire_first + WordAddrW'(sym_index >> 1);
   assign loop_wr.data  = sym_index[0] ? {llr_q_s22, llr_i_s22, pair_llr} :
       {(2 * ChLlrW)'(0), llr_q_s22, llr_i_s22};
 
@@ -590,6 +609,9 @@ module hps_chan
       info[alloc_ptr].loopback <= sym.beat.job.desc.loopback;
       info[alloc_ptr].sym_out <= sym.beat.job.desc.sym_out;
       info[alloc_ptr].gain <= csr.gain;
+      info[alloc_ptr].cell_id <= sym.beat.job.desc.pbch.cell_id;
+      info[alloc_ptr].lmax <= sym.beat.job.desc.pbch.lmax;
+      info[alloc_ptr].ssb <= sym.beat.job.desc.pbch.ssb;
     end
     if (amp_done) begin
       sigma[amp_tag] <= amp_sigma;
@@ -615,6 +637,7 @@ module hps_chan
   rpt_header_t header;
   rpt_gen_t gen_beat;
   rpt_ugen_t ugen_beat;
+  rpt_bgen_t bgen_beat;
   logic report_load;
   logic rpt_valid_q;
   logic rpt_last_q;
@@ -643,6 +666,13 @@ module hps_chan
     ugen_beat.a = info[report_ptr].a;
     ugen_beat.e = info[report_ptr].e;
     ugen_beat.llr_word = info[report_ptr].llr_word;
+
+    bgen_beat = '0;
+    bgen_beat.symbols = 16'(symbols[report_ptr]);
+    bgen_beat.cell_id = info[report_ptr].cell_id;
+    bgen_beat.lmax = info[report_ptr].lmax;
+    bgen_beat.ssb = info[report_ptr].ssb;
+    bgen_beat.llr_word = info[report_ptr].llr_word;
   end
 
   assign report_load = (!rpt_valid_q || rpt.ready) && busy[report_ptr] && done[report_ptr]
@@ -671,6 +701,8 @@ module hps_chan
         rpt_data_q <= RptW'(header);
       end else if (info[report_ptr].kind == KindUci) begin
         rpt_data_q <= RptW'(ugen_beat);
+      end else if (info[report_ptr].kind == KindPbch) begin
+        rpt_data_q <= RptW'(bgen_beat);
       end else begin
         rpt_data_q <= RptW'(gen_beat);
       end
