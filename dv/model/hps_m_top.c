@@ -144,6 +144,8 @@ typedef struct {
   int gain;
   int unit_status;
   int loop_applied;
+  int loop_status;   /* the outcome its loopback words were set by */
+  int cleared;       /* the block cleared the valid bits of its range */
   int framed;  /* counted as a frame of a frame error run */
   int reported;
   int checked;
@@ -2006,7 +2008,7 @@ static void apply_loopback(job_t *job, int epoch, int status) {
     for (int w = first_word; w <= last_word; w++)
       if (image->state[w] == WORD_STREAM || image->state[w] == WORD_UNSURE) {
         image->state[w] = WORD_UNSURE;
-      } else if (status == HPS_TOP_OVERRUN && job->dispatch_cycle >= 0) {
+      } else if (status == HPS_TOP_OVERRUN && job->chan_draws > 0 && !job->cleared) {
         image->state[w] = WORD_UNSURE;
       } else {
         image->state[w] = WORD_EMPTY;
@@ -2051,21 +2053,38 @@ static void try_loopback(job_t *job, int status) {
   if (waiting) return;
   apply_loopback(job, job_epoch(job), status);
   job->loop_applied = 1;
+  job->loop_status = status;
 }
 
 /* A valid-bit clear of the loopback bank covers the CCE range of a PDCCH job
-   or the words of a UCI job, of a job that has not reported OK */
+   or the words of a UCI or PBCH job, of a job that has not reported OK. Jobs
+   of several slots can share a range, so the clear is given to the latest
+   killed job of that range not yet cleared. The words of an overrun job that
+   wrote some LLRs are not known until its clear is seen, because the bank is
+   sealed by then and nothing writes them after it; they are empty from then
+   on. */
 int hps_top_clear_range(int first, int last) {
+  job_t *cleared = NULL;
+  int matched = 0;
   for (int i = 0; i < top->job_count; i++) {
-    const job_t *job = &top->jobs[i];
+    job_t *job = &top->jobs[i];
     if (job->is_search || !gen_loop(job) || !gen_descriptor_ok(job)) continue;
     if (job->reported && job->status == HPS_TOP_OK) continue;
-    if (gen_first_word(job) == first && first + gen_words(job) - 1 == last) {
-      if (gen_uci(job)) cover_count[COVER_UCI_CLEARED]++;
-      return 1;
-    }
+    if (gen_first_word(job) != first || first + gen_words(job) - 1 != last) continue;
+    matched = 1;
+    if (job->kill_count > 0 && !job->cleared) cleared = job;
   }
-  return 0;
+  if (!matched) return 0;
+  if (!cleared) return 1;
+  if (gen_uci(cleared)) cover_count[COVER_UCI_CLEARED]++;
+  cleared->cleared = 1;
+  image_t *image = image_of(cleared->slot);
+  if (cleared->loop_applied && cleared->loop_status == HPS_TOP_OVERRUN && image)
+    for (int w = first; w <= last && w < BANK_WORDS; w++) {
+      image->state[w] = WORD_EMPTY;
+      memset(&image->llr[4 * w], 0, 4);
+    }
+  return 1;
 }
 
 /* SEARCH EXPECTATIONS */
@@ -3865,5 +3884,74 @@ int hps_mon_bch(int seq) {
   mon_out[98] = code->mask;
   mon_out[99] = code->scrambled;
   mon_out[100] = (uint32_t)code->nu;
+  return 0;
+}
+
+/* The PBCH decode job behind a hypothesis command: a job of the window's slot
+   that reads from bank LLR llr_start, whose cell is c_init and whose mask
+   names nu. mon_out[0..127] are the N = 512 channel LLRs of the hypothesis,
+   four a word, and mon_out[128] the job's search sequence number. The result
+   is the job's L_max, -1 for no such job and -2 when the bank words are not
+   known. */
+int hps_mon_bdec(int slot, int llr_start, int c_init, int nu) {
+  memset(mon_out, 0, sizeof mon_out);
+  const job_t *job = NULL;
+  for (int i = 0; i < top->job_count && !job; i++) {
+    const job_t *candidate = &top->jobs[i];
+    if (!bdec(candidate) || candidate->reported || candidate->slot != (slot & 0xFFFF) ||
+        !bdec_descriptor_ok(candidate))
+      continue;
+    if (4 * bdec_w(candidate) != llr_start || bdec_cell(candidate) != c_init) continue;
+    if (nu < 0 || nu >= HPS_M_BCH_NU_COUNT || !((bdec_mask(candidate) >> nu) & 1u)) continue;
+    job = candidate;
+  }
+  if (!job) return -1;
+  mon_out[128] = (uint32_t)job->seq;
+  if (!image_of(job->slot)) return -2;
+  hps_m_cons_t cons;
+  if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &cons) != 0) return -1;
+  int result = bdec_lmax(job);
+  int8_t *bank = (int8_t *)malloc(BANK_LLRS);
+  int8_t llr[HPS_M_N_MAX];
+  int W = bdec_w(job);
+  if (bank_of_slot(job->slot, bank, W, W + HPS_M_BCH_WORDS - 1))
+    result = -2;
+  else if (hps_m_bch_rate_recover(bank, W, bdec_cell(job), nu, &cons, llr) != 0)
+    result = -1;
+  else
+    for (int p = 0; p < cons.N; p++) mon_out[p / 4] |= ((uint32_t)(uint8_t)llr[p]) << (8 * (p % 4));
+  free(bank);
+  return result;
+}
+
+/* One PBCH hypothesis decoded from the channel LLRs at mon_in[0..127] with the
+   checkpoints at mon_in[144 + c], as hps_mon_decode lays them out, under the
+   CRC constant without leading ones */
+int hps_mon_bdecode(void) {
+  memset(mon_out, 0, sizeof mon_out);
+  hps_m_cons_t cons;
+  if (hps_m_cons(HPS_M_BCH_K, HPS_M_BCH_E, &cons) != 0) return -1;
+  int8_t llr[HPS_M_N_MAX];
+  for (int p = 0; p < cons.N; p++) llr[p] = (int8_t)((mon_in[p / 4] >> (8 * (p % 4))) & 0xFFu);
+  hps_m_scl_stop_t stop;
+  stop.count = HPS_M_STOP_POINTS;
+  for (int c = 0; c < HPS_M_STOP_POINTS; c++) {
+    stop.after[c] = (uint16_t)(mon_in[144 + c] >> 16);
+    stop.threshold[c] = (uint16_t)(mon_in[144 + c] & 0xFFFFu);
+  }
+  hps_m_scl_result_t *result = (hps_m_scl_result_t *)malloc(sizeof(hps_m_scl_result_t));
+  if (hps_m_scl_decode_bch(llr, &cons, &stop, result) < 0) {
+    free(result);
+    return -1;
+  }
+  mon_out[9 * HPS_M_SCL_LIST] = (uint32_t)result->cycles;
+  for (int l = 0; l < HPS_M_SCL_LIST; l++) {
+    const hps_m_scl_path_t *path = &result->path[l];
+    mon_out[9 * l] = path->failed;
+    mon_out[9 * l + 1] = path->metric;
+    mon_out[9 * l + 2] = path->syndrome;
+    for (int k = 0; k < cons.K; k++) out_bit(9 * l + 3, k, path->bits[k]);
+  }
+  free(result);
   return 0;
 }

@@ -97,6 +97,8 @@ int hps_mon_uci(int seq, int epoch, int block);
 int hps_mon_udec(int slot, int llr_start, int e_r, int block, int c_init);
 int hps_mon_udecode(int k, int e, int crc_len);
 int hps_mon_bch(int seq);
+int hps_mon_bdec(int slot, int llr_start, int c_init, int nu);
+int hps_mon_bdecode(void);
 
 #ifdef __cplusplus
 }

@@ -53,6 +53,16 @@ module hps_tb_core_mon
 
   initial trace = $test$plusargs("trace_core");
 
+  // The PDCCH fields come first in every kind, so the trace keeps its columns
+  function automatic string kind_text(dec_cmd_t cmd);
+    case (cmd.kind)
+      KindUci:
+      return $sformatf(" uci block %0d llr %0d e %0d", cmd.uci.block, cmd.uci.llr_start, cmd.uci.e);
+      KindPbch: return $sformatf(" pbch nu %0d llr %0d cell %0d", cmd.nu, cmd.uci.llr_start, cmd.c_init);
+      default: return "";
+    endcase
+  endfunction
+
   // A result is new in the first cycle it is offered
   function automatic bit new_result(int core);
     return (core == 0 ? result0_valid : result1_valid) === 1'b1 && !held[core];
@@ -154,16 +164,16 @@ module hps_tb_core_mon
         taken[0].push_back(cycle);
         decodes[0]++;
         if (trace)
-          $display("core 0 cycle %0d: entry %0d al %0d cce %0d a %0d", cycle, cmd0.entry,
-                   1 << cmd0.al, cmd0.cce, cmd0.a);
+          $display("core 0 cycle %0d: entry %0d al %0d cce %0d a %0d%s", cycle, cmd0.entry,
+                   1 << cmd0.al, cmd0.cce, cmd0.a, kind_text(cmd0));
       end
       if (cmd1_valid && cmd1_ready) begin
         running[1].push_back(cmd1);
         taken[1].push_back(cycle);
         decodes[1]++;
         if (trace)
-          $display("core 1 cycle %0d: entry %0d al %0d cce %0d a %0d", cycle, cmd1.entry,
-                   1 << cmd1.al, cmd1.cce, cmd1.a);
+          $display("core 1 cycle %0d: entry %0d al %0d cce %0d a %0d%s", cycle, cmd1.entry,
+                   1 << cmd1.al, cmd1.cce, cmd1.a, kind_text(cmd1));
       end
       for (int core = 0; core < CoreNum; core++) begin
         outstanding[core] = running[core].size();

@@ -52,7 +52,7 @@ module hps_tb_mon_rx
   logic [SeqW-1:0] next_seq[2];
   bit seq_known[2];
 
-  task automatic check_dispatch(int queue, job_meta_t meta);
+  task automatic check_dispatch(int queue, job_meta_t meta, kind_e kind);
     ue_cfg_t cfg;
     string name = queue == 0 ? "generate" : "search";
     if (seq_known[queue])
@@ -61,7 +61,8 @@ module hps_tb_mon_rx
                             next_seq[queue]));
     next_seq[queue] = meta.seq + 1'b1;
     seq_known[queue] = 1'b1;
-    if (meta.status != StOk) return;
+    // a PBCH job reads no UE record, so its snapshot is not defined
+    if (meta.status != StOk || kind == KindPbch) return;
     if (hps_mon_cfg(int'(meta.epoch), queue == 0 ? int'(hps_tb.u_dut.gen_job.job.desc.ue) :
                                                   int'(hps_tb.u_dut.srch_job.job.desc.ue)) != 0)
     begin
@@ -81,10 +82,10 @@ module hps_tb_mon_rx
       seq_known = '{1'b0, 1'b0};
     end else begin
       if (hps_tb.u_dut.gen_job.valid && hps_tb.u_dut.gen_job.ready)
-        check_dispatch(0, hps_tb.u_dut.gen_job.job.meta);
+        check_dispatch(0, hps_tb.u_dut.gen_job.job.meta, hps_tb.u_dut.gen_job.job.desc.kind);
       if (hps_tb.u_dut.srch_job.valid && hps_tb.u_dut.srch_job.ready) begin
         hps_top_dispatch(1, int'(hps_tb.u_dut.srch_job.job.meta.seq), cycle);
-        check_dispatch(1, hps_tb.u_dut.srch_job.job.meta);
+        check_dispatch(1, hps_tb.u_dut.srch_job.job.meta, hps_tb.u_dut.srch_job.job.desc.kind);
       end
     end
   end
@@ -231,6 +232,7 @@ module hps_tb_mon_rx
       check_udec_cmd(cmd);
       return;
     end
+    if (cmd.kind == KindPbch && !check_bdec_cmd(cmd)) return;
     code = hps_mon_cons(int'(cmd.a) + CrcW, LlrPerCce << cmd.al);
     expect_true(code >= 0 && int'(cmd.cons.n_log2) == (code >> 8) && int'(cmd.cons.mode) == (code & 3),
                 "hps_srch", $sformatf("entry %0d: construction n %0d mode %0d for A %0d AL code %0d",
@@ -281,6 +283,21 @@ module hps_tb_mon_rx
         break;
       end
   endtask
+
+  // A PBCH hypothesis is the PDCCH command of A 32 at AL 8 for a decode job of
+  // its window whose mask names its nu. The construction and checkpoints are
+  // then checked as for PDCCH.
+  function automatic bit check_bdec_cmd(dec_cmd_t cmd);
+    int lmax = hps_mon_bdec(int'(cmd.slot), int'(cmd.uci.llr_start), int'(cmd.c_init), int'(cmd.nu));
+    expect_true(lmax != -1, "hps_srch", $sformatf(
+                "entry %0d: PBCH hypothesis nu %0d of slot %0d at LLR %0d, cell %0d matches no PBCH decode job",
+                cmd.entry, cmd.nu, cmd.slot, cmd.uci.llr_start, cmd.c_init));
+    if (lmax == -1) return 1'b0;
+    expect_true(int'(cmd.al) == PbchAlCode && int'(cmd.a) == PbchA, "hps_srch",
+                $sformatf("entry %0d: PBCH hypothesis with AL code %0d and A %0d", cmd.entry, cmd.al,
+                          cmd.a));
+    return 1'b1;
+  endfunction
 
   // HPS_RR: the channel LLRs written for each decode
   logic [LlrW-1:0] chbuf[CoreNum][NMax];
@@ -341,6 +358,10 @@ module hps_tb_mon_rx
       check_urr(core, cmd);
       return;
     end
+    if (cmd.kind == KindPbch) begin
+      check_brr(core, cmd);
+      return;
+    end
     n = hps_mon_rate_recover(int'(cmd.slot), int'(cmd.al), int'(cmd.cce), int'(cmd.a),
                              int'(cmd.c_init));
     if (n < 0) return;
@@ -374,6 +395,27 @@ module hps_tb_mon_rx
                     core, cmd.entry, cmd.uci.block, hps_mon_get(322), cmd.uci.e, p,
                     $signed(chbuf[core][p]), chbuf_written[core][p] ? "" : " (not written)",
                     $signed(value[8*(p%4)+:8])));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  // A PBCH hypothesis writes its N = 512 positions as a PDCCH candidate does
+  task automatic check_brr(int core, dec_cmd_t cmd);
+    int value;
+    int lmax = hps_mon_bdec(int'(cmd.slot), int'(cmd.uci.llr_start), int'(cmd.c_init), int'(cmd.nu));
+    if (lmax < 0) return;
+    expect_true((1 << cmd.cons.n_log2) == PdcchNMax, "hps_rr",
+                $sformatf("core %0d entry %0d: PBCH hypothesis of N %0d", core, cmd.entry,
+                          1 << cmd.cons.n_log2));
+    for (int p = 0; p < int'(PdcchNMax); p++) begin
+      value = hps_mon_get(p / 4);
+      if (!chbuf_written[core][p] || chbuf[core][p] != value[8*(p%4)+:8]) begin
+        expect_true(0, "hps_rr", $sformatf(
+                    "core %0d entry %0d (PBCH nu %0d of bdec seq %0d, cell %0d): LLR at %0d is %0d%s, model %0d",
+                    core, cmd.entry, cmd.nu, hps_mon_get(128), cmd.c_init, p, $signed(chbuf[core][p]),
+                    chbuf_written[core][p] ? "" : " (not written)", $signed(value[8*(p%4)+:8])));
         return;
       end
     end
@@ -434,7 +476,8 @@ module hps_tb_mon_rx
     end
     expect_true(!result.uci_pass && result.uci_metric == '0 &&
                     result.uci_bits == '0, "hps_scl",
-                $sformatf("core %0d entry %0d: PDCCH result with UCI fields set", core, decode.entry));
+                $sformatf("core %0d entry %0d: %s result with UCI fields set", core, decode.entry,
+                          decode.kind == KindPbch ? "PBCH" : "PDCCH"));
     k = int'(decode.a) + CrcW;
     hps_mon_clear();
     for (int w = 0; w < NMax / 4; w++)
@@ -442,7 +485,9 @@ module hps_tb_mon_rx
     for (int w = 0; w < 16; w++) hps_mon_put(128 + w, int'(decode.info[32*w+:32]));
     for (int c = 0; c < StopPoints; c++)
       hps_mon_put(144 + c, int'({8'd0, decode.stop.index[c], decode.stop.threshold[c]}));
-    if (hps_mon_decode(int'(decode.a), int'(decode.n_log2)) != 0) begin
+    // a PBCH hypothesis is decoded with the CRC constant of no leading ones
+    if ((decode.kind == KindPbch ? hps_mon_bdecode() :
+         hps_mon_decode(int'(decode.a), int'(decode.n_log2))) != 0) begin
       expect_true(0, "hps_scl", $sformatf("core %0d entry %0d: command the model cannot decode",
                                           core, decode.entry));
       return;

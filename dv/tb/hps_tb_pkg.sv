@@ -109,6 +109,9 @@ package hps_tb_pkg;
   import "DPI-C" function int hps_mon_udec(input int slot, input int llr_start, input int e_r,
                                            input int block, input int c_init);
   import "DPI-C" function int hps_mon_udecode(input int k, input int e, input int crc_len);
+  import "DPI-C" function int hps_mon_bdec(input int slot, input int llr_start, input int c_init,
+                                           input int nu);
+  import "DPI-C" function int hps_mon_bdecode();
   import "DPI-C" function string hps_mon_message();
 
   // Drains the model's messages into $error, so that every simulator fails the run
