@@ -156,8 +156,14 @@ Testbenches
   report. Where the decode table may be full it accepts ``TABLE_FULL`` with
   the result of any proper prefix of the mask in nu order, and only then.
   A decode of the words of a PBCH loopback job at 3 dB or more, or without
-  noise, must return that job's payload and nu. The search unit's and the
-  rate-recovery monitors do not yet check PBCH hypothesis commands.
+  noise, must return that job's payload and nu. The search unit's monitor
+  checks that each hypothesis command belongs to a decode job of its window
+  (cell, start word and a nu of the mask) and carries A 32, AL 8 and the
+  construction and checkpoints of a PDCCH candidate of that code. The
+  rate-recovery monitor compares the channel half with
+  ``hps_m_bch_rate_recover`` for the command's nu, and the core monitor
+  decodes every PBCH result again with ``hps_m_scl_decode_bch``. Hypothesis
+  order within a job is seen only through the report.
 - Both simulators start the block from a random state
   (``+verilator+rand+reset+2`` with ``--x-initial unique`` in Verilator, a
   random two-state start of the unit in the event simulator).
@@ -320,7 +326,8 @@ Tests
      - 1
      - PBCH generate jobs of every L_max among PDCCH and UCI generate jobs
        and PDCCH searches, with noise, loopback, symbols and backpressure,
-       and a PDCCH loopback job over PBCH words
+       and a PDCCH loopback job over PBCH words; then four random slots of
+       PBCH jobs with random fields, a fifth of them INVALID
    * - bgen_corners
      - 1
      - every v with both half-frame values, every nu of L_max 4, SSB index
@@ -335,8 +342,8 @@ Tests
    * - bgen_abort
      - 1
      - aborts at three points of PBCH loopback jobs among PDCCH jobs, a push
-       after the abort, and an overrun at 90 percent backpressure, each bank
-       searched over the cleared words
+       after the abort, a LATE push, and an overrun at 90 percent
+       backpressure, each bank searched over the cleared words
    * - bgen_reset
      - 1
      - reset while PBCH jobs send symbols and loopback LLRs and an LLR packet
@@ -663,6 +670,23 @@ prints counts as unreached.
    * - ``udec_with_pdcch``, ``udec_loopback_found``
      - UCI decode jobs in a window with an OK PDCCH search, and UCI decodes
        that returned the payload of the loopback job in their words
+   * - ``pbch_gen_ok``, ``pbch_gen_aborted``, ``pbch_gen_overrun``,
+       ``pbch_gen_late``, ``pbch_gen_invalid``
+     - PBCH generate reports with each status
+   * - ``pbch_loop_aborted``, ``pbch_loop_overrun``
+     - PBCH loopback jobs aborted and overrun, whose words are cleared
+   * - ``pbch_lmax4``, ``pbch_lmax8``, ``pbch_lmax64``, ``pbch_v0``,
+       ``pbch_v1``, ``pbch_v2``, ``pbch_v3``, ``pbch_hrf0``, ``pbch_hrf1``
+     - OK PBCH generate reports of each L_max, each v and each half-frame
+       bit
+   * - ``pbch_kssb``, ``pbch_ssb63``, ``pbch_cell0``, ``pbch_cell1007``,
+       ``pbch_bank_end``
+     - OK PBCH generate reports with the k_SSB bit, with SSB index 63 at
+       L_max 64, with N_ID^cell 0 and 1,007, and loopback jobs ending at the
+       last LLR of the bank
+   * - ``pbch_invalid_cell``, ``pbch_invalid_lmax``, ``pbch_invalid_ssb``,
+       ``pbch_invalid_kssb``, ``pbch_invalid_w``
+     - INVALID PBCH generate reports for each rule
    * - ``bdec_ok``, ``bdec_aborted``, ``bdec_overrun``, ``bdec_late``,
        ``bdec_invalid``
      - PBCH decode reports with each status
