@@ -72,6 +72,18 @@ These cases of the CI set fail, each marked known in its line:
   monitors of the testbench take a decode command of any kind other than
   UCI as a PDCCH command, so they must learn the PBCH command before these
   cases can pass.
+- ``scl_pbch`` seed 3 (the core test's PBCH part): Verilator stops at the
+  early-end assertion ``a_dead_complete`` during a PDCCH decode that the
+  part mixes in (A 106, N 512, a random information set with random
+  checkpoints, an early end by the model), before its result is compared.
+  The assertion also stops ``+test=random +cases=1500`` at seed 4 of the
+  same testbench built on the RTL before the PBCH mode, again on a random
+  set with random checkpoints, so the PBCH change is not its cause. Every
+  result compared before the stop matched the model, and the event
+  simulator runs the line, and 1,500 such decodes of its own random draw,
+  with no assertion failure. Whether the RTL completes such a decode late
+  or the assertion is evaluated differently in Verilator has not been
+  settled. Seed 1 of the line passes in both simulators.
 - ``udec_missing``: the LLRs-missing rule of UCI decodes is not built in
   the RTL or in the top model. Both pass a block read from words that are
   not valid: the range that an aborted loopback job cleared decodes to the
@@ -96,11 +108,19 @@ is read from the RTL, not proved.
 Features not fully built or checked
 -----------------------------------
 
-- PBCH decode jobs are not built. A ``SRCH_PUSH`` of KIND 1 completes with
-  ``pslverr``, queues nothing and sets ``ADDR_ERROR`` (Interface, PBCH
-  jobs). The slot sequencer already passes a PBCH search job without a UE
-  check or snapshot, which the formal proof of hps_slot covers, but no
-  simulation pushes one.
+- The formal proof of the search controller (``make formal-hps_srch``)
+  does not cover PBCH decode jobs. Its harness never offers one and proves
+  that the PBCH states are then never reached (``l_no_bch``). One report per
+  PBCH job with its epoch, hypotheses that are never shared and entries that
+  are freed are checked in simulation only: by the bound checkers
+  (``a_bch_header``, ``a_bch_info``, the report framing and the key
+  invariant of the decode table) and by the PBCH cases of the search unit
+  test (Search controller note, Verification).
+- A PBCH report's MISSING bit is the OR of the LLRs-missing flags of the
+  hypotheses that were decoded. When a full decode table skips every
+  hypothesis of a job, MISSING stays clear whatever the range holds.
+- hps_regs was not laid out again after the change that takes a PBCH
+  decode push, which removes one term from the kind refusal (Timing).
 - The coverage figures below predate the PBCH generate direction. For the
   files it changed in the register file, the slot sequencer and the rate
   matcher, the Verilator counters of their unit tests (``regs``, ``slot``,

@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 219 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 223 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -175,6 +175,24 @@ took their place. The later rows were drawn per file.
   read (line 350). The two changed lines of ``hps_srch_rpt`` are fields of
   a structure literal, which the script does not take as candidates, so
   that group got no row.
+- m400 was drawn with ``-f 2`` from the one line of ``hps_scl_crc`` that the
+  PBCH mode of the decoder core changed (line 48, where the CRC constant is
+  registered at the start). The line is the only candidate of its group, so
+  the draw gave one row. It names ``scl_pbch``, the PBCH line of the core
+  test. It was run with ``make mutants ID=m400`` and was killed in 1 s by
+  the checker's assertion that the all-zero word checks in PBCH mode. The
+  older rows of the file (m72, m73) were not run again on this RTL.
+- m450 to m452 were drawn with ``-f 2`` from the lines that the PBCH decode
+  direction changed in ``hps_rr`` (the first bank word of a command, lines
+  69 to 77, and the PBCH ports of the Gold unit, lines 384 and 385) and
+  ``hps_rr_gold`` (the PBCH start offsets, lines 93 to 101, and the PBCH
+  start of each generator, lines 138 to 174), each block a group of its
+  own. The port connections and the offset function hold no candidate
+  line, and the last group already held m193. Their ids start at m450
+  because the draw ran on a copy of the table whose last id was m449. The
+  eleven older rows of the two files moved to the new lines of their
+  identical text. Six of them (m12, m67 and m189 to m192) had been one line
+  above their text since the LLRs-missing flag was added.
 
 Fault operators
 ---------------
@@ -323,7 +341,10 @@ time with ``make mutants ID=ROW`` on a loaded 8-core machine: all seven were
 killed, m110 in 144 s (the unchanged copy took 50 s) and the others in 2 to
 29 s. m263 to m268 were run the same way and killed, the rows of ``llrbuf``
 and ``rr`` in under 2 s and those of ``srch`` in 40 s (m264) and 68 s
-(m263). The inner checker's assertions on the dispatch order kill the new rows:
+(m263). m450 to m452 and the eleven moved rows of ``rr`` were run the same
+way and killed in 1 to 9 s each: m450 and m451 by the checker's read window
+(``a_read_window``), m452 by the testbench's compare of a PBCH channel
+memory with the model. The inner checker's assertions on the dispatch order kill the new rows:
 m106 and m108 by the model of the order (``a_order_head``), m107 by
 ``a_disp_current``, m109 by ``a_dispatch_epoch`` and m110 by
 ``a_order_full``.
@@ -339,10 +360,26 @@ m235 to m251, and the rows of the same files that moved, were run with
 0.1 to 1.5 s each and the search rows 2 to 61 s. m235 survived and its
 proof passed, and every other row was killed.
 
+- m500 to m507 were drawn with ``-f 1`` from the lines that the PBCH
+  decode direction changed, each changed block a group of its own: the kind
+  refusal of ``hps_regs`` (line 159), the construction fields of
+  ``hps_srch_disp`` (lines 106 to 110), the PBCH checks of
+  ``hps_srch_enum`` (lines 157 to 170), its intake and state changes (lines
+  179 to 255) and candidate stage (lines 271 to 296), the winner compare
+  and updates of ``hps_srch_jobs`` (lines 114 to 188) and its head outputs
+  (lines 235 to 266), the mask request of ``hps_srch_rpt`` (lines 215 to
+  276) and its states (lines 318 to 422), and the PBCH check of
+  ``hps_srch_walk`` (lines 236 to 255) and its states (lines 323 to 508).
+  Groups that already held a row got none. Some drawn lines sit between
+  the changed ones (m504, m505), and m502 is a UCI line that the change
+  rewrote. 25 older rows of the changed files moved to the new lines of
+  their identical text, m179 to the one of eight identical lines that
+  holds its original place.
+
 Results
 -------
 
-Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
+Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -383,8 +420,8 @@ Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - regs
-     - 17
-     - 15
+     - 23
+     - 21
      - 2 (m27, m40)
      - 0
    * - rr
@@ -408,8 +445,8 @@ Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - slot
+     - 16
      - 13
-     - 10
      - 3 (m48, m80, m131)
      - 0
    * - sort
@@ -418,8 +455,8 @@ Of the 219 rows, 205 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - srch
-     - 33
-     - 33
+     - 42
+     - 40
      - 2 (m180, m235)
      - 0
    * - top_regs
@@ -438,6 +475,13 @@ and m27, m48, m80 and m131 survive as before and are proved equivalent again
 by their proofs (``make mutant-proofs``), m48 and m80 with the miter that
 carries the new flag ports of the job queue. The rows of the other files and
 the table counts above were not rerun.
+
+With the PBCH decode direction, the eight new rows m500 to m507 were run on
+their own (``make mutants`` with a table of those rows, two at a time). All
+are killed: m500 by ``regs`` and the others by ``srch``, m506 by the
+testbench's report time-out, because the mask is never asked for and the
+first PBCH report never leaves. The older rows of the changed files were not
+rerun.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -247,10 +247,10 @@ proved every routed netlist equal to the RTL of its unit.
    "hps_chan", "19,851", "8.6", "21,919", "129.9", "629.2", "16.9", "13.6", "``gain_s19`` into ``low_q_s20``"
    "hps_llrbuf", "28,187", "7.5", "43,330", "190.1", "723.5", "22.8", "19.0", "port
    ``slot_bus.slot`` into ``packet_word``"
-   "hps_rr", "15,718", "8.3", "22,032", "269.9", "610.2", "28.6", "17.9", "``rd2.data_valid``
+   "hps_rr", "16,411", "1.3", "22,874", "286.6", "609.2", "26.0", "14.8", "``rd2.data_valid``
    into ``write_data``"
-   "hps_srch", "107,002", "1.4", "133,899", "227.0", "758.0", "21.7", "15.3", "``u_table.order_read``
-   into ``u_table.head_live``"
+   "hps_srch", "114,862", "6.4", "142,376", "234.5", "678.6", "25.1", "15.2", "``u_table.link_write_next``
+   into the link RAM macro"
    "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
    (split 640) into ``ahead``"
    "hps_scl_path", "155,776", "6.4", "190,813", "12.7", "133.8", "28.4", "16.4", "``step_output``
@@ -265,8 +265,8 @@ proved every routed netlist equal to the RTL of its unit.
    into ``head`` (split 350)"
    "hps_scl_seq", "715", "22.5", "1,042", "136.8", "214.0", "44.2", "21.5", "``step_sum``
    to its port (split 280)"
-   "hps_scl_crc", "29,552", "5.7", "35,238", "193.3", "274.0", "13.1", "11.7", "``table_ready``
-   to its port (split 350)"
+   "hps_scl_crc", "29,550", "9.5", "35,087", "131.2", "283.5", "14.1", "14.5", "``walk_count``
+   into ``kept_count``"
    "hps_scl_ctrl", "6,991", "4.7", "12,373", "111.9", "256.4", "20.3", "12.8", "port
    to port, ``store_change`` into ``start``, both split"
    "hps_scl_ps", "62,701", "10.3", "74,277", "245.6", "752.8", "71.2", "23.0", "port
@@ -298,10 +298,23 @@ payload tile. Its layout takes a halo of 4 um (``syn/config.mk``), which
 routes clean. A utilisation of 36, 38 or 42 percent at the common halo left
 hundreds of faults, and the flow's seed changed nothing.
 
+hps_srch was laid out again on its RTL with the PBCH decode direction
+(``make pnr PNR_TOP=hps_srch PNR_CORES=4 SYN_THREADS=4``), and its row above
+is that layout. It routed with no violation, and ``make pnr-eq`` proved the
+routed netlist equal to the RTL. It now holds its own hps_bch for the payload mask of the
+report. In ``make synth-hps_srch`` the worst path by ideal clocks before
+repair runs from ``u_table.last_alloc_valid`` into the ``changed`` flags of
+the decode table (-344.3 ps), which repair closes. No path through the job table, the walk, report assembly or hps_bch
+(where the PBCH winner compare, the zero-syndrome pick and the
+de-interleave sit) is among the 20 worst endpoints that it lists. hps_regs, whose change for the
+PBCH decode push removes one term from the kind refusal, was not laid out
+again.
+
 The other units that the UCI mode changed (hps_cons, hps_enc) were laid
 out again on their final RTL, and hps_cons and every unit of the decoder
 core but hps_sort on their RTL with the UCI decode direction. hps_scl_chmem
-was laid out again once a plain write took its value without the old word.
+was laid out again once a plain write took its value without the old word,
+and hps_scl_crc once it took the zero CRC constant of the PBCH mode.
 hps_llrbuf, hps_rr and hps_srch were laid out again on their RTL with the
 LLRs-missing flag (the read ports' valid bit, the running flag of rate
 recovery and the flags of the result walk), with ``make pnr PNR_TOP=UNIT
@@ -315,6 +328,17 @@ and out) do not fit the edge of a die at 40. The layout of hps_sort predates
 the corner hook, so its corners come from ``make pnr-corners``, and
 ``make pnr-table`` checks that they agree with the worst slack of its final
 report.
+
+hps_rr was laid out again on its RTL with PBCH rate recovery (the first
+bank word of a hypothesis from the command and the PBCH Gold starts
+selected by nu), with ``make pnr PNR_TOP=hps_rr PNR_CORES=2
+SYN_THREADS=2`` at the utilisation of 28. It routed with no violation and
+the routed netlist was proved equal to the RTL. The PBCH starts added
+about 700 cells to synthesis. The worst path after layout is the one of
+the earlier RTL. The synthesis estimate's worst path runs through the
+interleaver walk of UCI blocks (``rem`` into ``step_ahead``, 1.3 ps,
+against 8.3 ps before the change), which the change did not touch. Once
+placed, that path has more than the worst slack of 286.6 ps.
 
 hps_scl_llr keeps each path's two stage arrays, 64 rows of 256 bits, in four
 fakeregfile_64x64 macros each, 64 macros in all. They take 14,981 um2 of a
