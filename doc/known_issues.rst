@@ -59,19 +59,6 @@ Failing tests
 
 These cases of the CI set fail, each marked known in its line:
 
-- ``bgen``, ``bgen_corners``, ``bgen_abort``, ``bgen_reset`` and
-  ``bgen_invalid``: the PBCH generate direction is specified but the RTL
-  does not build it yet, and the top model's command parser does not take
-  ``bgen`` yet, so each case stops at its first ``bgen`` line.
-- ``bdec``, ``bdec_corners``, ``bdec_load``, ``bdec_table``, ``bdec_abort``
-  and ``bdec_missing``, and the decode lines of ``bgen_invalid``: the top
-  model takes PBCH decode pushes and checks their reports, but the RTL
-  still refuses them with ``pslverr``, so each case fails at its first
-  ``bdec`` line. None of them has run against decode RTL, so their
-  expected outcomes rest on the model alone. The rate-recovery and search
-  monitors of the testbench take a decode command of any kind other than
-  UCI as a PDCCH command, so they must learn the PBCH command before these
-  cases can pass.
 - ``scl_pbch`` seed 3 (the core test's PBCH part): Verilator stops at the
   early-end assertion ``a_dead_complete`` during a PDCCH decode that the
   part mixes in (A 106, N 512, a random information set with random
@@ -84,13 +71,6 @@ These cases of the CI set fail, each marked known in its line:
   with no assertion failure. Whether the RTL completes such a decode late
   or the assertion is evaluated differently in Verilator has not been
   settled. Seed 1 of the line passes in both simulators.
-- ``udec_missing``: the LLRs-missing rule of UCI decodes is not built in
-  the RTL or in the top model. Both pass a block read from words that are
-  not valid: the range that an aborted loopback job cleared decodes to the
-  all-zero payload with PASS0 set and metric 0, which is exactly the made-up
-  payload that the rule exists to refuse. The command parser does not take
-  the ``missing`` key of ``expect`` yet either, with which the case counts
-  the flagged reports itself.
 
 No row of the mutant table (deliberate test bugs, ``make mutants``) is
 waived. Every row that survives its test is
