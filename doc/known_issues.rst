@@ -49,17 +49,16 @@ Missed targets
   0.994e-2, against the model target of 1.1e-2. The stop lost no job. The
   floating-point reference keeps the CRC rule of the cores, which makes it
   stronger than the PDCCH reference (decoder (b)), so the margin the PDCCH
-  pairs had is not there. The RTL run of 2,000 PBCH jobs has not been made.
+  pairs had is not there. The RTL run of 2,000 PBCH jobs (``make fer``)
+  and the noise-only run of 2,000 PBCH jobs (``make pbch-noise``) are
+  written but have not been made, because the decode direction is not in
+  the RTL.
 
 Failing tests
 -------------
 
 These cases of the CI set fail, each marked known in its line:
 
-- ``bgen``, ``bgen_corners``, ``bgen_abort``, ``bgen_reset`` and
-  ``bgen_invalid``: the PBCH generate direction is specified but the RTL
-  does not build it yet, and the top model's command parser does not take
-  ``bgen`` yet, so each case stops at its first ``bgen`` line.
 - ``scl_pbch`` seed 3 (the core test's PBCH part): Verilator stops at the
   early-end assertion ``a_dead_complete`` during a PDCCH decode that the
   part mixes in (A 106, N 512, a random information set with random
@@ -72,13 +71,6 @@ These cases of the CI set fail, each marked known in its line:
   with no assertion failure. Whether the RTL completes such a decode late
   or the assertion is evaluated differently in Verilator has not been
   settled. Seed 1 of the line passes in both simulators.
-- ``udec_missing``: the LLRs-missing rule of UCI decodes is not built in
-  the RTL or in the top model. Both pass a block read from words that are
-  not valid: the range that an aborted loopback job cleared decodes to the
-  all-zero payload with PASS0 set and metric 0, which is exactly the made-up
-  payload that the rule exists to refuse. The command parser does not take
-  the ``missing`` key of ``expect`` yet either, with which the case counts
-  the flagged reports itself.
 
 No row of the mutant table (deliberate test bugs, ``make mutants``) is
 waived. Every row that survives its test is
@@ -184,6 +176,14 @@ Weaknesses
   is given the descrambled LLRs of the true nu, and it returns no SSB index
   or k_SSB bits, so the nu search and the last three payload bits are
   checked against the job that the model's generate side coded.
+- The report of a PBCH decode job whose every hypothesis was skipped for
+  a full decode table read no word, and the interface does not say whether
+  its MISSING bit then follows the words' valid bits. The top model takes
+  either value in that case.
+- The top model cannot tell how many hypotheses a full decode table let
+  run, so where the table may be full it accepts the result of any proper
+  prefix of the mask with ``TABLE_FULL``. ``bdec_table`` requires only that
+  one report is flagged.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
 - The result walk reads an entry's LLRs-missing flag when the walk of its

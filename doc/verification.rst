@@ -149,6 +149,21 @@ Testbenches
   the core monitor decodes every UCI result again from those LLRs. The
   result store is seen only as delay, so the reports are checked for order
   and content alone.
+- PBCH decode jobs: the top model reads the job's 216 words from its model
+  of the bank, takes the MISSING flag from their valid bits and decodes
+  every hypothesis of the mask with ``hps_m_bch_decode`` under the stop
+  table of AL 8, K 56 of the job's epoch, then checks both beats of the
+  report. Where the decode table may be full it accepts ``TABLE_FULL`` with
+  the result of any proper prefix of the mask in nu order, and only then.
+  A decode of the words of a PBCH loopback job at 3 dB or more, or without
+  noise, must return that job's payload and nu. The search unit's monitor
+  checks that each hypothesis command belongs to a decode job of its window
+  (cell, start word and a nu of the mask) and carries A 32, AL 8 and the
+  construction and checkpoints of a PDCCH candidate of that code. The
+  rate-recovery monitor compares the channel half with
+  ``hps_m_bch_rate_recover`` for the command's nu, and the core monitor
+  decodes every PBCH result again with ``hps_m_scl_decode_bch``. Hypothesis
+  order within a job is seen only through the report.
 - Both simulators start the block from a random state
   (``+verilator+rand+reset+2`` with ``--x-initial unique`` in Verilator, a
   random two-state start of the unit in the event simulator).
@@ -311,7 +326,8 @@ Tests
      - 1
      - PBCH generate jobs of every L_max among PDCCH and UCI generate jobs
        and PDCCH searches, with noise, loopback, symbols and backpressure,
-       and a PDCCH loopback job over PBCH words
+       and a PDCCH loopback job over PBCH words; then four random slots of
+       PBCH jobs with random fields, a fifth of them INVALID
    * - bgen_corners
      - 1
      - every v with both half-frame values, every nu of L_max 4, SSB index
@@ -319,19 +335,48 @@ Tests
        nonzero, a job ending at the last LLR of the bank (W = 1,832)
    * - bgen_invalid
      - 1
-     - each INVALID rule of the PBCH generate form between valid jobs, LMAX
-       code 3, and the pushes refused with pslverr (KIND 3 on both queues and
-       a PBCH decode push)
+     - each INVALID rule of the PBCH generate and decode forms between valid
+       jobs, LMAX code 3 in both, the pushes refused with pslverr (KIND 3 on
+       both queues), a PBCH decode push that is taken, and a decode of words
+       nothing wrote
    * - bgen_abort
      - 1
      - aborts at three points of PBCH loopback jobs among PDCCH jobs, a push
-       after the abort, and an overrun at 90 percent backpressure, each bank
-       searched over the cleared words
+       after the abort, a LATE push, and an overrun at 90 percent
+       backpressure, each bank searched over the cleared words
    * - bgen_reset
      - 1
      - reset while PBCH jobs send symbols and loopback LLRs and an LLR packet
        is under way, an access and a beat in the first cycle after it, then
        PBCH jobs from a new slot load
+   * - bdec
+     - 1
+     - PBCH loopback jobs with random cells, L_max, SSB indices, SFN values
+       and noise beside PDCCH jobs, decoded in the next slot with full,
+       single and random masks and over random words
+   * - bdec_corners
+     - 1
+     - the true nu at 7 with a full mask, a single wrong nu (FAIL), L_max 4
+       and 64, two jobs on one W with different cells in one window, a job
+       at the bank's last LLR and a noise-only job with a full mask
+   * - bdec_load
+     - 1
+     - two PBCH and two UCI decode jobs over the stream's bank beside the
+       96-decode PDCCH load, every report within one slot
+   * - bdec_table
+     - 1
+     - PBCH jobs behind 124 PDCCH decodes, so that a full decode table skips
+       hypotheses (``TABLE_FULL``), then the same jobs with the table free
+   * - bdec_abort
+     - 1
+     - abort while both cores decode PBCH hypotheses, a push after it, a
+       LATE push, eight full-mask jobs overrun by the window's end, and a
+       reset in mid-decode followed by PBCH jobs from a new slot load
+   * - bdec_missing
+     - 1
+     - PBCH decodes of a range cleared by an aborted PBCH loopback job, of a
+       range nothing wrote, of a range an aborted UCI job partly cleared and
+       of a range written before a reset, each MISSING with PASS clear
    * - reconfig_long
      - 1
      - 200 slots at full load with UCI jobs beside it; its own target,
@@ -377,6 +422,14 @@ Results
        22 of 2,000 at 4 steps too, and (A 1,013, E 1,728) 24 of 2,000 at
        4 steps, not yet rerun at 10; each below the limit of 1.5e-2
      - ``make fer``
+   * - PBCH FER, (A 32, E 864), 2,000 jobs with the full mask of L_max 8
+       at -7.99 dB
+     - not yet run, because the PBCH decode direction is not on main
+     - ``make fer``
+   * - PBCH false passes and decode cycles per hypothesis, 2,000 noise-only
+       jobs with the full mask
+     - not yet run, for the same reason
+     - ``make pbch-noise``
    * - noise-only mean decode time over the longest decode of the same
        code, (A 57, AL 4) / (A 39, AL 16), 512 and 501 noise-only decodes
        among signal ones
@@ -623,6 +676,36 @@ prints counts as unreached.
    * - ``udec_with_pdcch``, ``udec_loopback_found``
      - UCI decode jobs in a window with an OK PDCCH search, and UCI decodes
        that returned the payload of the loopback job in their words
+   * - ``pbch_gen_ok``, ``pbch_gen_aborted``, ``pbch_gen_overrun``,
+       ``pbch_gen_late``, ``pbch_gen_invalid``
+     - PBCH generate reports with each status
+   * - ``pbch_loop_aborted``, ``pbch_loop_overrun``
+     - PBCH loopback jobs aborted and overrun, whose words are cleared
+   * - ``pbch_lmax4``, ``pbch_lmax8``, ``pbch_lmax64``, ``pbch_v0``,
+       ``pbch_v1``, ``pbch_v2``, ``pbch_v3``, ``pbch_hrf0``, ``pbch_hrf1``
+     - OK PBCH generate reports of each L_max, each v and each half-frame
+       bit
+   * - ``pbch_kssb``, ``pbch_ssb63``, ``pbch_cell0``, ``pbch_cell1007``,
+       ``pbch_bank_end``
+     - OK PBCH generate reports with the k_SSB bit, with SSB index 63 at
+       L_max 64, with N_ID^cell 0 and 1,007, and loopback jobs ending at the
+       last LLR of the bank
+   * - ``pbch_invalid_cell``, ``pbch_invalid_lmax``, ``pbch_invalid_ssb``,
+       ``pbch_invalid_kssb``, ``pbch_invalid_w``
+     - INVALID PBCH generate reports for each rule
+   * - ``bdec_ok``, ``bdec_aborted``, ``bdec_overrun``, ``bdec_late``,
+       ``bdec_invalid``
+     - PBCH decode reports with each status
+   * - ``bdec_lmax4``, ``bdec_lmax8``, ``bdec_lmax64``, ``bdec_full_mask``,
+       ``bdec_single_mask``
+     - OK PBCH decode reports of each L_max, with every nu of L_max in the
+       mask and with one nu
+   * - ``bdec_pass``, ``bdec_fail``, ``bdec_missing``, ``bdec_table_full``
+     - OK PBCH decode reports with PASS set, with PASS clear, with MISSING
+       set and with ``TABLE_FULL``
+   * - ``bdec_loopback_found``
+     - PBCH decodes that returned the payload and nu of the loopback job in
+       their words
 
 Coverage
 --------

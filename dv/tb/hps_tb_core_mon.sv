@@ -37,6 +37,7 @@ module hps_tb_core_mon
   bit uci_busy = 1'b0;  // a core decodes a UCI block
   bit uci_pair = 1'b0;  // the cores decode the two blocks of one UCI job
   int uci_pairs = 0;  // cycles in which uci_pair rose
+  bit bch_pair = 1'b0;  // both cores decode PBCH hypotheses
 
   // A decode waits for at most one decode ahead of it and for the walks of
   // both results, so these limits are far above any legal wait.
@@ -51,6 +52,16 @@ module hps_tb_core_mon
   logic held[CoreNum];  // a result was offered and not released at the last edge
 
   initial trace = $test$plusargs("trace_core");
+
+  // The PDCCH fields come first in every kind, so the trace keeps its columns
+  function automatic string kind_text(dec_cmd_t cmd);
+    case (cmd.kind)
+      KindUci:
+      return $sformatf(" uci block %0d llr %0d e %0d", cmd.uci.block, cmd.uci.llr_start, cmd.uci.e);
+      KindPbch: return $sformatf(" pbch nu %0d llr %0d cell %0d", cmd.nu, cmd.uci.llr_start, cmd.c_init);
+      default: return "";
+    endcase
+  endfunction
 
   // A result is new in the first cycle it is offered
   function automatic bit new_result(int core);
@@ -112,6 +123,7 @@ module hps_tb_core_mon
       overlap = 1'b0;
       uci_busy = 1'b0;
       uci_pair = 1'b0;
+      bch_pair = 1'b0;
     end else begin
       fresh[0] = new_result(0);
       fresh[1] = new_result(1);
@@ -152,16 +164,16 @@ module hps_tb_core_mon
         taken[0].push_back(cycle);
         decodes[0]++;
         if (trace)
-          $display("core 0 cycle %0d: entry %0d al %0d cce %0d a %0d", cycle, cmd0.entry,
-                   1 << cmd0.al, cmd0.cce, cmd0.a);
+          $display("core 0 cycle %0d: entry %0d al %0d cce %0d a %0d%s", cycle, cmd0.entry,
+                   1 << cmd0.al, cmd0.cce, cmd0.a, kind_text(cmd0));
       end
       if (cmd1_valid && cmd1_ready) begin
         running[1].push_back(cmd1);
         taken[1].push_back(cycle);
         decodes[1]++;
         if (trace)
-          $display("core 1 cycle %0d: entry %0d al %0d cce %0d a %0d", cycle, cmd1.entry,
-                   1 << cmd1.al, cmd1.cce, cmd1.a);
+          $display("core 1 cycle %0d: entry %0d al %0d cce %0d a %0d%s", cycle, cmd1.entry,
+                   1 << cmd1.al, cmd1.cce, cmd1.a, kind_text(cmd1));
       end
       for (int core = 0; core < CoreNum; core++) begin
         outstanding[core] = running[core].size();
@@ -175,6 +187,8 @@ module hps_tb_core_mon
           (outstanding[1] != 0 && running[1][0].kind == KindUci);
       if (!uci_pair && same_job(outstanding[0] != 0, outstanding[1] != 0)) uci_pairs++;
       uci_pair = same_job(outstanding[0] != 0, outstanding[1] != 0);
+      bch_pair = outstanding[0] != 0 && outstanding[1] != 0 && running[0][0].kind == KindPbch &&
+          running[1][0].kind == KindPbch;
       check_progress(0, cycle, result0_valid);
       check_progress(1, cycle, result1_valid);
       held[0] = result0_valid === 1'b1 && result0_ready !== 1'b1;
