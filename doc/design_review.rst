@@ -368,6 +368,23 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
        blocks, PDCCH candidates, each flag against the reference);
        ``UNIT=srch`` case ``uci_missing`` (PASS clear and MISSING set for
        one block and for either or both of two); top test ``udec_missing``
+   * - B1 (PBCH)
+     - The PBCH case of the same finding: ``bgen slot=1200 pci=301 lmax=8
+       ssb=5 llr=1024 loop=1`` is aborted, and ``bdec slot=1200 pci=301
+       lmax=8 ssb=0xff llr=1024`` reads 864 zero LLRs. Every metric is 0, the
+       all-zero path survives, and because the PBCH CRC starts from zero with
+       no leading ones every hypothesis passes and the report gives a
+       made-up MIB.
+     - high
+     - The same flag per decode-table entry serves PBCH hypotheses: a
+       hypothesis with any of its 216 words not valid never passes, and the
+       report has PASS clear and MISSING set.
+     - ``make test UNIT=model_scl_bch`` (864 zero LLRs pass every
+       hypothesis with the flag clear and fail with it set); ``UNIT=rr``
+       (PBCH hypotheses with a word not valid in each copy); ``UNIT=srch``
+       (PBCH jobs with flagged entries); top tests ``bdec_missing`` (a range
+       cleared by an aborted loopback job, a range never written and one read
+       after a reset) and ``bgen_invalid`` (a decode of words nothing wrote)
    * - B2
      - A generate job with ``mib=0x1a2b3c sfn=10``: MIB bits 1 to 6 are
        001101, so the block sends SFN 218 while the command reads as SFN 10.

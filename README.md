@@ -12,8 +12,13 @@ control information (UCI) polar coding per TS 38.212 (6.3.1) in both
 directions, with N up to 1,024, segmentation and the coded-bit interleaver:
 UCI generate jobs turn a payload into symbols and loopback LLRs, and UCI
 decode jobs turn LLRs of the receive buffer into a payload on the same two
-cores. Targets that are missed are marked below and listed with their best
-figures in `doc/known_issues.rst`.
+cores. It has also gained the broadcast channel (PBCH) mode of TS 38.212
+(7.1) and TS 38.211 (7.3.3.1) in both directions: PBCH generate jobs turn a
+MIB and its timing bits into the 432 symbols of an SS/PBCH block, and PBCH
+decode jobs try the SSB index hypotheses of a mask on the cores and report
+the MIB, the timing bits and the hypothesis found. Targets that are missed
+are marked below and listed with their best figures in
+`doc/known_issues.rst`.
 
 ```
              APB4                      slot_strobe
@@ -40,6 +45,9 @@ figures in `doc/known_issues.rst`.
                                                     | +sort   | | +sort   |
                                                     +---------+ +---------+
 ```
+
+hps_bch, the PBCH payload scrambling unit, has one instance inside hps_dci
+and one inside hps_srch.
 
 ## Features
 
@@ -73,14 +81,19 @@ figures in `doc/known_issues.rst`.
   reports in job order; a block that reads an LLR word not valid (cleared
   by an aborted loopback job, never written or read after a reset) never
   passes and is flagged LLRs missing in its report
-- PBCH generate jobs (TS 38.212, 7.1 and TS 38.211, 7.3.3.1): a descriptor
-  with the MIB, the SFN's four LSBs, the half-frame bit, the SSB index,
-  k_SSB, L_max and the cell, checked at dispatch without a UE record, coded
-  as the PDCCH code of A 32 at AL 8, with the channel Gold sequence started
-  at 1,600 + 864 nu. The PBCH decode direction is not built yet, and its
-  pushes are refused with an address error
+- PBCH generate jobs: a descriptor with the MIB, the SFN's four LSBs, the
+  half-frame bit, the SSB index, k_SSB, L_max and the cell, checked at
+  dispatch without a UE record, payload interleaving and scrambling by a
+  unit of its own (hps_bch), CRC24C without leading ones, the PDCCH code of
+  A 32 at AL 8, the channel Gold sequence started at 1,600 + 864 nu, and
+  loopback LLRs from any word of the bank
+- PBCH decode jobs: one decode per hypothesis of the mask, never shared,
+  read with the AL 8 repetition geometry from any word of the bank and
+  descrambled from 1,600 + 864 nu, the cores' CRC checks without the leading
+  ones, the passing hypothesis of least metric as winner, its payload
+  descrambled and de-interleaved, and the LLRs-missing rule of UCI blocks
 
-The ports, registers and packet formats, the UCI mode included, are in `doc/interface.rst`, the
+The ports, registers and packet formats, the UCI and PBCH modes included, are in `doc/interface.rst`, the
 design in `doc/design.rst` and `doc/design/`, and the verification note in
 `doc/verification.rst`. Known issues and missed targets are listed in
 `doc/known_issues.rst`. The register header for host software is
@@ -99,8 +112,11 @@ make elab                       # structural lint by the synthesis tool
 make study                      # decoder study (long)
 make cycles                     # decode cycles of every A at N = 512, UCI at N = 1,024, PBCH
 make test TEST=uloop SEED=1     # UCI generate then decode in loopback
+make test TEST=bdec SEED=1      # PBCH generate then decode in loopback
+make test UNIT=bch_spec         # PBCH coding of the model against TS 38.212 and py3gpp
 make et                         # noise-only decode time in the RTL (long)
 make fer                        # RTL FER, 2,000 frames per pair (long)
+make pbch-noise                 # false passes of 2,000 noise-only PBCH jobs (long)
 make formal                     # formal proofs of hps_slot and hps_srch
 make mutants                    # the mutant table of deliberate test bugs
 make mutant-proofs              # equivalence proofs of the mutant table
