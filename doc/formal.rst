@@ -209,6 +209,8 @@ records and a candidate ordinal of 2 bits, so a job has at most four consumer
 records and the link and hit-list memories have 8 words. The three UCI tasks
 use 4 decode entries, because a job of two blocks waits until two entries are
 free with room for both in the dispatch order, which 2 entries never give.
+The three PBCH tasks keep 2 entries, so a job of three hypotheses also meets
+a full table.
 Kills, jobs, construction, decode commands, core results, thresholds and the
 report stream are free within these rules:
 
@@ -230,15 +232,20 @@ report stream are free within these rules:
   syndromes in bits 23 and 0, and the epoch in bit 0. Inside the unit these
   values are carried or compared for equality, so two values of each are
   enough for keys, slots and RNTIs to match or differ;
-- jobs are PDCCH jobs, except in the three UCI tasks. There a job may be of
-  either kind, with any A, E, W and UE record, so one and two blocks, INVALID
-  jobs and reports of up to 27 payload beats are all covered. The winner's
-  bits and metric of a UCI result are held at zero, because they are only
-  stored and sent. The kind field has two bits, and its PBCH value and the
-  reserved one are never pushed. PBCH decode jobs are therefore not covered
-  by this proof (see Known issues);
+- jobs are PDCCH jobs, except in the three UCI tasks and the three PBCH
+  tasks. In the UCI tasks a job may be PDCCH, UCI or PBCH, and a UCI job has
+  any A, E, W and UE record, so one and two blocks, INVALID jobs and reports
+  of up to 27 payload beats are all covered. The winner's bits and metric of
+  a UCI result are held at zero, because they are only stored and sent. In
+  the PBCH tasks a job may be PDCCH or PBCH. A PBCH job has any LMAX and W
+  and a MASK of at most three hypotheses (any three of the eight nu, the
+  same budget of three lookups), and CELL 0, 1, 1,007 or 1,008, which reach
+  both sides of the INVALID rule; CELL is otherwise only carried and
+  scrambled with. The reserved kind is never pushed;
 - the LLRs-missing flags from rate recovery are free inputs. They only
-  reach the verdicts of the result store, which no property here reads.
+  reach the verdicts of the result store and the PBCH pass and MISSING
+  bits, which no property here reads. With metrics at zero, the PBCH winner
+  is chosen by the nu rule alone.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -281,7 +288,20 @@ report stream are free within these rules:
      - a used store entry belongs to a held job, no job holds two entries,
        and a job index is not taken in again while an entry names it
    * - ``p_uci_alone``
-     - no consumer record is appended to an entry with a UCI key
+     - no consumer record is appended to an entry with a UCI or PBCH key
+   * - ``p_bch_key``, ``p_bch_hit``
+     - a PBCH lookup carries its own job and a nu of that job's MASK in the
+       CCE field, with the bits above {job, nu} zero, and a lookup of a key
+       that is not PDCCH never joins an open entry
+   * - ``p_bch_owner``
+     - an entry with a PBCH key has a single consumer record (its head is
+       its tail), of the job named in its key
+   * - ``p_bch_hand``
+     - the walk hands a hypothesis only to the job named in its entry's key,
+       with the key's nu
+   * - ``p_bch_freed``
+     - a walk that begins on a PBCH entry has freed it four cycles later,
+       unless a kill of its slot came first
 
 The first four groups are full proofs by k-induction (depth 12, Yices). The
 harness carries lemmas (``l_*``) that make them inductive:
@@ -333,9 +353,22 @@ harness carries lemmas (``l_*``) that make them inductive:
   (``l_uci_store``, ``l_uci_owner``);
 - the walk is in its UCI states exactly when its entry has a UCI key
   (``l_walk_kind``);
-- every held job and every open entry is a PDCCH or UCI job or key
+- every held job and every open entry is of a kind the task pushes
   (``l_kinds``). Without it, induction starts from a head job of another
-  kind, which report assembly frames as neither;
+  kind, which report assembly frames as none of them;
+- report assembly of a PBCH job against the framing model: no ``last`` on
+  the header, beat 1 last exactly when the report is not OK, the model's
+  beats left 2 on beat 1 of an OK report and 1 from then on, and ``last``
+  on beat 2. The PBCH states hold a PBCH head job, and the mask is asked for
+  at most once a report, only by an OK PBCH report, and answered only in its
+  header, beat 1 or mask state (``l_rpt_bch_*``);
+- the enumerator in a PBCH state holds a PBCH job that is held and not fully
+  enumerated, with that job's slot, ``live`` equal to an OK status, and
+  while it issues, hypotheses left that are all in the job's MASK
+  (``l_bch_enum``). A followed job the model marks INVALID may also be a
+  PBCH job that is not OK or in the check cycle (``l_watch_invalid``), and
+  the walk is in its PBCH states exactly when its entry has a PBCH key
+  (``l_walk_kind``);
 - without PBCH jobs, the enumerator, the walk and report assembly never
   enter their PBCH states, report assembly has no mask request pending and
   the search side's hps_bch holds no answer (``l_no_bch``);
@@ -399,17 +432,21 @@ lemmas state the following:
   (``l_reuse_shape``, ``l_reuse_budget``, ``l_reuse_budget_new`` and
   ``l_reuse_ordinals``) depend on the job rules of the harness;
 - a UCI job issues block 0 as its first lookup and block 1 only behind it,
-  and an entry with a UCI key has exactly one record, so its head is its
-  tail (``l_reuse_uci_*``). The list model counts a UCI record as walked in
-  the cycle in which the walk writes its verdict.
+  and an entry with a UCI or PBCH key has exactly one record, so its head is
+  its tail (``l_reuse_uci_*``). The list model counts a UCI record as walked
+  in the cycle in which the walk writes its verdict, and a PBCH record in
+  the cycle in which the walk hands its hypothesis over;
+- a PBCH job in its check cycle has not issued, and while it issues, its
+  hypotheses left are at most three and not none; the lookup budget counts
+  them (``l_reuse_bch_issue``, ``l_reuse_budget``).
 
 With UCI jobs the same lemmas make every group inductive. The ``uci`` task
 proves the report, status, framing, entry and store groups and
 ``p_uci_alone`` together with all lemmas except the list lemmas by
 k-induction of depth 12 (Yices), and ``uci_reuse`` proves the reuse group
-and the list lemmas by induction of depth 1 (Bitwuzla). Both take PDCCH and
-UCI jobs mixed, so they also cover every PDCCH trace of the harness, and the
-PDCCH tasks stay for their ``l_pdcch_*`` lemmas. The ``uci_cover`` task
+and the list lemmas by induction of depth 1 (Bitwuzla). Both take PDCCH, UCI
+and PBCH jobs mixed, so they also cover every PDCCH trace of the harness,
+and the PDCCH tasks stay for their ``l_pdcch_*`` lemmas. The ``uci_cover`` task
 shows that the UCI states are reached: block 1 of a two-block job issued
 (``c_uci_two``, cycle 7), the report of an INVALID job (``c_uci_invalid``,
 cycle 11), a store entry freed by the report of a killed job
@@ -424,6 +461,81 @@ are left instead of one passes the base case of the ``uci`` task, whose 12
 cycles from reset reach no payload beat, and fails its induction step on
 ``p_rpt_length`` and ``l_rpt_uci_payload``. A bounded run of 18 cycles from
 reset cannot reach that beat either.
+
+With PBCH jobs the same scheme holds. The ``bch`` task proves the report,
+status, framing, entry and store groups, ``p_uci_alone`` and the PBCH group
+(``p_bch_*``) together with all lemmas except the list lemmas by k-induction
+of depth 12 (Yices), and ``bch_reuse`` proves the reuse group and the list
+lemmas by induction of depth 1 (Bitwuzla), with the other lemmas assumed,
+which ``bch`` proves. Both take PDCCH and PBCH jobs mixed at 2 entries,
+where a job of three hypotheses meets a full table, and the ``uci`` and
+``uci_reuse`` tasks prove the same groups with all three kinds mixed at 4
+entries. So every job, PBCH jobs included, reports at most once, in job
+order, with its sequence number, slot and epoch and a status the rules
+allow; a PBCH report has the header, beat 1 and, when OK, beat 2 with
+``last``; a PBCH hypothesis has an entry of its own whose only record is
+its own job's, and no lookup ever joins it; the entry is freed exactly
+once, by the end of its walk or by a kill, and within four cycles of the
+start of its walk; and the job index is not reused while anything still
+names it. No property states that a job reports at all (no progress bound
+for the search controller). The
+``bch_cover`` task reaches the report of an INVALID PBCH job, of a PBCH job
+killed after intake and a PBCH entry freed by a kill at cycle 10, a PBCH
+entry open beside a PDCCH entry at cycle 11, and beat 2 of an OK PBCH
+report after two hypotheses were walked and both passed (``c_bch_two``,
+``c_bch_pass``) at cycle 26.
+
+The CCE field of a PBCH key holds {job, nu}, which takes the job index width
+plus 3 bits: 7 bits at the unit's 16 jobs, exactly the width of the field.
+The harness and ``hps_srch_formal_chk`` stop the elaboration with an error
+when the sum exceeds the field, as it does at 32 jobs, and ``p_bch_key``
+checks every PBCH lookup against it. ``hps_srch_formal_chk`` carries the
+PBCH group as concurrent SVA at the full sizes, run in the unit test.
+
+Each new property was seen to fail on a copy of the RTL with one fault, in
+a bounded run of the ``bch`` harness of 30 cycles without the lemmas. The
+last three runs kept only the properties of their row (for the report row
+``p_rpt_pending``, ``p_rpt_fields`` and ``p_rpt_jobs``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - fault
+     - property that fails
+     - cycle
+   * - the key of a hypothesis holds nu without the job
+     - ``p_bch_key``
+     - 8
+   * - the same, and lookups of PBCH keys compared and joined as PDCCH
+       ones (with ``p_bch_key``, ``p_bch_owner`` and ``p_bch_hand`` left
+       out)
+     - ``p_uci_alone``; without it ``p_bch_hit``
+     - 11; 11
+   * - the walk hands over bits 3 to 1 of the CCE field as nu
+     - ``p_bch_hand``
+     - 16
+   * - beat 2 of an OK PBCH report without ``last``
+     - ``p_rpt_length``
+     - 18
+   * - report assembly back to idle after beat 2, without releasing the job
+     - ``p_rpt_fields``
+     - 20
+   * - the walk of a hypothesis loops in its PBCH states instead of
+       releasing the entry
+     - ``p_bch_freed``
+     - 18
+
+Each new lemma was also seen to fail: a copy of the harness with a wrong
+form of each (the opposite ``last`` on a PBCH header or beat 2, beats left
+2 on every beat 1, ``bch_ok`` clear in the mask state, the PBCH states
+holding a UCI job, the answer of hps_bch taken in the header or beat 1
+only, ``live`` always set in the PBCH states of the enumerator, a followed
+INVALID PBCH job never in its check cycle, the walk's PBCH states reduced
+to the first, at most two hypotheses left, a lookup budget one lower, two
+records on a PBCH entry, and no PBCH job among the kinds allowed) failed
+every one of them in a bounded run of 24 cycles that goes on after a
+failure.
 
 When a job is taken in, its index is neither occupied in the ring nor held
 by the walk. By these lemmas no lookup, marked record, list head or tail,
@@ -447,7 +559,7 @@ induction step of the reuse task fails on ``p_reuse_entry``.
      - induction, depth 1, with the lemmas of the four tasks above assumed
      - proved
    * - ``uci``
-     - k-induction, depth 12, PDCCH and UCI jobs, 4 entries
+     - k-induction, depth 12, PDCCH, UCI and PBCH jobs, 4 entries
      - proved
    * - ``uci_reuse``
      - induction, depth 1, with the lemmas of ``uci`` assumed
@@ -455,6 +567,15 @@ induction step of the reuse task fails on ``p_reuse_entry``.
    * - ``uci_cover``
      - 32 cycles, 4 entries
      - every UCI cover reached
+   * - ``bch``
+     - k-induction, depth 12, PDCCH and PBCH jobs, 2 entries
+     - proved
+   * - ``bch_reuse``
+     - induction, depth 1, with the lemmas of ``bch`` assumed
+     - proved
+   * - ``bch_cover``
+     - 40 cycles, 2 entries
+     - every PBCH cover reached (the last at cycle 26)
    * - ``cover``
      - 24 cycles
      - every cover reached
@@ -483,7 +604,12 @@ hps_srch took 9.5 minutes of wall time and 12 minutes of processor time,
 with two solvers at a time under a load of about 16. After the LLRs-missing
 flag, the kind lemma and the early compare of the commit bypass, all nine
 tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 2.5 minutes of
-wall time under a load of about 7. A single task runs as shown below.
+wall time under a load of about 7. With PBCH jobs in the harness (the
+three PBCH tasks added, and the UCI tasks taking PBCH jobs as well), all
+twelve tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 4.5
+minutes of wall time under a load of about 9. Run alone, one or two at a
+time, ``bch`` took 23 seconds, ``bch_cover`` 1.5 minutes and ``bch_reuse``
+under half a minute of wall time. A single task runs as shown below.
 
 .. code-block:: none
 
@@ -491,6 +617,7 @@ wall time under a load of about 7. A single task runs as shown below.
    cd dv/formal && sby -f --prefix ../../build/formal/hps_slot hps_slot.sby gen
    cd dv/formal && sby -f --prefix ../../build/formal/hps_srch hps_srch.sby reuse
    cd dv/formal && sby -f --prefix ../../build/formal/hps_srch hps_srch.sby uci
+   cd dv/formal && sby -f --prefix ../../build/formal/hps_srch hps_srch.sby bch
 
 Both checkers are bound in the unit testbenches of their units. In
 simulation, ``hps_slot_formal_chk`` follows every job in flight instead of

@@ -85,13 +85,11 @@ Features not fully built or checked
 -----------------------------------
 
 - The formal proof of the search controller (``make formal-hps_srch``)
-  does not cover PBCH decode jobs. Its harness never offers one and proves
-  that the PBCH states are then never reached (``l_no_bch``). One report per
-  PBCH job with its epoch, hypotheses that are never shared and entries that
-  are freed are checked in simulation only: by the bound checkers
-  (``a_bch_header``, ``a_bch_info``, the report framing and the key
-  invariant of the decode table) and by the PBCH cases of the search unit
-  test (Search controller note, Verification).
+  covers PBCH decode jobs at 2 jobs, with at most three hypotheses a job
+  (tasks ``bch``, ``bch_reuse``, ``uci`` and ``uci_reuse``), but does not
+  read the winner, the payload, PASSED or MISSING, which only the unit test
+  checks. With metrics held at zero the winner rule is not exercised beyond
+  its nu tie-break.
 - A PBCH report's MISSING bit is the OR of the LLRs-missing flags of the
   hypotheses that were decoded. When a full decode table skips every
   hypothesis of a job, MISSING stays clear whatever the range holds.

@@ -400,8 +400,10 @@ Results
        and the line ``scl_unknown`` came later and are not in the figure
      - ``make coverage``
    * - formal proofs
-     - every task proved, the UCI jobs and the result store of hps_srch by
-       induction, and every UCI cover reached (Formal verification note)
+     - every task proved, the UCI jobs, the PBCH decode jobs and the result
+       store of hps_srch by induction, and every UCI and PBCH cover reached
+       (Formal verification note); ``make formal-hps_slot`` not rerun since
+       the PBCH decode tasks
      - ``make formal``
    * - mutants
      - 219 rows: 205 killed, 14 proven equivalent by proofs that the run

@@ -118,7 +118,14 @@ module hps_srch_formal_chk
     input logic                       link_pending,
     input logic                       link_capture,
     input logic                       link_have,
-    input logic         [  NodeW-1:0] next_node
+    input logic         [  NodeW-1:0] next_node,
+
+    // PBCH HYPOTHESES
+    input logic                      bch_valid,
+    input logic        [JobIdxW-1:0] bch_job,
+    input logic        [PbchNuW-1:0] bch_nu,
+    input kind_e       [   Jobs-1:0] job_kind,
+    input pbch_dec_t   [   Jobs-1:0] job_pbch
 );
 
   default clocking cb @(posedge clk);
@@ -725,6 +732,68 @@ module hps_srch_formal_chk
 
   p_uci_alone :
   assert property (commit_append |-> ent_key[commit_entry].kind == KindPdcch);
+
+  // PBCH HYPOTHESES
+  // The CCE field of a PBCH key holds {job, nu}, which must fit for the
+  // number of jobs.
+  localparam int unsigned BchKeyW = JobIdxW + PbchNuW;
+
+  if (BchKeyW > CceW) begin : g_bch_key_width
+    $error("PBCH key {job, nu} of %0d bits exceeds the CCE field", BchKeyW);
+  end
+
+  function automatic logic [JobIdxW-1:0] bch_owner(input dec_key_t key);
+    return key.cce[PbchNuW+:JobIdxW];
+  endfunction
+
+  function automatic logic bch_key_ok(input dec_key_t key, input logic [JobIdxW-1:0] owner);
+    return ((CceW + 1)'(key.cce) >> BchKeyW) == '0 && bch_owner(key) == owner;
+  endfunction
+
+  p_bch_key :
+  assert property (look_valid && look_key.kind == KindPbch |->
+                   bch_key_ok(look_key, look_job) && job_kind[look_job] == KindPbch &&
+                   job_pbch[look_job].mask[look_key.cce[PbchNuW-1:0]]);
+
+  p_bch_hit :
+  assert property (commit_append |-> s2_key.kind == KindPdcch);
+
+  p_bch_hand :
+  assert property (bch_valid |->
+                   ent_key[walk_entry].kind == KindPbch &&
+                   bch_job == bch_owner(ent_key[walk_entry]) &&
+                   bch_nu == ent_key[walk_entry].cce[PbchNuW-1:0]);
+
+  // A walk that begins on a PBCH entry frees it within four cycles, unless a
+  // kill of its slot frees it first
+  logic bch_walk_on;
+  logic [1:0] bch_walk_age;
+  logic [EntIdxW-1:0] bch_walk_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bch_walk_on <= 1'b0;
+      bch_walk_age <= '0;
+      bch_walk_entry <= '0;
+    end else if (walk_begin && ent_key[walk_entry].kind == KindPbch) begin
+      bch_walk_on <= !kill_hits(kill, ent_key[walk_entry].slot);
+      bch_walk_age <= '0;
+      bch_walk_entry <= walk_entry;
+    end else if (bch_walk_on) begin
+      bch_walk_on <= bch_walk_age != 2'd3 && !kill_hits(kill, ent_key[bch_walk_entry].slot);
+      bch_walk_age <= bch_walk_age + 1'b1;
+    end
+  end
+
+  p_bch_freed :
+  assert property (bch_walk_on && bch_walk_age == 2'd3 |-> !live[bch_walk_entry]);
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_bch_entry
+    p_bch_owner :
+    assert property (ent_state[entry] != EntFree && ent_key[entry].kind == KindPbch |->
+                     bch_key_ok(ent_key[entry], ent_head[entry][NodeW-1:OrdinalW]) &&
+                     ent_tail[entry] == ent_head[entry]);
+  end
 
   for (genvar entry = 0; entry < UciStoreEntries; entry++) begin : g_store
     p_store_kept :

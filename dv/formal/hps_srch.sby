@@ -1,13 +1,16 @@
 [tasks]
-reports prove deep
-status prove deep
-framing prove deep
-entries prove deep
+reports prove deep plain
+status prove deep plain
+framing prove deep plain
+entries prove deep plain
 uci prove deep ucijobs
-reuse prove lists
+reuse prove lists plain
 uci_reuse prove lists ucijobs
-cover covers
+bch prove deep bchjobs
+bch_reuse prove lists bchjobs
+cover covers plain
 uci_cover covers ucijobs
+bch_cover covers bchjobs
 
 [options]
 vcd_sim on
@@ -17,6 +20,7 @@ lists: depth 1
 covers: mode cover
 cover: depth 24
 uci_cover: depth 32
+bch_cover: depth 40
 
 [engines]
 deep: smtbmc yices
@@ -24,9 +28,12 @@ lists: smtbmc bitwuzla
 covers: smtbmc yices
 
 [script]
-~ucijobs: read_slang --top hps_srch_formal -f hps_srch_formal.f
-# Four decode entries give both blocks of a two-block UCI job room
-ucijobs: read_slang --top hps_srch_formal -G Uci=1 -G Entries=4 -f hps_srch_formal.f
+# Four decode entries give both blocks of a two-block UCI job room. The UCI
+# tasks take PBCH jobs too. The PBCH tasks keep 2 entries, so a job of three
+# hypotheses meets a full table
+ucijobs: read_slang --top hps_srch_formal -G Uci=1 -G Bch=1 -G Entries=4 -f hps_srch_formal.f
+bchjobs: read_slang --top hps_srch_formal -G Bch=1 -f hps_srch_formal.f
+plain: read_slang --top hps_srch_formal -f hps_srch_formal.f
 prep -top hps_srch_formal
 flatten
 
@@ -37,8 +44,10 @@ reports: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps
 status: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_status hps_srch_formal/p_rpt_token %u %d
 framing: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/p_rpt_length hps_srch_formal/p_rpt_header_last %u hps_srch_formal/p_rpt_held %u hps_srch_formal/p_rpt_reset %u %d
 entries: chformal -assert -remove hps_srch_formal/p_* hps_srch_formal/g_* %u hps_srch_formal/g_entry* %d
-# The UCI task proves every group but the reuse group, with the same lemmas
+# The UCI and PBCH tasks prove every group but the reuse group, with the same
+# lemmas
 uci: chformal -assert -remove hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_*
+bch: chformal -assert -remove hps_srch_formal/p_reuse_* hps_srch_formal/g_reuse_*
 
 # The two reuse tasks prove their group and the list lemmas, and assume the
 # other lemmas, which the deep tasks of the same kind of jobs prove
@@ -47,8 +56,9 @@ lists: chformal -assert -assert2assume hps_srch_formal/l_* hps_srch_formal/l_reu
 
 ~covers: chformal -cover -remove
 covers: chformal -assert -remove
-cover: chformal -cover -remove hps_srch_formal/c_uci_*
+cover: chformal -cover -remove hps_srch_formal/c_uci_* hps_srch_formal/c_bch_*
 uci_cover: chformal -cover -remove hps_srch_formal/c_* hps_srch_formal/c_uci_* %d
+bch_cover: chformal -cover -remove hps_srch_formal/c_* hps_srch_formal/c_bch_* %d
 
 memory_map
 opt -full

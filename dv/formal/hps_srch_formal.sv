@@ -7,6 +7,7 @@ module hps_srch_formal
     parameter  int unsigned Records  = 2,
     parameter  int unsigned OrdinalW = 2,
     parameter  bit          Uci      = 1'b0,  // UCI decode jobs allowed
+    parameter  bit          Bch      = 1'b0,  // PBCH decode jobs allowed
     localparam int unsigned JobIdxW  = $clog2(Jobs),
     localparam int unsigned EntIdxW  = $clog2(Entries),
     localparam int unsigned NodeW    = JobIdxW + OrdinalW
@@ -350,10 +351,12 @@ module hps_srch_formal
     a_result0_cycles : assume (result0_data.cycles == '0);
     a_result1_cycles : assume (result1_data.cycles == '0);
 
-    // UCI jobs only in the UCI tasks. The winner's bits and metric are only
-    // stored. PBCH jobs are not offered to this harness, and the reserved
-    // kind never reaches the unit.
-    a_job_kind : assume (job.desc.kind == KindPdcch || (Uci && job.desc.kind == KindUci));
+    // UCI jobs only in the UCI tasks and PBCH jobs only in the PBCH tasks. The
+    // winner's bits and metric are only stored. The reserved kind never
+    // reaches the unit.
+    a_job_kind :
+    assume (job.desc.kind == KindPdcch || (Uci && job.desc.kind == KindUci) ||
+            (Bch && job.desc.kind == KindPbch));
     a_result0_uci : assume (result0_data.uci_bits == '0 && result0_data.uci_metric == '0);
     a_result1_uci : assume (result1_data.uci_bits == '0 && result1_data.uci_metric == '0);
   end
@@ -392,6 +395,22 @@ module hps_srch_formal
       assume (result0_data.syndrome[path][CrcW-2:1] == '0);
       assume (result1_data.syndrome[path][CrcW-2:1] == '0);
     end
+  end
+
+  // SMALL PBCH JOBS
+  // At most three hypotheses a job, any three of the eight, for the same
+  // ordinal budget. CELL is only carried, scrambled with and checked against
+  // 1,007, so four values reach both sides of the rule.
+  logic [3:0] job_hypotheses;
+
+  always_comb begin
+    job_hypotheses = '0;
+    for (int nu = 0; nu < PbchNuNum; nu++) begin
+      job_hypotheses = job_hypotheses + 4'(job.desc.pbch.mask[nu]);
+    end
+    a_job_bch_mask : assume (job_hypotheses <= 4'd3);
+    a_job_bch_cell :
+    assume (job.desc.pbch.cell_id inside {10'd0, 10'd1, 10'(PbchCellMax), 10'(PbchCellMax + 1)});
   end
 
   // JOBS AND REPORTS
@@ -463,6 +482,7 @@ module hps_srch_formal
   logic [11:0] rpt_remaining;
 
   logic rpt_uci;
+  logic rpt_bch;
   logic rpt_payload;
   logic [11:0] rpt_uci_left;
   logic [11:0] head_uci_beats;
@@ -474,6 +494,7 @@ module hps_srch_formal
   assign rpt_beat = rpt_state == 5'd6;
   assign rpt_between = rpt_state inside {5'd2, 5'd3, 5'd4, 5'd5};
   assign rpt_uci = rpt_state >= 5'd8 && rpt_state <= 5'd14;
+  assign rpt_bch = rpt_state >= 5'd15 && rpt_state <= 5'd17;
   assign rpt_payload = rpt_state >= 5'd10 && rpt_state <= 5'd14;
   assign rpt_uci_left = 12'(u_dut.u_rpt.beats_left);
   assign head_uci_beats = 12'((u_dut.u_jobs.uci[u_dut.u_jobs.head].a + UciAW'(RptW - 1)) >> 6);
@@ -488,8 +509,8 @@ module hps_srch_formal
     if (checking) begin
       l_rpt_valid :
       assert (u_dut.u_rpt.out_valid ==
-              (rpt_header || rpt_beat || rpt_state inside {5'd8, 5'd9, 5'd14}));
-      l_rpt_open : assert (open == (rpt_beat || rpt_between || rpt_uci));
+              (rpt_header || rpt_beat || rpt_state inside {5'd8, 5'd9, 5'd14, 5'd15, 5'd17}));
+      l_rpt_open : assert (open == (rpt_beat || rpt_between || rpt_uci || rpt_bch));
       l_rpt_header :
       assert (!(rpt_header && rpt_out_header.kind == KindPdcch) ||
                              (rpt.last == (rpt_out_header.hit_count == '0) &&
@@ -524,6 +545,25 @@ module hps_srch_formal
       assert (!rpt_payload ||
               (u_dut.u_rpt.uci_ok && rpt_uci_left != '0 && beats_left == rpt_uci_left &&
                (rpt_state != 5'd14 || rpt.last == (rpt_uci_left == 12'd1))));
+
+      // PBCH framing: beat 1, and beat 2 after the mask when OK. The mask is
+      // asked for at most once a report, and only an OK PBCH report asks.
+      l_rpt_bch_header :
+      assert (!(rpt_header && rpt_out_header.kind == KindPbch) ||
+              (!rpt.last && rpt_out_header.hit_count == '0 &&
+               u_dut.u_rpt.bch_ok == (rpt_out_header.status == StOk)));
+      l_rpt_bch_info :
+      assert (rpt_state != 5'd15 ||
+              (rpt.last == !u_dut.u_rpt.bch_ok &&
+               beats_left == (u_dut.u_rpt.bch_ok ? 12'd2 : 12'd1)));
+      l_rpt_bch_mask : assert (rpt_state != 5'd16 || (u_dut.u_rpt.bch_ok && beats_left == 12'd1));
+      l_rpt_bch_result : assert (rpt_state != 5'd17 || (rpt.last && beats_left == 12'd1));
+      l_rpt_bch_kind : assert (!rpt_bch || u_dut.u_jobs.kind[u_dut.u_jobs.head] == KindPbch);
+      l_rpt_bch_ask :
+      assert ((!u_dut.u_bch.rsp_valid_q ||
+               (u_dut.u_rpt.bch_asked && rpt_state inside {5'd1, 5'd15, 5'd16})) &&
+              (!u_dut.u_rpt.bch_asked || rpt_state inside {5'd0, 5'd7, 5'd17} ||
+               (u_dut.u_rpt.bch_ok && u_dut.u_jobs.kind[u_dut.u_jobs.head] == KindPbch)));
     end
   end
 
@@ -582,7 +622,10 @@ module hps_srch_formal
       assert (!(watch_in_flight && head_invalid) ||
               (u_dut.u_jobs.kind[watch_index] == KindUci &&
                (watch_status != StOk ||
-                (u_dut.u_enum.state inside {3'd2, 3'd3} && u_dut.u_enum.job == watch_index))));
+                (u_dut.u_enum.state inside {3'd2, 3'd3} && u_dut.u_enum.job == watch_index))) ||
+              (u_dut.u_jobs.kind[watch_index] == KindPbch &&
+               (watch_status != StOk ||
+                (u_dut.u_enum.state == 3'd6 && u_dut.u_enum.job == watch_index))));
       l_header_fields :
       assert (!rpt_header ||
                                 (rpt_out_header.seq == u_dut.u_jobs.seq[u_dut.u_jobs.head] &&
@@ -678,7 +721,10 @@ module hps_srch_formal
                                            result0_valid && result0_data.entry == walk_entry)));
       l_walk_kind :
       assert (walk_state == 4'd0 || walk_state == 4'd1 || walk_state == 4'd9 ||
-              (u_dut.u_table.key[walk_entry].kind == KindUci) == (walk_state >= 4'd10));
+              ((u_dut.u_table.key[walk_entry].kind == KindUci) ==
+               (walk_state inside {4'd10, 4'd11}) &&
+               (u_dut.u_table.key[walk_entry].kind == KindPbch) ==
+               (walk_state inside {4'd12, 4'd13})));
       l_head :
       assert (!u_dut.u_table.head_live ||
               (u_dut.ent_state[u_dut.u_table.head_entry] == EntPending &&
@@ -763,6 +809,8 @@ module hps_srch_formal
   localparam logic [3:0] WalkRelease = 4'd9;
   localparam logic [3:0] WalkUciWord = 4'd10;
   localparam logic [3:0] WalkUciDone = 4'd11;
+  localparam logic [3:0] WalkBchPick = 4'd12;
+  localparam logic [3:0] WalkBchDone = 4'd13;
 
   logic [Nodes-1:0] member;
   logic [Nodes-1:0][EntIdxW-1:0] member_entry;
@@ -793,7 +841,8 @@ module hps_srch_formal
   assign cursor_job = cursor_node[NodeW-1:OrdinalW];
   assign walk_active = !(walk_step == WalkIdle || walk_step == WalkBegin);
   assign walk_on_member = walk_step >= WalkEval && walk_step <= WalkList ||
-      walk_step == WalkUciWord || walk_step == WalkUciDone;
+      walk_step == WalkUciWord || walk_step == WalkUciDone ||
+      walk_step == WalkBchPick || walk_step == WalkBchDone;
   assign walk_past_member = walk_step == WalkNext || walk_step == WalkRelease;
 
   always_comb begin
@@ -820,7 +869,7 @@ module hps_srch_formal
       .commit_entry (commit_entry),
       .commit_node  (commit_node),
       .freed        (freed_now),
-      .walk_list    (walk_step == WalkList || walk_step == WalkUciDone),
+      .walk_list    (walk_step == WalkList || walk_step == WalkUciDone || walk_step == WalkBchDone),
       .walk_entry   (u_dut.u_walk.entry),
       .walk_node    (cursor_node),
       .member       (member),
@@ -985,6 +1034,8 @@ module hps_srch_formal
   localparam int unsigned Ordinals = 1 << OrdinalW;
 
   logic enum_second;
+  logic enum_bch;
+  logic [3:0] bch_left;
   logic [2:0] run_left;
   logic [2:0] cand_left;
   logic [OrdinalW+1:0] budget;
@@ -996,6 +1047,11 @@ module hps_srch_formal
     if (u_dut.u_enum.al == '0 && u_dut.u_enum.job_count[1] != '0) begin
       run_left = run_left + 3'd1 + 3'(enum_second);
     end
+    enum_bch = u_dut.u_enum.state inside {3'd6, 3'd7};
+    bch_left = '0;
+    for (int nu = 0; nu < PbchNuNum; nu++) begin
+      bch_left = bch_left + 4'(u_dut.u_enum.bch_left[nu]);
+    end
     cand_left = 3'(u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_repeat && !u_dut.u_enum.cand_skip);
     budget = (OrdinalW + 2)'(cand_left);
     if (u_dut.u_enum.cand_valid && !u_dut.u_enum.cand_first) begin
@@ -1003,6 +1059,9 @@ module hps_srch_formal
     end
     if (enum_run && !u_dut.u_enum.first_pending) begin
       budget = budget + (OrdinalW + 2)'(run_left);
+    end
+    if (u_dut.u_enum.state == 3'd7 && u_dut.u_enum.live && !u_dut.u_enum.first_pending) begin
+      budget = budget + (OrdinalW + 2)'(bch_left);
     end
   end
 
@@ -1026,9 +1085,14 @@ module hps_srch_formal
                  u_dut.u_enum.cand_valid && u_dut.u_enum.cand_uci &&
                  u_dut.u_enum.cand_first))));
       l_reuse_uci_cand :
-      assert (!(u_dut.u_enum.cand_valid && u_dut.u_enum.cand_uci) ||
+      assert (!(u_dut.u_enum.cand_valid && u_dut.u_enum.cand_uci &&
+                u_dut.u_enum.cand_key.kind == KindUci) ||
               (!u_dut.u_enum.cand_repeat &&
                (u_dut.u_enum.cand_first || u_dut.u_enum.ord_next <= OrdinalW'(1))));
+      l_reuse_bch_issue :
+      assert ((!enum_bch || bch_left <= 4'd3) &&
+              (u_dut.u_enum.state != 3'd6 || u_dut.u_enum.first_pending) &&
+              (!(u_dut.u_enum.state == 3'd7 && u_dut.u_enum.live) || bch_left != '0));
       l_reuse_budget_new :
       assert (!(enum_run && u_dut.u_enum.first_pending) || run_left < Ordinals);
       l_reuse_ordinals :
@@ -1135,7 +1199,7 @@ module hps_srch_formal
                  member_entry[cursor_link] == EntIdxW'(entry) &&
                  rank[cursor_link] == first_rank[entry]));
         l_reuse_uci_list :
-        assert (!(state != EntFree && u_dut.u_table.key[entry].kind == KindUci) ||
+        assert (!(state != EntFree && u_dut.u_table.key[entry].kind != KindPdcch) ||
                 (next_rank[entry] == CountW'(1) && head_node == tail_node));
         l_reuse_walk_last :
         assert (!(state == EntWalking && walk_step == WalkRelease) || records == '0);
@@ -1346,6 +1410,14 @@ module hps_srch_formal
                u_dut.u_enum.live == (u_dut.u_jobs.status[enum_job] == StOk) &&
                u_dut.u_jobs.store_held[enum_job] == (enum_state == 3'd5)));
       l_enum_kind : assert (enum_state != 3'd1 || u_dut.u_jobs.kind[enum_job] == KindPdcch);
+      l_bch_enum :
+      assert (!(enum_state inside {3'd6, 3'd7}) ||
+              (u_dut.u_jobs.occupied[enum_job] && !u_dut.u_jobs.enum_done[enum_job] &&
+               u_dut.u_jobs.kind[enum_job] == KindPbch &&
+               u_dut.u_enum.job_slot == u_dut.u_jobs.slot[enum_job] &&
+               u_dut.u_enum.live == (u_dut.u_jobs.status[enum_job] == StOk) &&
+               (enum_state != 3'd7 || !u_dut.u_enum.live ||
+                (u_dut.u_enum.bch_left & ~u_dut.u_jobs.pbch[enum_job].mask) == '0)));
       l_uci_checked :
       assert (!(enum_state inside {3'd4, 3'd5} && u_dut.u_enum.live) ||
               (u_dut.u_jobs.uci[enum_job].a >= UciAW'(UciAMin) &&
@@ -1392,21 +1464,23 @@ module hps_srch_formal
   end
 
   // KINDS
-  // Only PDCCH and UCI jobs are taken, so no job or open entry holds another
-  // kind. Induction needs this since the kind has two bits.
+  // The reserved kind is never taken, so no job or open entry holds it.
+  // Induction needs this since the kind has two bits.
   logic kinds_known;
 
   always_comb begin
     kinds_known = 1'b1;
     for (int job_index = 0; job_index < Jobs; job_index++) begin
-      if (u_dut.u_jobs.occupied[job_index]
-          && !(u_dut.u_jobs.kind[job_index] inside {KindPdcch, KindUci})) begin
+      if (u_dut.u_jobs.occupied[job_index] && !(u_dut.u_jobs.kind[job_index] == KindPdcch ||
+          (Uci && u_dut.u_jobs.kind[job_index] == KindUci) ||
+          (Bch && u_dut.u_jobs.kind[job_index] == KindPbch))) begin
         kinds_known = 1'b0;
       end
     end
     for (int entry = 0; entry < Entries; entry++) begin
-      if (u_dut.ent_state[entry] != EntFree
-          && !(u_dut.u_table.key[entry].kind inside {KindPdcch, KindUci})) begin
+      if (u_dut.ent_state[entry] != EntFree && !(u_dut.u_table.key[entry].kind == KindPdcch ||
+          (Uci && u_dut.u_table.key[entry].kind == KindUci) ||
+          (Bch && u_dut.u_table.key[entry].kind == KindPbch))) begin
         kinds_known = 1'b0;
       end
     end
@@ -1419,9 +1493,9 @@ module hps_srch_formal
   end
 
   // NO PBCH
-  // No PBCH job is offered, so none of the PBCH states can be reached.
+  // Without PBCH jobs none of the PBCH states can be reached.
   always_comb begin
-    if (checking) begin
+    if (checking && !Bch) begin
       l_no_bch :
       assert (u_dut.u_enum.state <= 3'd5 && u_dut.u_walk.state <= 4'd11 &&
               u_dut.u_rpt.state <= 5'd14 && !u_dut.u_rpt.bch_asked && !u_dut.u_bch.rsp_valid_q);
@@ -1431,7 +1505,7 @@ module hps_srch_formal
   // PDCCH ONLY
   // Without UCI jobs none of their states can be reached.
   always_comb begin
-    if (checking && !Uci) begin
+    if (checking && !Uci && !Bch) begin
       l_pdcch_enum :
       assert (u_dut.u_enum.state <= 3'd1 &&
               (!(u_dut.u_enum.cand_valid || u_dut.u_enum.cand_end) ||
@@ -1462,6 +1536,92 @@ module hps_srch_formal
     end
   end
 
+  // PBCH HYPOTHESES
+  // The CCE field of a PBCH key holds {job, nu}, which must fit for the
+  // number of jobs.
+  localparam int unsigned BchKeyW = JobIdxW + PbchNuW;
+
+  if (BchKeyW > CceW) begin : g_bch_key_width
+    $error("PBCH key {job, nu} of %0d bits exceeds the CCE field", BchKeyW);
+  end
+
+  function automatic logic [JobIdxW-1:0] bch_owner(input dec_key_t key);
+    return key.cce[PbchNuW+:JobIdxW];
+  endfunction
+
+  function automatic logic bch_key_ok(input dec_key_t key, input logic [JobIdxW-1:0] owner);
+    return ((CceW + 1)'(key.cce) >> BchKeyW) == '0 && bch_owner(key) == owner;
+  endfunction
+
+  always_comb begin
+    if (checking) begin
+      // A PBCH lookup carries its own job and one nu of its mask
+      p_bch_key :
+      assert (!(u_dut.u_enum.look_valid && u_dut.u_enum.look_key.kind == KindPbch) ||
+              (bch_key_ok(u_dut.u_enum.look_key, look_job) &&
+               u_dut.u_jobs.kind[look_job] == KindPbch &&
+               u_dut.u_jobs.pbch[look_job].mask[u_dut.u_enum.look_key.cce[PbchNuW-1:0]]));
+      // A lookup of a key that is not PDCCH never hits an entry
+      p_bch_hit :
+      assert (!(u_dut.u_table.commit_append && u_dut.u_table.s2_key.kind != KindPdcch));
+      // The walk of a PBCH entry hands its hypothesis to the job in its key
+      p_bch_hand :
+      assert (!u_dut.bch_valid ||
+              (u_dut.u_table.key[walk_entry].kind == KindPbch &&
+               u_dut.bch_job == bch_owner(u_dut.u_table.key[walk_entry]) &&
+               u_dut.bch_hypothesis.nu == u_dut.u_table.key[walk_entry].cce[PbchNuW-1:0]));
+    end
+  end
+
+  // A walk that begins on a PBCH entry frees it within four cycles, unless a
+  // kill of its slot frees it first
+  logic bch_walk_on;
+  logic [1:0] bch_walk_age;
+  logic [EntIdxW-1:0] bch_walk_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bch_walk_on <= 1'b0;
+      bch_walk_age <= '0;
+      bch_walk_entry <= '0;
+    end else if (u_dut.walk_begin && u_dut.u_table.key[u_dut.walk_entry].kind == KindPbch) begin
+      bch_walk_on <= !kill_hits(kill, u_dut.u_table.key[u_dut.walk_entry].slot);
+      bch_walk_age <= '0;
+      bch_walk_entry <= u_dut.walk_entry;
+    end else if (bch_walk_on) begin
+      bch_walk_on <= bch_walk_age != 2'd3 &&
+          !kill_hits(kill, u_dut.u_table.key[bch_walk_entry].slot);
+      bch_walk_age <= bch_walk_age + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      p_bch_freed : assert (!(bch_walk_on && bch_walk_age == 2'd3) || !live[bch_walk_entry]);
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_bch_entry
+    dec_key_t key;
+    logic [NodeW-1:0] head_node;
+    logic bch_entry;
+
+    assign key = u_dut.u_table.key[entry];
+    assign head_node = u_dut.u_table.head[entry];
+    assign bch_entry = u_dut.ent_state[entry] != EntFree && key.kind == KindPbch;
+
+    always_comb begin
+      if (checking) begin
+        // Its only consumer record is its own job's
+        p_bch_owner :
+        assert (!bch_entry ||
+                (bch_key_ok(key, head_node[NodeW-1:OrdinalW]) &&
+                 u_dut.u_table.tail[entry] == head_node));
+      end
+    end
+
+  end
+
   // COVER
   always_comb begin
     if (checking) begin
@@ -1478,6 +1638,23 @@ module hps_srch_formal
       c_uci_release : cover (Uci && store_release);
       c_uci_two : cover (Uci && u_dut.u_enum.state == 3'd5 && u_dut.u_enum.uci_block);
       c_uci_ok : cover (Uci && rpt.valid && rpt.ready && rpt.last && rpt_state == 5'd14);
+      c_bch_invalid :
+      cover (Bch && header && header_fields.kind == KindPbch && header_fields.status == StInvalid);
+      c_bch_killed :
+      cover (Bch && header && header_fields.kind == KindPbch && header_fields.status == StAborted &&
+             head_status == StOk);
+      c_bch_entry_killed :
+      cover (Bch && prev_killed[0] && !live[0] && u_dut.u_table.key[0].kind == KindPbch);
+      c_bch_shared_slot :
+      cover (Bch && u_dut.ent_state[0] != EntFree && u_dut.ent_state[1] != EntFree &&
+             u_dut.u_table.key[0].kind == KindPbch && u_dut.u_table.key[1].kind == KindPdcch);
+      c_bch_two :
+      cover (Bch && rpt.valid && rpt.ready && rpt.last && rpt_state == 5'd17 &&
+             u_dut.u_jobs.walked[u_dut.u_jobs.head] >= 2);
+      c_bch_pass :
+      cover (Bch && rpt.valid && rpt.ready && rpt.last && rpt_state == 5'd17 &&
+             u_dut.u_jobs.walked[u_dut.u_jobs.head] >= 2 &&
+             u_dut.u_jobs.bch_passed[u_dut.u_jobs.head] >= 2);
     end
   end
 

@@ -2743,6 +2743,11 @@ bind hps_srch hps_srch_formal_chk #(
     .link_pending     (u_walk.link_pending),
     .link_capture     (u_walk.link_capture),
     .link_have        (u_walk.link_have),
-    .next_node        (u_walk.next_node)
+    .next_node        (u_walk.next_node),
+    .bch_valid        (bch_valid),
+    .bch_job          (bch_job),
+    .bch_nu           (bch_hypothesis.nu),
+    .job_kind         (u_jobs.kind),
+    .job_pbch         (u_jobs.pbch)
 );
 `endif
