@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 223 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 231 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -389,6 +389,11 @@ Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
      - killed
      - proven equivalent
      - waived
+   * - bch
+     - 2
+     - 2
+     - 0
+     - 0
    * - chan
      - 29
      - 28
@@ -399,19 +404,14 @@ Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
      - 6
      - 1 (m142)
      - 0
-   * - bch
-     - 2
-     - 2
-     - 0
-     - 0
    * - dci
      - 21
      - 21
      - 0
      - 0
    * - gen_front
-     - 11
-     - 10
+     - 14
+     - 13
      - 1 (m24)
      - 0
    * - llrbuf
@@ -425,14 +425,19 @@ Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
      - 2 (m27, m40)
      - 0
    * - rr
-     - 11
-     - 11
+     - 14
+     - 14
      - 0
      - 0
    * - scl
      - 25
      - 24
      - 1 (m72)
+     - 0
+   * - scl_pbch
+     - 1
+     - 1
+     - 0
      - 0
    * - scl_uci
      - 21

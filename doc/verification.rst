@@ -459,7 +459,7 @@ Results
        the PBCH decode tasks
      - ``make formal``
    * - mutants
-     - 219 rows: 205 killed, 14 proven equivalent by proofs that the run
+     - 231 rows: 217 killed, 14 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

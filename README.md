@@ -151,7 +151,7 @@ produced it. Missed targets are marked.
 | whole design, synthesis estimate at 600 MHz | no negative slack | -7.7 ps (1,427,758 cells) on `u_scl1.u_path.fork_spc` into `u_scl1.u_path.norm_before` of the decoder core (missed); the tool's second timing of the whole netlist misses by 116 ps on the 17 x 16 slope multiply of the noise source of hps_chan (missed); best of two attempts, see known issues | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included; measured before five further exclusions and the line `scl_unknown`, not rerun since | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries, its PBCH decode jobs at 2 jobs and 2 or 4 entries with up to three hypotheses | `make formal` |
-| mutants (deliberate test bugs), 220 rows, every RTL file with logic at least two and every file the UCI mode, the PBCH generate path, the plain write of the channel memory and the PBCH mode of the decoder core changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 174 killed, 13 proved equivalent by tool proofs that the mutant run runs, none waived; the rows of hps_bch, hps_dci, the channel memory and the new row of the core's CRC unit were run on the RTL with the PBCH generate path, the new channel memory or the PBCH core mode one at a time, the others before them | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
+| mutants (deliberate test bugs), 231 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory and the PBCH mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 217 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived; the rows drawn for the PBCH mode, the LLRs-missing flag and the channel memory were run one at a time or in small tables on their final RTL, and every row in the CI run (see below) | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, the channel memory of the core case unknown at the start like every other register | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes: loopback seed 1, 30,995 cycles, 192,285 checks; 1,425,563 cells with both cores, synthesis 9 minutes, simulation 2 minutes | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
