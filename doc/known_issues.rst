@@ -36,7 +36,13 @@ Missed targets
   with 129.9 ps and hps_srch with 196.9 ps after their own layouts at both
   corners, with no router violation and routed netlists equal to their RTL
   (``make pnr-table``, Timing note). Only a layout of the whole design
-  would settle it.
+  would settle it. A third run on the final RTL with the PBCH decode
+  direction (1,436,575 cells) gave an estimate of +3.8 ps, met, on a
+  processing element of the decoder core, and a whole-netlist timing of
+  -21 ps (1.3 percent of the period), missed, on
+  ``u_scl1.u_seq.step_output`` into ``u_scl1.u_path.parity_least`` of the
+  decoder core, whose units each meet after their own layouts. No path of
+  hps_chan is among its worst paths.
 
 - UCI decode cycles at N = 1,024 (``make cycles``): the standard
   constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
@@ -97,8 +103,6 @@ Features not fully built or checked
 - A PBCH report's MISSING bit is the OR of the LLRs-missing flags of the
   hypotheses that were decoded. When a full decode table skips every
   hypothesis of a job, MISSING stays clear whatever the range holds.
-- hps_regs was not laid out again after the change that takes a PBCH
-  decode push, which removes one term from the kind refusal (Timing).
 - The coverage figures below predate the PBCH generate direction. For the
   files it changed in the register file, the slot sequencer and the rate
   matcher, the Verilator counters of their unit tests (``regs``, ``slot``,
@@ -174,10 +178,10 @@ Weaknesses
   is given the descrambled LLRs of the true nu, and it returns no SSB index
   or k_SSB bits, so the nu search and the last three payload bits are
   checked against the job that the model's generate side coded.
-- The report of a PBCH decode job whose every hypothesis was skipped for
-  a full decode table read no word, and the interface does not say whether
-  its MISSING bit then follows the words' valid bits. The top model takes
-  either value in that case.
+- The interface gives MISSING clear for a PBCH decode job whose every
+  hypothesis was skipped for a full decode table, but the top model accepts
+  either value there, so no top-level test checks that rule. The search
+  controller's unit test does.
 - The top model cannot tell how many hypotheses a full decode table let
   run, so where the table may be full it accepts the result of any proper
   prefix of the mask with ``TABLE_FULL``. ``bdec_table`` requires only that
@@ -208,10 +212,6 @@ Weaknesses
   because the enumerator never issues a PDCCH lookup with the key of the
   lookup in the cycle before (m235, Mutant testing). It guards the table
   alone, and no test of the CI set can reach it.
-- The header of a PBCH generate report carries the UE field of the
-  descriptor as hps_chan receives it, as for the other kinds. The PBCH form
-  of the descriptor names no UE, so that field holds whatever the staging
-  gives it, and the channel unit test only checks that it is repeated.
 - The free hit-record search works on indices two cycles old and skips the
   records written at the last two edges, so a record freed just before it is
   needed can cost a rare extra drop. The walk stores at most one hit in four
@@ -238,6 +238,16 @@ Weaknesses
   held read data is not checked at gate level. The top-level gate-level run
   (``make gls-hps_top``) puts the unit netlists under the RTL top, so the
   reset stage and the port gating run as RTL there.
+- ``GAIN`` is taken by a generate job when its first beat enters the
+  channel unit, while the top model takes it at dispatch. The interface
+  lets a write made between those points reach the job or not, and no test
+  writes ``GAIN`` while a generate job is in flight.
+- The epoch of a search job pushed in the first window after a reset and
+  a new ``SLOT_LOAD`` is not settled: the RTL gave epoch 0 to a UCI decode
+  job of that window, while the invariant checker of the testbench expects
+  the epoch of the push and keeps slot epochs from before the reset. With
+  epoch 0 the job's UE record is empty. That line was left out of the
+  ``udec_missing`` case, and the interface does not yet say which is right.
 - Verilator's incremental build does not relink a testbench when only a C
   model source changes, so a local rerun in an old build folder can use a
   stale model. CI builds from an empty folder.
