@@ -50,9 +50,8 @@ Missed targets
   floating-point reference keeps the CRC rule of the cores, which makes it
   stronger than the PDCCH reference (decoder (b)), so the margin the PDCCH
   pairs had is not there. The RTL run of 2,000 PBCH jobs (``make fer``)
-  and the noise-only run of 2,000 PBCH jobs (``make pbch-noise``) are
-  written but have not been made, because the decode direction is not in
-  the RTL.
+  met the accuracy target with 24 wrong jobs (1.20e-2), so the shortfall is
+  one of the model's own target only.
 
 Failing tests
 -------------
@@ -167,11 +166,12 @@ Weaknesses
   part). The metric stop cut none of them. The floating-point model, which
   has no stop, passed more (72 noise-only jobs, 103 signal jobs), so the
   model test checks the single passing hypothesis at high SNR in the
-  bit-exact model only and bounds the float model's extra passes.
+  bit-exact model only and bounds the float model's extra passes. The RTL
+  passed 1 of 2,000 noise-only jobs (``make pbch-noise``).
 - PBCH noise-only decode time: a hypothesis takes 92.8% of a full decode on
-  average in the bit-exact model (``make study``, PBCH part), and a job
-  with the full mask of L_max 8 runs eight of them. The requirements set no
-  figure for it.
+  average in the bit-exact model (``make study``, PBCH part) and 369.1 of
+  398 cycles in the RTL (``make pbch-noise``), and a job with the full mask
+  of L_max 8 runs eight of them. The requirements set no figure for it.
 - py3gpp 0.6.0 checks the PBCH decode at L_max 8 only. Its ``nrBCHDecode``
   is given the descrambled LLRs of the true nu, and it returns no SSB index
   or k_SSB bits, so the nu search and the last three payload bits are
@@ -184,6 +184,19 @@ Weaknesses
   run, so where the table may be full it accepts the result of any proper
   prefix of the mask with ``TABLE_FULL``. ``bdec_table`` requires only that
   one report is flagged.
+- The search monitor checks each PBCH hypothesis command on its own: it
+  must belong to a decode job of its window whose mask names its nu. That
+  the hypotheses of a job run in nu order, each once, is seen only through
+  the report and the prefix rule above.
+- The rate-recovery monitor replays the channel writes of a PBCH
+  hypothesis as plain writes, as for a PDCCH candidate, because the core
+  decodes a PBCH command in PDCCH mode. A PBCH rate recovery that relied on
+  the accumulate writes of UCI blocks would show as a monitor failure.
+- The interface does not say in which cycle the valid-bit clear of an
+  overrun loopback job lands. The top model therefore leaves the words of
+  an overrun job that wrote LLRs undecided until the testbench sees the
+  clear of its range, and empty after it. A search of that slot that read
+  them earlier would be checked against empty words.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
 - The result walk reads an entry's LLRs-missing flag when the walk of its

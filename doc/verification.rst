@@ -424,11 +424,15 @@ Results
      - ``make fer``
    * - PBCH FER, (A 32, E 864), 2,000 jobs with the full mask of L_max 8
        at -7.99 dB
-     - not yet run, because the PBCH decode direction is not on main
+     - 24 of 2,000 jobs wrong (1.20e-2), below the limit of 1.5e-2; two
+       jobs had more than one hypothesis passing; every report checked
+       against the model; 13 minutes in Verilator
      - ``make fer``
    * - PBCH false passes and decode cycles per hypothesis, 2,000 noise-only
        jobs with the full mask
-     - not yet run, for the same reason
+     - 1 false pass in 2,000 jobs (5.0e-4), as the model predicted for
+       that job; 16,000 hypotheses, mean 369.1 cycles, longest 398 (0.927);
+       12 minutes in Verilator
      - ``make pbch-noise``
    * - noise-only mean decode time over the longest decode of the same
        code, (A 57, AL 4) / (A 39, AL 16), 512 and 501 noise-only decodes
