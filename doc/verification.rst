@@ -418,9 +418,9 @@ Results
    * - RTL FER at the accuracy point of each pair, loopback through the
        channel unit, every report checked against the model
      - PDCCH (A 57, AL 4) 19 of 2,016 and (A 39, AL 16) 20 of 2,000; UCI
-       (A 19, E 320) 22 of 2,000 with LLRs at 10 steps of noise rms, and
-       22 of 2,000 at 4 steps too, and (A 1,013, E 1,728) 24 of 2,000 at
-       4 steps, not yet rerun at 10; each below the limit of 1.5e-2
+       (A 19, E 320) 22 of 2,000 and (A 1,013, E 1,728) 22 of 2,000, both
+       with LLRs at 10 steps of noise rms (the latter gave 24 of 2,000 at
+       4 steps before); each below the limit of 1.5e-2
      - ``make fer``
    * - PBCH FER, (A 32, E 864), 2,000 jobs with the full mask of L_max 8
        at -7.99 dB
