@@ -237,7 +237,7 @@ proved every routed netlist equal to the RTL of its unit.
    :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
    :widths: 13 9 7 9 7 7 7 7 34
 
-   "hps_regs", "38,295", "1.3", "45,603", "128.6", "515.4", "22.0", "15.2", "port ``host.begin_slot`` into ``epoch``"
+   "hps_regs", "38,235", "1.2", "45,334", "125.0", "513.9", "27.5", "15.4", "port ``host.begin_slot`` into ``epoch``"
    "hps_slot", "32,962", "17.2", "46,396", "142.3", "502.3", "26.9", "19.8", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
    "hps_bch", "370", "81.8", "500", "289.5", "783.6", "21.8", "17.5", "port ``port.req_cell`` into ``mask_q``"
    "hps_dci", "29,480", "3.7", "38,508", "150.4", "864.7", "25.1", "16.6", "``window_q`` into ``crc11_q``"
@@ -290,7 +290,9 @@ out again on that RTL, at two cores each (``SYN_THREADS=2 PNR_CORES=2``),
 with every routed netlist equal to its RTL. Their worst paths are those of
 the UCI RTL. The PBCH Gold start of hps_rm (a ten-column product selected by
 nu) and the PBCH field checks of hps_slot, which are made at the push, are
-not among them. hps_slot now holds 14 fakeregfile macros (the two job
+not among them. hps_regs was laid out once more after it began to take a
+PBCH decode push, which removes one term from its kind refusal. hps_slot
+now holds 14 fakeregfile macros (the two job
 queues take 5 and 7 tiles of 64 bits since the kind took two bits, and the
 payload store 2), and with the common halo of 2 um the router left two
 end-of-line faults on M5 between the wires of two tied write-mask pins of a
