@@ -237,7 +237,7 @@ proved every routed netlist equal to the RTL of its unit.
    :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
    :widths: 13 9 7 9 7 7 7 7 34
 
-   "hps_regs", "38,235", "1.2", "45,334", "125.0", "513.9", "27.5", "15.4", "port ``host.begin_slot`` into ``epoch``"
+   "hps_regs", "38,235", "1.2", "45,334", "125.0", "513.9", "27.5", "15.4", "``req_word`` into ``rdata_q`` (estimate)"
    "hps_slot", "32,962", "17.2", "46,396", "142.3", "502.3", "26.9", "19.8", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
    "hps_bch", "370", "81.8", "500", "289.5", "783.6", "21.8", "17.5", "port ``port.req_cell`` into ``mask_q``"
    "hps_dci", "29,480", "3.7", "38,508", "150.4", "864.7", "25.1", "16.6", "``window_q`` into ``crc11_q``"
