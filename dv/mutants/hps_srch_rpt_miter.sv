@@ -29,6 +29,11 @@ module hps_srch_rpt_miter
     input kind_e                                               head_kind,
     input uci_job_t                                            head_uci,
     input logic                                                head_store_held,
+    input pbch_dec_t                                           head_pbch,
+    input bch_verdict_t                                        head_bch,
+    input logic                                                bch_req_ready,
+    input logic                                                bch_rsp_valid,
+    input logic         [PbchA-1:0]                            bch_rsp_mask,
     input logic         [UciPayloadWordW-1:0]                  word_read_data,
     input uci_verdict_t [UciStoreEntries-1:0][UciBlocks-1:0]   verdict,
     input logic                                                list_grant,
@@ -54,6 +59,11 @@ module hps_srch_rpt_miter
     logic                    rpt_valid;
     logic [RptW-1:0]         rpt_data;
     logic                    rpt_last;
+    logic                    bch_req_valid;
+    logic [PbchA-1:0]        bch_req_bits;
+    logic [PbchCellW-1:0]    bch_req_cell;
+    lmax_e                   bch_req_lmax;
+    logic                    bch_rsp_ready;
   } outputs_t;
 
   outputs_t out_gold;
@@ -65,10 +75,22 @@ module hps_srch_rpt_miter
   assign rpt_gold.ready = rpt_ready;
   assign rpt_gate.ready = rpt_ready;
 
+  // Both copies see one mask unit
+  hps_bch_if bch_gold ();
+  hps_bch_if bch_gate ();
+
+  assign bch_gold.req_ready = bch_req_ready;
+  assign bch_gold.rsp_valid = bch_rsp_valid;
+  assign bch_gold.rsp_mask = bch_rsp_mask;
+  assign bch_gate.req_ready = bch_req_ready;
+  assign bch_gate.rsp_valid = bch_rsp_valid;
+  assign bch_gate.rsp_mask = bch_rsp_mask;
+
   hps_srch_rpt gold (
       .clk, .rst_n, .kill,
       .head_ready, .head_index, .head_status, .head_seq, .head_slot, .head_ue,
       .head_epoch, .head_flags, .head_hits, .head_kind, .head_uci, .head_store_held,
+      .head_pbch, .head_bch,
       .release_valid       (out_gold.release_valid),
       .word_read           (out_gold.word_read),
       .word_read_addr      (out_gold.word_read_addr),
@@ -86,13 +108,15 @@ module hps_srch_rpt_miter
       .rec_read_data,
       .free_valid          (out_gold.free_valid),
       .free_owner          (out_gold.free_owner),
-      .rpt                 (rpt_gold.source)
+      .rpt                 (rpt_gold.source),
+      .bch                 (bch_gold.client)
   );
 
   hps_srch_rpt_gate gate (
       .clk, .rst_n, .kill,
       .head_ready, .head_index, .head_status, .head_seq, .head_slot, .head_ue,
       .head_epoch, .head_flags, .head_hits, .head_kind, .head_uci, .head_store_held,
+      .head_pbch, .head_bch,
       .release_valid       (out_gate.release_valid),
       .word_read           (out_gate.word_read),
       .word_read_addr      (out_gate.word_read_addr),
@@ -110,7 +134,8 @@ module hps_srch_rpt_miter
       .rec_read_data,
       .free_valid          (out_gate.free_valid),
       .free_owner          (out_gate.free_owner),
-      .rpt                 (rpt_gate.source)
+      .rpt                 (rpt_gate.source),
+      .bch                 (bch_gate.client)
   );
 
   assign out_gold.rpt_valid = rpt_gold.valid;
@@ -119,6 +144,16 @@ module hps_srch_rpt_miter
   assign out_gate.rpt_valid = rpt_gate.valid;
   assign out_gate.rpt_data = rpt_gate.data;
   assign out_gate.rpt_last = rpt_gate.last;
+  assign out_gold.bch_req_valid = bch_gold.req_valid;
+  assign out_gold.bch_req_bits = bch_gold.req_bits;
+  assign out_gold.bch_req_cell = bch_gold.req_cell;
+  assign out_gold.bch_req_lmax = bch_gold.req_lmax;
+  assign out_gold.bch_rsp_ready = bch_gold.rsp_ready;
+  assign out_gate.bch_req_valid = bch_gate.req_valid;
+  assign out_gate.bch_req_bits = bch_gate.req_bits;
+  assign out_gate.bch_req_cell = bch_gate.req_cell;
+  assign out_gate.bch_req_lmax = bch_gate.req_lmax;
+  assign out_gate.bch_rsp_ready = bch_gate.rsp_ready;
 
   // STATE RELATION
   logic same_state;
@@ -150,7 +185,8 @@ module hps_srch_rpt_miter
               && gold.low_prev == gate.low_prev
               && gold.low_new == gate.low_new
               && gold.high_prev == gate.high_prev
-              && gold.high_new == gate.high_new;
+              && gold.high_new == gate.high_new
+              && gold.bch_ok == gate.bch_ok;
   end
 
   // CHECKS

@@ -11,7 +11,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang --top hps_srch_rpt_miter hps_pkg.sv hps_rpt_if.sv hps_srch_pkg.sv hps_srch_rpt.sv gate.sv hps_srch_rpt_miter.sv
+read_slang --top hps_srch_rpt_miter hps_pkg.sv hps_rpt_if.sv hps_bch_if.sv hps_srch_pkg.sv hps_srch_rpt.sv gate.sv hps_srch_rpt_miter.sv
 prep -top hps_srch_rpt_miter
 memory_map
 opt -fast
@@ -19,6 +19,7 @@ opt -fast
 [files]
 ../../rtl/pkg/hps_pkg.sv
 ../../rtl/if/hps_rpt_if.sv
+../../rtl/if/hps_bch_if.sv
 ../../rtl/ctl/hps_srch_pkg.sv
 ../../rtl/ctl/hps_srch_rpt.sv
 ../../build/mutants/m180/gate.sv

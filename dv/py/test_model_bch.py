@@ -527,23 +527,23 @@ def check_top_model():
     top_report(top, seq, STATUS_ABORTED, job, 600, 0)
     check(top.errors() == errors, f"top model on an aborted PBCH loopback job: {top.message()}")
 
-    # KIND 3 generate pushes and PBCH decode pushes are refused
+    # KIND 3 pushes are refused on both queues
     errors = top.errors()
     top_push(top, descriptor(model.bch_job(), 0, loop=0, kind=3), pslverr=1)
-    top.write(REG_SRCH_DESC, 100 | 1 << 30)
+    top.write(REG_SRCH_DESC, 100 | 3 << 30)
     top.write(REG_SRCH_PUSH, 0, pslverr=1)
     check(top.errors() == errors, f"refused pushes: {top.message()}")
     top.read(REG_IRQ_STATUS, IRQ_ADDR_ERROR)
     check(top.errors() == errors, f"IRQ_STATUS after the refused pushes: {top.message()}")
     top.write(REG_SRCH_PUSH, 0, pslverr=0)
-    check(top.errors() > errors, "top model takes a PBCH decode push without pslverr")
+    check(top.errors() > errors, "top model takes a KIND 3 search push without pslverr")
     check(top.library.hps_top_outstanding() == 0, "jobs left without a report")
 
     cover = top.cover()
     for name in ("pbch_gen_ok", "pbch_gen_aborted", "pbch_gen_invalid", "pbch_lmax4", "pbch_lmax8",
                  "pbch_lmax64", "pbch_kssb", "pbch_ssb63", "pbch_cell0", "pbch_cell1007", "pbch_invalid_cell",
                  "pbch_invalid_lmax", "pbch_invalid_ssb", "pbch_invalid_kssb", "pbch_invalid_w",
-                 "pbch_bank_end", "pbch_loop_aborted", "pbch_dec_refused", "kind_reserved_refused"):
+                 "pbch_bank_end", "pbch_loop_aborted", "kind_reserved_refused"):
         check(cover.get(name, 0) > 0, f"cover point {name} not counted by the top model")
 
 
