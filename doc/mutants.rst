@@ -379,7 +379,14 @@ proof passed, and every other row was killed.
 Results
 -------
 
-Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
+Of the 231 rows, 216 are killed, 13 are proven equivalent and 2 are
+waived. m180 and m506 survive and are waived: both are equivalent by the
+argument in their rows, but the miter of the report unit, which proves them,
+no longer decides them since the unit gained the PBCH mask request. With the
+request flag in its state match the proof passed a deliberately wrong copy
+(a report valid stuck at zero), so it proves nothing, and without the flag
+its one-step induction fails on unreachable states. Neither proof is counted
+until the miter is repaired.
 
 .. list-table::
    :header-rows: 1
@@ -461,9 +468,9 @@ Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
      - 0
    * - srch
      - 42
-     - 40
-     - 2 (m180, m235)
-     - 0
+     - 39
+     - 1 (m235)
+     - 2 (m180, m506)
    * - top_regs
      - 4
      - 4
@@ -597,10 +604,6 @@ listed as equivalent.
      - ``m142.ys``
      - Yosys, one SAT proof of the next-state miter, no unrolling
      - 40 s
-   * - m180
-     - ``m180.sby``
-     - one-step induction, depth 2
-     - 5 s
    * - m235
      - ``m235.sby``
      - tasks enum (depth 4) and table (one-step induction, depth 2), smtbmc
@@ -676,7 +679,9 @@ partial arm, and ``high_mask & ~('1 << 0)`` is zero too. The miter
 ``dv/mutants/hps_srch_rpt_miter.sv`` holds the unit and its mutant copy
 with the same inputs and the same, otherwise free, start state. It asserts
 that every register and every output of the two copies match, which is a
-one-step induction (smtbmc with bitwuzla, depth 2).
+one-step induction (smtbmc with bitwuzla, depth 2). Since the report unit
+gained the PBCH mask request the miter also drives its mask port, and it no
+longer decides the row (Results), so m180 is waived.
 
 m235 never takes the commit bypass of ``hps_srch_table``. The bypass serves
 a lookup one cycle behind the allocation of its own key, and the
@@ -792,9 +797,10 @@ early (a walk invariant fails in cycle 21, and without the invariants the
 table is ready with unwritten store bits in cycle 22); and the seq task on
 a sequencer that starts a node with information bits without
 ``table_ready`` (cycle 3).
-The m180 miter fails a bounded check of eight cycles in its first step
-against a copy that clears the mask for ``mask_to`` up to one, and against
-one whose ``mask_to`` steps down by 63 instead of 64 per beat.
+On the RTL before the PBCH decode direction, the m180 miter failed a
+bounded check of eight cycles in its first step against a copy that clears
+the mask for ``mask_to`` up to one, and against one whose ``mask_to`` steps
+down by 63 instead of 64 per beat.
 m24 and m142 fail against copies with ``(ChunkIdxW + 1)'(2) <<`` and
 ``n_pick >= n_limit - 1``, with the counterexample printed (for m142 a PDCCH
 job with e_log 8 and k8_log 13). For m199 and m216, an LLR copy that zeroes
