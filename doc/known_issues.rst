@@ -77,16 +77,10 @@ These cases of the CI set fail, each marked known in its line:
   or the assertion is evaluated differently in Verilator has not been
   settled. Seed 1 of the line passes in both simulators.
 
-Two rows of the mutant table (deliberate test bugs, ``make mutants``) are
-waived, the most the table allows: m180 and m506 of the report unit of
-hps_srch survive and are equivalent by the argument in their rows, but the
-miter that proves them no longer decides them since the unit gained the
-PBCH mask request. With the request flag in its state match it passed a
-deliberately wrong copy, and without the flag its one-step induction fails
-on unreachable states, so neither proof is counted (Mutant testing,
-Results). Every other survivor is proved equivalent by the tool proof named
-in its row, and ``make mutants`` runs all of them (Mutant testing, Proofs).
-Two of those proofs rest on an
+No row of the mutant table (deliberate test bugs, ``make mutants``) is
+waived. Every row that survives its test is proved equivalent by the tool
+proof named in its row, and ``make mutants`` runs all of them (Mutant
+testing, Proofs). Two of those proofs rest on an
 argument outside the tool: the three tasks of m199 and m216 are chained by
 hand (each task's result is an assumption of the next), and m20 assumes
 that a beat without a symbol is the last of its job, which the rate-matching

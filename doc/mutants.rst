@@ -379,14 +379,7 @@ proof passed, and every other row was killed.
 Results
 -------
 
-Of the 231 rows, 216 are killed, 13 are proven equivalent and 2 are
-waived. m180 and m506 survive and are waived: both are equivalent by the
-argument in their rows, but the miter of the report unit, which proves them,
-no longer decides them since the unit gained the PBCH mask request. With the
-request flag in its state match the proof passed a deliberately wrong copy
-(a report valid stuck at zero), so it proves nothing, and without the flag
-its one-step induction fails on unreachable states. Neither proof is counted
-until the miter is repaired.
+Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -468,9 +461,9 @@ until the miter is repaired.
      - 0
    * - srch
      - 42
-     - 39
-     - 1 (m235)
-     - 2 (m180, m506)
+     - 40
+     - 2 (m180, m235)
+     - 0
    * - top_regs
      - 4
      - 4
@@ -493,7 +486,9 @@ their own (``make mutants`` with a table of those rows, two at a time). All
 are killed: m500 by ``regs`` and the others by ``srch``, m506 by the
 testbench's report time-out, because the mask is never asked for and the
 first PBCH report never leaves. The older rows of the changed files were not
-rerun.
+rerun. When the changed files were formatted, m506 first stayed on its old
+line number, which then held the reset of the same flag, and survived the
+CI run there; it was put back on the idle-cycle clear it was drawn on.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -604,6 +599,10 @@ listed as equivalent.
      - ``m142.ys``
      - Yosys, one SAT proof of the next-state miter, no unrolling
      - 40 s
+   * - m180
+     - ``m180.sby``
+     - one-step induction, depth 2
+     - 2 s
    * - m235
      - ``m235.sby``
      - tasks enum (depth 4) and table (one-step induction, depth 2), smtbmc
@@ -680,8 +679,9 @@ partial arm, and ``high_mask & ~('1 << 0)`` is zero too. The miter
 with the same inputs and the same, otherwise free, start state. It asserts
 that every register and every output of the two copies match, which is a
 one-step induction (smtbmc with bitwuzla, depth 2). Since the report unit
-gained the PBCH mask request the miter also drives its mask port, and it no
-longer decides the row (Results), so m180 is waived.
+gained the PBCH mask request the miter also drives its mask port from free
+inputs shared by both copies, and its state match takes the request flag,
+which may differ only in the idle state.
 
 m235 never takes the commit bypass of ``hps_srch_table``. The bypass serves
 a lookup one cycle behind the allocation of its own key, and the
@@ -800,7 +800,9 @@ a sequencer that starts a node with information bits without
 On the RTL before the PBCH decode direction, the m180 miter failed a
 bounded check of eight cycles in its first step against a copy that clears
 the mask for ``mask_to`` up to one, and against one whose ``mask_to`` steps
-down by 63 instead of 64 per beat.
+down by 63 instead of 64 per beat. With the mask port, it fails against a
+copy whose report valid stays low after a header, and against one that sets
+the request flag in every idle cycle.
 m24 and m142 fail against copies with ``(ChunkIdxW + 1)'(2) <<`` and
 ``n_pick >= n_limit - 1``, with the counterexample printed (for m142 a PDCCH
 job with e_log 8 and k8_log 13). For m199 and m216, an LLR copy that zeroes

@@ -463,9 +463,8 @@ Results
        the PBCH decode tasks
      - ``make formal``
    * - mutants
-     - 231 rows: 216 killed, 13 proven equivalent by proofs that the run
-       runs, and 2 waived (m180 and m506, whose miter no longer decides
-       them; Mutant testing note)
+     - 231 rows: 217 killed, 14 proven equivalent by proofs that the run
+       runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs
      - every case passes from unknown register values, hps_top included

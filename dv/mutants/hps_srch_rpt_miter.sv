@@ -186,7 +186,9 @@ module hps_srch_rpt_miter
               && gold.low_new == gate.low_new
               && gold.high_prev == gate.high_prev
               && gold.high_new == gate.high_new
-              && gold.bch_ok == gate.bch_ok;
+              && gold.bch_ok == gate.bch_ok
+              // the request flag is cleared in every idle cycle
+              && (gold.bch_asked == gate.bch_asked || gold.state == '0);
   end
 
   // CHECKS
