@@ -15,7 +15,8 @@
 // only under window.hit[z] (the store update), so that offset is never used.
 //
 // Environment, as hps_scl drives the unit:
-// - start_kind is free. hps_scl takes it from the command at a start.
+// - start_kind is free but for the reserved kind. hps_scl takes it from the
+//   command at a start. A PBCH start has A 32.
 // - A of a PDCCH start lies in AMin..AMax. hps_srch_enum dispatches no
 //   candidate of another size (bad_size), and the core's port checker
 //   asserts it on every command (a_cmd_size). A of a UCI start is zero, as
@@ -96,6 +97,10 @@ module hps_scl_crc_miter
   always_comb begin
     if (start && start_kind == KindPdcch) assume (start_a >= AW'(AMin) && start_a <= AW'(AMax));
     if (start && start_kind == KindUci) assume (start_a == '0);
+    // A PBCH hypothesis is a PDCCH command of A 32, and no command carries
+    // the reserved kind
+    if (start && start_kind == KindPbch) assume (start_a == AW'(PbchA));
+    if (start) assume (start_kind != KindReserved);
   end
 
   always_comb begin

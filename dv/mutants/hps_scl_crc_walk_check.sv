@@ -1,5 +1,5 @@
 // The order walk of hps_scl_crc writes every store bit that a PDCCH decode of
-// A uses before table_ready rises (m72). start_kind is free, as hps_scl
+// A uses before table_ready rises (m72). start_kind is free but for the reserved kind, as hps_scl
 // takes it from the command at a start. A of a PDCCH start lies in
 // AMin..AMax, as hps_srch_enum dispatches only such sizes and the core's
 // port checker asserts (a_cmd_size), and A of a UCI start is zero
@@ -66,6 +66,10 @@ module hps_scl_crc_walk_check
   always_comb begin
     if (start && start_kind == KindPdcch) assume (start_a >= AW'(AMin) && start_a <= AW'(AMax));
     if (start && start_kind == KindUci) assume (start_a == '0);
+    // A PBCH hypothesis is a PDCCH command of A 32, and no command carries
+    // the reserved kind
+    if (start && start_kind == KindPbch) assume (start_a == AW'(PbchA));
+    if (start) assume (start_kind != KindReserved);
   end
 
   // WALK CYCLE AND LANE OF EVERY STORE BIT
