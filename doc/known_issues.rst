@@ -102,36 +102,20 @@ Features not fully built or checked
 - A PBCH report's MISSING bit is the OR of the LLRs-missing flags of the
   hypotheses that were decoded. When a full decode table skips every
   hypothesis of a job, MISSING stays clear whatever the range holds.
-- The coverage figures below predate the PBCH generate direction. For the
-  files it changed in the register file, the slot sequencer and the rate
-  matcher, the Verilator counters of their unit tests (``regs``, ``slot``,
-  ``gen_front``) show no new hole beyond the PBCH Gold tables of hps_rm,
-  which run at elaboration and are excluded. ``make coverage`` over the
-  whole CI set was not run.
-
-
-- Coverage (``make coverage``) gave 99.5 percent of lines (4,269 of 4,289)
-  and 99.4 percent of branches (1,764 of 1,774) over the CI set, with 15
-  exclusions and every cover point reached, the UCI decode points included.
-  Since that run five exclusions were added, each with its reason: the
-  constant function of the LLR arrays in hps_scl_llr, the early returns of
-  the clamp in hps_scl_chmem and of the column length in hps_rr, which the
-  tool cannot count, and the saturation of the metric base in hps_scl_path,
-  which no input can reach because each pair of root LLRs adds at most 127
-  to any path metric (Coding conventions, List decoder). The CI set was not
-  run again, so the figures above do not include them, nor the new line
-  ``scl_unknown``. The holes that remain are one arm of the coded-bit
-  interleaver walk in hps_rm (lines 410 to 416), two arms of hps_scl_result
-  (lines 135 and 384), and one arm each of hps_dci (532) and hps_rm (403).
-- The CI run (``.ci/run``) took 46 minutes 16 seconds on the 8-core machine
-  here (313 minutes of processor time, with a little other load in its first
-  half), against the 40 minutes the team aims at. The test runner now keeps
-  every core busy from one pool of job slots, so the run is bound by
-  processor time; the event simulator's runs take more than one core each.
-  The thirteen proofs of the mutant table, three of them new to the run,
-  took 931 s of wall time in all, beside the rows.
-  Verilator counts no arm whose body is a bare ``return``, so the nine such
-  places in the exclusion list are unmeasured rather than shown reached.
+- Coverage (``make coverage``) over the CI set of the final RTL gave 99.8
+  percent of lines (4,575 of 4,583) and 99.6 percent of branches (1,876 of
+  1,884), with 25 exclusions, each with its reason, and every cover point
+  of the plan reached, the PBCH points included. The holes are one arm of
+  the coded-bit interleaver walk in hps_rm (lines 410 to 416) and arms at
+  hps_rm 403 and 551, hps_srch_enum 225, hps_srch_rpt 329 and 424, hps_dci
+  591 and hps_scl_result 135 and 384. Verilator counts no arm whose body is
+  a bare ``return``, so the nine such places in the exclusion list are
+  unmeasured rather than shown reached.
+- A full ``.ci/run`` on a clean clone with an empty HOME took 25 minutes for
+  lint and the test list (1,517 s to the end of the tests, the mutant run
+  1,483 s of it) on the 8-core machine here, beside other long runs, so the
+  40-minute aim is met. The mutant run took all 16 of its unchanged copies
+  from the runs of the test list.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words

@@ -445,22 +445,22 @@ Results
      - ceil(E_r / 4) + 26 cycles, plus ceil((N - E_r) / 4) when shortened;
        2,074 for E_r 8,192
      - ``make test UNIT=rr``
-   * - 200 slots at full load with UCI jobs beside it, event simulator
-     - 15,221,930 cycles; 1,000 generate (200 UCI), 1,600 search and 400 UCI
-       decode reports, all OK, no overrun, 81.3 million checks; 73 minutes
-       on a loaded machine
+   * - 200 slots at full load with UCI and PBCH jobs beside it, event
+       simulator
+     - 15,225,238 cycles; 1,200 generate (200 UCI, 200 PBCH), 1,600 search,
+       400 UCI decode and 200 PBCH decode reports, all OK, no overrun, 82.2
+       million checks; 19 minutes
      - ``make reconfig-long SIMS=event``
    * - line and branch coverage over the CI set
-     - 4,269 of 4,289 lines and 1,764 of 1,774 branches (99.5 and 99.4
-       percent), 15 exclusions with reasons; every cover point below
-       reached. The holes are listed in the known issues. Five exclusions
-       and the line ``scl_unknown`` came later and are not in the figure
+     - 4,575 of 4,583 lines and 1,876 of 1,884 branches (99.8 and 99.6
+       percent), 25 exclusions with reasons; every cover point below
+       reached. The holes are listed in the known issues
      - ``make coverage``
    * - formal proofs
      - every task proved, the UCI jobs, the PBCH decode jobs and the result
        store of hps_srch by induction, and every UCI and PBCH cover reached
-       (Formal verification note); ``make formal-hps_slot`` not rerun since
-       the PBCH decode tasks
+       (Formal verification note); 18 tasks passed, none failed, in the
+       CI run
      - ``make formal``
    * - mutants
      - 231 rows: 217 killed, 14 proven equivalent by proofs that the run

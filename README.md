@@ -140,32 +140,41 @@ produced it. Missed targets are marked.
 |---|---|---|---|
 | decode cycles, N = 512, every A from 12 to 140 at AL 4 / 8 / 16 (worst) | 1,000 | 798 / 813 / 813 | `make cycles` |
 | PBCH decode cycles of one hypothesis (A 32 at AL 8, N = 512), worst of 60 clean, noisy and wrong-nu hypotheses | 1,000 | 398, the count of a decode that runs to the end | `make cycles` |
-| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,037 with report backpressure | `make test TEST=budget SEED=1` (and `SEED=2`) |
+| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,020 with report backpressure (13,037 before the PBCH mode, with a report stall pattern that the testbench draws; the event simulator gives 13,027) | `make test TEST=budget SEED=1` (and `SEED=2`) |
 | bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 on the present models, whose PDCCH study output is the release models' line for line | `make study` |
 | RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 2,000), every report and hit checked against the model | `make fer` |
 | noise-only mean decode time, RTL, reset table, at the accuracy point | 45% | 93.6% / 92.0% (missed) | `make et` |
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
-| 200 slots at full load with a commit every slot and UCI jobs beside the load, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passes: 15,221,930 cycles, 1,000 generate (200 of them UCI), 1,600 search and 400 UCI decode reports, all OK, no overrun, 81.3 million checks | `make reconfig-long SIMS=event` |
+| 200 slots at full load with a commit every slot and UCI and PBCH jobs beside the load, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passes on the final RTL: 15,225,238 cycles, 1,200 generate (200 of them UCI and 200 PBCH), 1,600 search, 400 UCI decode and 200 PBCH decode reports, all OK, no overrun, 82.2 million checks | `make reconfig-long SIMS=event` |
 | layout of every unit at 600 MHz, WC and BC corners (22 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL; least setup slack hps_scl_path 12.7 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
-| whole design, synthesis estimate at 600 MHz | no negative slack | -7.7 ps (1,427,758 cells) on `u_scl1.u_path.fork_spc` into `u_scl1.u_path.norm_before` of the decoder core (missed); the tool's second timing of the whole netlist misses by 116 ps on the 17 x 16 slope multiply of the noise source of hps_chan (missed); best of two attempts, see known issues | `make synth` |
-| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.5% / 99.4% (4,269 of 4,289 lines and 1,764 of 1,774 branches, 15 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the UCI decode points included; measured before five further exclusions and the line `scl_unknown`, not rerun since | `make coverage` |
+| whole design, synthesis at 600 MHz, final RTL | no negative slack | estimate +3.8 ps (1,436,575 cells); the tool's second timing of the whole netlist misses by 21 ps on `u_scl1.u_seq.step_output` into `u_scl1.u_path.parity_least` of the decoder core (missed); the two attempts on hps_chan and hps_srch are in the known issues | `make synth` |
+| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.6% (4,575 of 4,583 lines and 1,876 of 1,884 branches, 25 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the PBCH points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries, its PBCH decode jobs at 2 jobs and 2 or 4 entries with up to three hypotheses | `make formal` |
-| mutants (deliberate test bugs), 231 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory and the PBCH mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 217 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived; the rows drawn for the PBCH mode, the LLRs-missing flag and the channel memory were run one at a time or in small tables on their final RTL, and every row in the CI run (see below) | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
-| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | every case passes, the channel memory of the core case unknown at the start like every other register | `make gls` |
-| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes: loopback seed 1, 30,995 cycles, 192,285 checks; 1,425,563 cells with both cores, synthesis 9 minutes, simulation 2 minutes | `make gls-hps_top` |
+| mutants (deliberate test bugs), 231 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory and the PBCH mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 217 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
+| unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 6 passed, 0 failed, on the final RTL, the channel memory of the core case unknown at the start like every other register | `make gls` |
+| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes on the final RTL: 899,530 cells with the core counted once, synthesis 453 s, simulation 109 s | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
-| UCI generate jobs at the top level, every symbol, loopback LLR and report against the model (random jobs, coding and segmentation corners, INVALID rules, full payload memory, abort, overrun, reset) | pass | pass (9 top-level lines, both simulators) | `make test` |
-| UCI decode jobs at the top level, every report against the model (loopback of random (A, E) over the whole range, every coding corner decoded, UCI and PDCCH jobs in one window with the 96-decode load, a full result store, abort with both blocks on both cores, overrun, reset in mid-decode) | pass | passed (7 top-level lines, both simulators) before the LLRs-missing flag; `uloop` (both seeds), `udec_store` and `uci_invalid` now fail (known) until the top-level model predicts the flag, the others pass in Verilator | `make test` |
+| UCI generate and decode jobs at the top level, every symbol, loopback LLR and report against the model | pass | pass in both simulators (16 top-level lines), the LLRs-missing flag included (`udec_missing`) | `make test` |
 | UCI decode cycles at N = 1,024, worst of the standard constructions, K_r 512 to 1,023 | near 2,000 (plan; no figure in the requirements) | 2,080 (K_r 823), above the plan; random information sets take up to 5,290 | `make cycles` |
 | UCI rate recovery of one block | about E_r/4 + N/4 cycles (plan) | ceil(E_r/4) + 26 cycles, plus ceil((N - E_r)/4) when shortened; 2,074 cycles for E_r 8,192 | `make test UNIT=rr` |
 | bit-exact model FER at the float FER 1e-2 point, UCI (A 19, E 320) / (A 1,013, E 1,728), 10^5 jobs | 1.1e-2 | 0.945e-2 / 1.030e-2, LLRs quantized at 10 steps of noise rms (see known issues) | `make study` |
-| RTL FER of the UCI pairs, loopback through the channel unit | 1.5e-2 over 2,000 jobs | 1.10e-2 (22 of 2,000) with LLRs at 10 steps of noise rms / 1.20e-2 (24 of 2,000) at 4 steps, the step used before, not yet rerun at 10; every decode report checked against the model | `make fer` |
+| RTL FER of the UCI pairs, loopback through the channel unit, LLRs at 10 steps of noise rms | 1.5e-2 over 2,000 jobs | 1.10e-2 (22 of 2,000) / 1.10e-2 (22 of 2,000), every decode report checked against the model | `make fer` |
+| PBCH coding of the C model against py3gpp (nrBCH, nrPBCH, nrBCHDecode at L_max 8) and against a second implementation written from TS 38.212 (7.1) and TS 38.211 (7.3.3.1) alone (every v and nu, L_max 4, 8 and 64, SSB index and k_SSB bits) | no disagreement | 13,895 and 4,495 checks passed, none failed | `make test UNIT=model_bch`, `UNIT=bch_spec` |
+| PBCH generate and decode jobs at the top level, every symbol, loopback LLR and report against the model | pass | pass in both simulators (11 top-level lines: random PBCH jobs among PDCCH and UCI traffic, every v with both half-frame values, L_max 4, 8 and 64, INVALID rules, abort, overrun and reset, loopback decodes with random masks, the true nu at 7, a wrong single nu, two cells on one W, the 96-decode load, a full decode table, LLRs missing) | `make test` |
+| PBCH float FER 1e-2 point, (A 32, E 864), full L_max 8 mask, random true nu, 10^5 jobs | | -7.99 dB (float FER 0.994e-2) | `make study` |
+| PBCH bit-exact model FER at that point, 10^5 jobs | 1.1e-2 | 1.110e-2 (missed by 10 jobs; see known issues) | `make study` |
+| PBCH RTL FER at that point, loopback through the channel unit | 1.5e-2 over 2,000 jobs | 1.20e-2 (24 of 2,000), every report checked against the model; 2 jobs had a second hypothesis pass | `make fer` |
+| PBCH false passes of noise-only jobs with the full L_max 8 mask | none set; measured | bit-exact model 23 of 10^5 (2.3e-4); RTL 1 of 2,000 (5.0e-4), the job the model predicted | `make study`, `make pbch-noise` |
+| PBCH noise-only decode time per hypothesis | none set; measured | bit-exact model 369.2 cycles mean, 398 at most (92.8% of a full decode); RTL 369.1 cycles mean, 398 at most, over 16,000 hypotheses | `make study`, `make pbch-noise` |
+| PBCH rate recovery of one hypothesis | hidden behind a decode | 135 cycles | `make test UNIT=rr` |
 
-The FER, decode-time, 200-slot and gate-level figures were measured on the
-RTL with the UCI decode direction, and the whole-design synthesis on the RTL
-with the PBCH loopback of hps_chan. The PDCCH
+Every figure of the table was measured on the final RTL with both PBCH
+directions, except the decoder study figures, which come from the models,
+the UCI decode cycles, which the PBCH change of the cores left unchanged
+(`make cycles` was rerun), and the layouts, which were made on the final
+RTL of each unit before a formatting pass that changed no logic. The PDCCH
 FER and decode-time figures came out as on the release RTL, with the same
 error counts and ratios.
 
