@@ -644,7 +644,7 @@ module hps_rr
   assign core_cmd1.cmd = cmd;
 
   // MISSING WORDS
-  // A running OR over the valid bits of every word read for the command. The
+  // A running OR of the words not valid among those read for the command. The
   // last word arrives before the drain ends, so the flag is complete in the
   // offer state. A read left in flight by a kill lands before the next
   // command's setup clears the flag.
