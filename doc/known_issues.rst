@@ -111,11 +111,12 @@ Features not fully built or checked
   591 and hps_scl_result 135 and 384. Verilator counts no arm whose body is
   a bare ``return``, so the nine such places in the exclusion list are
   unmeasured rather than shown reached.
-- A full ``.ci/run`` on a clean clone with an empty HOME took 25 minutes for
-  lint and the test list (1,517 s to the end of the tests, the mutant run
-  1,483 s of it) on the 8-core machine here, beside other long runs, so the
-  40-minute aim is met. The mutant run took all 16 of its unchanged copies
-  from the runs of the test list.
+- A full ``.ci/run`` on a clean clone with an empty HOME took 1,478 s
+  (24.6 minutes) on the 8-core machine here, lint, tests, coverage and elab
+  included, so the 40-minute aim is met. The mutant run took 1,458 s of it,
+  beside the other lines, and took all 16 of its unchanged copies from the
+  runs of the test list. Its rows took 2,871 s of simulator time, the kill
+  of m506 by the report time-out of the search test alone about 430 s.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
