@@ -115,8 +115,8 @@ Features not fully built or checked
   (24.6 minutes) on the 8-core machine here, lint, tests, coverage and elab
   included, so the 40-minute aim is met. The mutant run took 1,458 s of it,
   beside the other lines, and took all 16 of its unchanged copies from the
-  runs of the test list. Its rows took 2,871 s of simulator time, the kill
-  of m506 by the report time-out of the search test alone about 430 s.
+  runs of the test list. Its rows took 2,780 s of simulator time, the kill
+  of m506 by the report time-out of the search test alone 323 s.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
