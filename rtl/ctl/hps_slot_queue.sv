@@ -143,7 +143,7 @@ module hps_slot_queue
         end
         if (begin_apply) begin
           entry_open[idx] <= flag_open[idx];
-          if (flag_restamp[idx]) begin
+          if (flag_restamp[idx] && entry_status[idx] == StOk) begin
             entry_epoch[idx] <= begin_epoch;
           end
         end
