@@ -87,9 +87,11 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - Overrun while the symbol stream is stalled: dropping ``tvalid`` breaks
        AXI4-Stream, and the next job's symbols join the open packet.
      - medium
-     - The held beat is delivered, then one beat with ``tlast`` and the
-       truncated bit; ``tuser`` carries the sequence number; the report gives
-       the symbol count.
+     - Symbols leave through a two-beat output buffer. The symbols in the
+       buffer are delivered, then one extra beat with ``tlast`` and the
+       truncated bit and no further symbols. ``tuser`` carries the sequence
+       number, and the report counts the symbols the packet carried, the
+       extra beat not included.
      - top test ``symbols``, hps_chan unit test
    * - R9
      - A loopback job at AL 16 is aborted after 400 symbols and a search of

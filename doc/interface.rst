@@ -253,8 +253,10 @@ epoch at the push. Jobs pushed before the first slot load wait with the
 current epoch; the first slot start marks those whose window has already
 closed as OVERRUN. A job pushed for a slot
 that has already started (the current slot, or for a search job the previous
-slot) takes that slot's epoch at the push. Any other job takes the current
-epoch at the push and is restamped by the strobe that begins its slot.
+slot) takes that slot's epoch at the push. A search job tagged the slot
+before the first loaded slot, which never starts, keeps epoch 0, the epoch
+in force before the first load. Any other job takes the current epoch at the
+push and is restamped by the strobe that begins its slot.
 
 At dispatch the job's whole UE record is read from the active bank of its
 epoch's parity in one cycle and travels with the job. After dispatch only the
@@ -269,14 +271,22 @@ or before that strobe.
 Register map
 ------------
 
-All registers are 32 bits wide. Read-write registers honour ``pstrb``; a
+All registers are 32 bits wide. Read-write registers honour ``pstrb``, and
+the W1C write of ``IRQ_STATUS`` clears only bits in enabled byte lanes. A
 write to ``COMMIT``, ``ABORT`` or a push register acts whatever its ``pstrb``.
-Staging words read back all 32 bits as written. A counter written in the same
-cycle as one of its events takes the written value plus one, and a sticky
-status bit set in the same cycle as a write that clears it stays set.
+Staging words read back all 32 bits as written. Outside the staging words,
+bits that a register or UE record word does not list read as zero.
 Write-only registers read as zero. An access to an address not listed
 completes with ``pslverr`` and sets ``IRQ_STATUS.ADDR_ERROR``. Writes to
 read-only registers are ignored without error.
+
+A counter written in the same cycle as one of its events takes the written
+value plus one, and a sticky status bit set in the same cycle as a write that
+clears it stays set. An event falls in the take cycle of the access for
+``LATE_COUNT``, ``PUSH_FULL`` and ``ADDR_ERROR``, in the cycle the report
+header transfers for ``OVERRUN``, ``TABLE_FULL`` and ``HITS_DROPPED`` and
+their counters, and in the cycle after the beat is handled for
+``LLR_DROP_COUNT`` and ``LLR_DROP``.
 
 .. list-table::
    :header-rows: 1
@@ -560,8 +570,9 @@ Search descriptor
        word 2 + 2c + i div 4
 
 Word 0 bits 31:30 are KIND (0 PDCCH, 1 PBCH, 2 UCI). This table is the
-PDCCH form; the UCI and PBCH decode forms are given under UCI jobs and PBCH
-jobs.
+PDCCH form, and the UCI and PBCH decode forms are given under UCI jobs and
+PBCH jobs. In the generate and search descriptors, bits that a descriptor
+table does not list are ignored.
 
 A search job is INVALID when its UE is not valid in the job's epoch.
 
@@ -711,9 +722,11 @@ token passes. A reset frees every entry.
        full queue; an entry freed in the same cycle does not make room for it
    * - UCI push to a full queue
      - the same; the entry is not taken
-   * - staging write or UCI push during a copy
+   * - ``UCI_PAYLOAD`` write or UCI push during a copy
      - the access waits (``pready`` low) until the copy has ended, so a push
-       always copies the staging words as they were when it was taken
+       always copies the staging words as they were when it was taken. Other
+       accesses, ``GEN_DESC`` and ``SRCH_DESC`` writes and other pushes
+       included, are taken at once
    * - dispatch of a generate job during a copy
      - a job still in the generate queue waits until the copy has ended; a
        job already in the dispatch stages goes on, because its own payload
@@ -973,9 +986,10 @@ that cycle:
 Otherwise the beat is held and is handled in the first later cycle h in which
 neither condition is true. For a beat of a later slot, h is at the earliest
 the cycle in which that slot starts (cycle 3 of strobe processing), and the
-beat is judged against the new slot. ``tready`` is low from cycle t + 1
-through cycle h and high again in cycle h + 1, which is the earliest cycle in
-which the next beat can transfer. A packet of the current slot with no
+beat is judged against the new slot. A beat handled in cycle 3 of strobe
+processing is written after the new fill bank's clear and stays valid.
+``tready`` is low from cycle t + 1 through cycle h and high again in cycle
+h + 1, which is the earliest cycle in which the next beat can transfer. A packet of the current slot with no
 loopback traffic streams at one beat per cycle.
 
 A reset discards a held beat, which is neither written nor counted. Cycle
@@ -989,12 +1003,17 @@ A generate job with SYM_OUT set sends one packet of E / 2 symbols, symbol i
 carrying the QPSK pair (f_2i, f_2i+1) with I = 8192 (1 - 2 f_2i) and
 Q = 8192 (1 - 2 f_2i+1) plus noise unless NOISE_OFF, saturated to 16 bits.
 ``tuser[7:0]`` is the job's sequence number on every beat and ``tlast`` marks
-the last symbol. A job that is aborted or overrun after the first beat of its
-packet has transferred delivers the beat it holds, then one extra beat with
-``tlast`` and ``tuser[8]`` set and ``tdata`` zero, and no further symbols. A
-job that did not start its packet sends none. The report of such a job
-counts the symbols its packet carried, the held beat included and the extra
-beat not. Backpressure on the stream stalls the generate chain.
+the last symbol. Backpressure on the stream stalls the generate chain.
+
+Symbols leave through a two-beat output buffer. A job that is aborted or
+overrun once some but not all of its symbols have entered the buffer
+delivers the symbols in it, then one extra beat with ``tlast`` and
+``tuser[8]`` set and ``tdata`` zero, and no further symbols. A job with no
+symbol in the buffer sends none, and one whose last symbol is in it sends its
+whole packet. The report counts the symbols the packet carried, the extra
+beat not included. A generate report can leave while up to two symbols of
+its packet are still in the output buffer. The packet of a job that reports
+OK is always delivered whole.
 
 Report stream
 -------------
@@ -1038,7 +1057,8 @@ Beat 0 is the header.
 A generate report has one more beat: bits 15:0 the number of symbols produced,
 31:16 RNTI, 39:32 A, 42:40 AL code, 49:43 CCE, and zero above. The RNTI, A, AL
 code and CCE repeat the descriptor whatever the status. Its ``tlast`` is on
-that beat.
+that beat. In the generate report of every kind, beat 1 bits 15:0 give E / 2
+for an OK job, with or without SYM_OUT.
 
 A UCI generate report has one more beat: bits 15:0 the number of symbols
 produced, 26:16 A, 40:27 E, 51:41 W, and zero above, with ``tlast``.
@@ -1117,7 +1137,7 @@ Hits are ordered by candidate enumeration order, then by RNTI index. For each
 candidate and each valid RNTI of the UE, the hit is the path with the smallest
 full metric (ties to the lower path index) that has not failed and whose
 syndrome s has s[23:16] = 0 and s[15:0] = RNTI. A candidate gives at most one
-hit per RNTI.
+hit per RNTI index, so two indices holding one value give a hit each.
 
 Status
 ------
@@ -1151,9 +1171,10 @@ hits and no flags other than TRUNCATED, and a generate report gives the
 number of symbols produced before the job ended. An aborted or overrun
 loopback job clears the valid bits of its CCE range in the bank it wrote,
 so a later search of that candidate reads zero LLRs there, and a later UCI
-or PBCH decode of that range fails with its LLRs-missing flag. A job that will
-not run still passes through its pipeline and reports behind every earlier job
-of its queue. A search report whose header beat has been offered on the
+or PBCH decode of that range fails with its LLRs-missing flag. A job that
+wrote no LLR clears nothing. The clear lands before the job's report header
+is offered. A job that will not run still passes through its pipeline and
+reports behind every earlier job of its queue. A search report whose header beat has been offered on the
 report stream keeps its status, and its hits stay in the hit memory until its
 last beat has transferred.
 

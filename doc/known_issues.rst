@@ -179,11 +179,6 @@ Weaknesses
   hypothesis as plain writes, as for a PDCCH candidate, because the core
   decodes a PBCH command in PDCCH mode. A PBCH rate recovery that relied on
   the accumulate writes of UCI blocks would show as a monitor failure.
-- The interface does not say in which cycle the valid-bit clear of an
-  overrun loopback job lands. The top model therefore leaves the words of
-  an overrun job that wrote LLRs undecided until the testbench sees the
-  clear of its range, and empty after it. A search of that slot that read
-  them earlier would be checked against empty words.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
 - The result walk reads an entry's LLRs-missing flag when the walk of its
@@ -240,12 +235,6 @@ Weaknesses
   channel unit, while the top model takes it at dispatch. The interface
   lets a write made between those points reach the job or not, and no test
   writes ``GAIN`` while a generate job is in flight.
-- The epoch of a search job pushed in the first window after a reset and
-  a new ``SLOT_LOAD`` is not settled: the RTL gave epoch 0 to a UCI decode
-  job of that window, while the invariant checker of the testbench expects
-  the epoch of the push and keeps slot epochs from before the reset. With
-  epoch 0 the job's UE record is empty. That line was left out of the
-  ``udec_missing`` case, and the interface does not yet say which is right.
 - Verilator's incremental build does not relink a testbench when only a C
   model source changes, so a local rerun in an old build folder can use a
   stale model. CI builds from an empty folder.

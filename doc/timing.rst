@@ -51,7 +51,7 @@ Layout is done unit by unit (``make pnr-units``): every unit of the block but
 the decoder core, and the core by its eleven units (hps_sort, hps_scl_path
 with its eight hps_scl_order, hps_scl_llr, hps_scl_pe, hps_scl_chmem,
 hps_scl_nodes, hps_scl_seq, hps_scl_crc, hps_scl_ctrl, hps_scl_ps,
-hps_scl_result), 21 layouts in all. The whole design has about 1.3 million
+hps_scl_result), 22 layouts in all. The whole design has about 1.3 million
 cells, and one layout run of the core (about 523,000 cells) did not get
 through timing repair after global placement in 50 minutes. hps_scl only
 connects its units, so every cell of the core lies in one of the layouts;
@@ -287,18 +287,19 @@ figures are 7.3 ps and -55.5 ps, both from the walk's entry into the tail
 writes. The units that the PBCH generate direction changed in the register file, the
 slot sequencer and the rate matcher (hps_regs, hps_slot, hps_rm) were laid
 out again on that RTL, at two cores each (``SYN_THREADS=2 PNR_CORES=2``),
-with every routed netlist equal to its RTL. Their worst paths are those of
-the UCI RTL. The PBCH Gold start of hps_rm (a ten-column product selected by
-nu) and the PBCH field checks of hps_slot, which are made at the push, are
-not among them. hps_regs was laid out once more after it began to take a
-PBCH decode push, which removes one term from its kind refusal. hps_slot
-now holds 14 fakeregfile macros (the two job
-queues take 5 and 7 tiles of 64 bits since the kind took two bits, and the
-payload store 2), and with the common halo of 2 um the router left two
-end-of-line faults on M5 between the wires of two tied write-mask pins of a
-payload tile. Its layout takes a halo of 4 um (``syn/config.mk``), which
-routes clean. A utilisation of 36, 38 or 42 percent at the common halo left
-hundreds of faults, and the flow's seed changed nothing.
+with every routed netlist equal to its RTL. The worst paths of hps_slot and
+hps_rm are those of the UCI RTL. The PBCH Gold start of hps_rm (a ten-column
+product selected by nu) and the PBCH field checks of hps_slot, which are made
+at the push, are not among them. hps_regs was laid out once more after it
+began to take a PBCH decode push, which removes one term from its kind
+refusal, and its row above is that layout. hps_slot now holds 14
+fakeregfile macros (the two job queues take 5 and 7 tiles of 64 bits since
+the kind took two bits, and the payload store 2), and with the common halo
+of 2 um the router left two end-of-line faults on M5 between the wires of
+two tied write-mask pins of a payload tile. Its layout takes a halo of 4 um
+(``syn/config.mk``), which routes clean. A utilisation of 36, 38 or 42
+percent at the common halo left hundreds of faults, and the flow's seed
+changed nothing.
 
 hps_srch was laid out again on its RTL with the PBCH decode direction
 (``make pnr PNR_TOP=hps_srch PNR_CORES=4 SYN_THREADS=4``), and its row above
@@ -308,9 +309,7 @@ report. In ``make synth-hps_srch`` the worst path by ideal clocks before
 repair runs from ``u_table.last_alloc_valid`` into the ``changed`` flags of
 the decode table (-344.3 ps), which repair closes. No path through the job table, the walk, report assembly or hps_bch
 (where the PBCH winner compare, the zero-syndrome pick and the
-de-interleave sit) is among the 20 worst endpoints that it lists. hps_regs, whose change for the
-PBCH decode push removes one term from the kind refusal, was not laid out
-again.
+de-interleave sit) is among the 20 worst endpoints that it lists.
 
 The other units that the UCI mode changed (hps_cons, hps_enc) were laid
 out again on their final RTL, and hps_cons and every unit of the decoder

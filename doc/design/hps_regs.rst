@@ -147,7 +147,7 @@ take:
 .. code-block:: none
 
    pay_wait = request & write & host.pay_busy &
-              (payload word | (GEN_PUSH & staged KIND = 1))
+              (payload word | (GEN_PUSH & staged KIND = 2))
 
 A payload write or UCI push met by a copy waits with ``pready`` low and is
 judged once the copy has ended, so a push always copies the words as they

@@ -411,7 +411,7 @@ start in the cycle after that.
 UCI decode jobs
 ---------------
 
-A job with KIND 1 is a UCI decode job. It uses the slot, UE, A, E and W of
+A job with KIND 2 is a UCI decode job. It uses the slot, UE, A, E and W of
 the descriptor and the UCI_RNTI and UCI_NID of its UE snapshot. Its table
 entries, store entry and report follow the same slot, kill and order rules as
 a PDCCH job.
@@ -453,7 +453,7 @@ table and every store entry belongs to an earlier job that will report.
 
 The job then issues one lookup per block on consecutive cycles, block 0 with
 ordinal 0 and block 1 with ordinal 1, the last one carrying the end marker.
-The key of a block has KIND 1, the job's slot, AL and A zero, the job index
+The key of a block has KIND 2, the job's slot, AL and A zero, the job index
 and the block in the CCE field, and c_init = uci_c_init_of(UCI_RNTI,
 UCI_NID). The commit stage never appends to an entry with a UCI key, and the
 compare stage never matches one, so each block has its own entry with a
@@ -538,7 +538,7 @@ an entry only after every block of its job has been written.
 Report
 ~~~~~~
 
-Report assembly builds the header with KIND 1, no hits and no flags, then
+Report assembly builds the header with KIND 2, no hits and no flags, then
 sends beat 1 (``rpt_udec_t``) with A, E, W and TWO_BLOCKS. TWO_BLOCKS follows
 the segmentation rule of A and E whatever the status. PASS0, PASS1, MISSING0
 and MISSING1 come from the verdicts when the status is OK and are zero
