@@ -179,7 +179,7 @@ processing:
    slot s.
 2. Generate jobs of slot s - 1 and search jobs of slot s - 2 that are still
    queued or in flight end with status OVERRUN.
-3. Queued jobs tagged s take the epoch of slot s.
+3. Queued jobs tagged s that have not ended take the epoch of slot s.
 4. Bank s mod 2 has its valid bits cleared. It becomes the fill bank of slot s.
    Bank (s - 1) mod 2 is sealed and becomes the search bank of slot s - 1.
 5. The generate window of slot s and the search window of slot s - 1 open.
@@ -248,15 +248,17 @@ Each slot carries the epoch in force after its starting strobe. A job that
 runs carries the epoch of its own slot: a generate or search job tagged s
 reports epoch(s) and runs with the active bank of that epoch's parity. A job
 that ends before its slot starts (LATE, or ABORTED while it waited) reports
-the epoch it was last stamped with. A LATE job is stamped with the current
-epoch at the push. Jobs pushed before the first slot load wait with the
-current epoch; the first slot start marks those whose window has already
-closed as OVERRUN. A job pushed for a slot
+the epoch it was stamped with at the push. An ABORTED job does so whether or
+not its token has left the queue when the strobe of its slot lands. A LATE
+job is stamped with the current epoch at the push. Jobs pushed before the
+first slot load wait with the current epoch; the first slot start marks
+those whose window has already closed as OVERRUN. A job pushed for a slot
 that has already started (the current slot, or for a search job the previous
 slot) takes that slot's epoch at the push. A search job tagged the slot
 before the first loaded slot, which never starts, keeps epoch 0, the epoch
 in force before the first load. Any other job takes the current epoch at the
-push and is restamped by the strobe that begins its slot.
+push and, unless it has ended by then, is restamped by the strobe that begins
+its slot.
 
 At dispatch the job's whole UE record is read from the active bank of its
 epoch's parity in one cycle and travels with the job. After dispatch only the
