@@ -26,8 +26,12 @@ export ADDITIONAL_LIBS = $(foreach macro,$(HPS_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # hps_slot holds 14 register-file macros since the descriptor kind took two
 # bits, and with a halo of 2 um the router left two end-of-line faults on M5
 # between the wires of two tied write-mask pins of a payload tile.
+# Its macros also get their pin edges moved onto the nearest M5 track after
+# macro placement. A payload tile placed with its pin edge 9 nm beside a track
+# left 350 router faults between its pin wires and its own supply pins.
 ifeq ($(DESIGN_NAME),hps_slot)
 export MACRO_PLACE_HALO = 4 4
+export POST_MACRO_PLACE_TCL = $(HPS_ROOT)/syn/macro_tracks.tcl
 else
 export MACRO_PLACE_HALO = 2 2
 endif
