@@ -273,6 +273,8 @@ module hps_slot_formal_check
                                 entry_tag[index] == watch_tag &&
                                 entry_epoch[index] == watch_stamp &&
                                 (entry_status[index] == StLate) == watch_late &&
+                                (entry_status[index] == StOk || entry_status[index] == StLate ||
+                                 watch_doomed) &&
                                 (entry_status[index] != StOk || !watch_doomed ||
                                  (apply_cycle && flag_overrun[index]) ||
                                  (abort_apply && flag_abort[index])) &&

@@ -150,7 +150,10 @@ module hps_slot_formal_queue
             opened_rec[index] <= 1'b1;
           end
           // The strobe that begins slot t restamps the queued jobs of tag t
-          if (apply_cycle && queued[index] && next_slot == tag_rec[index]) begin
+          // that have not ended. No abort is taken in cycles 0 to 3, so the
+          // kill of an earlier abort has gone out by the apply cycle.
+          if (apply_cycle && queued[index] && next_slot == tag_rec[index] && !late_rec[index] &&
+              !doomed_rec[index]) begin
             stamp_rec[index] <= epoch;
           end
           if (begin_cycle && earlier(tag_rec[index], next_slot - SlotW'(Lag))) begin
