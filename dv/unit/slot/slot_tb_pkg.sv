@@ -9,7 +9,6 @@ package slot_tb_pkg;
     int unsigned queue;  // 0 generate, 1 search
     bit [15:0] tag;
     bit [15:0] epoch;
-    bit [15:0] epochs_before[$];  // earlier stamps, for a token that may have left before a restamp
     status_e status;
     bit [7:0] seq;
     bit [2:0] ue;
@@ -128,8 +127,7 @@ package slot_tb_pkg;
             job.status = StOverrun;
             overruns_marked++;
           end
-          if (job.tag == new_slot) begin
-            job.epochs_before.push_back(job.epoch);
+          if (job.tag == new_slot && job.status == StOk) begin
             job.epoch = regs.epoch;
           end
         end

@@ -196,6 +196,7 @@ module tb;
   int unsigned eligible_wait[2];
   int unsigned status_seen[2][8];
   int unsigned pbch_seen[8];
+  int unsigned kept_in_ring[2];  // ended jobs still in the ring when their slot begins
 
   assign gen_rpt.valid  = src_valid[0];
   assign gen_rpt.data   = src_beat[0][RptW-1:0];
@@ -250,7 +251,6 @@ module tb;
     job_entry want;
     status_e seen;
     held_t job;
-    bit epoch_ok;
     bit invalid_now;
     ue_cfg_t want_cfg;
     seen = with_kill(meta.status, queue, tag);
@@ -282,12 +282,8 @@ module tb;
     end
     expect_eq($sformatf("queue %0d seq %0d status", queue, meta.seq), seen, want.status);
 
-    epoch_ok = meta.epoch == want.epoch;
-    if (want.status != StOk && want.status != StInvalid) begin
-      foreach (want.epochs_before[index]) epoch_ok |= meta.epoch == want.epochs_before[index];
-    end
     checks++;
-    if (!epoch_ok)
+    if (meta.epoch != want.epoch)
       fail($sformatf(
            "queue %0d seq %0d epoch %0d, expected %0d", queue, meta.seq, meta.epoch, want.epoch));
     want_cfg = want.no_ue ? '0 : model.regs.cfg(want.epoch[0], want.ue);
@@ -306,6 +302,23 @@ module tb;
     job.due = cycle + $urandom_range(0, report_delay_max);
     held[queue].push_back(job);
     dispatched[queue]++;
+  endfunction
+
+  // The ring holds the last jobs of the model queue, behind those in the
+  // dispatch stages. Called after the model has begun the new slot.
+  function automatic void count_kept(input logic [15:0] new_slot);
+    int ring_first;
+    job_entry job;
+    for (int queue = 0; queue < 2; queue++) begin
+      ring_first = model.queued[queue].size() -
+          (queue == 0 ? int'(host.gen_count) : int'(host.srch_count));
+      for (int index = ring_first; index < model.queued[queue].size(); index++) begin
+        job = model.queued[queue][index];
+        if (job.tag == new_slot && job.status != StOk && job.epoch != model.epoch_cur) begin
+          kept_in_ring[queue]++;
+        end
+      end
+    end
   endfunction
 
   // MONITOR
@@ -585,6 +598,7 @@ module tb;
       if (slot_strobe) begin
         begins = model.strobe(new_slot);
         if (begins) begin
+          count_kept(new_slot);
           kill_expected <= 1'b1;
           kill_want <= '{
               valid: 1'b1,
@@ -1036,6 +1050,38 @@ module tb;
 
   endtask
 
+  // Jobs of the next slot aborted one to three cycles before its strobe, held
+  // in the ring behind a job of a later slot, with a commit at that strobe.
+  // They keep the epoch of their push.
+  task automatic check_abort_before_begin();
+    logic [15:0] tag;
+    int unsigned kept_before[2];
+    kept_before = kept_in_ring;
+    for (int unsigned offset = 1; offset <= 3; offset++) begin
+      tag = model.slot + 16'd1;
+      commit(tag);
+      push_gen(tag + 16'd1);
+      push_srch(tag + 16'd1);
+      repeat (2) begin
+        push_gen(tag);
+        push_srch(tag);
+      end
+      access_at_strobe(offset, RegAbort, {16'd0, tag});
+      idle(20);
+      strobe();  // generate jobs leave
+      idle(20);
+      strobe();  // search jobs leave
+      idle(40);
+    end
+    for (int queue = 0; queue < 2; queue++) begin
+      if (kept_in_ring[queue] != kept_before[queue] + 6) begin
+        fail($sformatf("queue %0d: %0d aborted jobs in the ring as their slot began, expected 6",
+                       queue, kept_in_ring[queue] - kept_before[queue]));
+      end
+    end
+    if (model.queued[0].size() != 0 || model.queued[1].size() != 0) fail("queues not empty");
+  endtask
+
   // PBCH generate jobs with every UE record invalid: each INVALID rule at its
   // boundary, then kills that meet the check in the dispatch stages
   task automatic check_pbch();
@@ -1242,6 +1288,8 @@ module tb;
     $display("abort");
     check_abort();
     check_abort_at_dispatch();
+    $display("abort before the strobe of its slot");
+    check_abort_before_begin();
     $display("pbch generate jobs");
     check_pbch();
     $display("full queue");
