@@ -1338,6 +1338,8 @@ static void apply_abort(int slot, long long start, long long end) {
     job_t *job = &top->jobs[i];
     if (job->slot != slot || job->push_cycle >= end) continue;
     add_kill(job, start, end + HPS_TOP_KILL_SLACK, HPS_TOP_ABORTED);
+    /* ended while it waits for its slot, so no strobe restamps it */
+    if (job->restamp_cycle == -2) job->restamp_cycle = -1;
   }
 }
 

@@ -71,6 +71,7 @@ bind hps_top hps_tb_inv_chk u_chk_inv (
     .m_axis_rpt_tdata (m_axis_rpt_tdata),
     .m_axis_rpt_tlast (m_axis_rpt_tlast),
     .slot_start       (slot_bus.slot_start),
+    .slot_loaded      (slot_bus.slot_loaded),
     .slot             (slot_bus.slot),
     .epoch            (host.epoch)
 );

@@ -22,15 +22,20 @@ module hps_tb_inv_chk
     input logic [    RptW-1:0] m_axis_rpt_tdata,
     input logic                m_axis_rpt_tlast,
     input logic                slot_start,
+    input logic                slot_loaded,
     input logic [   SlotW-1:0] slot,
     input logic [  EpochW-1:0] epoch
 );
 
   // Every pushed job yields one report, in push order, with the epoch it was
-  // pushed under or the epoch of its own slot.
+  // pushed under or the epoch of its own slot. An abort taken before the
+  // job's slot starts ends it unstamped, so an ABORTED report of it must
+  // carry the push epoch.
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [EpochW-1:0] epoch;
+    logic started;  // a slot start of its slot seen since the push
+    logic ended;    // aborted before its slot started
   } pushed_t;
 
   pushed_t pushed[2][$];
@@ -55,23 +60,46 @@ module hps_tb_inv_chk
       reports <= '{0, 0};
       in_packet <= 1'b0;
     end else begin
-      if (slot_start) slot_epoch[slot] = epoch;
+      if (slot_start) begin
+        slot_epoch[slot] = epoch;
+        mark_started(slot);
+      end
       if (apb_done && paddr == RegGenDesc + 12'h014) staged_slot[0] <= pwdata[SlotW-1:0];
       if (apb_done && paddr == RegSrchDesc) staged_slot[1] <= pwdata[SlotW-1:0];
       if (apb_done && !pslverr && paddr == RegGenPush) begin
-        pushed[0].push_back('{slot: staged_slot[0], epoch: epoch});
+        pushed[0].push_back('{slot: staged_slot[0], epoch: epoch, started: 1'b0, ended: 1'b0});
         pushes[0] <= pushes[0] + 1;
       end
       if (apb_done && !pslverr && paddr == RegSrchPush) begin
-        pushed[1].push_back('{slot: staged_slot[1], epoch: epoch});
+        pushed[1].push_back('{slot: staged_slot[1], epoch: epoch, started: 1'b0, ended: 1'b0});
         pushes[1] <= pushes[1] + 1;
       end
       if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
         if (!in_packet) take_header(m_axis_rpt_tdata);
         in_packet <= !m_axis_rpt_tlast;
       end
+      if (apb_done && paddr == RegAbort) mark_ended(pwdata[SlotW-1:0]);
     end
   end
+
+  // JOBS WAITING FOR THEIR SLOT
+  function automatic void mark_started(logic [SlotW-1:0] started_slot);
+    for (int q = 0; q < 2; q++)
+      for (int i = 0; i < pushed[q].size(); i++)
+        if (pushed[q][i].slot == started_slot) pushed[q][i].started = 1'b1;
+  endfunction
+
+  // The current slot is read in the completion cycle, which never falls in
+  // cycles 1 to 4 of strobe processing, so it is still the slot of the take.
+  function automatic void mark_ended(logic [SlotW-1:0] aborted_slot);
+    logic signed [SlotW-1:0] ahead;
+    for (int q = 0; q < 2; q++)
+      for (int i = 0; i < pushed[q].size(); i++) begin
+        ahead = $signed(pushed[q][i].slot - slot);
+        if (pushed[q][i].slot == aborted_slot && !pushed[q][i].started && (!slot_loaded || ahead > 0))
+          pushed[q][i].ended = 1'b1;
+      end
+  endfunction
 
   task automatic take_header(logic [RptW-1:0] header);
     int queue = int'(header[3]);
@@ -92,9 +120,14 @@ module hps_tb_inv_chk
     if (job_slot != job.slot)
       report($sformatf("invariant: %s report seq %0d for slot %0d, the job was pushed for slot %0d",
              name, seq, job_slot, job.slot));
-    if (job_epoch != job.epoch && !(slot_epoch.exists(job.slot) && job_epoch == slot_epoch[job.slot]))
+    if (job.ended && header[2:0] == 3'(StAborted)) begin
+      if (job_epoch != job.epoch)
+        report($sformatf("invariant: %s report seq %0d aborted before slot %0d started carries epoch %0d, not its push epoch %0d",
+               name, seq, job.slot, job_epoch, job.epoch));
+    end else if (job_epoch != job.epoch && !(slot_epoch.exists(job.slot) && job_epoch == slot_epoch[job.slot])) begin
       report($sformatf("invariant: %s report seq %0d carries epoch %0d, neither its push epoch %0d nor its slot's",
              name, seq, job_epoch, job.epoch));
+    end
     reports[queue] <= reports[queue] + 1;
   endtask
 
