@@ -242,6 +242,14 @@ Tests
    * - strobe_apb
      - 1
      - accesses 1 cycle before to 4 cycles after the strobe
+   * - abort_epoch
+     - 1
+     - jobs of a slot aborted 39, 8, 3, 2 and 1 cycles before the strobe
+       that begins it, which applies a commit, report the epoch of their
+       push, both the tokens that left the queue before the strobe and those
+       still queued (search tokens behind a waiting search job). Jobs pushed
+       for the slot after the abort, and jobs whose abort is taken in cycle
+       4, report the new epoch
    * - loopback512
      - 1
      - N = 512 with A = 140 and every node kind, two through noise

@@ -108,7 +108,7 @@ module hps_tb;
   int decodes = 0;
   longint max_cycles = 50_000_000;
   int strobe_on_addr = -1;  // strobe near the next access there
-  int strobe_lead = 0;  // cycles from the strobe to the first access-phase cycle
+  int strobe_lead = 0;  // cycles from the strobe to the first access-phase cycle, below 0 after it
   bit trace_llr = 1'b0;
   bit trace_cmd = 1'b0;
   bit print_reports = 1'b1;
@@ -319,7 +319,7 @@ module hps_tb;
     if (strobe_on_addr == addr && strobe_lead < 0) begin
       strobe_on_addr = -1;
       fork
-        strobe_after_take();
+        strobe_after_take(-strobe_lead);
       join_none
     end
     while (pready !== 1'b1) @(posedge clk);
@@ -609,9 +609,10 @@ module hps_tb;
     slot_strobe <= 1'b0;
   endtask
 
-  // The access taken in the cycle before completes in the strobe cycle
-  task automatic strobe_after_take();
-    @(negedge clk);
+  // The access is taken the given number of cycles before the strobe, so
+  // with one it completes in the strobe cycle
+  task automatic strobe_after_take(int cycles);
+    repeat (cycles) @(negedge clk);
     slot_strobe = 1'b1;
     @(negedge clk);
     slot_strobe = 1'b0;
