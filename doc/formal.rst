@@ -57,10 +57,13 @@ task. The environment it allows:
 
 The models follow strobe processing as the Interface note gives it: the
 kill in cycle 1, the new slot and its epoch visible from cycle 3, queued jobs
-of tag s restamped at the start of slot s, and the window of tag t open during
-slot t (generate) or t + 1 (search). A job is queued, rather than in a
-dispatch stage, while it is among the last ``gen_count`` (or ``srch_count``)
-jobs pushed. The queue model follows one job, whose number is a free constant
+of tag s that have not ended restamped at the start of slot s, and the window
+of tag t open during slot t (generate) or t + 1 (search). A job is queued,
+rather than in a dispatch stage, while it is among the last ``gen_count`` (or
+``srch_count``) jobs pushed. A job has ended once it was pushed LATE or a
+kill for it has gone out. No abort is taken in cycles 0 to 3, so the kill of an
+abort taken before the strobe has gone out when the epoch is applied in
+cycle 2. The queue model follows one job, whose number is a free constant
 of the proof, from push to hand-over, so every job is covered.
 
 .. list-table:: Properties (generate and search queue alike)
@@ -77,7 +80,9 @@ of the proof, from push to hand-over, so every job is covered.
      - the queue count excludes exactly the two dispatch stages, and the next
        sequence number counts pushes
    * - ``p_epoch``
-     - a job carries the epoch it was last stamped with while queued
+     - a job carries the epoch stamped at its push, or the epoch of its slot
+       if it was still queued and had not ended when that slot began, so an
+       aborted job keeps its push epoch wherever its token was
    * - ``p_ok``
      - an OK job is handed over inside its window, with the epoch of its slot
        (generate) or of the slot before (search), no kill for it has gone out,
@@ -180,10 +185,17 @@ beside them, in the ring and in the read stage.
 Five one-line faults were put into copies of the RTL to see the properties
 fail: a search job pushed in its window taking the current epoch instead of
 the previous one, issue not held during strobe processing, the merge always
-preferring the generate stream, restamping only OK entries, and a kill
-ignoring the slot tag. Each was found by a property (``p_epoch``,
-``p_no_issue_in_strobe``, ``p_merge_turn``, ``p_epoch`` and ``p_aborted``)
-with a trace of 5 to 11 cycles.
+preferring the generate stream, restamping every queued entry of the tag
+whatever its status, and a kill ignoring the slot tag. Each was found by a
+property (``p_epoch``, ``p_no_issue_in_strobe``, ``p_merge_turn``,
+``p_epoch`` and ``p_aborted``) with a trace of 5 to 11 cycles. The two epoch
+faults and the kill fault were run as a bounded check of 24 cycles from
+reset with the lemmas removed, where the property fails in cycle 8 on each
+queue the fault reaches, and in cycle 9 for the restamp fault (a job aborted
+in the cycle before the strobe of its slot). The base case of the proof
+does not reach those hand-overs, and its induction step fails on a lemma
+instead (``l_watch_ring``, ``l_stamp_open``, ``l_watch_read`` or
+``l_watch_out``).
 
 Not proved:
 
@@ -595,9 +607,13 @@ leaves the work folders in ``build/formal`` (``hps_slot_TASK`` and
 task fails or ends undecided. With ``FORMAL_JOBS=3`` on a shared 8-core
 machine the whole target took 5 minutes of wall time under a load of about
 8, and 10 to 11 minutes under a load of 15 to 20, with 10 to 11 minutes of
-processor time. The longest task is ``gen4`` of hps_slot (about 7 minutes
-of processor time), and the reuse proof took 1.5 to 4 minutes. Run alone
-under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
+processor time. The longest task is ``gen4`` of hps_slot, and the reuse
+proof took 1.5 to 4 minutes. All six tasks of hps_slot passed with
+``make -j2 formal-hps_slot`` in 2 minutes of wall time and 3.5 minutes of
+processor time under a load of 3 to 5. Run one at a time under the same
+load, ``gen4`` took 2 minutes of processor time, ``srch`` and ``gen`` about
+40 seconds each, and ``timeline``, ``merge`` and ``cover`` under 15 seconds
+each. Run alone under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
 (``uci``), 2 minutes (``uci_reuse``) and 2 minutes (``uci_cover``) of
 processor time, and 2.5, 3.5 and 2 minutes of wall time. All nine tasks of
 hps_srch took 9.5 minutes of wall time and 12 minutes of processor time,

@@ -36,9 +36,9 @@ armed value, or the current slot + 1 (modulo 2^16).
        s - 1, search slot s - 2); every queue entry's tag compared with s
      - commit if due: copy shadow to active bank of parity epoch + 1, epoch + 1
    * - 2
-     - marks OVERRUN and restamps epochs from the compares; epoch of the
-       previous slot becomes the old current one, the current one the new
-       epoch; slot counter becomes s
+     - marks OVERRUN from the compares and gives the new epoch to the OK
+       entries tagged s; epoch of the previous slot becomes the old current
+       one, the current one the new epoch; slot counter becomes s
      - holds
    * - 3 (slot start)
      - ``slot_start`` high, ``slot`` = s and ``fill_bank`` = s mod 2 on
@@ -95,7 +95,8 @@ open now (the current slot, or the current slot - 1 for search):
      - yes
    * - t after w
      - OK
-     - current epoch, restamped by the strobe that begins slot t
+     - current epoch, restamped by the strobe that begins slot t if the
+       status is still OK
      - no
 
 Before the counter is loaded every push takes the second row's status with the
@@ -112,7 +113,7 @@ so a status other than OK is never changed. At the begin of slot s
 
 - entries whose tag is before their window slot (generate: before s; search:
   before s - 1) and whose status is OK become OVERRUN;
-- entries tagged s take the new epoch, whatever their status;
+- entries tagged s whose status is OK take the new epoch;
 - the window-open bit becomes (tag = s) for generate and (tag = s - 1) for
   search.
 
@@ -120,7 +121,10 @@ An ABORT write for slot a is taken in cycle A0 when no strobe processing is
 under way. The kill (ABORTED, both slots a) goes out in A1 together with the
 compare, and in A2 entries tagged a with status OK become ABORTED. Issue is
 stopped in A1 and A2, and an entry that a push fills in those cycles is not
-marked, so a job pushed for slot a after the abort runs normally.
+marked, so a job pushed for slot a after the abort runs normally. Because no
+abort is taken in cycles 0 to 3 of strobe processing, an abort taken before
+a strobe has marked its entries by cycle 1, and the restamp in cycle 2 sees
+their final status.
 
 Dispatch
 ~~~~~~~~
@@ -287,9 +291,11 @@ Decisions
   whose window has already passed as OVERRUN.
 - A LATE job takes the current epoch. It never runs, and its report still
   carries a defined epoch.
-- A token leaves as soon as it reaches the head, so a job aborted before its
-  slot begins reports the epoch stamped at its push (or at a later slot start
-  it waited through), not the epoch of its slot.
+- Only entries whose status is still OK are restamped. A job aborted before
+  its slot begins therefore reports the epoch of its push, whether its token
+  left the ring at once or still waited behind a job of a later slot when the
+  strobe came. Restamping every entry of the tag would make that epoch depend
+  on the queue contents.
 - OVERRUN is counted from report headers. Jobs that a strobe ends downstream
   are only known by their reports.
 - A kill in the cycle a job enters the dispatch register is applied before the
@@ -330,10 +336,15 @@ and of jobs held in the dispatch register and in flight, a push, a commit and
 a search push in each cycle of strobe processing, aborts of queued, waiting
 and in-flight jobs with a push for the aborted slot after the abort, an abort
 while the dispatch stages drain in each of the four cycles after it, an abort
-next to a strobe, a full queue, a reset in random traffic and a slot counter
-wrapping through 0xFFFF. Random traffic with commits, aborts, UCI and PBCH
-pushes and random backpressure fills the rest, and the test fails unless each
-queue has dispatched jobs of every status.
+next to a strobe, an abort one, two and three cycles before the strobe of
+its slot with a commit at that strobe and two aborted jobs held in the ring
+of each queue behind a job of a later slot, a full queue, a reset in random
+traffic and a slot counter wrapping through 0xFFFF. The section with the
+aborts before the strobe fails unless the model finds those six aborted jobs
+of each queue in the ring when their slot begins, and every one of them must
+report the epoch of its push. Random traffic with commits, aborts, UCI and
+PBCH pushes and random backpressure fills the rest, and the test fails unless
+each queue has dispatched jobs of every status.
 
 PBCH generate jobs are pushed with every UE record invalid and the UE bits of
 word 6 set. A directed section puts each INVALID rule at its boundary (CELL
