@@ -179,6 +179,11 @@ Weaknesses
   hypothesis as plain writes, as for a PDCCH candidate, because the core
   decodes a PBCH command in PDCCH mode. A PBCH rate recovery that relied on
   the accumulate writes of UCI blocks would show as a monitor failure.
+- The top model leaves the LLR words of an overrun loopback job undecided
+  until the testbench sees the valid-bit clear of its range, and empty after
+  it. It does not use the rule that the clear lands before the job's report
+  header, so a search of that slot that read the words earlier would be
+  checked against empty words.
 - A UCI decode job that waits for a result-store entry, or for decode-table
   entries for its blocks, holds every search job behind it in its queue.
 - The result walk reads an entry's LLRs-missing flag when the walk of its
@@ -235,6 +240,12 @@ Weaknesses
   channel unit, while the top model takes it at dispatch. The interface
   lets a write made between those points reach the job or not, and no test
   writes ``GAIN`` while a generate job is in flight.
+- The invariant checker of the testbench keeps the slot epochs it saw
+  before a reset. After a reset and a new ``SLOT_LOAD`` it accepts for a
+  job either its push epoch or the epoch that its slot had before the
+  reset. No directed test pushes a search job tagged the slot before the
+  first loaded slot, so the rule that such a job keeps epoch 0 is checked
+  only where random traffic reaches it.
 - Verilator's incremental build does not relink a testbench when only a C
   model source changes, so a local rerun in an old build folder can use a
   stale model. CI builds from an empty folder.
