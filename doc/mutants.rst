@@ -7,7 +7,7 @@ test bug: one line of RTL changed in a copy of ``rtl/`` under
 fastest test of the CI set that contains its file, and a test that still
 passes has a gap unless the change cannot be seen from outside.
 
-The mutant table ``dv/mutants/table.tsv`` holds 231 rows. Every RTL file with
+The mutant table ``dv/mutants/table.tsv`` holds 232 rows. Every RTL file with
 logic holds at least two of them, with a control and a datapath row where the
 file has lines of both classes. Interfaces, packages, the generated tables
 and the tops of the decoder core (``hps_scl``) and the search controller
@@ -193,6 +193,10 @@ took their place. The later rows were drawn per file.
   eleven older rows of the two files moved to the new lines of their
   identical text. Six of them (m12, m67 and m189 to m192) had been one line
   above their text since the LLRs-missing flag was added.
+- m508 was drawn with ``-f 2`` from the restamp condition of the job queue
+  ``hps_slot_queue`` (line 146), which restamps a queued entry at the strobe
+  only while its status is OK. The line is the only candidate of its group,
+  so the draw gave one row, which inverts the condition.
 
 Fault operators
 ---------------
@@ -379,7 +383,7 @@ proof passed, and every other row was killed.
 Results
 -------
 
-Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
+Of the 232 rows, 218 are killed, 14 are proven equivalent and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -450,8 +454,8 @@ Of the 231 rows, 217 are killed, 14 are proven equivalent and none is waived.
      - 0
      - 0
    * - slot
-     - 16
-     - 13
+     - 17
+     - 14
      - 3 (m48, m80, m131)
      - 0
    * - sort
@@ -489,6 +493,13 @@ first PBCH report never leaves. The older rows of the changed files were not
 rerun. When the changed files were formatted, m506 first stayed on its old
 line number, which then held the reset of the same flag, and survived the
 CI run there; it was put back on the idle-cycle clear it was drawn on.
+
+With the restamp rule of the job queue, m508 and the three older rows of
+``hps_slot_queue`` were run one at a time with ``make mutants ID=ROW``. m508
+and m259 are killed in under 1 s by the slot test's compare of the first
+dispatched job with its model. m48 and m80 survive as before, and their
+proofs (``m48.sby``, ``m80.sby``) pass again on the changed queue, both tasks
+each. The other rows of ``hps_slot`` were not rerun.
 
 Killed by checks added for them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -785,7 +796,9 @@ of its job, which ``hps_rm_chk`` asserts in simulation (``a_closing_is_last``).
 The miters were shown able to fail. The m48 miter without its begin
 assumption and the m80 miter against a copy whose read stage drops the
 epoch do not prove, and a bounded check of eight cycles fails them in
-cycles 2 and 3. The m40 bank miter without its assumption fails in cycle 3,
+cycles 2 and 3. With the restamp of OK entries only, the m80 miter fails the
+same bounded check in step 4 against a copy that also restamps the entries
+that have ended. The m40 bank miter without its assumption fails in cycle 3,
 and the decode check fails at once without the APB4 rule. For m72, bounded
 checks (SymbiYosys ``mode bmc``, the m72 files with one change each) fail
 every task on a broken copy: the crc miter against a mutant copy whose
