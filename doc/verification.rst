@@ -471,7 +471,7 @@ Results
        CI run
      - ``make formal``
    * - mutants
-     - 231 rows: 217 killed, 14 proven equivalent by proofs that the run
+     - 232 rows: 218 killed, 14 proven equivalent by proofs that the run
        runs, none waived (Mutant testing note)
      - ``make mutants``
    * - gate-level runs

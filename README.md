@@ -151,7 +151,7 @@ produced it. Missed targets are marked.
 | whole design, synthesis at 600 MHz, final RTL | no negative slack | estimate +3.8 ps (1,436,575 cells); the tool's second timing of the whole netlist misses by 21 ps on `u_scl1.u_seq.step_output` into `u_scl1.u_path.parity_least` of the decoder core (missed); the two attempts on hps_chan and hps_srch are in the known issues | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.6% (4,575 of 4,583 lines and 1,876 of 1,884 branches, 25 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the PBCH points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries, its PBCH decode jobs at 2 jobs and 2 or 4 entries with up to three hypotheses | `make formal` |
-| mutants (deliberate test bugs), 231 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory and the PBCH mode changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 217 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
+| mutants (deliberate test bugs), 232 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory, the PBCH mode and the restamp rule of the job queue changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 218 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 6 passed, 0 failed, on the final RTL, the channel memory of the core case unknown at the start like every other register | `make gls` |
 | top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes on the final RTL: 899,530 cells with the core counted once, synthesis 453 s, simulation 109 s | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
