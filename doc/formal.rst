@@ -613,15 +613,7 @@ proof took 1.5 to 4 minutes. All six tasks of hps_slot passed with
 processor time under a load of 3 to 5. Run one at a time under the same
 load, ``gen4`` took 2 minutes of processor time, ``srch`` and ``gen`` about
 40 seconds each, and ``timeline``, ``merge`` and ``cover`` under 15 seconds
-each. Run alone under a load of about 21, the UCI tasks of hps_srch took 1.5 minutes
-(``uci``), 2 minutes (``uci_reuse``) and 2 minutes (``uci_cover``) of
-processor time, and 2.5, 3.5 and 2 minutes of wall time. All nine tasks of
-hps_srch took 9.5 minutes of wall time and 12 minutes of processor time,
-with two solvers at a time under a load of about 16. After the LLRs-missing
-flag, the kind lemma and the early compare of the commit bypass, all nine
-tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 2.5 minutes of
-wall time under a load of about 7. With PBCH jobs in the harness (the
-three PBCH tasks added, and the UCI tasks taking PBCH jobs as well), all
+each. All
 twelve tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 4.5
 minutes of wall time under a load of about 9. Run alone, one or two at a
 time, ``bch`` took 23 seconds, ``bch_cover`` 1.5 minutes and ``bch_reuse``

@@ -238,7 +238,7 @@ proved every routed netlist equal to the RTL of its unit.
    :widths: 13 9 7 9 7 7 7 7 34
 
    "hps_regs", "38,235", "1.2", "45,334", "125.0", "513.9", "27.5", "15.4", "``req_word`` into ``rdata_q`` (estimate)"
-   "hps_slot", "32,962", "17.2", "46,396", "142.3", "502.3", "26.9", "19.8", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
+   "hps_slot", "32,976", "0.6", "45,464", "127.1", "495.5", "23.0", "18.3", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
    "hps_bch", "370", "81.8", "500", "289.5", "783.6", "21.8", "17.5", "port ``port.req_cell`` into ``mask_q``"
    "hps_dci", "29,480", "3.7", "38,508", "150.4", "864.7", "25.1", "16.6", "``window_q`` into ``crc11_q``"
    "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
@@ -287,19 +287,32 @@ figures are 7.3 ps and -55.5 ps, both from the walk's entry into the tail
 writes. The units that the PBCH generate direction changed in the register file, the
 slot sequencer and the rate matcher (hps_regs, hps_slot, hps_rm) were laid
 out again on that RTL, at two cores each (``SYN_THREADS=2 PNR_CORES=2``),
-with every routed netlist equal to its RTL. The worst paths of hps_slot and
-hps_rm are those of the UCI RTL. The PBCH Gold start of hps_rm (a ten-column
-product selected by nu) and the PBCH field checks of hps_slot, which are made
-at the push, are not among them. hps_regs was laid out once more after it
+with every routed netlist equal to its RTL. The worst path of hps_rm is
+that of the UCI RTL, and its PBCH Gold start (a ten-column product selected
+by nu) is not among the worst. hps_regs was laid out once more after it
 began to take a PBCH decode push, which removes one term from its kind
-refusal, and its row above is that layout. hps_slot now holds 14
-fakeregfile macros (the two job queues take 5 and 7 tiles of 64 bits since
-the kind took two bits, and the payload store 2), and with the common halo
-of 2 um the router left two end-of-line faults on M5 between the wires of
-two tied write-mask pins of a payload tile. Its layout takes a halo of 4 um
-(``syn/config.mk``), which routes clean. A utilisation of 36, 38 or 42
-percent at the common halo left hundreds of faults, and the flow's seed
-changed nothing.
+refusal, and its row above is that layout.
+
+hps_slot was laid out again on its RTL with the restamp of OK entries only
+(``make pnr PNR_TOP=hps_slot``, at the default four cores), and its row
+above is that layout. Its worst path is the late check of a pushed slot tag,
+as before, and the PBCH field checks, which are made at the push, are not
+among the worst. The unit holds 14 fakeregfile macros (the two job queues
+take 5 and 7 tiles of 64 bits, and the payload store 2), and it takes two
+placement settings of its own in ``syn/config.mk``:
+
+- A halo of 4 um. With the common halo of 2 um the router left two
+  end-of-line faults on M5 between the wires of two tied write-mask pins of
+  a payload tile. A utilisation of 36, 38 or 42 percent at the common halo
+  left hundreds of faults, and the flow's seed changed nothing.
+- ``syn/macro_tracks.tcl`` after macro placement, which moves each macro by
+  less than half a track pitch so that its pin edge lies on an M5 track,
+  and moves its halo with it. The placer put the pin edge of a payload tile
+  9 nm beside a track, and the router left 350 faults between that tile's
+  pin wires and its own supply pins. The same placement with the tile moved
+  onto the track routed clean, while a move by whole track pitches kept the
+  faults. The 13 moves of the final layout are 5 to 24 nm. No other unit
+  runs the script.
 
 hps_srch was laid out again on its RTL with the PBCH decode direction
 (``make pnr PNR_TOP=hps_srch PNR_CORES=4 SYN_THREADS=4``), and its row above

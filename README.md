@@ -153,7 +153,7 @@ produced it. Missed targets are marked.
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries, its PBCH decode jobs at 2 jobs and 2 or 4 entries with up to three hypotheses | `make formal` |
 | mutants (deliberate test bugs), 232 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory, the PBCH mode and the restamp rule of the job queue changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 218 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 6 passed, 0 failed, on the final RTL, the channel memory of the core case unknown at the start like every other register | `make gls` |
-| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes on the final RTL: 899,530 cells with the core counted once, synthesis 453 s, simulation 109 s | `make gls-hps_top` |
+| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes on the final RTL: 899,544 cells with the core counted once, synthesis 411 s, simulation 118 s | `make gls-hps_top` |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate and decode jobs at the top level, every symbol, loopback LLR and report against the model | pass | pass in both simulators (16 top-level lines), the LLRs-missing flag included (`udec_missing`) | `make test` |
