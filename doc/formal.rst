@@ -599,25 +599,22 @@ job index taken in again in 10, and a report with a hit in 21.
 Running
 -------
 
-``make formal`` runs both SymbiYosys files from ``dv/formal``, which share
-the make job slots (``FORMAL_JOBS``, by default the number of cores, or in
-the CI set the slots of the test runner's pool), and
-leaves the work folders in ``build/formal`` (``hps_slot_TASK`` and
-``hps_srch_TASK``, each with its log and any trace). The target fails when a
-task fails or ends undecided. With ``FORMAL_JOBS=3`` on a shared 8-core
-machine the whole target took 5 minutes of wall time under a load of about
-8, and 10 to 11 minutes under a load of 15 to 20, with 10 to 11 minutes of
-processor time. The longest task is ``gen4`` of hps_slot, and the reuse
-proof took 1.5 to 4 minutes. All six tasks of hps_slot passed with
+``make formal`` runs both SymbiYosys files from ``dv/formal``, which share the
+make job slots (``FORMAL_JOBS``, by default the number of cores, or in the CI
+set the slots of the test runner's pool), and leaves the work folders in
+``build/formal`` (``hps_slot_TASK`` and ``hps_srch_TASK``, each with its log
+and any trace). The target fails when a task fails or ends undecided. In the
+CI run of ``.ci/run`` on the 8-core machine here, beside the other lines of
+the test list, the whole target took 508 s of wall time, and its longest task
+was ``bch_cover`` of hps_srch (507 s). All six tasks of hps_slot passed with
 ``make -j2 formal-hps_slot`` in 2 minutes of wall time and 3.5 minutes of
-processor time under a load of 3 to 5. Run one at a time under the same
-load, ``gen4`` took 2 minutes of processor time, ``srch`` and ``gen`` about
-40 seconds each, and ``timeline``, ``merge`` and ``cover`` under 15 seconds
-each. All
-twelve tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 4.5
-minutes of wall time under a load of about 9. Run alone, one or two at a
-time, ``bch`` took 23 seconds, ``bch_cover`` 1.5 minutes and ``bch_reuse``
-under half a minute of wall time. A single task runs as shown below.
+processor time under a load of 3 to 5. Run one at a time under the same load,
+``gen4`` took 2 minutes of processor time, ``srch`` and ``gen`` about 40
+seconds each, and ``timeline``, ``merge`` and ``cover`` under 15 seconds each.
+All twelve tasks of hps_srch passed with ``make -j2 formal-hps_srch`` in 4.5
+minutes of wall time under a load of about 9. Run alone, one or two at a time,
+``bch`` took 23 seconds, ``bch_cover`` 1.5 minutes and ``bch_reuse`` under
+half a minute of wall time. A single task runs as shown below.
 
 .. code-block:: none
 

@@ -991,8 +991,9 @@ the cycle in which that slot starts (cycle 3 of strobe processing), and the
 beat is judged against the new slot. A beat handled in cycle 3 of strobe
 processing is written after the new fill bank's clear and stays valid.
 ``tready`` is low from cycle t + 1 through cycle h and high again in cycle
-h + 1, which is the earliest cycle in which the next beat can transfer. A packet of the current slot with no
-loopback traffic streams at one beat per cycle.
+h + 1, which is the earliest cycle in which the next beat can transfer. A
+packet of the current slot with no loopback traffic streams at one beat per
+cycle.
 
 A reset discards a held beat, which is neither written nor counted. Cycle
 R + 3 never holds a beat, so ``tready`` is high in that cycle and a beat with
@@ -1164,21 +1165,21 @@ Status
        stage of the generate chain, UCI and PBCH decode checks when the
        search controller takes the job in)
 
-A job keeps the first status other than OK that it receives, so a kill in
-the same cycle as the descriptor check wins over INVALID. An ``ABORT`` access
-that completes in cycle T reaches every stage by cycle T + 2, so a report
-offered at its unit's output (hps_chan for generate jobs, hps_srch for search
-jobs) up to that cycle can still carry OK. A report that is not OK carries no
-hits and no flags other than TRUNCATED, and a generate report gives the
-number of symbols produced before the job ended. An aborted or overrun
-loopback job clears the valid bits of its CCE range in the bank it wrote,
-so a later search of that candidate reads zero LLRs there, and a later UCI
-or PBCH decode of that range fails with its LLRs-missing flag. A job that
-wrote no LLR clears nothing. The clear lands before the job's report header
-is offered. A job that will not run still passes through its pipeline and
-reports behind every earlier job of its queue. A search report whose header beat has been offered on the
-report stream keeps its status, and its hits stay in the hit memory until its
-last beat has transferred.
+A job keeps the first status other than OK that it receives, so a kill in the
+same cycle as the descriptor check wins over INVALID. An ``ABORT`` access that
+completes in cycle T reaches every stage by cycle T + 2, so a report offered
+at its unit's output (hps_chan for generate jobs, hps_srch for search jobs) up
+to that cycle can still carry OK. A report that is not OK carries no hits and
+no flags other than TRUNCATED, and a generate report gives the number of
+symbols produced before the job ended. An aborted or overrun loopback job
+clears the valid bits of its CCE range in the bank it wrote, so a later search
+of that candidate reads zero LLRs there, and a later UCI or PBCH decode of
+that range fails with its LLRs-missing flag. A job that wrote no LLR clears
+nothing. The clear lands before the job's report header is offered. A job that
+will not run still passes through its pipeline and reports behind every
+earlier job of its queue. A search report whose header beat has been offered
+on the report stream keeps its status, and its hits stay in the hit memory
+until its last beat has transferred.
 
 When requests meet
 ------------------

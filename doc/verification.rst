@@ -528,38 +528,39 @@ signals a netlist does not have).
      - 2
      - pass, 15,926 checks
    * - hps_regs
-     - hps_regs (38,121)
-     - 20
+     - hps_regs (38,235)
+     - 36
      - 3
-     - pass, 558,643 checks
+     - pass, 645,455 checks
    * - hps_llrbuf
      - hps_llrbuf (28,187)
-     - 16
-     - 2
+     - 24
+     - 3
      - pass, 16,443 words and 89,448 reads, each with its valid bit
    * - hps_slot
-     - hps_slot (32,637), hps_regs in RTL
-     - 18
-     - 6
-     - pass, 818,343 checks
+     - hps_slot (32,976), hps_regs in RTL
+     - 62
+     - 9
+     - pass, 836,923 checks
    * - hps_srch
-     - hps_srch (107,002)
-     - 31
-     - 18
-     - pass, 25 phases, 198 reports
+     - hps_srch (114,862)
+     - 90
+     - 32
+     - pass, 32 passed and 0 failed
    * - hps_scl_units
-     - hps_scl_ctrl and hps_scl_path (162,767)
-     - 101
-     - 257
-     - pass, 601 checks of the core test
+     - hps_scl_ctrl and hps_scl_path (162,080)
+     - 525
+     - 893
+     - pass, 819 checks of the core test
    * - hps_top
-     - all eleven units (888,830, or 1,425,563 with both cores)
-     - 537
-     - 121
+     - all eleven units (899,544 with the core counted once)
+     - 411
+     - 118
      - pass, loopback seed 1, 30,995 cycles and 192,285 checks
 
 The table is the run of ``make gls`` and ``make gls-hps_top`` on the present
-RTL, the cases of ``make gls`` one after the other. A plain write of the
+RTL, the cases of ``make gls`` one after the other at low priority beside a
+CI run, which stretched the times of the later cases. A plain write of the
 channel memory takes its value without the old word, so a position that was
 never written before does not make the written value unknown. Both the
 ``hps_scl_units`` case, where the memory runs as RTL, and ``hps_top``, where
