@@ -34,8 +34,7 @@ module hps_tb_inv_chk
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [EpochW-1:0] epoch;
-    logic started;  // a slot start of its slot seen since the push
-    logic ended;    // aborted before its slot started
+    logic ended;  // aborted before its slot started
   } pushed_t;
 
   pushed_t pushed[2][$];
@@ -60,18 +59,15 @@ module hps_tb_inv_chk
       reports <= '{0, 0};
       in_packet <= 1'b0;
     end else begin
-      if (slot_start) begin
-        slot_epoch[slot] = epoch;
-        mark_started(slot);
-      end
+      if (slot_start) slot_epoch[slot] = epoch;
       if (apb_done && paddr == RegGenDesc + 12'h014) staged_slot[0] <= pwdata[SlotW-1:0];
       if (apb_done && paddr == RegSrchDesc) staged_slot[1] <= pwdata[SlotW-1:0];
       if (apb_done && !pslverr && paddr == RegGenPush) begin
-        pushed[0].push_back('{slot: staged_slot[0], epoch: epoch, started: 1'b0, ended: 1'b0});
+        pushed[0].push_back('{slot: staged_slot[0], epoch: epoch, ended: 1'b0});
         pushes[0] <= pushes[0] + 1;
       end
       if (apb_done && !pslverr && paddr == RegSrchPush) begin
-        pushed[1].push_back('{slot: staged_slot[1], epoch: epoch, started: 1'b0, ended: 1'b0});
+        pushed[1].push_back('{slot: staged_slot[1], epoch: epoch, ended: 1'b0});
         pushes[1] <= pushes[1] + 1;
       end
       if (m_axis_rpt_tvalid && m_axis_rpt_tready) begin
@@ -83,20 +79,16 @@ module hps_tb_inv_chk
   end
 
   // JOBS WAITING FOR THEIR SLOT
-  function automatic void mark_started(logic [SlotW-1:0] started_slot);
-    for (int q = 0; q < 2; q++)
-      for (int i = 0; i < pushed[q].size(); i++)
-        if (pushed[q][i].slot == started_slot) pushed[q][i].started = 1'b1;
-  endfunction
-
   // The current slot is read in the completion cycle, which never falls in
   // cycles 1 to 4 of strobe processing, so it is still the slot of the take.
+  // Slots only move forward while jobs are queued, so a job whose slot is
+  // still ahead has not seen it start.
   function automatic void mark_ended(logic [SlotW-1:0] aborted_slot);
     logic signed [SlotW-1:0] ahead;
     for (int q = 0; q < 2; q++)
       for (int i = 0; i < pushed[q].size(); i++) begin
         ahead = $signed(pushed[q][i].slot - slot);
-        if (pushed[q][i].slot == aborted_slot && !pushed[q][i].started && (!slot_loaded || ahead > 0))
+        if (pushed[q][i].slot == aborted_slot && (!slot_loaded || ahead > 0))
           pushed[q][i].ended = 1'b1;
       end
   endfunction
