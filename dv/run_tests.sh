@@ -134,7 +134,8 @@ build_slots=$((jobs > 1 ? 2 : 1))
 # ONE RUN
 # Runs one simulator of a line (half v or e), both one after the other (s),
 # or a Python or make line (x), and writes a result file per simulator, which
-# appears only once that run has ended
+# appears only once that run has ended. The two simulators of a line may end
+# in the same moment, so each writes its result under a name of its own first.
 run_half() {
   local index=$1 half=$2 line=${lines[$1]//build\/ci\//$build/}
   local kind name seed top dut filelist sources reason="" label log code ok extra plusargs binary start
@@ -167,8 +168,8 @@ run_half() {
         ;;
     esac
     if verdict "$code" "$log" "$kind"; then ok=yes; else ok=no; fi
-    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
-    mv "$results/$index.part" "$results/$index.x"
+    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.x.part"
+    mv "$results/$index.x.part" "$results/$index.x"
     return
   fi
 
@@ -188,8 +189,8 @@ run_half() {
       code=1
     fi
     if verdict "$code" "$log"; then ok=yes; else ok=no; fi
-    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
-    mv "$results/$index.part" "$results/$index.v"
+    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.v.part"
+    mv "$results/$index.v.part" "$results/$index.v"
     start=$SECONDS
   fi
 
@@ -203,10 +204,10 @@ run_half() {
       timeout "${TIMEOUT:-900}" bash -c "eval \"\$SIM2_RUN\"" >"$log" 2>&1
     code=$?
     if verdict "$code" "$log"; then ok=yes; else ok=no; fi
-    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.part"
-    cp "$results/$index.part" "$results/sim2/$label.part"
+    record "$label" "$ok" "$reason" $((SECONDS - start)) >"$results/$index.e.part"
+    cp "$results/$index.e.part" "$results/sim2/$label.part"
     mv "$results/sim2/$label.part" "$results/sim2/$label"
-    mv "$results/$index.part" "$results/$index.e"
+    mv "$results/$index.e.part" "$results/$index.e"
   fi
 }
 
