@@ -62,7 +62,9 @@ Missed targets
 Failing tests
 -------------
 
-These cases of the CI set fail, each marked known in its line:
+These cases of the CI set fail in Verilator and are marked known in their
+lines. The mark covers the Verilator run only, so the event simulator's run
+of each line must pass:
 
 - ``scl_pbch`` seed 3 (the core test's PBCH part): Verilator stops at the
   early-end assertion ``a_dead_complete`` during a PDCCH decode that the

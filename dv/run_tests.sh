@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs the tests of a list file and prints one summary line.
-# List lines, each optionally ending in "# known: reason" or "# after: NAME":
+# List lines, each optionally ending in "# known: reason" (a failure of the
+# Verilator run that is listed) or "# after: NAME":
 #   py NAME SCRIPT [ARGS...]
 #   make NAME TARGET
 #   unit|top NAME SEED TOP DUT FILELIST [C SOURCES...] [+PLUSARGS...]
@@ -117,7 +118,7 @@ build_one() {
   : >"$log"
   for source in "$@"; do
     local object="$dir/c/$(basename "${source%.c}").o"
-    cc -std=gnu11 -O2 -fPIC -c "$source" -o "$object" >>"$log" 2>&1 || { echo 1 >"$dir/built"; return; }
+    cc -std=gnu11 -O2 -fPIC -c "$source" -o "$object" >>"$log" 2>&1 || { echo 1 >"$dir/built.part"; mv "$dir/built.part" "$dir/built"; return; }
     case $object in
       /*) objects+=("$object") ;;
       *) objects+=("$PWD/$object") ;;
@@ -127,7 +128,8 @@ build_one() {
     "${options[@]}" \
     -CFLAGS -O1 -Mdir "$dir" -o "tb_$name" --top-module "$top" -f "$filelist" "${objects[@]}" -LDFLAGS -lm \
     >>"$log" 2>&1
-  echo $? >"$dir/built"
+  echo $? >"$dir/built.part"
+  mv "$dir/built.part" "$dir/built"
 }
 build_slots=$((jobs > 1 ? 2 : 1))
 
@@ -196,6 +198,7 @@ run_half() {
 
   if [ "$half" != v ]; then
     # Same test in the team's simulator from a random start state
+    reason=""
     label="${kind}_${name}_s${seed}_sim2"
     log="$build/logs/$label.log"
     plusargs="+seed=$seed $extra"
@@ -241,8 +244,8 @@ while read -r line; do
       # same file, so they run one after the other
       [[ $line == *build/ci/* ]] && [ "$sims" = both ] && halves[index]=s
       if [ "$sims" != event ]; then
-        key="$top $filelist ${sources%%+*}"
-        key=${key% }
+        read -ra words <<<"$top $filelist ${sources%%+*}"
+        key="${words[*]}"
         if [ -z "${build_of[$key]:-}" ]; then
           binary=$name
           [ "$kind" = top ] && binary=top
