@@ -605,8 +605,8 @@ set the slots of the test runner's pool), and leaves the work folders in
 ``build/formal`` (``hps_slot_TASK`` and ``hps_srch_TASK``, each with its log
 and any trace). The target fails when a task fails or ends undecided. In the
 CI run of ``.ci/run`` on the 8-core machine here, beside the other lines of
-the test list, the whole target took 347 s of wall time, and its longest task
-was ``bch_cover`` of hps_srch (346 s). All six tasks of hps_slot passed with
+the test list, the whole target took 381 s of wall time, and its last task
+to end was ``bch_cover`` of hps_srch. All six tasks of hps_slot passed with
 ``make -j2 formal-hps_slot`` in 2 minutes of wall time and 3.5 minutes of
 processor time under a load of 3 to 5. Run one at a time under the same load,
 ``gen4`` took 2 minutes of processor time, ``srch`` and ``gen`` about 40
