@@ -121,9 +121,12 @@ FORMAL_SETS := hps_slot hps_srch
 .PHONY: formal $(addprefix formal-,$(FORMAL_SETS))
 
 FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 1800
 
 # The summary counts the tasks of both proof files by their closing line.
 # Under a jobserver (the CI list) the tasks take their slots from it instead.
+# A proof file has a time limit because the prover keeps the slot of a process
+# it stops, so a failing task could otherwise leave the pool empty for good.
 FORMAL_J = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
 
 formal:
@@ -135,9 +138,10 @@ formal:
 
 $(addprefix formal-,$(FORMAL_SETS)): formal-%:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
+	cd dv/formal && TMPDIR=/tmp timeout -k 60 $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
 	  > $(abspath $(BUILD))/formal/$*.log 2>&1; status=$$?; \
-	  grep -h 'DONE' $(abspath $(BUILD))/formal/$*.log; exit $$status
+	  grep -h 'DONE' $(abspath $(BUILD))/formal/$*.log; \
+	  [ $$status -ne 124 ] || echo "formal-$*: FAILED, time limit of $(FORMAL_TIMEOUT) s reached"; exit $$status
 
 # STRUCTURAL CHECK
 elab:

@@ -603,7 +603,8 @@ Running
 make job slots (``FORMAL_JOBS``, by default the number of cores, or in the CI
 set the slots of the test runner's pool), and leaves the work folders in
 ``build/formal`` (``hps_slot_TASK`` and ``hps_srch_TASK``, each with its log
-and any trace). The target fails when a task fails or ends undecided. In the
+and any trace). The target fails when a task fails or ends undecided, or
+when a proof file runs past ``FORMAL_TIMEOUT`` (1,800 s). In the
 CI run of ``.ci/run`` on the 8-core machine here, beside the other lines of
 the test list, the whole target took 381 s of wall time, and its last task
 to end was ``bch_cover`` of hps_srch. All six tasks of hps_slot passed with

@@ -281,11 +281,11 @@ line per proof and ``proofs: N proved, M failed``.
 
 The run of the final table below was made on a shared 8-core machine that
 other jobs kept at a load average of 25 to 45, four rows at a time
-(``JOBS=4``) and with a wall-clock limit of 900 s, because at that load the
-slowest rows come close to the limit of 300 s that CI keeps. The rows took
-3,651 s of simulator time and the unchanged copies 468 s. A killed row ends
-at its first failure, so a row can be shorter than its unchanged copy. The
-decoder core and search tests take most of the time.
+(``JOBS=4``) and with a wall-clock limit of 900 s per run. CI keeps the limit
+of 1,800 s (``TIMEOUT``). The rows took 3,651 s of simulator time and the
+unchanged copies 468 s. A killed row ends at its first failure, so a row can
+be shorter than its unchanged copy. The decoder core and search tests take
+most of the time.
 
 .. list-table::
    :header-rows: 1

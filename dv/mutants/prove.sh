@@ -73,7 +73,8 @@ prove_one() {
   if [ -f "dv/mutants/$id.sby" ]; then
     rm -rf "$work/sby_$id"
     mkdir -p "$work/sby_$id"
-    (cd dv/mutants && TMPDIR=/tmp sby -f -j "$proof_jobs" --prefix "$work_abs/sby_$id/$id" \
+    # A time limit, because the prover keeps the slot of a process it stops
+    (cd dv/mutants && TMPDIR=/tmp timeout -k 60 "${TIMEOUT:-1800}" sby -f -j "$proof_jobs" --prefix "$work_abs/sby_$id/$id" \
       "$id.sby") >"$log" 2>&1
     status=$?
     result="$(grep -c '\] DONE (PASS' "$log") of $(grep -c '\] DONE (' "$log") tasks passed"
