@@ -22,23 +22,23 @@ split into one port per modport member, so no wrapper is needed.
    * - target
      - what it runs
    * - ``make elab``
-     - gatesyn lint of ``hps_top``: no latch, loop, undriven or multiply
-       driven net
+     - structural check of ``hps_top`` by synthesis: no latch, loop,
+       undriven or multiply driven net
    * - ``make synth-UNIT``, ``make synth-units``
-     - gatesyn (``tools/synth.tcl``) on one unit or all of them; fails when
+     - synthesis (``tools/synth.tcl``) on one unit or all of them; fails when
        the estimate of the layout misses the clock. Writes ``summary.txt``,
        ``estimate.txt`` (latest paths by kind), ``paths.txt`` (20 worst
        endpoints by ideal clocks, before repair) and the netlist
    * - ``make synth``
      - the same on the whole design, ``hps_top``
    * - ``make pnr PNR_TOP=UNIT``
-     - synthesis, then laypnr under the stock OpenROAD-flow-scripts with
+     - synthesis, then layout under the stock OpenROAD-flow-scripts with
        ``syn/config.mk``, corners WC and BC, then ``make pnr-eq``; fails on
        negative setup or hold slack at either corner or a router violation.
        ``syn/corner_slack.tcl`` writes ``6_corners.rpt``
    * - ``make pnr-eq PNR_TOP=UNIT``
-     - eqcheck of the routed netlist against the RTL (reference by
-       ``gatesyn ref``); where the RTL gives an unknown value (a read past
+     - equivalence check of the routed netlist against the RTL (reference
+       read by synthesis); where the RTL gives an unknown value (a read past
        the end of an array), any value may stand for it
    * - ``make pnr-corners PNR_TOP=UNIT``
      - the corner report of a finished layout, from its final database,
