@@ -96,7 +96,7 @@ Arithmetic
 ~~~~~~~~~~
 
 - Min-sum SC list decoding with L = 8 over 8-bit LLRs.
-  f(a, b) = sign(a) sign(b) min(|a|, |b|) with sign(0) = +1, and
+  f(a, b) = sign(a) sign(b) min(\|a|, \|b|) with sign(0) = +1, and
   g(a, b, u) = clamp(b + (1 - 2u) a, -127, 127). The hard decision is 0 for
   an LLR of zero or more.
 - The node of size 2^s sits at stage s, the root at stage n, and leaves
@@ -125,11 +125,11 @@ Arithmetic
   keeps its excess over 1023. Failing paths at a checkpoint or a CRC check is
   no metric update and is not followed by normalisation.
 - The base never saturates. The metric of a path within a node is at most
-  its discrepancy against the node's inputs (the sum of |alpha| where the
+  its discrepancy against the node's inputs (the sum of \|alpha| where the
   path's bits differ from the hard decisions), and clamping g only lowers it.
   Every input is at most 127 in magnitude, so at the root a pair of LLRs r and
-  r + N/2 adds at most 127 over both children: min(|a|, |b|) on the left
-  leaves at most max(|a|, |b|) - min(|a|, |b|) on the right, and otherwise
+  r + N/2 adds at most 127 over both children: min(\|a|, \|b|) on the left
+  leaves at most max(\|a|, \|b|) - min(\|a|, \|b|) on the right, and otherwise
   the right child alone sees at most 127. The base never exceeds the full
   metric of the least live path, at most 127 N/2 = 65,024 at N = 1,024. The
   model gives exactly 65,024 for a frozen lower half under pairs of +127 and
@@ -172,24 +172,24 @@ ascending leaf order, G being the polar transform of the node's size.
   alpha_i < 0 to its metric, without a selection.
 - Single bit. Every live path l offers candidate 2l (bit 0) and 2l + 1
   (bit 1), the one that differs from the hard decision with metric
-  m_l + |alpha|, the other with m_l. One selection.
+  m_l + \|alpha|, the other with m_l. One selection.
 - REP. Candidate 2l is all zeros with m_l plus the sum of -alpha_i over
   alpha_i < 0; candidate 2l + 1 is all ones with m_l plus the sum of alpha_i
   over alpha_i > 0. One selection.
 - Rate-1. Each path takes the hard decisions of its own inputs and orders its
-  positions by (|alpha_i|, i) ascending: position r_0 is the least reliable.
+  positions by (\|alpha_i|, i) ascending: position r_0 is the least reliable.
   Then T = min(7, 2^s) forks follow, for t = 0 to T - 1. In fork t every live
   path l offers candidate 2l, which keeps its bits, with m_l, and candidate
-  2l + 1, which flips bit r_t, with m_l + |alpha_(r_t)|. One selection per
+  2l + 1, which flips bit r_t, with m_l + \|alpha_(r_t)|. One selection per
   fork. A survivor takes its parent's order, bits and flips.
 - SPC. Each path takes the hard decisions and orders its positions as for
   Rate-1. When the parity of the hard decisions is odd, bit r_0 is flipped and
-  |alpha_(r_0)| is added to the metric, without a selection. Then
+  \|alpha_(r_0)| is added to the metric, without a selection. Then
   T = min(8, 2^s) - 1 forks follow, for t = 1 to T. Candidate 2l keeps the
   bits with m_l. Candidate 2l + 1 flips bits r_t and r_0, with
-  m_l + |alpha_(r_t)| + |alpha_(r_0)| when bit r_0 currently equals its hard
-  decision and m_l + |alpha_(r_t)| - |alpha_(r_0)| when it does not. The
-  term |alpha_(r_t)| +- |alpha_(r_0)| is formed first and then added. It is
+  m_l + \|alpha_(r_t)| + \|alpha_(r_0)| when bit r_0 currently equals its hard
+  decision and m_l + \|alpha_(r_t)| - \|alpha_(r_0)| when it does not. The
+  term \|alpha_(r_t)| +- \|alpha_(r_0)| is formed first and then added. It is
   never negative, because r_0 is the least reliable position. One selection
   per fork.
 
@@ -333,7 +333,7 @@ and K_r up to 1,023, with these changes.
   feed neither register.
 - A parity-check position is always a node of its own, and no Rate-0, REP,
   Rate-1 or SPC node contains one. Its value is bit 0 of the path's parity
-  register after the rotation. Every live path adds |alpha| when its hard
+  register after the rotation. Every live path adds \|alpha| when its hard
   decision differs from that value, as a Rate-0 node of one leaf would, and
   the least sum then moves into the base. There is no selection.
 - The winner is the live path of least path metric among those whose CRC

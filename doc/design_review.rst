@@ -209,10 +209,10 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - ``make study`` (saturation count)
    * - T3
      - SPC fork from a saturated metric with r_0 already flipped: adding
-       |alpha(r_t)| with saturation and then subtracting |alpha(r_0)| lowers
+       \|alpha(r_t)| with saturation and then subtracting \|alpha(r_0)| lowers
        the metric.
      - medium
-     - The term |alpha(r_t)| +- |alpha(r_0)| is formed first and added once
+     - The term \|alpha(r_t)| +- \|alpha(r_0)| is formed first and added once
        with saturation (Coding conventions, List decoder).
      - hps_scl unit test (saturated LLRs, bit-exact against the model),
        bound checker (full metrics never decrease)

@@ -54,6 +54,7 @@ Everything else runs by hand.
        v and half-frame value, every nu of L_max 4, 8 and 64, nonzero SSB
        index and k_SSB bits, MIB SFN bits, cells 0, 1 and 1,007
      - ``make test UNIT=bch_spec``
+     - CI
    * - PBCH decode mode of both list decoder models against py3gpp
        ``nrBCHDecode`` at L_max 8, the hypothesis and winner rules, the
        missing flag and a bit-exact reading of every hypothesis
