@@ -476,13 +476,12 @@ scramble with c_init = UCI_RNTI x 2^15 + UCI_NID (TS 38.211, 6.3.2.5.1 and
 The metric-stop thresholds are part of the committed configuration and
 follow the same rules as the UE records: the host writes the shadow table, a
 commit copies it into the active bank of the next epoch together with the UE
-records, and a write in the cycle of the copy belongs to the next epoch. Bits
-31:16 of a threshold word read as zero. Word 3 of each K bin group and the
-addresses from 0x940 to 0x9FF and from 0xB40 to 0xBFF are not listed and
-answer with ``pslverr``. K bins are K = 36 to 63, 64 to 95, 96 to 127 and 128
-to 164. The reset values, in both the shadow table
-and the active banks, are set for the accuracy point with ``GAIN`` =
-round(4 x 65536 / sigma) (List decoder study, Metric stop):
+records, and a write in the cycle of the copy belongs to the next epoch.
+Word 3 of each K bin group and the addresses from 0x940 to 0x9FF and from
+0xB40 to 0xBFF are not listed and answer with ``pslverr``. K bins are K = 36
+to 63, 64 to 95, 96 to 127 and 128 to 164. The reset values, in both the
+shadow table and the active banks, are set for the accuracy point with
+``GAIN`` = round(4 x 65536 / sigma) (List decoder study, Metric stop):
 
 .. list-table:: Reset thresholds, checkpoints 0, 1, 2
    :header-rows: 1
