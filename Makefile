@@ -125,8 +125,6 @@ FORMAL_TIMEOUT ?= 1800
 
 # The summary counts the tasks of both proof files by their closing line.
 # Under a jobserver (the CI list) the tasks take their slots from it instead.
-# A proof file has a time limit because the prover keeps the slot of a process
-# it stops, so a failing task could otherwise leave the pool empty for good.
 FORMAL_J = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
 
 formal:
@@ -136,6 +134,8 @@ formal:
 	  failed=$$(cat $$logs | grep 'DONE (' | grep -vc 'DONE (PASS'); \
 	  echo "$$passed passed, $$failed failed"; exit $$status
 
+# A proof file has a time limit because the prover keeps the slot of a process
+# it stops, so a failing task could otherwise leave the pool empty for good.
 $(addprefix formal-,$(FORMAL_SETS)): formal-%:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal && TMPDIR=/tmp timeout -k 60 $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby \
