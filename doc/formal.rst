@@ -606,7 +606,7 @@ set the slots of the test runner's pool), and leaves the work folders in
 and any trace). The target fails when a task fails or ends undecided, or
 when a proof file runs past ``FORMAL_TIMEOUT`` (1,800 s). In the
 CI run of ``.ci/run`` on the 8-core machine here, beside the other lines of
-the test list, the whole target took 381 s of wall time, and its last task
+the test list, the whole target took 408 s of wall time, and its last task
 to end was ``bch_cover`` of hps_srch. All six tasks of hps_slot passed with
 ``make -j2 formal-hps_slot`` in 2 minutes of wall time and 3.5 minutes of
 processor time under a load of 3 to 5. Run one at a time under the same load,

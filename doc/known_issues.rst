@@ -113,12 +113,12 @@ Features not fully built or checked
   591 and hps_scl_result 135 and 384. Verilator counts no arm whose body is
   a bare ``return``, so the nine such places in the exclusion list are
   unmeasured rather than shown reached.
-- A full ``.ci/run`` on a clean clone with an empty HOME took 1,468 s
-  (24.5 minutes) on the 8-core machine here, lint, tests, coverage and elab
-  included, so the 40-minute aim is met. The mutant run took 1,447 s of it,
+- A full ``.ci/run`` on a clean clone with an empty HOME took 1,650 s
+  (27.5 minutes) on the 8-core machine here, lint, tests, coverage and elab
+  included, so the 40-minute aim is met. The mutant run took 1,630 s of it,
   beside the other lines, and took all 16 of its unchanged copies from the
-  runs of the test list. Its rows took 2,967 s of simulator time, the kill
-  of m506 by the report time-out of the search test alone 350 s.
+  runs of the test list. Its rows took 3,340 s of simulator time, the kill
+  of m506 by the report time-out of the search test alone 429 s.
 - The formal proof of hps_srch covers UCI jobs of one and two blocks and
   the result store by induction, at 2 jobs and 4 decode entries (tasks
   ``uci`` and ``uci_reuse`` of ``make formal``), but not the payload words
