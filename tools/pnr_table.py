@@ -9,6 +9,8 @@ import sys
 from pathlib import Path
 
 CHECKS = ("setup", "hold")
+ROUTE_FAULTS = ("detailedroute__route__drc_errors", "detailedroute__route__drc_errors_not_counted",
+                "detailedroute__flow__errors__count")
 SLACK_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 NOISE_LINE = re.compile(r"^(\[(WARNING|INFO) [A-Z]+-\d+\].*|Group\s+Slack|-+|)$")
 
@@ -64,6 +66,15 @@ def corner_slacks(path, corners):
     return slacks
 
 
+def constraint_findings(path):
+    """Lines of the constraint check (syn/corner_slack.tcl), which prints findings only."""
+    try:
+        lines = Path(path).read_text().splitlines()
+    except FileNotFoundError:
+        raise ReportError(f"missing {path}") from None
+    return [line.strip() for line in lines if line.strip()]
+
+
 def file_digest(path):
     try:
         return hashlib.sha256(Path(path).read_bytes()).hexdigest()
@@ -94,20 +105,24 @@ def unit_row(unit, args):
                 f"but {corner_worst:.2f} over the corners"
             )
 
-    eq_path = eq_dir / "report.json"
-    eq = read_json(eq_path)
-    verdict = metric(eq, "verdict", eq_path)
-    if metric(eq, "exit_code", eq_path) != 0 and verdict == "EQUIVALENT":
-        raise ReportError(f"{eq_path}: verdict {verdict} with exit code {eq['exit_code']}")
-    if file_digest(eq_dir / "in" / "net.v") != file_digest(results / "6_final.v"):
-        raise ReportError(f"{eq_dir}: the check was run on another netlist than {results}/6_final.v")
+    verdict = None
+    if not args.no_eq:
+        eq_path = eq_dir / "report.json"
+        eq = read_json(eq_path)
+        verdict = metric(eq, "verdict", eq_path)
+        if metric(eq, "exit_code", eq_path) != 0 and verdict == "EQUIVALENT":
+            raise ReportError(f"{eq_path}: verdict {verdict} with exit code {eq['exit_code']}")
+        if file_digest(eq_dir / "in" / "net.v") != file_digest(results / "6_final.v"):
+            raise ReportError(f"{eq_dir}: the check was run on another netlist than {results}/6_final.v")
 
     return {
         "unit": unit,
         "cells": int(metric(final, "finish__design__instance__count__stdcell", final_path)),
         "area": float(metric(final, "finish__design__instance__area__stdcell", final_path)),
         "slacks": slacks,
-        "violations": int(metric(route, "detailedroute__route__drc_errors", route_path)),
+        "violations": sum(int(metric(route, key, route_path)) for key in ROUTE_FAULTS),
+        "antenna": int(metric(route, "detailedroute__antenna__violating__nets", route_path)),
+        "constraints": constraint_findings(reports / "6_constraints.rpt"),
         "verdict": verdict,
     }
 
@@ -120,7 +135,11 @@ def misses(row, corners):
                 found.append(f"{check} at {corner}")
     if row["violations"] > 0:
         found.append("router violations")
-    if row["verdict"] != "EQUIVALENT":
+    if row["antenna"] > 0:
+        found.append("antenna rules")
+    if row["constraints"]:
+        found.append(f"constraints ({row['constraints'][0]})")
+    if row["verdict"] is not None and row["verdict"] != "EQUIVALENT":
         found.append("equivalence")
     return found
 
@@ -134,6 +153,7 @@ def main():
     parser.add_argument("--variant", default="base")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     parser.add_argument("--rst", action="store_true", help="print an RST list-table")
+    parser.add_argument("--no-eq", action="store_true", help="leave out the equivalence report")
     args = parser.parse_args()
 
     rows = []
@@ -146,12 +166,16 @@ def main():
 
     header = ["unit", "cells", "area (um2)"]
     header += [f"{check} {corner} (ps)" for check in CHECKS for corner in args.corners]
-    header += ["router violations", "equivalence"]
+    header += ["router violations", "antenna nets"]
+    if not args.no_eq:
+        header.append("equivalence")
     table = []
     for row in rows:
         cells = [row["unit"], f"{row['cells']:,}", f"{row['area']:,.1f}"]
         cells += [f"{row['slacks'][(corner, check)]:.1f}" for check in CHECKS for corner in args.corners]
-        cells += [str(row["violations"]), row["verdict"].lower()]
+        cells += [str(row["violations"]), str(row["antenna"])]
+        if not args.no_eq:
+            cells.append(row["verdict"].lower())
         table.append(cells)
 
     if args.rst:

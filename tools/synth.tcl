@@ -72,6 +72,9 @@ foreach line [split [read $estimate_handle] "\n"] {
   }
 }
 close $estimate_handle
+if {$worst_path eq "none"} {
+  error "$top: no path in $out_dir/estimate.txt"
+}
 set cell_count [llength [get_cells *]]
 set summary [open $out_dir/summary.txt w]
 puts $summary [format "%-12s cells %7d  estimate slack %8.1f ps  unrepaired slack %8.1f ps  %s" \

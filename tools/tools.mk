@@ -27,7 +27,9 @@ tools-check:
 
 # ---- SYNTHESIS, TIMING AND LAYOUT (build/syn) ----
 # Unit runs keep interface ports at the top, which synthesis splits into one
-# port per modport member. A run fails when the estimate misses the clock.
+# port per modport member. A run fails when the estimate misses the clock, by
+# its latest paths (summary.txt) or by the tool's own verdict in the log
+# (FLOW-040), which also times the whole design where a module is built once.
 HPS_F ?= rtl/hps.f
 SYN_DIR ?= build/syn
 SYN_THREADS ?= 4
@@ -42,6 +44,9 @@ synth_run = mkdir -p $(SYN_DIR)/$(1) && rm -f $(SYN_DIR)/$(1)/summary.txt && \
 	$(GATESYN) tools/synth.tcl $(1) $(HPS_F) syn/hps.sdc $(SYN_DIR)/$(1) $(SYN_THREADS) \
 	> $(SYN_DIR)/$(1)/log.txt 2>&1; status=$$?; \
 	cat $(SYN_DIR)/$(1)/summary.txt 2>/dev/null || tail -5 $(SYN_DIR)/$(1)/log.txt; \
+	verdict=$$(grep -oE 'the clock of [0-9]+ ps is (met with|missed by) [0-9]+ ps' $(SYN_DIR)/$(1)/log.txt | tail -1); \
+	echo "$(1): $${verdict:-no timing verdict in the log}"; \
+	case "$$verdict" in *" is met with "*) ;; *) status=1 ;; esac; \
 	exit $$status
 
 LAYOUT_UNITS = $(sort $(filter-out hps_scl,$(SYN_UNITS)) $(SCL_UNITS))
@@ -56,15 +61,33 @@ synth-units: $(addprefix synth-,$(SYN_UNITS))
 $(addprefix synth-,$(sort $(SYN_UNITS) $(SCL_UNITS))): synth-%:
 	@$(call synth_run,$*)
 
-# The router runs the stock flow on the netlist of one unit or of the whole
-# design (PNR_TOP) from syn/config.mk and syn/hps.sdc.
+# The router runs the stock flow on the netlist of one unit (PNR_TOP) from
+# syn/config.mk and syn/hps.sdc. The whole design is far over 40,000 cells,
+# so plain make pnr lays out every unit in turn, checks each against the
+# targets, prints one table of all of them and runs the gate-level top case.
+# It goes on past a unit that misses, so that one run names every miss, and
+# fails at the end.
 LAYPNR ?= laypnr
 FLOW_HOME ?= /opt/orfs/flow
-PNR_TOP ?= hps_top
+PNR_TOP ?=
 PNR_CORES ?= 4
 PNR_DIR = $(SYN_DIR)/pnr/$(PNR_TOP)
+need_unit = @test -n "$(PNR_TOP)" || { echo "$@: name the unit with PNR_TOP=UNIT"; exit 1; }
 
+# A unit's layout and check start from empty folders, so that no report of an
+# earlier run can stand for this one.
 pnr:
+ifeq ($(PNR_TOP),)
+	@failed=""; \
+	for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table || failed="$$failed pnr-table"; \
+	$(MAKE) --no-print-directory gls-hps_top || failed="$$failed gls-hps_top"; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi; \
+	echo "pnr: every unit met its targets"
+else
+	@rm -rf $(PNR_DIR) $(EQ_DIR)
 	@$(call synth_run,$(PNR_TOP))
 	mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
@@ -72,26 +95,23 @@ pnr:
 	  HPS_FILE_LIST=$(abspath $(HPS_F)) \
 	  SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(PNR_TOP)/$(PNR_TOP).v) \
 	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) WORK_HOME=.
-	@$(pnr_check) $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base $(PNR_TOP)
+	@$(pnr_table) --no-eq $(PNR_TOP)
 	@$(MAKE) --no-print-directory pnr-eq
+	@$(pnr_table) $(PNR_TOP)
+endif
 
-# The corner report of a finished layout (6_corners.rpt) alone, for a layout
-# made before the report hook: laypnr reads 6_final.odb, 6_final.sdc and
-# 6_final.spef of PNR_TOP and runs no stage of the flow again.
+# The corner report of a finished layout (6_corners.rpt and 6_constraints.rpt)
+# alone, for a layout made before the report hook: laypnr reads 6_final.odb,
+# 6_final.sdc and 6_final.spef of PNR_TOP and runs no stage of the flow again.
 .PHONY: pnr-corners
 pnr-corners:
+	$(need_unit)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
 	  HPS_FILE_LIST=$(abspath $(HPS_F)) \
 	  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) WORK_HOME=. \
 	  RUN_SCRIPT=$(CURDIR)/tools/corner_report.tcl RUN_LOG_NAME_STEM=6_corners run > /dev/null
-	@test -s $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base/6_corners.rpt && \
-	  echo "$(PNR_TOP): $(PNR_DIR)/reports/asap7/$(PNR_TOP)/base/6_corners.rpt"
-
-# The whole design is far over 40,000 cells, so release layout goes unit by unit.
-.PHONY: pnr-units
-pnr-units:
-	@for unit in $(LAYOUT_UNITS); do $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || exit 1; done
+	@$(pnr_table) --no-eq $(PNR_TOP)
 
 # The routed netlist against the RTL. The checker refuses inputs in its own
 # folder, so they sit one folder below it. Where the reference holds an x (a
@@ -108,6 +128,7 @@ comma = ,
 
 .PHONY: pnr-eq
 pnr-eq:
+	$(need_unit)
 	rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 	$(GATESYN) ref --top $(PNR_TOP) -D HPS_RAM_MACROS -f $(HPS_F) -o $(EQ_DIR)/in/ref.v \
 	  $(foreach macro,$(EQ_MACROS),--lib $(EQ_LIB_DIR)/$(macro).lib) \
@@ -124,26 +145,18 @@ pnr-eq:
 	cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > check.log 2>&1; status=$$?; \
 	  grep -o 'Verdict: [A-Z ]*([a-z 0-9]*)' check.log || tail -5 check.log; exit $$status
 
-# Slack is the worst over both corners; the run fails on negative setup or
-# hold slack or on any violation left by the router.
-pnr_check = python3 -c 'import json, sys; \
-	final = json.load(open(sys.argv[1] + "/6_report.json")); \
-	route = json.load(open(sys.argv[1] + "/5_2_route.json")); \
-	setup = final["finish__timing__setup__ws"]; hold = final["finish__timing__hold__ws"]; \
-	drc = route["detailedroute__route__drc_errors"]; \
-	cells = final["finish__design__instance__count__stdcell"]; \
-	print(f"{sys.argv[2]}: setup {setup:.1f} ps, hold {hold:.1f} ps, router violations {drc}, {cells} cells"); \
-	sys.exit(setup < 0 or hold < 0 or drc > 0)'
-# One table over the laid-out units, from the finish and route metrics, the
-# slack of each corner (syn/corner_slack.tcl) and the equivalence report. A
-# missing report, an unknown line or a unit that misses a target fails it.
+# One table over the laid-out units from the finish and route metrics, the
+# slack of each corner and the constraint check (syn/corner_slack.tcl) and the
+# equivalence report. A missing report, an unknown line or a unit that misses
+# a target fails it. --no-eq leaves out the equivalence report.
+pnr_table = python3 tools/pnr_table.py --pnr-dir $(SYN_DIR)/pnr --eq-dir $(SYN_DIR)/eq \
+	--platform asap7 --variant base
 PNR_TABLE_UNITS ?= $(LAYOUT_UNITS)
 PNR_TABLE_ARGS ?=
 
 .PHONY: pnr-table
 pnr-table:
-	@python3 tools/pnr_table.py --pnr-dir $(SYN_DIR)/pnr --eq-dir $(SYN_DIR)/eq \
-	  --platform asap7 --variant base $(PNR_TABLE_ARGS) $(PNR_TABLE_UNITS)
+	@$(pnr_table) $(PNR_TABLE_ARGS) $(PNR_TABLE_UNITS)
 # ---- END SYNTHESIS, TIMING AND LAYOUT ----
 
 # ---- GATE-LEVEL RUNS (build/gls) ----
