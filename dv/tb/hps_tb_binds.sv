@@ -84,6 +84,7 @@ bind hps_top hps_tb_reset_chk u_chk_reset (
     .penable          (penable),
     .pwrite           (pwrite),
     .pready           (pready),
+    .pslverr          (pslverr),
     .s_axis_llr_tvalid(s_axis_llr_tvalid),
     .s_axis_llr_tready(s_axis_llr_tready),
     .s_axis_llr_tlast (s_axis_llr_tlast),

@@ -11,6 +11,7 @@ module hps_tb_reset_chk (
     input logic penable,
     input logic pwrite,
     input logic pready,
+    input logic pslverr,
     input logic s_axis_llr_tvalid,
     input logic s_axis_llr_tready,
     input logic s_axis_llr_tlast,
@@ -38,6 +39,8 @@ module hps_tb_reset_chk (
   // HISTORY UP TO THE LAST EDGE
   // F is the first cycle with rst_n sampled low, R the first sampled high again
   logic powered = 1'b0;
+  logic reset_seen = 1'b0;
+  longint cycle = 0;  // numbered as in the testbench
   logic rst_n_last = 1'b1;
   int high_run = Saturate;  // cycles sampled high since R
   int low_run = 0;  // cycles sampled low since F
@@ -61,6 +64,8 @@ module hps_tb_reset_chk (
 
   always_ff @(posedge clk) begin
     powered <= 1'b1;
+    if (!rst_n) reset_seen <= 1'b1;
+    cycle <= cycle + 1;
     rst_n_last <= rst_n;
     high_run <= !rst_n ? 0 : high_run < Saturate ? high_run + 1 : high_run;
     low_run <= rst_n ? 0 : low_run + 1;
@@ -119,6 +124,53 @@ module hps_tb_reset_chk (
   irq_low :
   assert property (@(posedge clk) powered && irq_quiet && from_fall >= IrqAfter |-> !irq)
   else report($sformatf("reset: irq high in F + %0d with no write since", $sampled(from_fall)));
+
+  // KNOWN CONTROL OUTPUTS
+  // The reset rules define the quiet handshakes from F and irq from F + 3.
+  // pslverr and both tlast have no reset value of their own but must be known
+  // from R, as no control output may be unknown out of reset. Only a run from
+  // unknown register values can fail these.
+  logic handshake_defined;
+  logic irq_defined;
+  logic out_of_reset;
+
+  assign handshake_defined = powered && (!rst_n || reset_seen);
+  assign irq_defined = powered && reset_seen && from_fall >= IrqAfter;
+  assign out_of_reset = powered && reset_seen && rst_n;
+
+  known_pready :
+  assert property (@(posedge clk) handshake_defined |-> !$isunknown(pready))
+  else report($sformatf("reset: pready unknown in cycle %0d", $sampled(cycle)));
+
+  known_llr_tready :
+  assert property (@(posedge clk) handshake_defined |-> !$isunknown(s_axis_llr_tready))
+  else report($sformatf("reset: s_axis_llr_tready unknown in cycle %0d", $sampled(cycle)));
+
+  known_sym_tvalid :
+  assert property (@(posedge clk) handshake_defined |-> !$isunknown(m_axis_sym_tvalid))
+  else report($sformatf("reset: m_axis_sym_tvalid unknown in cycle %0d", $sampled(cycle)));
+
+  known_rpt_tvalid :
+  assert property (@(posedge clk) handshake_defined |-> !$isunknown(m_axis_rpt_tvalid))
+  else report($sformatf("reset: m_axis_rpt_tvalid unknown in cycle %0d", $sampled(cycle)));
+
+  known_irq :
+  assert property (@(posedge clk) irq_defined |-> !$isunknown(irq))
+  else report($sformatf("reset: irq unknown in cycle %0d", $sampled(cycle)));
+
+  // pslverr may only be high in a completing access, so it is low, not
+  // unknown, in every other cycle out of reset
+  known_pslverr :
+  assert property (@(posedge clk) out_of_reset |-> !$isunknown(pslverr))
+  else report($sformatf("reset: pslverr unknown in cycle %0d", $sampled(cycle)));
+
+  known_sym_tlast :
+  assert property (@(posedge clk) out_of_reset |-> !$isunknown(m_axis_sym_tlast))
+  else report($sformatf("reset: m_axis_sym_tlast unknown in cycle %0d", $sampled(cycle)));
+
+  known_rpt_tlast :
+  assert property (@(posedge clk) out_of_reset |-> !$isunknown(m_axis_rpt_tlast))
+  else report($sformatf("reset: m_axis_rpt_tlast unknown in cycle %0d", $sampled(cycle)));
 
   // PACKETS OPEN AT F
   logic sym_open = 1'b0;
