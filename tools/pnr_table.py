@@ -9,6 +9,8 @@ import sys
 from pathlib import Path
 
 CHECKS = ("setup", "hold")
+ELECTRICAL = ("finish__timing__drv__max_slew", "finish__timing__drv__max_cap",
+              "finish__timing__drv__max_fanout")
 ROUTE_FAULTS = ("detailedroute__route__drc_errors", "detailedroute__route__drc_errors_not_counted",
                 "detailedroute__flow__errors__count")
 SLACK_LINE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
@@ -122,6 +124,7 @@ def unit_row(unit, args):
         "slacks": slacks,
         "violations": sum(int(metric(route, key, route_path)) for key in ROUTE_FAULTS),
         "antenna": int(metric(route, "detailedroute__antenna__violating__nets", route_path)),
+        "electrical": sum(int(metric(final, key, final_path)) for key in ELECTRICAL),
         "constraints": constraint_findings(reports / "6_constraints.rpt"),
         "verdict": verdict,
     }
@@ -137,6 +140,8 @@ def misses(row, corners):
         found.append("router violations")
     if row["antenna"] > 0:
         found.append("antenna rules")
+    if row["electrical"] > 0:
+        found.append("slew, load or fan-out limits")
     if row["constraints"]:
         found.append(f"constraints ({row['constraints'][0]})")
     if row["verdict"] is not None and row["verdict"] != "EQUIVALENT":

@@ -148,7 +148,9 @@ pnr-eq:
 # One table over the laid-out units from the finish and route metrics, the
 # slack of each corner and the constraint check (syn/corner_slack.tcl) and the
 # equivalence report. A missing report, an unknown line or a unit that misses
-# a target fails it. --no-eq leaves out the equivalence report.
+# a target fails it: negative slack, a router or antenna fault, a slew, load
+# or fan-out limit, a constraint finding or a failed equivalence check.
+# --no-eq leaves out the equivalence report.
 pnr_table = python3 tools/pnr_table.py --pnr-dir $(SYN_DIR)/pnr --eq-dir $(SYN_DIR)/eq \
 	--platform asap7 --variant base
 PNR_TABLE_UNITS ?= $(LAYOUT_UNITS)
