@@ -23,7 +23,7 @@ module hps_chan_miter
 );
 
   localparam int unsigned JobSlots = 4;
-  localparam int unsigned Depth = 23;
+  localparam int unsigned Depth = 27;
   localparam int unsigned OutDepth = 2;
 
   // SHARED INPUTS
@@ -193,25 +193,34 @@ module hps_chan_miter
       && gold.report_phase == gate.report_phase
       && gold.pipe_valid == gate.pipe_valid && gold.pipe_symbol == gate.pipe_symbol
       && gold.pipe_last == gate.pipe_last
-      && gold.sigma_s14 == gate.sigma_s14 && gold.shift_s14 == gate.shift_s14
-      && gold.product_i_s15 == gate.product_i_s15 && gold.product_q_s15 == gate.product_q_s15
-      && gold.shift_s15 == gate.shift_s15
-      && gold.shifted_i_s16 == gate.shifted_i_s16 && gold.shifted_q_s16 == gate.shifted_q_s16
-      && gold.noise_i_s17 == gate.noise_i_s17 && gold.noise_q_s17 == gate.noise_q_s17
+      && gold.sigma_s16 == gate.sigma_s16 && gold.shift_s16 == gate.shift_s16
+      && gold.upper_i_s17 == gate.upper_i_s17 && gold.lower_i_s17 == gate.lower_i_s17
+      && gold.upper_q_s17 == gate.upper_q_s17 && gold.lower_q_s17 == gate.lower_q_s17
+      && gold.shift_s17 == gate.shift_s17
+      && gold.product_i_s18 == gate.product_i_s18 && gold.product_q_s18 == gate.product_q_s18
+      && gold.shift_s18 == gate.shift_s18
+      && gold.shifted_i_s19 == gate.shifted_i_s19 && gold.shifted_q_s19 == gate.shifted_q_s19
+      && gold.noise_i_s20 == gate.noise_i_s20 && gold.noise_q_s20 == gate.noise_q_s20
       && gold.neg_i_delay == gate.neg_i_delay && gold.neg_q_delay == gate.neg_q_delay
-      && gold.sum_i_s18 == gate.sum_i_s18 && gold.sum_q_s18 == gate.sum_q_s18
-      && gold.noise_off_s18 == gate.noise_off_s18 && gold.gain_s19 == gate.gain_s19
-      && gold.noisy_i_s19 == gate.noisy_i_s19 && gold.noisy_q_s19 == gate.noisy_q_s19
-      && gold.unclipped_i_s19 == gate.unclipped_i_s19
-      && gold.unclipped_q_s19 == gate.unclipped_q_s19
-      && gold.low_i_s20 == gate.low_i_s20 && gold.low_q_s20 == gate.low_q_s20
-      && gold.high_i_s20 == gate.high_i_s20 && gold.high_q_s20 == gate.high_q_s20
-      && gold.scaled_i_s21 == gate.scaled_i_s21 && gold.scaled_q_s21 == gate.scaled_q_s21
-      && gold.noisy_i_s20 == gate.noisy_i_s20 && gold.noisy_q_s20 == gate.noisy_q_s20
-      && gold.noisy_i_s21 == gate.noisy_i_s21 && gold.noisy_q_s21 == gate.noisy_q_s21
+      && gold.sum_i_s21 == gate.sum_i_s21 && gold.sum_q_s21 == gate.sum_q_s21
+      && gold.noise_off_s21 == gate.noise_off_s21 && gold.gain_s22 == gate.gain_s22
       && gold.noisy_i_s22 == gate.noisy_i_s22 && gold.noisy_q_s22 == gate.noisy_q_s22
-      && gold.llr_i_s22 == gate.llr_i_s22 && gold.llr_q_s22 == gate.llr_q_s22
-      && gold.need_out_s22 == gate.need_out_s22
+      && gold.unclipped_i_s22 == gate.unclipped_i_s22
+      && gold.unclipped_q_s22 == gate.unclipped_q_s22
+      && gold.low_upper_i_s23 == gate.low_upper_i_s23
+      && gold.low_lower_i_s23 == gate.low_lower_i_s23
+      && gold.low_upper_q_s23 == gate.low_upper_q_s23
+      && gold.low_lower_q_s23 == gate.low_lower_q_s23
+      && gold.high_i_s23 == gate.high_i_s23 && gold.high_q_s23 == gate.high_q_s23
+      && gold.noisy_i_s23 == gate.noisy_i_s23 && gold.noisy_q_s23 == gate.noisy_q_s23
+      && gold.low_i_s24 == gate.low_i_s24 && gold.low_q_s24 == gate.low_q_s24
+      && gold.high_i_s24 == gate.high_i_s24 && gold.high_q_s24 == gate.high_q_s24
+      && gold.noisy_i_s24 == gate.noisy_i_s24 && gold.noisy_q_s24 == gate.noisy_q_s24
+      && gold.scaled_i_s25 == gate.scaled_i_s25 && gold.scaled_q_s25 == gate.scaled_q_s25
+      && gold.noisy_i_s25 == gate.noisy_i_s25 && gold.noisy_q_s25 == gate.noisy_q_s25
+      && gold.noisy_i_s26 == gate.noisy_i_s26 && gold.noisy_q_s26 == gate.noisy_q_s26
+      && gold.llr_i_s26 == gate.llr_i_s26 && gold.llr_q_s26 == gate.llr_q_s26
+      && gold.need_out_s26 == gate.need_out_s26
       && gold.packet_open == gate.packet_open && gold.sym_index == gate.sym_index
       && gold.retire_first == gate.retire_first
       && gold.out_count == gate.out_count && gold.out_read == gate.out_read

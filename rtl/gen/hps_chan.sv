@@ -19,18 +19,21 @@ module hps_chan
   localparam int unsigned JobSlots = 4;
   localparam int unsigned TagW = 2;
   localparam int unsigned JobCountW = 3;
-  localparam int unsigned Depth = 23;  // stage 0 at accept, retire at the last
+  localparam int unsigned Depth = 27;  // stage 0 at accept, retire at the last
   localparam int unsigned Last = Depth - 1;
-  localparam int unsigned GaussStage = 14;
+  localparam int unsigned GaussStage = 16;
   localparam int unsigned FactorStage = GaussStage - 1;  // per-job noise factors read
   localparam int unsigned GaussW = 16;
   localparam int unsigned SigmaW = 16;
   localparam int unsigned ShiftW = 5;
+  localparam int unsigned ByteW = 8;  // partial products of a split multiply
+  localparam int unsigned NoisePartialW = GaussW + ByteW;
   localparam int unsigned NoiseProductW = GaussW + SigmaW;
   localparam int unsigned NoiseShiftedW = 21;
   localparam int unsigned NoiseW = 20;
   localparam int unsigned SumW = 22;
   localparam int unsigned QuantShift = 16;
+  localparam int unsigned LowPartialW = QuantShift + ByteW;
   localparam int unsigned LowProductW = QuantShift + GainW;
   localparam int unsigned HighProductW = SumW - QuantShift + GainW;
   localparam int unsigned QuantW = SumW;
@@ -192,31 +195,44 @@ module hps_chan
   // NOISE SCALING
   // The job's noise factors are read a stage ahead, so that the multiply
   // starts from flops and not from a select over the jobs in flight.
-  logic [SigmaW-1:0] sigma_s14;
-  logic [ShiftW-1:0] shift_s14;
-  logic [NoiseProductW-1:0] product_i_s15;
-  logic [NoiseProductW-1:0] product_q_s15;
-  logic [ShiftW-1:0] shift_s15;
-  logic [NoiseShiftedW-1:0] shifted_i_s16;
-  logic [NoiseShiftedW-1:0] shifted_q_s16;
-  logic [NoiseW-1:0] noise_i_s17;
-  logic [NoiseW-1:0] noise_q_s17;
-  logic [2:0] neg_i_delay;
-  logic [2:0] neg_q_delay;
+  // A product of two operands wider than a byte is formed over two stages,
+  // partial products by byte of one operand and then their sum, because a
+  // 16 x 16 multiply between flops misses the clock in the whole design.
+  logic [SigmaW-1:0] sigma_s16;
+  logic [ShiftW-1:0] shift_s16;
+  logic [NoisePartialW-1:0] upper_i_s17;
+  logic [NoisePartialW-1:0] lower_i_s17;
+  logic [NoisePartialW-1:0] upper_q_s17;
+  logic [NoisePartialW-1:0] lower_q_s17;
+  logic [ShiftW-1:0] shift_s17;
+  logic [NoiseProductW-1:0] product_i_s18;
+  logic [NoiseProductW-1:0] product_q_s18;
+  logic [ShiftW-1:0] shift_s18;
+  logic [NoiseShiftedW-1:0] shifted_i_s19;
+  logic [NoiseShiftedW-1:0] shifted_q_s19;
+  logic [NoiseW-1:0] noise_i_s20;
+  logic [NoiseW-1:0] noise_q_s20;
+  logic [3:0] neg_i_delay;
+  logic [3:0] neg_q_delay;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      sigma_s14 <= sigma[pipe_tag[FactorStage]];
-      shift_s14 <= shift[pipe_tag[FactorStage]];
-      product_i_s15 <= gauss_i * sigma_s14;
-      product_q_s15 <= gauss_q * sigma_s14;
-      shift_s15 <= shift_s14;
-      shifted_i_s16 <= NoiseShiftedW'(product_i_s15 >> (shift_s15 - ShiftW'(1)));
-      shifted_q_s16 <= NoiseShiftedW'(product_q_s15 >> (shift_s15 - ShiftW'(1)));
-      noise_i_s17 <= NoiseW'(({1'b0, shifted_i_s16} + (NoiseShiftedW + 1)'(1)) >> 1);
-      noise_q_s17 <= NoiseW'(({1'b0, shifted_q_s16} + (NoiseShiftedW + 1)'(1)) >> 1);
-      neg_i_delay <= {neg_i_delay[1:0], neg_i};
-      neg_q_delay <= {neg_q_delay[1:0], neg_q};
+      sigma_s16 <= sigma[pipe_tag[FactorStage]];
+      shift_s16 <= shift[pipe_tag[FactorStage]];
+      upper_i_s17 <= gauss_i * sigma_s16[SigmaW-1:ByteW];
+      lower_i_s17 <= gauss_i * sigma_s16[ByteW-1:0];
+      upper_q_s17 <= gauss_q * sigma_s16[SigmaW-1:ByteW];
+      lower_q_s17 <= gauss_q * sigma_s16[ByteW-1:0];
+      shift_s17 <= shift_s16;
+      product_i_s18 <= (NoiseProductW'(upper_i_s17) << ByteW) + NoiseProductW'(lower_i_s17);
+      product_q_s18 <= (NoiseProductW'(upper_q_s17) << ByteW) + NoiseProductW'(lower_q_s17);
+      shift_s18 <= shift_s17;
+      shifted_i_s19 <= NoiseShiftedW'(product_i_s18 >> (shift_s18 - ShiftW'(1)));
+      shifted_q_s19 <= NoiseShiftedW'(product_q_s18 >> (shift_s18 - ShiftW'(1)));
+      noise_i_s20 <= NoiseW'(({1'b0, shifted_i_s19} + (NoiseShiftedW + 1)'(1)) >> 1);
+      noise_q_s20 <= NoiseW'(({1'b0, shifted_q_s19} + (NoiseShiftedW + 1)'(1)) >> 1);
+      neg_i_delay <= {neg_i_delay[2:0], neg_i};
+      neg_q_delay <= {neg_q_delay[2:0], neg_q};
     end
   end
 
@@ -235,34 +251,34 @@ module hps_chan
   logic signed [SumW-1:0] clean_q;
   logic signed [SumW-1:0] noise_i;
   logic signed [SumW-1:0] noise_q;
-  logic signed [SumW-1:0] sum_i_s18;
-  logic signed [SumW-1:0] sum_q_s18;
-  logic signed [SymW-1:0] noisy_i_s19;
-  logic signed [SymW-1:0] noisy_q_s19;
-  logic signed [SumW-1:0] unclipped_i_s19;
-  logic signed [SumW-1:0] unclipped_q_s19;
-  logic noise_off_s18;
+  logic signed [SumW-1:0] sum_i_s21;
+  logic signed [SumW-1:0] sum_q_s21;
+  logic signed [SymW-1:0] noisy_i_s22;
+  logic signed [SymW-1:0] noisy_q_s22;
+  logic signed [SumW-1:0] unclipped_i_s22;
+  logic signed [SumW-1:0] unclipped_q_s22;
+  logic noise_off_s21;
 
-  assign clean_i = clean(pipe_bits[17][1]);
-  assign clean_q = clean(pipe_bits[17][0]);
-  assign noise_i = $signed(SumW'(noise_i_s17));
-  assign noise_q = $signed(SumW'(noise_q_s17));
+  assign clean_i = clean(pipe_bits[20][1]);
+  assign clean_q = clean(pipe_bits[20][0]);
+  assign noise_i = $signed(SumW'(noise_i_s20));
+  assign noise_q = $signed(SumW'(noise_q_s20));
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      sum_i_s18 <= neg_i_delay[2] ? clean_i - noise_i : clean_i + noise_i;
-      sum_q_s18 <= neg_q_delay[2] ? clean_q - noise_q : clean_q + noise_q;
-      noise_off_s18 <= info[pipe_tag[17]].noise_off;
-      if (noise_off_s18) begin
-        noisy_i_s19 <= SymW'(clean(pipe_bits[18][1]));
-        noisy_q_s19 <= SymW'(clean(pipe_bits[18][0]));
-        unclipped_i_s19 <= clean(pipe_bits[18][1]);
-        unclipped_q_s19 <= clean(pipe_bits[18][0]);
+      sum_i_s21 <= neg_i_delay[3] ? clean_i - noise_i : clean_i + noise_i;
+      sum_q_s21 <= neg_q_delay[3] ? clean_q - noise_q : clean_q + noise_q;
+      noise_off_s21 <= info[pipe_tag[20]].noise_off;
+      if (noise_off_s21) begin
+        noisy_i_s22 <= SymW'(clean(pipe_bits[21][1]));
+        noisy_q_s22 <= SymW'(clean(pipe_bits[21][0]));
+        unclipped_i_s22 <= clean(pipe_bits[21][1]);
+        unclipped_q_s22 <= clean(pipe_bits[21][0]);
       end else begin
-        noisy_i_s19 <= saturate(sum_i_s18);
-        noisy_q_s19 <= saturate(sum_q_s18);
-        unclipped_i_s19 <= sum_i_s18;
-        unclipped_q_s19 <= sum_q_s18;
+        noisy_i_s22 <= saturate(sum_i_s21);
+        noisy_q_s22 <= saturate(sum_q_s21);
+        unclipped_i_s22 <= sum_i_s21;
+        unclipped_q_s22 <= sum_q_s21;
       end
     end
   end
@@ -274,53 +290,69 @@ module hps_chan
     return ChLlrW'(value);
   endfunction
 
-  logic [LowProductW-1:0] low_i_s20;
-  logic [LowProductW-1:0] low_q_s20;
-  logic signed [HighProductW-1:0] high_i_s20;
-  logic signed [HighProductW-1:0] high_q_s20;
-  logic signed [QuantW-1:0] scaled_i_s21;
-  logic signed [QuantW-1:0] scaled_q_s21;
-  logic signed [SymW-1:0] noisy_i_s20;
-  logic signed [SymW-1:0] noisy_q_s20;
-  logic signed [SymW-1:0] noisy_i_s21;
-  logic signed [SymW-1:0] noisy_q_s21;
-  logic signed [SymW-1:0] noisy_i_s22;
-  logic signed [SymW-1:0] noisy_q_s22;
-  logic signed [ChLlrW-1:0] llr_i_s22;
-  logic signed [ChLlrW-1:0] llr_q_s22;
-  logic need_out_s22;
+  logic [LowPartialW-1:0] low_upper_i_s23;
+  logic [LowPartialW-1:0] low_lower_i_s23;
+  logic [LowPartialW-1:0] low_upper_q_s23;
+  logic [LowPartialW-1:0] low_lower_q_s23;
+  logic signed [HighProductW-1:0] high_i_s23;
+  logic signed [HighProductW-1:0] high_q_s23;
+  logic [LowProductW-1:0] low_i_s24;
+  logic [LowProductW-1:0] low_q_s24;
+  logic signed [HighProductW-1:0] high_i_s24;
+  logic signed [HighProductW-1:0] high_q_s24;
+  logic signed [QuantW-1:0] scaled_i_s25;
+  logic signed [QuantW-1:0] scaled_q_s25;
+  logic signed [SymW-1:0] noisy_i_s23;
+  logic signed [SymW-1:0] noisy_q_s23;
+  logic signed [SymW-1:0] noisy_i_s24;
+  logic signed [SymW-1:0] noisy_q_s24;
+  logic signed [SymW-1:0] noisy_i_s25;
+  logic signed [SymW-1:0] noisy_q_s25;
+  logic signed [SymW-1:0] noisy_i_s26;
+  logic signed [SymW-1:0] noisy_q_s26;
+  logic signed [ChLlrW-1:0] llr_i_s26;
+  logic signed [ChLlrW-1:0] llr_q_s26;
+  logic need_out_s26;
 
   // The unclipped sum is split at the quantizer shift, so the high partial
-  // product adds to the top half of the low one unshifted and no multiply is
-  // wider than 16 x 16.
+  // product adds to the top half of the low one unshifted. The low part is
+  // 16 bits wide and is multiplied by the two bytes of the gain.
   function automatic logic signed [QuantW-1:0] round_sum(input logic signed [HighProductW-1:0] high,
                                                          input logic [LowProductW-1:0] low);
     return QuantW'(high) + QuantW'(low[LowProductW-1:QuantShift]) + QuantW'(low[QuantShift-1]);
   endfunction
 
-  logic [GainW-1:0] gain_s19;
+  logic [GainW-1:0] gain_s22;
   logic signed [GainW:0] signed_gain;
 
-  assign signed_gain = $signed({1'b0, gain_s19});
+  assign signed_gain = $signed({1'b0, gain_s22});
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      gain_s19 <= info[pipe_tag[18]].gain;
-      low_i_s20 <= unclipped_i_s19[QuantShift-1:0] * gain_s19;
-      low_q_s20 <= unclipped_q_s19[QuantShift-1:0] * gain_s19;
-      high_i_s20 <= $signed(unclipped_i_s19[SumW-1:QuantShift]) * signed_gain;
-      high_q_s20 <= $signed(unclipped_q_s19[SumW-1:QuantShift]) * signed_gain;
-      noisy_i_s20 <= noisy_i_s19;
-      noisy_q_s20 <= noisy_q_s19;
-      scaled_i_s21 <= round_sum(high_i_s20, low_i_s20);
-      scaled_q_s21 <= round_sum(high_q_s20, low_q_s20);
-      noisy_i_s21 <= noisy_i_s20;
-      noisy_q_s21 <= noisy_q_s20;
-      llr_i_s22 <= clamp_llr(scaled_i_s21);
-      llr_q_s22 <= clamp_llr(scaled_q_s21);
-      noisy_i_s22 <= noisy_i_s21;
-      noisy_q_s22 <= noisy_q_s21;
-      need_out_s22 <= pipe_last[Last-1] || (pipe_symbol[Last-1] && info[pipe_tag[Last-1]].sym_out);
+      gain_s22 <= info[pipe_tag[21]].gain;
+      low_upper_i_s23 <= unclipped_i_s22[QuantShift-1:0] * gain_s22[GainW-1:ByteW];
+      low_lower_i_s23 <= unclipped_i_s22[QuantShift-1:0] * gain_s22[ByteW-1:0];
+      low_upper_q_s23 <= unclipped_q_s22[QuantShift-1:0] * gain_s22[GainW-1:ByteW];
+      low_lower_q_s23 <= unclipped_q_s22[QuantShift-1:0] * gain_s22[ByteW-1:0];
+      high_i_s23 <= $signed(unclipped_i_s22[SumW-1:QuantShift]) * signed_gain;
+      high_q_s23 <= $signed(unclipped_q_s22[SumW-1:QuantShift]) * signed_gain;
+      noisy_i_s23 <= noisy_i_s22;
+      noisy_q_s23 <= noisy_q_s22;
+      low_i_s24 <= (LowProductW'(low_upper_i_s23) << ByteW) + LowProductW'(low_lower_i_s23);
+      low_q_s24 <= (LowProductW'(low_upper_q_s23) << ByteW) + LowProductW'(low_lower_q_s23);
+      high_i_s24 <= high_i_s23;
+      high_q_s24 <= high_q_s23;
+      noisy_i_s24 <= noisy_i_s23;
+      noisy_q_s24 <= noisy_q_s23;
+      scaled_i_s25 <= round_sum(high_i_s24, low_i_s24);
+      scaled_q_s25 <= round_sum(high_q_s24, low_q_s24);
+      noisy_i_s25 <= noisy_i_s24;
+      noisy_q_s25 <= noisy_q_s24;
+      llr_i_s26 <= clamp_llr(scaled_i_s25);
+      llr_q_s26 <= clamp_llr(scaled_q_s25);
+      noisy_i_s26 <= noisy_i_s25;
+      noisy_q_s26 <= noisy_q_s25;
+      need_out_s26 <= pipe_last[Last-1] || (pipe_symbol[Last-1] && info[pipe_tag[Last-1]].sym_out);
     end
   end
 
@@ -362,7 +394,7 @@ module hps_chan
   assign retire_stale = slot_ended(slot_loaded, current_slot, info[retire_tag].slot);
   assign retire_live = (status[retire_tag] == StOk) && !retire_stale;
   assign out_space = out_count < OutCountW'(OutDepth);
-  assign advance = !pipe_valid[Last] || ((!need_out_s22 || out_space) && loop_wr.ready);
+  assign advance = !pipe_valid[Last] || ((!need_out_s26 || out_space) && loop_wr.ready);
   assign retire = pipe_valid[Last] && advance;
   assign push_symbol = retire && pipe_symbol[Last] && retire_live && info[retire_tag].sym_out;
   assign push_close = retire && pipe_last[Last] && packet_open && !push_symbol;
@@ -399,7 +431,7 @@ module hps_chan
 
   always_ff @(posedge clk) begin
     if (retire && pipe_symbol[Last] && !sym_index[0]) begin
-      pair_llr <= {llr_q_s22, llr_i_s22};
+      pair_llr <= {llr_q_s26, llr_i_s26};
     end
   end
 
@@ -408,8 +440,8 @@ module hps_chan
   // at once with zero in its upper two LLRs.
   assign loop_wr.valid = write_word;
   assign loop_wr.addr = retire_first + WordAddrW'(sym_index >> 1);
-  assign loop_wr.data  = sym_index[0] ? {llr_q_s22, llr_i_s22, pair_llr} :
-      {(2 * ChLlrW)'(0), llr_q_s22, llr_i_s22};
+  assign loop_wr.data  = sym_index[0] ? {llr_q_s26, llr_i_s26, pair_llr} :
+      {(2 * ChLlrW)'(0), llr_q_s26, llr_i_s26};
 
   // SYMBOL OUTPUT BUFFER
   sym_out_t out_buffer[OutDepth];
@@ -425,7 +457,7 @@ module hps_chan
   always_comb begin
     out_entry.user = {push_close, info[retire_tag].seq};
     out_entry.last = pipe_last[Last];
-    out_entry.data = push_close ? '0 : {noisy_q_s22, noisy_i_s22};
+    out_entry.data = push_close ? '0 : {noisy_q_s26, noisy_i_s26};
   end
 
   always_ff @(posedge clk) begin

@@ -24,7 +24,11 @@ module hps_chan_noise
   localparam int unsigned HalfW = 4;
   localparam int unsigned MagW = 16;  // 0..32768, 15 fraction bits
   localparam int unsigned PhaseW = 30;
-  localparam int unsigned AngleDelay = 7;
+  localparam int unsigned AngleDelay = 8;
+  localparam int unsigned ByteW = 8;  // partial products of a split multiply
+  localparam int unsigned LnProductW = LN_SLOPE_W + FracW;
+  localparam int unsigned PartialW = GaussW + ByteW;
+  localparam int unsigned ProductW = GaussW + MagW;
 
   // UNIFORM GENERATORS
   logic [WordW-1:0] radius_word0;
@@ -122,6 +126,9 @@ module hps_chan_noise
   end
 
   // LOGARITHM
+  // A product of two operands wider than a byte is formed over two stages,
+  // partial products by byte of one operand and then their sum, because a
+  // 16 x 16 multiply between flops misses the clock in the whole design.
   logic [            UniW-1:0] uni_s2;
   logic [              ZW-1:0] lead_s2;
   logic [              ZW-1:0] lead_s3;
@@ -135,9 +142,12 @@ module hps_chan_noise
   logic [       LN_BASE_W-1:0] ln_base_s4;
   logic [      LN_SLOPE_W-1:0] ln_slope_s4;
   logic [           FracW-1:0] ln_frac_s4;
-  logic [LN_SLOPE_W+FracW-1:0] ln_product_s5;
+  logic [LN_SLOPE_W+ByteW-1:0] ln_upper_s5;
+  logic [LN_SLOPE_W+ByteW-1:0] ln_lower_s5;
   logic [            ExpW-1:0] ln_diff_s5;
-  logic [            ExpW-1:0] exp_s6;
+  logic [      LnProductW-1:0] ln_product_s6;
+  logic [            ExpW-1:0] ln_diff_s6;
+  logic [            ExpW-1:0] exp_s7;
 
   assign normalized = uni_s2 << lead_s2;
 
@@ -152,52 +162,55 @@ module hps_chan_noise
       ln_base_s4 <= LN_BASE[ln_index_s3];
       ln_slope_s4 <= LN_SLOPE[ln_index_s3];
       ln_frac_s4 <= ln_frac_s3;
-      ln_product_s5 <= ln_slope_s4 * ln_frac_s4;
+      ln_upper_s5 <= ln_slope_s4 * ln_frac_s4[FracW-1:ByteW];
+      ln_lower_s5 <= ln_slope_s4 * ln_frac_s4[ByteW-1:0];
       ln_diff_s5 <= ln_exp_s4 - ExpW'(ln_base_s4);
-      exp_s6 <= ln_diff_s5 - ExpW'(ln_product_s5 >> FracW);
+      ln_product_s6 <= (LnProductW'(ln_upper_s5) << ByteW) + LnProductW'(ln_lower_s5);
+      ln_diff_s6 <= ln_diff_s5;
+      exp_s7 <= ln_diff_s6 - ExpW'(ln_product_s6 >> FracW);
     end
   end
 
   // SQUARE ROOT
-  logic [ExpW-1:0] exp_s7;
-  logic [HalfW-1:0] half_lead_s7;
+  logic [ExpW-1:0] exp_s8;
   logic [HalfW-1:0] half_lead_s8;
+  logic [HalfW-1:0] half_lead_s9;
   // Bits below the interpolation fraction are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ExpW-1:0] exp_norm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [IndexW-1:0] sqrt_index_s8;
-  logic [FracW-1:0] sqrt_frac_s8;
-  logic [IndexW-1:0] sqrt_row;
-  logic [HalfW-1:0] half_lead_s9;
-  logic [SQRT_BASE_W-1:0] sqrt_base_s9;
-  logic [SQRT_SLOPE_W-1:0] sqrt_slope_s9;
+  logic [IndexW-1:0] sqrt_index_s9;
   logic [FracW-1:0] sqrt_frac_s9;
+  logic [IndexW-1:0] sqrt_row;
   logic [HalfW-1:0] half_lead_s10;
   logic [SQRT_BASE_W-1:0] sqrt_base_s10;
-  logic [SQRT_SLOPE_W+FracW-1:0] sqrt_product_s10;
+  logic [SQRT_SLOPE_W-1:0] sqrt_slope_s10;
+  logic [FracW-1:0] sqrt_frac_s10;
   logic [HalfW-1:0] half_lead_s11;
-  logic [GaussW-1:0] root_s11;
+  logic [SQRT_BASE_W-1:0] sqrt_base_s11;
+  logic [SQRT_SLOPE_W+FracW-1:0] sqrt_product_s11;
+  logic [HalfW-1:0] half_lead_s12;
+  logic [GaussW-1:0] root_s12;
 
-  assign exp_norm = exp_s7 << {half_lead_s7, 1'b0};
-  assign sqrt_row = sqrt_index_s8 - IndexW'(64);
+  assign exp_norm = exp_s8 << {half_lead_s8, 1'b0};
+  assign sqrt_row = sqrt_index_s9 - IndexW'(64);
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      exp_s7 <= exp_s6;
-      half_lead_s7 <= HalfW'(lzc30(exp_s6) >> 1);
-      half_lead_s8 <= half_lead_s7;
-      sqrt_index_s8 <= exp_norm[ExpW-1-:IndexW];
-      sqrt_frac_s8 <= exp_norm[ExpW-IndexW-1-:FracW];
+      exp_s8 <= exp_s7;
+      half_lead_s8 <= HalfW'(lzc30(exp_s7) >> 1);
       half_lead_s9 <= half_lead_s8;
-      sqrt_base_s9 <= SQRT_BASE[sqrt_row];
-      sqrt_slope_s9 <= SQRT_SLOPE[sqrt_row];
-      sqrt_frac_s9 <= sqrt_frac_s8;
+      sqrt_index_s9 <= exp_norm[ExpW-1-:IndexW];
+      sqrt_frac_s9 <= exp_norm[ExpW-IndexW-1-:FracW];
       half_lead_s10 <= half_lead_s9;
-      sqrt_base_s10 <= sqrt_base_s9;
-      sqrt_product_s10 <= sqrt_slope_s9 * sqrt_frac_s9;
+      sqrt_base_s10 <= SQRT_BASE[sqrt_row];
+      sqrt_slope_s10 <= SQRT_SLOPE[sqrt_row];
+      sqrt_frac_s10 <= sqrt_frac_s9;
       half_lead_s11 <= half_lead_s10;
-      root_s11 <= sqrt_base_s10 + GaussW'(sqrt_product_s10 >> FracW);
+      sqrt_base_s11 <= sqrt_base_s10;
+      sqrt_product_s11 <= sqrt_slope_s10 * sqrt_frac_s10;
+      half_lead_s12 <= half_lead_s11;
+      root_s12 <= sqrt_base_s11 + GaussW'(sqrt_product_s11 >> FracW);
     end
   end
 
@@ -267,48 +280,60 @@ module hps_chan_noise
   end
 
   // COMPONENTS
-  logic [1:0] quadrant_s11;
-  logic [MagW-1:0] sin_s11;
-  logic [MagW-1:0] cos_s11;
-  logic [GaussW-1:0] radius_s12;
-  logic [MagW-1:0] mag_i_s12;
-  logic [MagW-1:0] mag_q_s12;
-  logic neg_i_s12;
-  logic neg_q_s12;
-  logic [GaussW+MagW-1:0] product_i_s13;
-  logic [GaussW+MagW-1:0] product_q_s13;
+  logic [1:0] quadrant_s12;
+  logic [MagW-1:0] sin_s12;
+  logic [MagW-1:0] cos_s12;
+  logic [GaussW-1:0] radius_s13;
+  logic [MagW-1:0] mag_i_s13;
+  logic [MagW-1:0] mag_q_s13;
   logic neg_i_s13;
   logic neg_q_s13;
-  logic [GaussW-1:0] gauss_i_s14;
-  logic [GaussW-1:0] gauss_q_s14;
+  logic [PartialW-1:0] upper_i_s14;
+  logic [PartialW-1:0] lower_i_s14;
+  logic [PartialW-1:0] upper_q_s14;
+  logic [PartialW-1:0] lower_q_s14;
   logic neg_i_s14;
   logic neg_q_s14;
+  logic [ProductW-1:0] product_i_s15;
+  logic [ProductW-1:0] product_q_s15;
+  logic neg_i_s15;
+  logic neg_q_s15;
+  logic [GaussW-1:0] gauss_i_s16;
+  logic [GaussW-1:0] gauss_q_s16;
+  logic neg_i_s16;
+  logic neg_q_s16;
 
-  assign quadrant_s11 = quadrant_delay[AngleDelay-1];
-  assign sin_s11 = sin_delay[AngleDelay-1];
-  assign cos_s11 = cos_delay[AngleDelay-1];
+  assign quadrant_s12 = quadrant_delay[AngleDelay-1];
+  assign sin_s12 = sin_delay[AngleDelay-1];
+  assign cos_s12 = cos_delay[AngleDelay-1];
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      radius_s12 <= root_s11 >> half_lead_s11;
-      mag_i_s12 <= quadrant_s11[0] ? sin_s11 : cos_s11;
-      mag_q_s12 <= quadrant_s11[0] ? cos_s11 : sin_s11;
-      neg_i_s12 <= quadrant_s11[1] ^ quadrant_s11[0];
-      neg_q_s12 <= quadrant_s11[1];
-      product_i_s13 <= radius_s12 * mag_i_s12;
-      product_q_s13 <= radius_s12 * mag_q_s12;
-      neg_i_s13 <= neg_i_s12;
-      neg_q_s13 <= neg_q_s12;
-      gauss_i_s14 <= GaussW'((product_i_s13 + (GaussW + MagW)'(1 << 14)) >> 15);
-      gauss_q_s14 <= GaussW'((product_q_s13 + (GaussW + MagW)'(1 << 14)) >> 15);
+      radius_s13 <= root_s12 >> half_lead_s12;
+      mag_i_s13 <= quadrant_s12[0] ? sin_s12 : cos_s12;
+      mag_q_s13 <= quadrant_s12[0] ? cos_s12 : sin_s12;
+      neg_i_s13 <= quadrant_s12[1] ^ quadrant_s12[0];
+      neg_q_s13 <= quadrant_s12[1];
+      upper_i_s14 <= radius_s13 * mag_i_s13[MagW-1:ByteW];
+      lower_i_s14 <= radius_s13 * mag_i_s13[ByteW-1:0];
+      upper_q_s14 <= radius_s13 * mag_q_s13[MagW-1:ByteW];
+      lower_q_s14 <= radius_s13 * mag_q_s13[ByteW-1:0];
       neg_i_s14 <= neg_i_s13;
       neg_q_s14 <= neg_q_s13;
+      product_i_s15 <= (ProductW'(upper_i_s14) << ByteW) + ProductW'(lower_i_s14);
+      product_q_s15 <= (ProductW'(upper_q_s14) << ByteW) + ProductW'(lower_q_s14);
+      neg_i_s15 <= neg_i_s14;
+      neg_q_s15 <= neg_q_s14;
+      gauss_i_s16 <= GaussW'((product_i_s15 + ProductW'(1 << 14)) >> 15);
+      gauss_q_s16 <= GaussW'((product_q_s15 + ProductW'(1 << 14)) >> 15);
+      neg_i_s16 <= neg_i_s15;
+      neg_q_s16 <= neg_q_s15;
     end
   end
 
-  assign gauss_i = gauss_i_s14;
-  assign gauss_q = gauss_q_s14;
-  assign neg_i   = neg_i_s14;
-  assign neg_q   = neg_q_s14;
+  assign gauss_i = gauss_i_s16;
+  assign gauss_q = gauss_q_s16;
+  assign neg_i   = neg_i_s16;
+  assign neg_q   = neg_q_s16;
 
 endmodule
