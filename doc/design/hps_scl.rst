@@ -245,9 +245,11 @@ and a step moves through these stages.
        pointer for stage s set to the path itself, and the result registered
    * - output
      - the result register feeds the next step's bypass and the node sinks,
-       and the row sums of eight groups of four lanes are registered
+       and the row sums over the node's lanes, one adder tree each, are
+       registered
    * - sum
-     - the row sums are completed and registered
+     - a Rate-0 row adds its row sums to the running sums of the paths,
+       which are registered
    * - penalty
      - a Rate-0 row adds its sum to each live path's metric, saturating at
        1023, and a REP node offers its candidates

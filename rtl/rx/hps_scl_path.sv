@@ -391,27 +391,39 @@ module hps_scl_path
   logic [ListSize-1:0] parity_odd;
   logic [ListSize-1:0][MagW-1:0] parity_penalty;
 
+  // Lanes outside the node count as the largest magnitude. The least of a
+  // group is taken by a tree of pairs, because a chain of eight compares from
+  // the processing elements' result flops misses the clock in the whole design.
+  function automatic logic [MagW-1:0] least_of(input logic [ParityLanes-1:0][MagW-1:0] sizes);
+    logic [ParityLanes-1:0][MagW-1:0] level;
+    level = sizes;
+    for (int width = ParityLanes / 2; width >= 1; width = width / 2) begin
+      for (int pair = 0; pair < width; pair++) begin
+        level[pair] = (level[2*pair+1] < level[2*pair]) ? level[2*pair+1] : level[2*pair];
+      end
+    end
+    return level[0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (fork_start) begin
       for (int path = 0; path < ListSize; path++) begin
         logic odd;
         odd = 1'b0;
         for (int group = 0; group < ParityGroups; group++) begin
-          logic [MagW-1:0] least;
-          least = '1;
+          logic [ParityLanes-1:0][MagW-1:0] sizes;
           for (int member = 0; member < ParityLanes; member++) begin
             int lane;
             logic [LlrW-1:0] value;
-            logic [MagW-1:0] size;
             lane = group * ParityLanes + member;
             value = alpha[path][lane];
-            size = value[LlrW-1] ? MagW'(-value) : value[MagW-1:0];
+            sizes[member] = '1;
             if (step_output.stage >= StageW'(LaneLog2) || lane < (1 << step_output.stage)) begin
               odd = odd ^ value[LlrW-1];
-              if (size < least) least = size;
+              sizes[member] = value[LlrW-1] ? MagW'(-value) : value[MagW-1:0];
             end
           end
-          parity_least[path][group] <= least;
+          parity_least[path][group] <= least_of(sizes);
         end
         parity_odd[path] <= odd;
       end
@@ -457,7 +469,15 @@ module hps_scl_path
   assign rate0_row = step_sum.valid && step_sum.sink == SinkRate0;
   assign rate0_first = step_sum.row == '0;
   assign rate0_last = step_sum.row == stage_rows(step_sum.stage) - RowW'(1);
-  assign parity_add = fork_spc && fork_state == ForkSort && fork_timer == 2'd1;
+
+  // The parity penalty is added in the second cycle of the sort of an SPC
+  // node. Its select is registered, because it steers the sum inputs of every
+  // path and a decode of the fork state in front of it misses the clock in
+  // the whole design.
+  always_ff @(posedge clk) begin
+    if (!rst_n || drop || start) parity_add <= 1'b0;
+    else parity_add <= fork_spc && fork_state == ForkSort && fork_timer == 2'd0;
+  end
 
   // A parity-check leaf runs as a Rate-0 row whose penalty is the row sum of
   // the path's own parity bit, read when the step is computed.

@@ -103,40 +103,27 @@ module hps_scl_pe
   // zero_sum is the sum of -alpha over alpha < 0, the Rate-0 penalty and the
   // all-zero REP candidate. one_sum is the sum of alpha over alpha > 0. Both
   // are registered one cycle after the result, so that a Rate-0 node's
-  // metrics can be normalised before the next node reads them. The negative
-  // lanes are summed signed and negated once.
-  localparam int unsigned GroupLanes = LaneNum / GroupNum;
-  localparam int unsigned SignedW = PenaltyW + 1;
-
-  logic [GroupNum-1:0][GroupW:0] negative_group;
-  logic [GroupNum-1:0][GroupW-1:0] positive_group;
+  // metrics can be normalised before the next node reads them. A negative
+  // lane adds -alpha as its complement and a carry, so that each sum is one
+  // adder tree over masked terms, with no negation after it.
   logic [PenaltyW-1:0] zero_total;
   logic [PenaltyW-1:0] one_total;
 
   always_comb begin
-    logic [SignedW-1:0] negative_total;
-    negative_total = '0;
+    zero_total = '0;
     one_total = '0;
-    for (int group = 0; group < GroupNum; group++) begin
-      negative_group[group] = '0;
-      positive_group[group] = '0;
-      for (int member = 0; member < GroupLanes; member++) begin
-        int lane;
-        logic [LlrW-1:0] value;
-        lane  = group * GroupLanes + member;
-        value = result_q[lane];
-        if (in_node_q[lane] && value[LlrW-1]) begin
-          negative_group[group] = negative_group[group] + {{(GroupW + 1 - LlrW) {1'b1}}, value};
-        end
-        if (in_node_q[lane] && !value[LlrW-1]) begin
-          positive_group[group] = positive_group[group] + GroupW'(value[MagW-1:0]);
-        end
-      end
-      negative_total = negative_total + {{(SignedW - GroupW - 1) {negative_group[group][GroupW]}},
-                                         negative_group[group]};
-      one_total = one_total + PenaltyW'(positive_group[group]);
+    for (int lane = 0; lane < LaneNum; lane++) begin
+      logic [LlrW-1:0] value;
+      logic [MagW-1:0] complement;
+      logic negative;
+      logic positive;
+      value = result_q[lane];
+      complement = ~value[MagW-1:0];
+      negative = in_node_q[lane] && value[LlrW-1];
+      positive = in_node_q[lane] && !value[LlrW-1];
+      zero_total = zero_total + PenaltyW'(negative ? complement : '0) + PenaltyW'(negative);
+      one_total = one_total + PenaltyW'(positive ? value[MagW-1:0] : '0);
     end
-    zero_total = PenaltyW'(-negative_total);
   end
 
   always_ff @(posedge clk) begin

@@ -12,8 +12,6 @@ package hps_scl_pkg;
   localparam int unsigned LeafW = NAddrW + 1;  // leaf index up to N
   localparam int unsigned BetaW = NMax / 2;  // widest partial sum below the root
   localparam int unsigned PenaltyW = LlrW - 1 + LaneLog2;  // one row of Rate-0 penalties
-  localparam int unsigned GroupNum = 4;  // partial sums of a row
-  localparam int unsigned GroupW = LlrW - 1 + $clog2(LaneNum / GroupNum);
   localparam int unsigned KMaxIl = KMax;  // entries of the CRC interleaver pattern
   localparam logic [CrcW-1:0] CrcPoly = 24'hB2B117;  // gCRC24C without the x^24 term
   localparam int unsigned InfoCountW = LaneLog2 + 1;  // information bits of a node, 0..32
