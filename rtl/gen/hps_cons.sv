@@ -350,17 +350,35 @@ module hps_cons
   logic [UciNAddrW-1:0] row_lightest;
   logic row_any;
 
+  // The lanes are compared in a tree of pairs, in which the later lane of a
+  // pair wins only by a lower weight. A chain over the eight lanes misses the
+  // clock in the whole design.
+  typedef struct packed {
+    logic any;
+    logic [WeightW-1:0] weight;
+    logic [UciNAddrW-1:0] row;
+  } light_t;
+
   always_comb begin
-    row_weight = '1;
-    row_lightest = '0;
-    row_any = 1'b0;
+    light_t [Lanes-1:0] light;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (weigh_q[lane] && (!row_any || weight_q[lane] < row_weight)) begin
-        row_weight = weight_q[lane];
-        row_lightest = weigh_row_q[lane];
-        row_any = 1'b1;
+      light[lane].any = weigh_q[lane];
+      light[lane].weight = weigh_q[lane] ? weight_q[lane] : '1;
+      light[lane].row = weigh_q[lane] ? weigh_row_q[lane] : '0;
+    end
+    for (int unsigned width = Lanes / 2; width >= 1; width = width / 2) begin
+      for (int unsigned pair = 0; pair < width; pair++) begin
+        if (light[2*pair+1].any
+            && (!light[2*pair].any || light[2*pair+1].weight < light[2*pair].weight)) begin
+          light[pair] = light[2*pair+1];
+        end else begin
+          light[pair] = light[2*pair];
+        end
       end
     end
+    row_weight = light[0].weight;
+    row_lightest = light[0].row;
+    row_any = light[0].any;
   end
 
   always_ff @(posedge clk) begin
