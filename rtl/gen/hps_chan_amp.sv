@@ -25,7 +25,7 @@ module hps_chan_amp
     output logic        [WordAddrW-1:0] word_last
 );
 
-  localparam int unsigned Depth = 7;
+  localparam int unsigned Depth = 8;
   localparam int unsigned OffsetW = SnrW + 1;
   localparam int unsigned LevelW = 14;  // 0..10000
   localparam int unsigned RecipW = 13;
@@ -93,18 +93,31 @@ module hps_chan_amp
   end
 
   // TABLES AND PRODUCT
+  // The product is formed over two stages from the partial products of the
+  // two bytes of the fine factor, because a 16 x 16 multiply between flops
+  // misses the clock in the whole design. The amplitude is still written
+  // long before the job's first symbol reaches the noise scaling.
+  localparam int unsigned HalfW = SIGMA_FINE_W / 2;
+  localparam int unsigned PartialW = SIGMA_MANT_W + HalfW;
+
   logic [SIGMA_MANT_W-1:0] mant_s5;
   logic [SIGMA_FINE_W-1:0] fine_factor_s5;
   logic [ShiftW-1:0] shift_s5;
-  logic [ProductW-1:0] product_s6;
+  logic [PartialW-1:0] high_s6;
+  logic [PartialW-1:0] low_s6;
   logic [ShiftW-1:0] shift_s6;
+  logic [ProductW-1:0] product_s7;
+  logic [ShiftW-1:0] shift_s7;
 
   always_ff @(posedge clk) begin
     mant_s5 <= SIGMA_MANT[whole_s4];
     fine_factor_s5 <= SIGMA_FINE[fine_s4];
     shift_s5 <= SIGMA_SHIFT[whole_s4];
-    product_s6 <= mant_s5 * fine_factor_s5;
+    high_s6 <= mant_s5 * fine_factor_s5[SIGMA_FINE_W-1:HalfW];
+    low_s6 <= mant_s5 * fine_factor_s5[HalfW-1:0];
     shift_s6 <= shift_s5;
+    product_s7 <= (ProductW'(high_s6) << HalfW) + ProductW'(low_s6);
+    shift_s7 <= shift_s6;
   end
 
   // WORD RANGE
@@ -135,8 +148,8 @@ module hps_chan_amp
 
   assign done = valid[Depth-1];
   assign done_tag = tag[Depth-1];
-  assign sigma = SigmaW'(product_s6 >> 15);
-  assign shift = shift_s6;
+  assign sigma = SigmaW'(product_s7 >> 15);
+  assign shift = shift_s7;
   assign word_first = first_delay[Depth-2];
   assign word_last = last_delay[Depth-2];
 
