@@ -138,7 +138,8 @@ cycle in which it is sampled high again.
        and ``psel`` is ignored up to R + 1
    * - other outputs
      - ``irq`` and ``prdata`` take their reset values from F + 3 at the
-       latest; the stream data are not reset and carry no meaning while
+       latest; an output ``tlast`` is low whenever its ``tvalid`` is low;
+       ``tdata`` and ``tuser`` are not reset and carry no meaning while
        ``tvalid`` is low
    * - first APB access
      - an access whose access phase starts at or before R + 2 is taken in

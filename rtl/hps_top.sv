@@ -81,6 +81,7 @@ module hps_top
   logic llr_tvalid_in;
   logic llrbuf_tready;
   logic chan_sym_tvalid;
+  logic chan_sym_tlast;
   logic sym_tready_in;
 
   assign strobe_in = rst_n && slot_strobe;
@@ -89,6 +90,7 @@ module hps_top
   assign llr_tvalid_in = rst_n && s_axis_llr_tvalid;
   assign s_axis_llr_tready = rst_n && llrbuf_tready;
   assign m_axis_sym_tvalid = rst_n && chan_sym_tvalid;
+  assign m_axis_sym_tlast = m_axis_sym_tvalid && chan_sym_tlast;
   assign sym_tready_in = rst_n && m_axis_sym_tready;
 
   // INTERFACES
@@ -165,7 +167,7 @@ module hps_top
 
   assign m_axis_rpt_tvalid = rst_n && rpt_out.valid;
   assign m_axis_rpt_tdata = rpt_out.data;
-  assign m_axis_rpt_tlast = rpt_out.last;
+  assign m_axis_rpt_tlast = m_axis_rpt_tvalid && rpt_out.last;
   assign rpt_out.ready = rst_n && m_axis_rpt_tready;
 
   // GENERATE CHAIN
@@ -212,7 +214,7 @@ module hps_top
       .m_axis_sym_tready(sym_tready_in),
       .m_axis_sym_tdata (m_axis_sym_tdata),
       .m_axis_sym_tuser (m_axis_sym_tuser),
-      .m_axis_sym_tlast (m_axis_sym_tlast),
+      .m_axis_sym_tlast (chan_sym_tlast),
       .loop_wr          (loop_wr.source),
       .rpt              (gen_rpt.source)
   );

@@ -127,9 +127,10 @@ module hps_tb_reset_chk (
 
   // KNOWN CONTROL OUTPUTS
   // The reset rules define the quiet handshakes from F and irq from F + 3.
-  // pslverr and both tlast have no reset value of their own but must be known
-  // from R, as no control output may be unknown out of reset. Only a run from
-  // unknown register values can fail these.
+  // pslverr has no reset value of its own but must be known from R, as no
+  // control output may be unknown out of reset, and so must both tlast, which
+  // are low while their tvalid is low. Only a run from unknown register
+  // values can fail the known checks.
   logic handshake_defined;
   logic irq_defined;
   logic out_of_reset;
@@ -171,6 +172,14 @@ module hps_tb_reset_chk (
   known_rpt_tlast :
   assert property (@(posedge clk) out_of_reset |-> !$isunknown(m_axis_rpt_tlast))
   else report($sformatf("reset: m_axis_rpt_tlast unknown in cycle %0d", $sampled(cycle)));
+
+  sym_tlast_idle :
+  assert property (@(posedge clk) powered && !m_axis_sym_tvalid |-> !m_axis_sym_tlast)
+  else report($sformatf("m_axis_sym_tlast high without tvalid in cycle %0d", $sampled(cycle)));
+
+  rpt_tlast_idle :
+  assert property (@(posedge clk) powered && !m_axis_rpt_tvalid |-> !m_axis_rpt_tlast)
+  else report($sformatf("m_axis_rpt_tlast high without tvalid in cycle %0d", $sampled(cycle)));
 
   // PACKETS OPEN AT F
   logic sym_open = 1'b0;
