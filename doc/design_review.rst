@@ -130,13 +130,15 @@ mode, and rows B1 and B2 from a review of the plan for the PBCH mode.
      - A 16x16 multiply followed by an add does not fit 1.667 ns at the slow
        corner.
      - medium
-     - Every multiply in hps_chan has its own stage, and a job-level factor
-       that feeds one (sigma, shift, ``GAIN``) is read from the job table a
-       stage ahead, so no select over the jobs sits in front of it.
-     - layout of hps_chan at 600 MHz with 129.9 ps of setup slack at the
-       slow corner, routed netlist equal to the RTL (``make pnr
-       PNR_TOP=hps_chan``); the whole-netlist timing of ``make synth``
-       still misses by 86 to 116 ps on such a multiply (known issues)
+     - Every multiply in hps_chan with two operands wider than a byte is
+       formed over two stages, partial products by byte and then their sum,
+       and a job-level factor that feeds one (sigma, shift, ``GAIN``) is read
+       from the job table a stage ahead, so no select over the jobs sits in
+       front of it.
+     - layout of hps_chan at 600 MHz at both corners, routed netlist equal
+       to the RTL (``make pnr PNR_TOP=hps_chan``, Timing note); the timing
+       of the whole netlist by ``make synth`` no longer names a multiply of
+       hps_chan but still misses on other units (known issues)
    * - S1
      - At an unmasked CRC bit the hard-decision rule drops the correct path
        whenever that LLR has the wrong sign, and a floating-point reference

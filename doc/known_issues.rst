@@ -17,32 +17,19 @@ Missed targets
   below 0.903 without passing the FER target. A table set 3 dB above the
   accuracy point meets the target at that operating point (0.343 and 0.385
   in the RTL) but gives a FER near 0.55 if used at the accuracy point.
-- Timing of the whole design by synthesis (``make synth``). Two attempts
-  on the noise source of hps_chan and the commit of the decode table left
-  both figures negative. The best estimate was -7.7 ps (attempt 2,
-  1,427,758 cells, on the RTL with the PBCH loopback of hps_chan), on
-  ``u_scl1.u_path.fork_spc`` into ``u_scl1.u_path.norm_before`` of the
-  decoder core, and no path of hps_chan or hps_srch was among the worst.
-  Attempt 1 gave -20.0 ps on a 32-bit add of the noise generators, which
-  the whole run mapped as a ripple chain, and the RTL before the attempts
-  -2.0 ps. The tool's second timing of the whole netlist (estimated wires,
-  ideal clocks) gave -86 ps in attempt 1 and -116 ps in attempt 2, each on a
-  plain 16 x 16 multiply of hps_chan between flops (the quantizer's, then
-  the logarithm's slope multiply), against -121 ps before on the select of
-  a job's sigma in front of a multiply. Each
-  multiply has a stage of its own and takes about 1.5 ns of the period at
-  the slow corner, so this timing is cleared only by splitting every
-  multiply of hps_chan over two stages, which was not done. hps_chan meets
-  with 129.9 ps and hps_srch with 196.9 ps after their own layouts at both
-  corners, with no router violation and routed netlists equal to their RTL
-  (``make pnr-table``, Timing note). Only a layout of the whole design
-  would settle it. A third run on the final RTL with the PBCH decode
-  direction (1,436,575 cells) gave an estimate of +3.8 ps, met, on a
-  processing element of the decoder core, and a whole-netlist timing of
-  -21 ps (1.3 percent of the period), missed, on
-  ``u_scl1.u_seq.step_output`` into ``u_scl1.u_path.parity_least`` of the
-  decoder core, whose units each meet after their own layouts. No path of
-  hps_chan is among its worst paths.
+- Timing of the whole design by synthesis (``make synth``, which fails).
+  On the final RTL the estimate's latest path misses by 21.1 ps
+  (``u_srch.u_table.s1_equal`` into ``s2_entry``) and the tool's verdict,
+  which times the whole netlist with the wires of the estimate in full,
+  misses by 226 ps (``u_dci.pick_keep_q`` into ``u_dci.packed_bits_q``).
+  Four changes to the RTL this round (Timing note, Results) shortened every
+  path that a run named, in the decoder core, hps_cons and hps_chan, and
+  each run then named a path in another unit. The best figures were an
+  estimate of +0.6 ps (met) with a verdict of -117 ps, on the RTL before the
+  multiplies of hps_chan were split, and a verdict of -65 ps with an
+  estimate of -8.3 ps one change earlier. Every path named meets after its
+  own unit's layout at both corners. Only a layout of the whole design
+  would settle the timing of the whole, and none was made.
 
 - UCI decode cycles at N = 1,024 (``make cycles``): the standard
   constructions take up to 2,080 cycles (K_r 823), above the plan's figure of
@@ -94,6 +81,31 @@ is read from the RTL, not proved.
 
 Features not fully built or checked
 -----------------------------------
+
+- The logic of ``hps_top`` itself, 13 reset flops and the port gates, lies
+  in no unit layout. It is timed only in the whole-design synthesis and
+  simulated as RTL in the gate-level top case.
+- No full run of plain ``make pnr`` was made on the final RTL. Every unit
+  was laid out once with ``make pnr PNR_TOP=UNIT``: the 18 units whose RTL
+  did not change afterwards at three cores each, and hps_scl_path,
+  hps_scl_pe, hps_cons and hps_chan on the final RTL at two cores each. The
+  constraint reports of the first 18 were written afterwards by ``make
+  pnr-corners`` with the final hook. ``make pnr-table`` over all 22 layouts
+  and ``make gls-hps_top`` on the final RTL are given in the Timing note.
+- ``make fer``, ``make et``, ``make pbch-noise`` and ``make
+  reconfig-long`` were not run again after the row sums of hps_scl_pe, the
+  parity minimum and the registered parity-add select of hps_scl_path and
+  the pipeline of hps_chan changed. The new row sums matched the old ones on two million
+  random rows and lane masks in a simulation of both forms side by side, and
+  the parity minimum and the lightest row of hps_cons were proved equal to
+  the old chains by a SAT check; neither check is in the repository.
+  ``make cycles`` and the budget runs were repeated.
+- ``make gls`` was not run again after hps_scl_path changed; its
+  ``hps_scl_units`` case holds that unit's netlist.
+- The mutant table has no row on the new ``tlast`` gates of ``hps_top``. A
+  gate removed survives every CI test, because only a run from unknown
+  values leaves a stale ``tlast`` high; a ``tlast`` held high is caught by
+  the reset checker.
 
 - The formal proof of the search controller (``make formal-hps_srch``)
   covers PBCH decode jobs at 2 jobs, with at most three hypotheses a job

@@ -26,37 +26,51 @@ split into one port per modport member, so no wrapper is needed.
        undriven or multiply driven net
    * - ``make synth-UNIT``, ``make synth-units``
      - synthesis (``tools/synth.tcl``) on one unit or all of them; fails when
-       the estimate of the layout misses the clock. Writes ``summary.txt``,
-       ``estimate.txt`` (latest paths by kind), ``paths.txt`` (20 worst
-       endpoints by ideal clocks, before repair) and the netlist
+       the estimate of the layout misses the clock, by the latest paths of
+       the estimate or by the tool's own verdict on the clock. Writes
+       ``summary.txt``, ``estimate.txt`` (latest paths by kind), ``paths.txt``
+       (20 worst endpoints by ideal clocks, before repair) and the netlist
    * - ``make synth``
-     - the same on the whole design, ``hps_top``
+     - the same on the whole design, ``hps_top``. The tool's verdict also
+       times the whole netlist, because the decoder core is built once for
+       both cores
+   * - ``make pnr``
+     - every unit in turn as below, then ``make pnr-table`` and the
+       gate-level top case (``make gls-hps_top``); a unit that misses does
+       not stop the run, which fails at its end and names every miss
    * - ``make pnr PNR_TOP=UNIT``
-     - synthesis, then layout under the stock OpenROAD-flow-scripts with
-       ``syn/config.mk``, corners WC and BC, then ``make pnr-eq``; fails on
-       negative setup or hold slack at either corner or a router violation.
-       ``syn/corner_slack.tcl`` writes ``6_corners.rpt``
+     - from empty folders, synthesis, then layout under the stock
+       OpenROAD-flow-scripts with ``syn/config.mk``, corners WC and BC, then
+       ``make pnr-eq``; fails on negative setup or hold slack at either
+       corner, a router or antenna fault, a slew, load or fan-out limit, a
+       port without both delays or an untimed endpoint
+       (``6_constraints.rpt``), or a failed equivalence check.
+       ``syn/corner_slack.tcl`` writes ``6_corners.rpt`` and
+       ``6_constraints.rpt``
    * - ``make pnr-eq PNR_TOP=UNIT``
      - equivalence check of the routed netlist against the RTL (reference
        read by synthesis); where the RTL gives an unknown value (a read past
        the end of an array), any value may stand for it
    * - ``make pnr-corners PNR_TOP=UNIT``
-     - the corner report of a finished layout, from its final database,
-       constraints and extraction, with no stage of the flow run again
+     - the corner and constraint reports of a finished layout, from its
+       final database, constraints and extraction, with no stage of the flow
+       run again
    * - ``make pnr-table``
      - one row per laid-out unit from the layout and equivalence reports;
        fails on a missing report or a missed target
 
-Layout is done unit by unit (``make pnr-units``): every unit of the block but
-the decoder core, and the core by its eleven units (hps_sort, hps_scl_path
-with its eight hps_scl_order, hps_scl_llr, hps_scl_pe, hps_scl_chmem,
-hps_scl_nodes, hps_scl_seq, hps_scl_crc, hps_scl_ctrl, hps_scl_ps,
-hps_scl_result), 22 layouts in all. The whole design has about 1.3 million
-cells, and one layout run of the core (about 523,000 cells) did not get
-through timing repair after global placement in 50 minutes. hps_scl only
-connects its units, so every cell of the core lies in one of the layouts;
-the two cores are identical and are laid out once. ``make synth-hps_scl``
-gives the estimate of the core as one block.
+The whole design is far over 40,000 cells, so ``make pnr`` lays it out unit
+by unit: every unit of the block but the decoder core, and the core by its
+eleven units (hps_sort, hps_scl_path with its eight hps_scl_order,
+hps_scl_llr, hps_scl_pe, hps_scl_chmem, hps_scl_nodes, hps_scl_seq,
+hps_scl_crc, hps_scl_ctrl, hps_scl_ps, hps_scl_result), 22 layouts in all.
+The whole design has about 1.4 million cells, and one layout run of the core
+(about 523,000 cells) did not get through timing repair after global
+placement in 50 minutes. hps_scl only connects its units, so every cell of
+the core lies in one of the layouts; the two cores are identical and are
+laid out once. The logic of hps_top itself, the reset stage and the port
+gates, lies in no layout (known issues). ``make synth-hps_scl`` gives the
+estimate of the core as one block.
 
 Constraints
 -----------
@@ -164,140 +178,321 @@ Synthesis trades spare time for area until its estimate just meets the
 clock, so a synthesis slack near zero says little about the margin; the
 layout figures are the ones that count.
 
-Whole design, ``make synth``. The figures before the repair below come from
-the RTL with the UCI decode direction (1,449,847 cells). We then made two
-attempts on the noise source of hps_chan and on the commit of the decode
-table, the second on the RTL with the PBCH loopback of hps_chan as well.
+Whole design, ``make synth``. The run fails when either figure below is
+negative: the estimate's latest path (``summary.txt``) or the tool's own
+verdict on the clock, which also times the whole netlist with the wires of
+the estimate in full, because the decoder core is built once for both cores.
+The table gives the runs on the RTL at the start of this work and after each
+change below, in order.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 26 26 26
+   :widths: 16 10 37 37
 
-   * - figure
-     - before (1,449,847 cells)
-     - attempt 1 (1,445,600 cells)
-     - attempt 2 (1,427,758 cells)
-   * - estimate of the layout
-     - -2.0 (missed), ``u_chan.u_noise.u_angle_gen.state`` into
-       ``u_chan.u_noise.angle_sum_s0``
-     - -20.0 (missed), ``u_chan.u_noise.u_angle_gen.out3`` into
-       ``u_chan.u_noise.angle_sum_s0``, the 32-bit add mapped as a ripple
-       of full adders
-     - -7.7 (missed), ``u_scl1.u_path.fork_spc`` into
-       ``u_scl1.u_path.norm_before`` of the decoder core; no path of
-       hps_chan or hps_srch is among the worst paths
-   * - timing of the whole netlist (estimated wires, ideal clocks; the tool
-       times it because hps_scl is built once for both cores)
-     - -121 (missed), ``u_chan.pipe_tag`` through the select of the job's
-       sigma into ``u_chan.product_i_s15``
-     - -86 (missed), ``u_chan.gain_s19`` into ``u_chan.low_q_s20``, the
-       16 x 16 multiply of the quantizer
-     - -116 (missed), ``u_chan.u_noise.ln_frac_s4`` into
-       ``u_chan.u_noise.ln_product_s5``, the 17 x 16 slope multiply of the
-       logarithm
-   * - ideal clocks and wires by fan-out, before any repair
-       (``endpoints.txt``)
-     - -1,437.1
-     - -1,307.4
-     - -1,208.4
+   * - RTL
+     - cells
+     - estimate (ps), latest path
+     - verdict (ps), latest path of the whole
+   * - start
+     - 1,435,191
+     - -4.6, ``u_scl0.g_pe[6].u_pe.result_q`` into
+       ``u_scl0.u_path.parity_least``
+     - not kept
+   * - A
+     - 1,432,297
+     - -10.5, ``u_scl0.g_pe[4].u_pe.in_node_q`` into ``zero_sum_q`` of
+       another processing element
+     - -132, ``u_cons.weigh_q`` into ``u_cons.best_row_q``
+   * - B
+     - 1,430,343
+     - -8.3, ``u_path.fork_spc`` into ``u_path.norm_before`` of a core
+     - -65, ``u_chan.u_amp.fine_factor_s5`` into ``product_s6``
+   * - C
+     - 1,445,244
+     - 0.6, ``u_srch.u_table.state`` into ``free_high``
+     - -117, ``u_chan.sigma_s14`` into ``u_chan.product_q_s15``
+   * - D (final)
+     - 1,433,725
+     - -21.1, ``u_srch.u_table.s1_equal`` into ``s2_entry``
+     - -226, ``u_dci.pick_keep_q`` into ``u_dci.packed_bits_q``
 
-The worst unrepaired path runs in every run from ``u_scl1.u_seq.step_compute``
-into the write address of the LLR macros of ``u_scl1.u_llr``, one address
-for the 64 macros of a core. It is a fan-out that repair buffers, and
+- A: the least parity magnitude of an SPC node's groups is taken by a tree
+  of pairs in hps_scl_path instead of a chain of eight compares, each 38
+  cells deep from the processing element's result flop.
+- B: each row sum of hps_scl_pe is one adder tree over masked terms, with no
+  negation after it, and the lightest row of the weighted parity-check bit
+  in hps_cons is taken by a tree of pairs instead of a chain of eight
+  compares (37 cells deep).
+- C: the parity-add select of the normalisation in hps_scl_path is
+  registered, and the noise amplitude product of hps_chan is formed over two
+  stages.
+- D: every multiply of hps_chan with two operands wider than a byte is
+  formed over two stages (Design note of hps_chan), and both output
+  ``tlast`` are gated by ``tvalid`` at the top.
+
+Synthesis trades spare time for area until its estimate just meets the
+clock, so each change moves the latest path to another unit, and the
+verdict's timing of the whole, with the wires of a die of 1.4 million cells,
+misses on paths that meet after their own unit's layout (hps_cons with
+238.9 ps, hps_dci with 150.4 ps, hps_chan with the figure below). The
+multiplies of hps_chan were the verdict's path in four runs before D, so D
+keeps their split although its figures are worse than those of C. ``make
+synth`` still fails (known issues).
+
+The worst path by ideal clocks before repair (``paths.txt``) runs in every
+run from ``u_scl1.u_seq.step_compute`` or ``step_read`` into the address
+pins of the LLR macros of ``u_scl1.u_llr``, one address for the 64 macros of
+a core, -1,200 to -1,340 ps. It is a fan-out that repair buffers, and
 hps_scl_llr meets with 76.7 ps after layout.
 
-Attempt 1 read the per-job noise factors (sigma, shift, ``NOISE_OFF``,
-``GAIN`` and the first loopback word) a stage ahead of their use, ran the
-noise generators one step ahead of registered output words, and took the key
-compare of the decode table's commit bypass one stage early. The whole run
-mapped the 32-bit adds of the generators' output function as ripple chains,
-so attempt 2 formed that function in halves of 16 bits, with one select and
-one 16-bit add in each stage. After it no path of hps_chan is among the
-worst paths of the estimate.
+Units, ``make pnr PNR_TOP=UNIT`` and ``make pnr-table``. Every unit was
+laid out once on its final RTL: hps_scl_path, hps_scl_pe, hps_cons and
+hps_chan at two cores (``PNR_CORES=2 SYN_THREADS=2``) after the changes of
+the section above, the other 18 units at three cores on RTL that did not
+change after. The constraint reports of those 18 were written by ``make
+pnr-corners`` with the final report hook. Every layout routed with no router
+or antenna fault and no slew, load or fan-out violation, every port carries
+both delays and every endpoint is timed, and ``make pnr-eq`` proved every
+routed netlist equal to the RTL of its unit. Setup slack was worst at the
+slow corner in every layout.
 
-The timing of the whole netlist now misses on a plain 16 x 16 multiply
-between flops, a different one in each run, with nothing in front of it.
-Every multiply of hps_chan has a stage of its own, and at the slow corner
-such a multiply takes about 1.5 ns of the 1.667 ns period, so this timing,
-with its longer wires and less repair, misses by 86 to 116 ps. Only a split
-of each multiply over two stages, which would deepen the pipeline, would
-clear it. hps_chan meets with 129.9 ps after its own layout, on the same
-quantizer multiply that attempt 1 named.
+.. list-table::
+   :header-rows: 1
 
-No path from the dispatch order of hps_srch (``u_srch.u_table.order_read``)
-is among these or the 200 worst endpoints; its take depends on flops only.
+   * - unit
+     - cells
+     - area (um2)
+     - setup WC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - hold BC (ps)
+     - router violations
+     - antenna nets
+     - equivalence
+   * - hps_bch
+     - 500
+     - 49.6
+     - 289.5
+     - 783.6
+     - 21.8
+     - 17.5
+     - 0
+     - 0
+     - equivalent
+   * - hps_chan
+     - 23,644
+     - 3,169.3
+     - 117.4
+     - 618.3
+     - 18.4
+     - 12.4
+     - 0
+     - 0
+     - equivalent
+   * - hps_cons
+     - 30,988
+     - 3,658.2
+     - 195.7
+     - 677.2
+     - 29.4
+     - 17.5
+     - 0
+     - 0
+     - equivalent
+   * - hps_dci
+     - 38,508
+     - 4,982.7
+     - 150.4
+     - 864.7
+     - 25.1
+     - 16.6
+     - 0
+     - 0
+     - equivalent
+   * - hps_enc
+     - 56,268
+     - 7,386.3
+     - 352.4
+     - 887.9
+     - 24.2
+     - 15.8
+     - 0
+     - 0
+     - equivalent
+   * - hps_llrbuf
+     - 43,330
+     - 4,766.1
+     - 190.1
+     - 723.5
+     - 22.8
+     - 19.0
+     - 0
+     - 0
+     - equivalent
+   * - hps_regs
+     - 45,334
+     - 5,980.9
+     - 125.0
+     - 513.9
+     - 27.4
+     - 15.4
+     - 0
+     - 0
+     - equivalent
+   * - hps_rm
+     - 15,965
+     - 2,048.8
+     - 401.2
+     - 874.0
+     - 32.6
+     - 20.8
+     - 0
+     - 0
+     - equivalent
+   * - hps_rr
+     - 22,874
+     - 2,616.1
+     - 286.6
+     - 609.2
+     - 26.0
+     - 14.8
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_chmem
+     - 149,998
+     - 19,668.6
+     - 116.5
+     - 279.6
+     - 21.1
+     - 17.7
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_crc
+     - 35,087
+     - 4,556.3
+     - 131.2
+     - 283.5
+     - 14.1
+     - 14.5
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_ctrl
+     - 12,424
+     - 1,436.7
+     - 106.1
+     - 255.9
+     - 23.0
+     - 13.4
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_llr
+     - 52,062
+     - 5,494.2
+     - 76.7
+     - 202.8
+     - 40.4
+     - 4.2
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_nodes
+     - 31,344
+     - 4,108.9
+     - 184.3
+     - 273.5
+     - 20.6
+     - 14.4
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_path
+     - 185,616
+     - 23,631.8
+     - 15.2
+     - 148.5
+     - 27.9
+     - 14.8
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_pe
+     - 9,475
+     - 1,017.7
+     - 41.9
+     - 231.4
+     - 90.7
+     - 34.3
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_ps
+     - 74,277
+     - 9,950.6
+     - 245.6
+     - 752.8
+     - 71.2
+     - 23.0
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_result
+     - 40,215
+     - 4,747.7
+     - 26.3
+     - 410.1
+     - 32.0
+     - 19.2
+     - 0
+     - 0
+     - equivalent
+   * - hps_scl_seq
+     - 1,042
+     - 126.6
+     - 136.8
+     - 214.0
+     - 44.2
+     - 21.5
+     - 0
+     - 0
+     - equivalent
+   * - hps_slot
+     - 45,464
+     - 5,470.0
+     - 127.1
+     - 495.5
+     - 23.0
+     - 18.3
+     - 0
+     - 0
+     - equivalent
+   * - hps_sort
+     - 7,942
+     - 1,006.4
+     - 88.6
+     - 240.7
+     - 23.1
+     - 18.7
+     - 0
+     - 0
+     - equivalent
+   * - hps_srch
+     - 142,376
+     - 18,075.8
+     - 234.6
+     - 678.6
+     - 25.1
+     - 15.2
+     - 0
+     - 0
+     - equivalent
 
-Units, ``make synth-UNIT`` and ``make pnr PNR_TOP=UNIT`` (corners by
-``make pnr-table``). A worst path marked "estimate" is taken from the
-synthesis estimate. Setup slack was worst at the slow corner in every
-layout. Every layout routed with no violation left, and ``make pnr-eq``
-proved every routed netlist equal to the RTL of its unit.
-
-.. csv-table::
-   :header: "unit", "cells, synthesis", "slack, synthesis", "cells, layout", "setup WC", "setup BC", "hold WC", "hold BC", "worst setup path after layout"
-   :widths: 13 9 7 9 7 7 7 7 34
-
-   "hps_regs", "38,235", "1.2", "45,334", "125.0", "513.9", "27.5", "15.4", "``req_word`` into ``rdata_q`` (estimate)"
-   "hps_slot", "32,976", "0.6", "45,464", "127.1", "495.5", "23.0", "18.3", "port ``host.gen_push_desc`` (slot tag) to port ``host.late_event``"
-   "hps_bch", "370", "81.8", "500", "289.5", "783.6", "21.8", "17.5", "port ``port.req_cell`` into ``mask_q``"
-   "hps_dci", "29,480", "3.7", "38,508", "150.4", "864.7", "25.1", "16.6", "``window_q`` into ``crc11_q``"
-   "hps_cons", "", "6.3", "30,973", "271.9", "682.1", "43.6", "18.5", "``weigh_q`` into ``best_row_q``"
-   "hps_enc", "44,043", "9.5", "55,933", "499.5", "943.9", "21.6", "14.8", "``group_total_q`` into ``rank_total_q`` (estimate)"
-   "hps_rm", "12,657", "2.0", "15,965", "401.2", "874.0", "32.6", "20.8", "``step_q`` into ``rows_q``"
-   "hps_chan", "19,851", "8.6", "21,919", "129.9", "629.2", "16.9", "13.6", "``gain_s19`` into ``low_q_s20``"
-   "hps_llrbuf", "28,187", "7.5", "43,330", "190.1", "723.5", "22.8", "19.0", "port
-   ``slot_bus.slot`` into ``packet_word``"
-   "hps_rr", "16,411", "1.3", "22,874", "286.6", "609.2", "26.0", "14.8", "``rd2.data_valid``
-   into ``write_data``"
-   "hps_srch", "114,862", "6.4", "142,376", "234.5", "678.6", "25.1", "15.2", "``u_table.link_write_next``
-   into the link RAM macro"
-   "hps_sort", "6,698", "9", "7,942", "88.6", "240.7", "23.1", "18.7", "``in_penalty``
-   (split 640) into ``ahead``"
-   "hps_scl_path", "155,776", "6.4", "190,813", "12.7", "133.8", "28.4", "16.4", "``step_output``
-   (split 280) into ``parity_least``"
-   "hps_scl_llr", "26,038", "116.0", "52,062", "76.7", "202.8", "40.4", "4.2", "``wr_data``
-   (split 1,300) into the write data of a macro"
-   "hps_scl_pe", "7,954", "4.8", "9,858", "34.1", "226.7", "77.0", "35.2", "port
-   to port, ``step_compute`` (split 340) into ``result`` (split 1,300)"
-   "hps_scl_chmem", "127,427", "11.5", "149,998", "116.5", "279.6", "21.1", "17.7", "``step_read``
-   (split 350) into ``rd_data_b``"
-   "hps_scl_nodes", "26,038", "0.4", "31,344", "184.3", "273.5", "20.6", "14.4", "``queue``
-   into ``head`` (split 350)"
-   "hps_scl_seq", "715", "22.5", "1,042", "136.8", "214.0", "44.2", "21.5", "``step_sum``
-   to its port (split 280)"
-   "hps_scl_crc", "29,550", "9.5", "35,087", "131.2", "283.5", "14.1", "14.5", "``walk_count``
-   into ``kept_count``"
-   "hps_scl_ctrl", "6,991", "4.7", "12,373", "111.9", "256.4", "20.3", "12.8", "port
-   to port, ``store_change`` into ``start``, both split"
-   "hps_scl_ps", "62,701", "10.3", "74,277", "245.6", "752.8", "71.2", "23.0", "port
-   ``ps_ptr`` into ``beta_q``"
-   "hps_scl_result", "30,130", "4.1", "40,395", "25.0", "422.8", "32.0", "19.2", "port
-   ``metric`` into ``winner``"
-   "hps_scl", "532,609", "23.7", "by units", "", "", "", "", "by the estimate,
-   ``g_pe[1].u_pe.result_q`` into ``u_path.parity_least``"
-
-hps_bch and hps_dci were laid out on their RTL with the PBCH generate path,
-hps_dci with its own hps_bch inside. hps_chan and hps_srch were laid out
-again on the RTL of the second attempt above, hps_chan with its PBCH
-loopback. In ``make synth-hps_srch`` before the change, the estimate's worst
-path ran from ``s2_key`` through the key compare of the commit bypass into
-the entry writes (4.7 ps), and the worst path by ideal clocks before repair
-from the kill broadcast into the same writes (-291.8 ps). After it the two
-figures are 7.3 ps and -55.5 ps, both from the walk's entry into the tail
-writes. The units that the PBCH generate direction changed in the register file, the
-slot sequencer and the rate matcher (hps_regs, hps_slot, hps_rm) were laid
-out again on that RTL, at two cores each (``SYN_THREADS=2 PNR_CORES=2``),
-with every routed netlist equal to its RTL. The worst path of hps_rm is
-that of the UCI RTL, and its PBCH Gold start (a ten-column product selected
-by nu) is not among the worst. hps_regs was laid out once more after it
-began to take a PBCH decode push, which removes one term from its kind
-refusal, and its row above is that layout.
-
-hps_slot was laid out again on its RTL with the restamp of OK entries only
-(``make pnr PNR_TOP=hps_slot``, at the default four cores), and its row
-above is that layout. Its worst path is the late check of a pushed slot tag,
-as before, and the PBCH field checks, which are made at the push, are not
-among the worst. The unit holds 14 fakeregfile macros (the two job queues
+hps_rr takes a utilisation of 28 percent and hps_scl_ctrl one of 34, because
+their pins (the decode command in and out) do not fit the edge of a die at
+40. hps_slot holds 14 fakeregfile macros (the two job queues
 take 5 and 7 tiles of 64 bits, and the payload store 2), and it takes two
 placement settings of its own in ``syn/config.mk``:
 
@@ -314,45 +509,6 @@ placement settings of its own in ``syn/config.mk``:
   faults. The 13 moves of the final layout are 5 to 24 nm. No other unit
   runs the script.
 
-hps_srch was laid out again on its RTL with the PBCH decode direction
-(``make pnr PNR_TOP=hps_srch PNR_CORES=4 SYN_THREADS=4``), and its row above
-is that layout. It routed with no violation, and ``make pnr-eq`` proved the
-routed netlist equal to the RTL. It now holds its own hps_bch for the payload mask of the
-report. In ``make synth-hps_srch`` the worst path by ideal clocks before
-repair runs from ``u_table.last_alloc_valid`` into the ``changed`` flags of
-the decode table (-344.3 ps), which repair closes. No path through the job table, the walk, report assembly or hps_bch
-(where the PBCH winner compare, the zero-syndrome pick and the
-de-interleave sit) is among the 20 worst endpoints that it lists.
-
-The other units that the UCI mode changed (hps_cons, hps_enc) were laid
-out again on their final RTL, and hps_cons and every unit of the decoder
-core but hps_sort on their RTL with the UCI decode direction. hps_scl_chmem
-was laid out again once a plain write took its value without the old word,
-and hps_scl_crc once it took the zero CRC constant of the PBCH mode.
-hps_llrbuf, hps_rr and hps_srch were laid out again on their RTL with the
-LLRs-missing flag (the read ports' valid bit, the running flag of rate
-recovery and the flags of the result walk), with ``make pnr PNR_TOP=UNIT
-PNR_CORES=2 SYN_THREADS=2`` for the first two and ``PNR_CORES=4
-SYN_THREADS=4`` for hps_srch, whose RTL also holds the decode table's commit
-bypass with its key compare a stage early. The row
-of hps_sort was taken on the release RTL, with the splits above and the
-normalised path metrics. hps_rr takes a utilisation of 28
-percent and hps_scl_ctrl one of 34, because their pins (the decode command in
-and out) do not fit the edge of a die at 40. The layout of hps_sort predates
-the corner hook, so its corners come from ``make pnr-corners``, and
-``make pnr-table`` checks that they agree with the worst slack of its final
-report.
-
-hps_rr was laid out again on its RTL with PBCH rate recovery (the first
-bank word of a hypothesis from the command and the PBCH Gold starts
-selected by nu), with ``make pnr PNR_TOP=hps_rr PNR_CORES=2
-SYN_THREADS=2`` at the utilisation of 28. It routed with no violation and
-the routed netlist was proved equal to the RTL. The PBCH starts added
-about 700 cells to synthesis. The worst path after layout is the one of
-the earlier RTL. The synthesis estimate's worst path runs through the
-interleaver walk of UCI blocks (``rem`` into ``step_ahead``, 1.3 ps,
-against 8.3 ps before the change), which the change did not touch. Once
-placed, that path has more than the worst slack of 286.6 ps.
 
 hps_scl_llr keeps each path's two stage arrays, 64 rows of 256 bits, in four
 fakeregfile_64x64 macros each, 64 macros in all. They take 14,981 um2 of a
@@ -365,10 +521,11 @@ worst setup path runs from the write data of the processing elements (split
 Not run
 -------
 
-- Layout of the whole design. The whole-netlist timing of ``make synth``
-  (above) is therefore not settled by a layout: it misses by 116 ps on a
-  multiply of the noise source of hps_chan, whose unit layout meets with
-  129.9 ps.
+- Layout of the whole design. The timing of the whole netlist by ``make
+  synth`` (above) is therefore not settled by a layout: it misses by 226 ps
+  on a path of hps_dci, whose unit layout meets with 150.4 ps.
+- One run of plain ``make pnr`` over every unit on the final RTL. Its parts
+  were run as the paragraph above the unit table says.
 - Simulation of the flat netlist of the whole design; ``make gls-hps_top``
   runs the unit netlists under the RTL top.
 - A check of the splits of the decoder core: they count no wire between two

@@ -96,7 +96,7 @@ Everything else runs by hand.
      - ``make gls``, ``make gls-hps_top``
      - by hand
    * - synthesis, layout and equivalence of the routed netlists
-     - ``make synth``, ``make pnr PNR_TOP=UNIT``, ``make pnr-table``
+     - ``make synth``, ``make pnr``, ``make pnr PNR_TOP=UNIT``, ``make pnr-table``
      - by hand
 
 ``make test`` runs every build and run from one pool of ``JOBS`` slots (the
@@ -513,7 +513,10 @@ reset copies and the gating of the port handshakes; the flat netlist of
 ``make synth`` has no unit interfaces for the monitors. Units with interface
 ports run behind adapters in ``dv/gls``, the RAM macros on our own models
 there, and only the port checkers are bound (the inner checkers read
-signals a netlist does not have).
+signals a netlist does not have). The bound reset checker of the top asserts
+that every control output (``pready``, ``pslverr``, ``irq``, each
+``tvalid``, ``tready`` and ``tlast``) is known from the point where the
+reset rules define it, which only such a run from unknown values can fail.
 
 .. list-table:: ``make gls`` and ``make gls-hps_top``, ``GLS_SEED=1``, elapsed seconds on a shared machine
    :header-rows: 1
@@ -554,14 +557,19 @@ signals a netlist does not have).
      - 893
      - pass, 819 checks of the core test
    * - hps_top
-     - all eleven units (899,544 with the core counted once)
-     - 411
-     - 118
+     - all eleven units (894,014 with the core counted once)
+     - 773
+     - 162
      - pass, loopback seed 1, 30,995 cycles and 192,285 checks
 
-The table is the run of ``make gls`` and ``make gls-hps_top`` on the present
-RTL, the cases of ``make gls`` one after the other at low priority beside a
-CI run, which stretched the times of the later cases. A plain write of the
+The ``hps_top`` row is a run on the final RTL, beside other runs. Before both
+output ``tlast`` were gated by ``tvalid`` it failed the known-output checks:
+each ``tlast`` was unknown from the end of reset to the first beat of its
+stream, because it comes from flops without a reset. The other rows are the
+run of ``make gls`` on earlier RTL, the cases one after the other at low
+priority beside a CI run, which stretched the times of the later cases.
+``make gls`` was not run again after the changes for the whole-design timing
+(Timing note), which touched hps_scl_path of the ``hps_scl_units`` case. A plain write of the
 channel memory takes its value without the old word, so a position that was
 never written before does not make the written value unknown. Both the
 ``hps_scl_units`` case, where the memory runs as RTL, and ``hps_top``, where

@@ -267,10 +267,11 @@ it. The symbol stream still carries y, and only the LLRs see the unclipped
 noise.
 
 We split v at bit 16 into a signed high part of 6 bits and an unsigned low
-part of 16 bits, and multiply each by ``GAIN`` in the same stage. Because the
-split falls on the quantizer shift, the next stage adds the high product to
-the upper 16 bits of the low product, with bit 15 of the low product as the
-rounding carry. The result equals the rule exactly.
+part of 16 bits. The high part is multiplied by ``GAIN`` in one stage, and
+the low part in two, by byte of ``GAIN``. Because the split falls on the
+quantizer shift, the stage after them adds the high product to the upper 16
+bits of the low product, with bit 15 of the low product as the rounding
+carry. The result equals the rule exactly.
 
 Symbols pair up into words. Symbol i of the job goes to fill bank word
 F + i/2, with the LLRs of I and Q of the even symbol in LLR slots 0 and 1
@@ -377,7 +378,7 @@ Throughput
 The pipeline takes one beat a cycle across job boundaries. The job table
 holds four jobs from their first beat until their report has left, so a run
 of tokens, which occupy the pipeline for its full depth, passes at about four
-jobs per 25 cycles. A PDCCH job of symbols has at least 54 beats, so two entries
+jobs per 29 cycles. A PDCCH job of symbols has at least 54 beats, so two entries
 already cover the pipeline depth and its report, and the table never stalls
 a stream of real jobs. The shortest UCI job has 9 symbols, and four entries
 hold such jobs for the 36 cycles of four of them, which covers the pipeline
@@ -433,48 +434,63 @@ Pipeline
    * - 4
      - ln table reads, S and C sums
    * - 5
-     - ln slope product, LN_EXP[z] - LN_BASE[i]
+     - ln slope partial products by byte of the fraction, LN_EXP[z] -
+       LN_BASE[i]
    * - 6
-     - e
+     - ln slope product
    * - 7
-     - lzc_30(e)
+     - e
    * - 8
-     - normalize e
+     - lzc_30(e)
    * - 9
-     - square-root table reads
+     - normalize e
    * - 10
-     - square-root slope product
+     - square-root table reads
    * - 11
-     - s
+     - square-root slope product
    * - 12
-     - r, I and Q magnitudes and signs selected
+     - s
    * - 13
-     - r mag products
+     - r, I and Q magnitudes and signs selected
    * - 14
-     - g_I, g_Q rounded, the job's sm and st read
+     - r mag partial products by byte of the magnitude
    * - 15
-     - g sm products
+     - r mag products
    * - 16
-     - products shifted right by st - 1
+     - g_I, g_Q rounded, the job's sm and st read
    * - 17
-     - n rounded
+     - g sm partial products by byte of sm
    * - 18
-     - x plus or minus n, the job's ``NOISE_OFF`` read
+     - g sm products
    * - 19
+     - products shifted right by st - 1
+   * - 20
+     - n rounded
+   * - 21
+     - x plus or minus n, the job's ``NOISE_OFF`` read
+   * - 22
      - saturation of y to 16 bits, noise-off select of v and y, the job's
        ``GAIN`` read
-   * - 20
-     - partial products of the high and low parts of v with ``GAIN``
-   * - 21
-     - partial products added with the rounding carry
-   * - 22
+   * - 23
+     - product of the high part of v with ``GAIN``, partial products of the
+       low part by byte of ``GAIN``
+   * - 24
+     - low product
+   * - 25
+     - high and low products added with the rounding carry
+   * - 26
      - LLR clamp, the job's first word read, retire stage
    * - retire
      - symbol to the output buffer, LLR word to ``loop_wr``, report state
 
-The amplitude of a job is computed by a separate pipeline of seven stages
+Every multiply of two operands wider than a byte is split over two stages:
+partial products against the bytes of one operand, then their sum. A 16 x 16
+multiply between flops takes about 1.5 ns at the slow corner and misses the
+clock in the timing of the whole design.
+
+The amplitude of a job is computed by a separate pipeline of eight stages
 started when the job's first beat is accepted, and is written into the job's
-entry long before its first beat reaches stage 13.
+entry long before its first beat reaches stage 15.
 
 A job-level field that feeds arithmetic is read from the job table one stage
 ahead of its use, into a register of the beat's next stage, so that the
@@ -532,9 +548,10 @@ Decisions
 - The quantizer takes v rather than y. Near the accuracy point of AL 16 the
   16-bit clamp cuts the noise at about 1.2 sigma, and clipped LLRs would
   raise the decoder's frame error rate.
-- The 22 x 16 bit product is formed from two partial products, so that no
-  multiply is wider than 16 x 16 and the stage after it holds one add of
-  22 bits, as 600 MHz requires.
+- The 22 x 16 bit product is formed from a 6 x 17 product of the high part
+  and two 16 x 8 partial products of the low part, so that no multiply is
+  wider than 16 x 8 beside a 6-bit operand, and each stage after them holds
+  one add, as 600 MHz requires.
 - A packet that never opened is not closed.
 - A finished loopback job that is killed before its report is offered also
   clears its words, so no search can find the codeword of a job reported as

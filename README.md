@@ -123,7 +123,8 @@ make mutant-proofs              # equivalence proofs of the mutant table
 make reconfig-long              # 200 slots at full load (long)
 make gls                        # unit tests on synthesized netlists
 make gls-hps_top                # top-level loopback on the unit netlists
-make synth                      # whole-design synthesis estimate
+make synth                      # whole-design synthesis and its timing
+make pnr                        # layout of every unit, table, gate-level top case
 make pnr PNR_TOP=UNIT           # layout of one unit, then equivalence
 make pnr-table                  # one table of every unit's layout
 ```
@@ -140,20 +141,20 @@ produced it. Missed targets are marked.
 |---|---|---|---|
 | decode cycles, N = 512, every A from 12 to 140 at AL 4 / 8 / 16 (worst) | 1,000 | 798 / 813 / 813 | `make cycles` |
 | PBCH decode cycles of one hypothesis (A 32 at AL 8, N = 512), worst of 60 clean, noisy and wrong-nu hypotheses | 1,000 | 398, the count of a decode that runs to the end | `make cycles` |
-| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,020 with report backpressure (13,037 before the PBCH mode, with a report stall pattern that the testbench draws; the event simulator gives 13,027) | `make test TEST=budget SEED=1` (and `SEED=2`) |
+| 96 decodes (48 candidates, two sizes), last report after the strobe | 60,000 | 14,058; 13,031 with report backpressure in Verilator and 13,027 in the event simulator (13,020 in Verilator before the timing changes of the decoder core and the channel unit; the report stall pattern is drawn by the testbench, and the event simulator's figure did not move) | `make test TEST=budget SEED=1` (and `SEED=2`) |
 | bit-exact model FER at the float FER 1e-2 point, (A 57, AL 4) / (A 39, AL 16), 10^5 frames | 1.1e-2 | 0.921e-2 / 0.900e-2 on the present models, whose PDCCH study output is the release models' line for line | `make study` |
 | RTL FER at the same points, loopback through the channel unit | 1.5e-2 over 2,000 frames | 0.94e-2 (19 of 2,016) / 1.00e-2 (20 of 2,000), every report and hit checked against the model | `make fer` |
 | noise-only mean decode time, RTL, reset table, at the accuracy point | 45% | 93.6% / 92.0% (missed) | `make et` |
 | noise-only mean decode time, RTL, table set 3 dB above the accuracy point, measured at that point | 45% | 34.3% / 38.5% | `make et` |
 | noise variance of the RTL source, 8 / 12 / 20 / 30 dB | within 2% | 0.994 / 1.004 / 0.998 / 1.003 | `make test` (noise check) |
 | 200 slots at full load with a commit every slot and UCI and PBCH jobs beside the load, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passes on the final RTL: 15,225,238 cycles, 1,200 generate (200 of them UCI and 200 PBCH), 1,600 search, 400 UCI decode and 200 PBCH decode reports, all OK, no overrun, 82.2 million checks | `make reconfig-long SIMS=event` |
-| layout of every unit at 600 MHz, WC and BC corners (22 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL; least setup slack hps_scl_path 12.7 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC) | `make pnr PNR_TOP=UNIT`, `make pnr-table` |
-| whole design, synthesis at 600 MHz, final RTL | no negative slack | estimate +3.8 ps (1,436,575 cells); the tool's second timing of the whole netlist misses by 21 ps on `u_scl1.u_seq.step_output` into `u_scl1.u_path.parity_least` of the decoder core (missed); the two attempts on hps_chan and hps_srch are in the known issues | `make synth` |
+| layout of every unit at 600 MHz, WC and BC corners (22 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL: no router or antenna fault, no slew, load or fan-out violation, both delays on every port, every endpoint timed; least setup slack hps_scl_path 15.2 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC); one unit at a time, not one run of plain `make pnr` (known issues) | `make pnr`, `make pnr PNR_TOP=UNIT`, `make pnr-table` |
+| whole design, synthesis at 600 MHz, final RTL | no negative slack | missed: estimate -21.1 ps and the tool's verdict, which times the whole netlist, -226 ps (1,433,725 cells); the best run, on the RTL before the multiplies of hps_chan were split, gave +0.6 ps and -117 ps (known issues) | `make synth` |
 | line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.6% (4,575 of 4,583 lines and 1,876 of 1,884 branches, 25 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the PBCH points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries, its PBCH decode jobs at 2 jobs and 2 or 4 entries with up to three hypotheses | `make formal` |
 | mutants (deliberate test bugs), 232 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory, the PBCH mode and the restamp rule of the job queue changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 218 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 6 passed, 0 failed, on the final RTL, the channel memory of the core case unknown at the start like every other register | `make gls` |
-| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model) | pass | passes on the final RTL: 899,544 cells with the core counted once, synthesis 411 s, simulation 118 s | `make gls-hps_top` |
+| top-level loopback on the netlists of every unit, under the RTL top (the flat netlist of the whole design has no unit boundaries, where the testbench's monitors feed the model), from unknown register values, every control output known out of reset | pass | passes on the final RTL: 894,014 cells with the core counted once, synthesis 773 s, simulation 162 s, no control output unknown from the end of reset | `make gls-hps_top` (also run by `make pnr`) |
 | simulation speed of the whole block | | about 5,000 cycles/s (Verilator), 8,800 cycles/s (event simulator) | `make test TEST=reconfig` |
 | UCI coding of the C model against py3gpp (CRC6, CRC11, encoding at N = 1,024, repetition rate matching) and against a second implementation written from TS 38.212 alone (segmentation, parity-check bits, N selection, puncturing and shortening at N = 1,024, coded-bit interleaver, concatenation, scrambling seed) | no disagreement | 20,512 checks passed, none failed | `make test UNIT=uci_spec` |
 | UCI generate and decode jobs at the top level, every symbol, loopback LLR and report against the model | pass | pass in both simulators (16 top-level lines), the LLRs-missing flag included (`udec_missing`) | `make test` |
@@ -170,21 +171,28 @@ produced it. Missed targets are marked.
 | PBCH noise-only decode time per hypothesis | none set; measured | bit-exact model 369.2 cycles mean, 398 at most (92.8% of a full decode); RTL 369.1 cycles mean, 398 at most, over 16,000 hypotheses | `make study`, `make pbch-noise` |
 | PBCH rate recovery of one hypothesis | hidden behind a decode | 135 cycles | `make test UNIT=rr` |
 
-Every figure of the table was measured on the final RTL with both PBCH
-directions, except the decoder study figures, which come from the models,
-the UCI decode cycles, which the PBCH change of the cores left unchanged
-(`make cycles` was rerun), and the layouts, which were made on the final
-RTL of each unit before a formatting pass that changed no logic. The PDCCH
-FER and decode-time figures came out as on the release RTL, with the same
-error counts and ratios.
+The decoder study figures come from the models. The RTL FER, noise-only
+decode-time and PBCH noise figures (`make fer`, `make et`, `make pbch-noise`)
+and `make reconfig-long` were measured before the timing changes of the
+decoder core and the channel unit and were not run again (known issues).
+`make cycles` and the budget runs were repeated on the final RTL, and the
+decode cycles came out unchanged. The layouts and the gate-level top case
+were made on the final RTL.
 
-The whole design is far over 40,000 cells, so it is laid out unit by unit
-from one config and constraint file (`make pnr-units`), and hps_scl, about
+The whole design is far over 40,000 cells, so `make pnr` lays it out unit
+by unit from one config and constraint file, and hps_scl, about
 533,000 cells, by its own units (hps_sort, hps_scl_path, hps_scl_llr,
 hps_scl_pe, hps_scl_chmem, hps_scl_nodes, hps_scl_seq, hps_scl_crc,
 hps_scl_ctrl, hps_scl_ps, hps_scl_result). Signals between the core's units
 leave a register or have one split of the period in the constraints, listed
-in the Timing note. `make reconfig-long` is measured in the event simulator;
+in the Timing note. `make pnr` goes on past a unit that misses and fails at
+the end, naming every unit that missed; each unit's layout is checked for
+setup and hold slack at both corners, router and antenna faults, slew, load
+and fan-out limits, both delays on every port, untimed endpoints and the
+equivalence of the routed netlist, and the gate-level top case checks that
+every control output is known out of reset. The logic of `hps_top` itself
+(the reset stage and the port gates) lies in no layout.
+`make reconfig-long` is measured in the event simulator;
 it is not run in Verilator.
 
 CI runs lint, the test set (every unit and top-level test in Verilator and
