@@ -311,17 +311,17 @@ Forks
 -----
 
 A Rate-1 or SPC node starts the fork engine in cycle O. Each path's 32 lanes
-go to its own ``hps_scl_order``, which ranks the lanes by (|alpha|, lane),
+go to its own ``hps_scl_order``, which ranks the lanes by (\|alpha|, lane),
 lanes outside the node last. It compares every pair of lanes, counts each
 lane's rank and picks the lanes of ranks 0 to 7 with their magnitudes, one
 registered stage each. In cycle O + 3 each path loads its node bits (the hard
 decisions), the eight positions and magnitudes and the penalty of its first
 fork. For SPC the parity of the hard decisions is known there, and an odd
-parity flips bit r_0 and adds |alpha_(r_0)| to the metric.
+parity flips bit r_0 and adds \|alpha_(r_0)| to the metric.
 
 Fork f offers its candidates in cycle O + 4 + 4 f and takes its selection
 three cycles later. Candidate 2l + 1 adds the path's fork penalty, which is
-registered per path: |alpha_(r_f)| for Rate-1, and for SPC the magnitude of
+registered per path: \|alpha_(r_f)| for Rate-1, and for SPC the magnitude of
 r_(f+1) plus or minus that of r_0, as bit r_0 matches its hard decision or
 not. A survivor takes its parent's node bits, flipped at the fork's positions
 when it chose 2l + 1, its parent's order and magnitudes, and the penalty of
