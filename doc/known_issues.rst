@@ -117,8 +117,8 @@ Features not fully built or checked
   hypotheses that were decoded. When a full decode table skips every
   hypothesis of a job, MISSING stays clear whatever the range holds.
 - Coverage (``make coverage``) over the CI set of the final RTL gave 99.8
-  percent of lines (4,575 of 4,583) and 99.6 percent of branches (1,876 of
-  1,884), with 25 exclusions, each with its reason, and every cover point
+  percent of lines (4,609 of 4,617) and 99.6 percent of branches (1,878 of
+  1,886), with 25 exclusions, each with its reason, and every cover point
   of the plan reached, the PBCH points included. The holes are one arm of
   the coded-bit interleaver walk in hps_rm (lines 410 to 416) and arms at
   hps_rm 403 and 551, hps_srch_enum 225, hps_srch_rpt 329 and 424, hps_dci

@@ -461,7 +461,7 @@ Results
        million checks; 19 minutes
      - ``make reconfig-long SIMS=event``
    * - line and branch coverage over the CI set
-     - 4,575 of 4,583 lines and 1,876 of 1,884 branches (99.8 and 99.6
+     - 4,609 of 4,617 lines and 1,878 of 1,886 branches (99.8 and 99.6
        percent), 25 exclusions with reasons; every cover point below
        reached. The holes are listed in the known issues
      - ``make coverage``

@@ -150,7 +150,7 @@ produced it. Missed targets are marked.
 | 200 slots at full load with a commit every slot and UCI and PBCH jobs beside the load, event simulator | no job lost, duplicated or mixed-epoch, no overrun | passes on the final RTL: 15,225,238 cycles, 1,200 generate (200 of them UCI and 200 PBCH), 1,600 search, 400 UCI decode and 200 PBCH decode reports, all OK, no overrun, 82.2 million checks | `make reconfig-long SIMS=event` |
 | layout of every unit at 600 MHz, WC and BC corners (22 units, the decoder core by its own units) | no negative slack, no router violation, routed netlist equal to RTL | met for every unit, each on its final RTL: no router or antenna fault, no slew, load or fan-out violation, both delays on every port, every endpoint timed; least setup slack hps_scl_path 15.2 ps (WC), least hold slack hps_scl_llr 4.2 ps (BC); one unit at a time, not one run of plain `make pnr` (known issues) | `make pnr`, `make pnr PNR_TOP=UNIT`, `make pnr-table` |
 | whole design, synthesis at 600 MHz, final RTL | no negative slack | missed: estimate -21.1 ps and the tool's verdict, which times the whole netlist, -226 ps (1,433,725 cells); the best run, on the RTL before the multiplies of hps_chan were split, gave +0.6 ps and -117 ps (known issues) | `make synth` |
-| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.6% (4,575 of 4,583 lines and 1,876 of 1,884 branches, 25 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the PBCH points included | `make coverage` |
+| line / branch coverage of the RTL over the CI set | 90% / 90% | 99.8% / 99.6% (4,609 of 4,617 lines and 1,878 of 1,886 branches, 25 exclusions with reasons; holes listed in the known issues), every cover point of the plan reached, the PBCH points included | `make coverage` |
 | formal proofs of hps_slot and hps_srch | complete proofs | every task proved, the UCI jobs and the result store of hps_srch by induction at 2 jobs and 4 decode entries, its PBCH decode jobs at 2 jobs and 2 or 4 entries with up to three hypotheses | `make formal` |
 | mutants (deliberate test bugs), 232 rows, every RTL file with logic at least two and every file that the UCI mode, the plain write of the channel memory, the PBCH mode and the restamp rule of the job queue changed with rows on its changed lines | every row killed or proved equivalent, at most two waived with reasons | 218 killed, 14 proved equivalent by tool proofs that the mutant run runs, none waived | `make mutants` (proofs: `make mutant-proofs`; one row: `make mutants ID=ROW`) |
 | unit tests on synthesized netlists from unknown register values (hps_regs, hps_slot, hps_srch, hps_llrbuf, hps_sort, and hps_scl_ctrl with hps_scl_path in the core test) | pass | 6 passed, 0 failed, on the final RTL, the channel memory of the core case unknown at the start like every other register | `make gls` |
