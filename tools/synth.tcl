@@ -1,4 +1,4 @@
-lassign $argv top file_list sdc_file out_dir threads
+lassign $argv top file_list sdc_file out_dir threads seed
 if {$threads eq ""} {
   set threads 4
 }
@@ -45,8 +45,13 @@ set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
 read_sdc $sdc_file
 
 # SYNTHESIS
-# The inner stages guide the equivalence check of the routed netlist.
-synthesize -effort high -stages $out_dir/stages
+# The inner stages guide the equivalence check of the routed netlist. A seed
+# draws the order of the gates anew; only the whole-design tries give one.
+set seed_option {}
+if {$seed ne ""} {
+  set seed_option [list -seed $seed]
+}
+synthesize -effort high -stages $out_dir/stages {*}$seed_option
 
 report_results > $out_dir/results.txt
 report_checks -path_count 20 -digits 1 > $out_dir/paths.txt

@@ -40,21 +40,31 @@ SYN_UNITS = hps_regs hps_slot hps_bch hps_dci hps_cons hps_enc hps_rm hps_chan \
 SCL_UNITS = hps_sort hps_scl_path hps_scl_llr hps_scl_pe hps_scl_chmem hps_scl_nodes \
             hps_scl_seq hps_scl_crc hps_scl_ctrl hps_scl_ps hps_scl_result
 
-synth_run = mkdir -p $(SYN_DIR)/$(1) && rm -f $(SYN_DIR)/$(1)/summary.txt && \
-	$(GATESYN) tools/synth.tcl $(1) $(HPS_F) syn/hps.sdc $(SYN_DIR)/$(1) $(SYN_THREADS) \
-	> $(SYN_DIR)/$(1)/log.txt 2>&1; status=$$?; \
-	cat $(SYN_DIR)/$(1)/summary.txt 2>/dev/null || tail -5 $(SYN_DIR)/$(1)/log.txt; \
-	verdict=$$(grep -oE 'the clock of [0-9]+ ps is (met with|missed by) [0-9]+ ps' $(SYN_DIR)/$(1)/log.txt | tail -1); \
-	echo "$(1): $${verdict:-no timing verdict in the log}"; \
+synth_run = mkdir -p $(SYN_DIR)/$(or $(2),$(1)) && rm -f $(SYN_DIR)/$(or $(2),$(1))/summary.txt && \
+	$(GATESYN) tools/synth.tcl $(1) $(HPS_F) syn/hps.sdc $(SYN_DIR)/$(or $(2),$(1)) $(SYN_THREADS) $(3) \
+	> $(SYN_DIR)/$(or $(2),$(1))/log.txt 2>&1; status=$$?; \
+	cat $(SYN_DIR)/$(or $(2),$(1))/summary.txt 2>/dev/null || tail -5 $(SYN_DIR)/$(or $(2),$(1))/log.txt; \
+	verdict=$$(grep -oE 'the clock of [0-9]+ ps is (met with|missed by) [0-9]+ ps' $(SYN_DIR)/$(or $(2),$(1))/log.txt | tail -1); \
+	echo "$(1)$(if $(3), seed $(3)): $${verdict:-no timing verdict in the log}"; \
 	case "$$verdict" in *" is met with "*) ;; *) status=1 ;; esac; \
 	exit $$status
 
+# The whole design is built once for each seed of SYN_SEEDS, and the try with
+# the best verdict, then the best estimate, is kept. Every figure of the draw
+# moves with any change of the text, so one build says little. Tries run in
+# parallel under make -j.
+SYN_SEEDS ?= 0 1 2 3
+synth_tries = $(addprefix synth-try-,$(SYN_SEEDS))
+
 LAYOUT_UNITS = $(sort $(filter-out hps_scl,$(SYN_UNITS)) $(SCL_UNITS))
 
-.PHONY: synth synth-units $(addprefix synth-,$(sort $(SYN_UNITS) $(SCL_UNITS))) pnr
+.PHONY: synth synth-units $(addprefix synth-,$(sort $(SYN_UNITS) $(SCL_UNITS))) pnr $(synth_tries)
 
-synth:
-	@$(call synth_run,hps_top)
+$(synth_tries): synth-try-%:
+	-@$(call synth_run,hps_top,hps_top/seed$*,$*)
+
+synth: $(synth_tries)
+	@python3 tools/synth_pick.py $(SYN_DIR)/hps_top $(SYN_SEEDS)
 
 synth-units: $(addprefix synth-,$(SYN_UNITS))
 
